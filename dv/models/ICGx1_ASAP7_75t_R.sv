@@ -1,0 +1,24 @@
+// =============================================================================
+// ICGx1_ASAP7_75t_R.sv : model of the ASAP7 integrated clock gate cell
+// =============================================================================
+
+// Pin names follow the cell's Liberty view. Only the synthesis checks read
+// this file, where the cell stays a black box.
+module ICGx1_ASAP7_75t_R (
+    input  logic CLK,
+    input  logic ENA,
+    input  logic SE,
+    output logic GCLK
+);
+
+  logic enable_latched;
+
+  always_latch begin
+    if (!CLK) begin
+      enable_latched = ENA || SE;
+    end
+  end
+
+  assign GCLK = CLK && enable_latched;
+
+endmodule

@@ -1,0 +1,28 @@
+// =============================================================================
+// fakeram7_256x256.sv : simulation model of the ASAP7 fakeram7_256x256 macro
+// =============================================================================
+
+// Pin names follow the macro's Liberty and LEF views.
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  gdb_macro_sp_model #(
+      .DEPTH (256),
+      .WIDTH (256),
+      .ADDR_W(8)
+  ) u_model (
+      .i_clk         (clk),
+      .i_chip_enable (ce_in),
+      .i_write_enable(we_in),
+      .i_addr        (addr_in),
+      .i_wdata       (wd_in),
+      .o_rdata       (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,28 @@
+// =============================================================================
+// fakeram7_64x28.sv : simulation model of the ASAP7 fakeram7_64x28 macro
+// =============================================================================
+
+// Pin names follow the macro's Liberty and LEF views.
+module fakeram7_64x28 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+
+  gdb_macro_sp_model #(
+      .DEPTH (64),
+      .WIDTH (28),
+      .ADDR_W(6)
+  ) u_model (
+      .i_clk         (clk),
+      .i_chip_enable (ce_in),
+      .i_write_enable(we_in),
+      .i_addr        (addr_in),
+      .i_wdata       (wd_in),
+      .o_rdata       (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/gdb_pkg.sv
+rtl/gdb_fifo.sv
+dv/unit/gdb_fifo/tb_gdb_fifo.sv

@@ -1,0 +1,6 @@
+rtl/gdb_pkg.sv
+rtl/gdb_ram_sp.sv
+rtl/gdb_ram_1r1w.sv
+rtl/gdb_fifo.sv
+rtl/gdb_divider.sv
+rtl/gdb_clock_gate.sv
