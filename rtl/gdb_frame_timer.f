@@ -1,0 +1,2 @@
+rtl/gdb_pkg.sv
+rtl/gdb_frame_timer.sv
