@@ -185,7 +185,7 @@ package gdb_pkg;
     logic [PERIOD_W-1:0] period_log2;  // 58:56
     logic                reserved2;    // 55
     logic [PHASE_W-1:0]  phase;        // 54:48
-    logic [6:0]          reserved1;    // 47:41
+    logic [ONU_W-1:0]    onu;          // 47:41, the allocation's ONU
     logic [ALLOC_W-1:0]  alloc;        // 40:32
     logic [WORD_W-1:0]   size;         // 31:16
     logic [WORD_W-1:0]   start;        // 15:0
@@ -234,7 +234,7 @@ package gdb_pkg;
     logic               onu_first;
     logic               onu_last;
     logic               last;       // last entry of the walk
-    logic [OCC_W-1:0]   demand;     // occupancy less in-flight, 0 if stale
+    logic [OCC_W-1:0]   demand;     // outstanding demand, 0 if stale
     logic               poll;       // poll mark set
   } walk_entry_t;
 
@@ -293,7 +293,7 @@ package gdb_pkg;
     logic [WORD_W-1:0]   deadline;           // word position of the list deadline
     logic [EQD_W-1:0]    eqd_max;            // receive offset and ranging limit
     logic [WORD_W-1:0]   min_grant;
-    logic [7:0]          report_words;       // burst words added by a report flag
+    logic [7:0]          report_words;       // poll grant of a reporting allocation
     logic [7:0]          mgmt_words;         // burst words added by a management flag
     logic [3:0]          poll_log2;
     logic [3:0]          assured_poll_log2;
