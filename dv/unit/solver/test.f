@@ -1,0 +1,13 @@
+-f dv/models/gdb_macros.f
+rtl/gdb_pkg.sv
+rtl/gdb_solver_pkg.sv
+rtl/gdb_ram_1r1w.sv
+rtl/gdb_fifo.sv
+rtl/gdb_divider.sv
+rtl/gdb_solver_capacity.sv
+rtl/gdb_solver_gather.sv
+rtl/gdb_solver_level.sv
+rtl/gdb_solver_grant.sv
+rtl/gdb_solver_writeback.sv
+rtl/gdb_solver.sv
+dv/unit/solver/tb_solver.sv

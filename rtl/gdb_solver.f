@@ -1,0 +1,11 @@
+rtl/gdb_pkg.sv
+rtl/gdb_solver_pkg.sv
+rtl/gdb_ram_1r1w.sv
+rtl/gdb_fifo.sv
+rtl/gdb_divider.sv
+rtl/gdb_solver_capacity.sv
+rtl/gdb_solver_gather.sv
+rtl/gdb_solver_level.sv
+rtl/gdb_solver_grant.sv
+rtl/gdb_solver_writeback.sv
+rtl/gdb_solver.sv
