@@ -1,0 +1,79 @@
+// =============================================================================
+// gdb_placement_pkg.sv : placer and grant output types and rules
+// =============================================================================
+
+package gdb_placement_pkg;
+
+  import gdb_pkg::*;
+
+  // ===========================================================================
+  // Window walk items
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    ITEM_WINDOW  = 2'd0,
+    ITEM_SERIAL  = 2'd1,
+    ITEM_RANGING = 2'd2
+  } item_kind_e;
+
+  // A window, placeholder or discovery entry on its way to the list. The span
+  // is the receive interval it reserves when blocking is set.
+  typedef struct packed {
+    list_entry_t       entry;
+    logic [WORD_W-1:0] span_start;
+    logic [WORD_W:0]   span_end;
+    logic              blocking;
+  } placed_item_t;
+
+  // A grant record with the values of its ONU looked up
+  typedef struct packed {
+    grant_record_t        record;
+    logic [WORD_W-1:0]    overhead;
+    logic [WORD_W-1:0]    header;    // overhead plus management words
+    logic [EQD_W-1:0]     offset;    // eqd_max - eqd
+    logic [PROFILE_W-1:0] profile;
+  } staged_record_t;
+
+  // A published list as the grant output keeps it for one frame. bank is the
+  // parity of the frame, which selects the fallback view of the supervisor.
+  typedef struct packed {
+    logic             valid;
+    logic             buffer;
+    logic             fallback;
+    logic             bank;
+    logic [ENTRY_W:0] count;
+  } list_view_t;
+
+  // ===========================================================================
+  // Rules
+  // ===========================================================================
+
+  // A window with period 2^period_log2 is reserved when the low bits of the
+  // superframe count equal its phase. A phase past the period never matches.
+  function automatic logic window_reserved(
+      logic [PHASE_W-1:0] count_low, logic [PERIOD_W-1:0] period_log2, logic [PHASE_W-1:0] phase);
+    logic [PHASE_W-1:0] mask;
+    mask = ~({PHASE_W{1'b1}} << period_log2);
+    return (count_low & mask) == phase;
+  endfunction
+
+  // Whole entries are passed for readability, and only the fields of the
+  // rule are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic onu_eligible(logic [SFC_W-1:0] count, onu_entry_t onu, onu_live_t live);
+    logic [SFC_W-1:0] mask;
+    logic             wake;
+    mask = ~({SFC_W{1'b1}} << onu.wake_log2);
+    wake = (count & mask) == SFC_W'(onu.wake_phase);
+    return onu.enable && live.ranged && (live.power != POWER_OFF)
+        && ((live.power == POWER_ACTIVE) || live.awake || wake);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Transmit start from a receive position and the offset eqd_max - eqd
+  function automatic logic [START_W-1:0] transmit_start(logic [WORD_W-1:0] rx_position,
+                                                        logic [EQD_W-1:0] offset);
+    return START_W'(rx_position) + START_W'(offset);
+  endfunction
+
+endpackage

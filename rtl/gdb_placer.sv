@@ -1,0 +1,763 @@
+// =============================================================================
+// gdb_placer.sv : timeline placer, ONU bursts between reserved windows
+// =============================================================================
+
+module gdb_placer
+  import gdb_pkg::*;
+  import gdb_placement_pkg::*;
+#(
+    parameter  int unsigned PORTS        = NUM_PORTS,
+    parameter  int unsigned FRAME        = FRAME_WORDS,
+    parameter  int unsigned WINDOWS      = WINDOWS_PER_PORT,
+    parameter  int unsigned PROFILES     = PROFILES_PER_PORT,
+    parameter  int unsigned LIST_ENTRIES = GRANTS_PER_LIST,
+    localparam int unsigned PORT_SEL_W   = (PORTS > 1) ? $clog2(PORTS) : 1,
+    localparam int unsigned COUNT_W      = $clog2(LIST_ENTRIES + 1)
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_enable,
+    // Solver
+    input  logic                                        i_solve_start,
+    input  logic           [  PORT_W-1:0]               i_solve_port,
+    input  logic                                        i_record_valid,
+    output logic                                        o_record_ready,
+    input  grant_record_t                               i_record,
+    input  logic           [   PORTS-1:0]               i_abandon,
+    // Frame timers and settings
+    input  frame_status_t  [   PORTS-1:0]               i_frame_status,
+    input  port_cfg_t      [   PORTS-1:0]               i_port_cfg,
+    input  profile_entry_t [   PORTS-1:0][PROFILES-1:0] i_profiles,
+    input  logic           [   PORTS-1:0]               i_serial_open,
+    input  logic           [   PORTS-1:0]               i_ranging_open,
+    input  logic           [   PORTS-1:0][   ONU_W-1:0] i_ranging_onu,
+    // Register unit reads, data in the next cycle
+    output logic                                        o_window_read,
+    output logic           [  PORT_W-1:0]               o_window_read_port,
+    output logic           [WINDOW_W-1:0]               o_window_read_index,
+    input  window_entry_t                               i_window_entry,
+    output logic                                        o_onu_read,
+    output logic           [  PORT_W-1:0]               o_onu_read_port,
+    output logic           [   ONU_W-1:0]               o_onu_read_index,
+    input  onu_entry_t                                  i_onu_entry,
+    input  onu_live_t                                   i_onu_live,
+    // Latched hints, data in the next cycle
+    output logic                                        o_hint_read,
+    output logic           [  PORT_W-1:0]               o_hint_read_port,
+    output logic           [ ALLOC_W-1:0]               o_hint_read_alloc,
+    input  logic           [  WORD_W-1:0]               i_hint_words,
+    // List writes to the grant output
+    output logic                                        o_list_write,
+    input  logic                                        i_list_write_ready,
+    output logic           [  PORT_W-1:0]               o_list_write_port,
+    output logic           [ ENTRY_W-1:0]               o_list_write_index,
+    output list_entry_t                                 o_list_write_entry,
+    output logic                                        o_list_done,
+    output logic           [  PORT_W-1:0]               o_list_done_port,
+    output logic           [ COUNT_W-1:0]               o_list_done_count,
+    // Status
+    output logic           [   PORTS-1:0]               o_fault,
+    output logic                                        o_busy
+);
+
+  localparam int unsigned POSITION_W = WORD_W + 2;
+  localparam int unsigned RECORD_W = $bits(grant_record_t);
+  localparam int unsigned IN_FIFO_DEPTH = 2;
+  localparam int unsigned STAGED_FIFO_DEPTH = 4;
+  localparam int unsigned IN_FIFO_W = 1 + RECORD_W;
+  localparam int unsigned IN_COUNT_W = $clog2(IN_FIFO_DEPTH + 1);
+  localparam int unsigned STAGED_COUNT_W = $clog2(STAGED_FIFO_DEPTH + 1);
+  localparam int unsigned PROFILE_SEL_W = (PROFILES > 1) ? $clog2(PROFILES) : 1;
+
+  localparam logic [POSITION_W-1:0] FRAME_END = POSITION_W'(FRAME);
+  localparam logic [COUNT_W-1:0] FULL_LIST = COUNT_W'(LIST_ENTRIES);
+
+  localparam int unsigned STAGED_FIFO_W = 1 + $bits(staged_record_t);
+
+  typedef enum logic [2:0] {
+    STATE_IDLE,
+    STATE_PLACE,
+    STATE_JUMP,
+    STATE_FLUSH,
+    STATE_CLOSE
+  } state_e;
+
+  state_e                               state_r;
+  logic                                 epoch_r;
+  logic                                 running;
+  logic                                 stop;
+
+  // ===========================================================================
+  // Solve context
+  // ===========================================================================
+
+  logic      [  PORT_W-1:0]             port_r;
+  logic      [   SFC_W-1:0]             count_r;
+  logic      [   EQD_W-1:0]             eqd_max_r;
+  logic      [  WORD_W-1:0]             min_grant_r;
+  logic      [  WORD_W-1:0]             mgmt_words_r;
+  logic      [  WORD_W-1:0]             serial_start_r;
+  logic      [  WORD_W-1:0]             serial_size_r;
+  logic      [  WORD_W-1:0]             ranging_start_r;
+  logic      [  WORD_W-1:0]             ranging_size_r;
+  logic                                 serial_open_r;
+  logic                                 ranging_open_r;
+  logic      [   ONU_W-1:0]             ranging_onu_r;
+  logic      [PROFILES-1:0][WORD_W-1:0] overhead_r;
+  logic                                 walk_start_r;
+  logic                                 solve_begin;
+
+  // Only the placement settings are taken from the port's configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_cfg_t                            start_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_cfg   = i_port_cfg[PORT_SEL_W'(i_solve_port)];
+  assign solve_begin = i_enable && i_solve_start && !i_abandon[PORT_SEL_W'(i_solve_port)];
+  assign stop        = i_enable && (state_r != STATE_IDLE) && i_abandon[PORT_SEL_W'(port_r)];
+  assign running     = (state_r != STATE_IDLE);
+
+  // Not reset: read only while a solve runs, and loaded at its start
+  always_ff @(posedge i_clk) begin
+    if (solve_begin) begin
+      port_r          <= i_solve_port;
+      count_r         <= i_frame_status[PORT_SEL_W'(i_solve_port)].count + 1'b1;
+      eqd_max_r       <= start_cfg.eqd_max;
+      min_grant_r     <= start_cfg.min_grant;
+      mgmt_words_r    <= WORD_W'(start_cfg.mgmt_words);
+      serial_start_r  <= start_cfg.serial_start;
+      serial_size_r   <= start_cfg.serial_size;
+      ranging_start_r <= start_cfg.ranging_start;
+      ranging_size_r  <= start_cfg.ranging_size;
+      serial_open_r   <= i_serial_open[PORT_SEL_W'(i_solve_port)];
+      ranging_open_r  <= i_ranging_open[PORT_SEL_W'(i_solve_port)];
+      ranging_onu_r   <= i_ranging_onu[PORT_SEL_W'(i_solve_port)];
+      for (int profile = 0; profile < PROFILES; profile++) begin
+        overhead_r[profile] <= profile_overhead(i_profiles[PORT_SEL_W'(i_solve_port)][profile]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window walk
+  // ===========================================================================
+
+  logic                     window_onu_request;
+  logic                     window_onu_grant;
+  logic         [ONU_W-1:0] window_onu_index;
+  logic                     item_valid;
+  logic                     item_ready;
+  placed_item_t             item;
+  logic                     items_done;
+
+  gdb_placer_windows #(
+      .WINDOWS (WINDOWS),
+      .PROFILES(PROFILES)
+  ) u_windows (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (i_enable),
+      .i_start            (walk_start_r && !stop),
+      .i_stop             (stop),
+      .i_count            (count_r),
+      .i_eqd_max          (eqd_max_r),
+      .i_serial_start     (serial_start_r),
+      .i_serial_size      (serial_size_r),
+      .i_ranging_start    (ranging_start_r),
+      .i_ranging_size     (ranging_size_r),
+      .i_serial_open      (serial_open_r),
+      .i_ranging_open     (ranging_open_r),
+      .i_ranging_onu      (ranging_onu_r),
+      .i_overhead         (overhead_r),
+      .o_window_read      (o_window_read),
+      .o_window_read_index(o_window_read_index),
+      .i_window_entry     (i_window_entry),
+      .o_onu_read_request (window_onu_request),
+      .i_onu_read_grant   (window_onu_grant),
+      .o_onu_read_index   (window_onu_index),
+      .i_onu_entry        (i_onu_entry),
+      .i_onu_live         (i_onu_live),
+      .o_hint_read        (o_hint_read),
+      .o_hint_read_alloc  (o_hint_read_alloc),
+      .i_hint_words       (i_hint_words),
+      .o_item_valid       (item_valid),
+      .i_item_ready       (item_ready),
+      .o_item             (item),
+      .o_done             (items_done)
+  );
+
+  assign o_window_read_port = port_r;
+  assign o_hint_read_port   = port_r;
+
+  // ===========================================================================
+  // Record intake
+  // ===========================================================================
+
+  // The epoch advances at every solve start, so records left over from an
+  // abandoned solve are recognised at the FIFO heads and dropped.
+  logic                           in_push;
+  logic                           in_push_ready;
+  logic                           in_pop_valid;
+  logic                           in_pop_ready;
+  logic          [ IN_FIFO_W-1:0] in_pop_data;
+  // The intake FIFO level is not needed, because its ready is registered.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [IN_COUNT_W-1:0] in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           in_head_epoch;
+  grant_record_t                  in_head;
+  logic                           in_head_stale;
+  logic                           intake;
+
+  logic                           push_epoch;
+
+  assign push_epoch     = solve_begin ? !epoch_r : epoch_r;
+  assign in_push        = i_record_valid && o_record_ready;
+  assign o_record_ready = in_push_ready && i_enable;
+
+  gdb_fifo #(
+      .WIDTH(IN_FIFO_W),
+      .DEPTH(IN_FIFO_DEPTH)
+  ) u_in_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(in_push),
+      .o_push_ready(in_push_ready),
+      .i_push_data ({push_epoch, i_record}),
+      .o_pop_valid (in_pop_valid),
+      .i_pop_ready (in_pop_ready),
+      .o_pop_data  (in_pop_data),
+      .o_count     (in_count)
+  );
+
+  assign {in_head_epoch, in_head} = in_pop_data;
+  assign in_head_stale = in_pop_valid && !((state_r == STATE_PLACE || state_r == STATE_JUMP)
+      && (in_head_epoch == epoch_r));
+
+  // ===========================================================================
+  // ONU lookup: two fixed stages into the staged FIFO
+  // ===========================================================================
+
+  logic                               lookup1_valid_r;
+  grant_record_t                      lookup1_record_r;
+  logic                               lookup2_valid_r;
+  grant_record_t                      lookup2_record_r;
+  logic          [     PROFILE_W-1:0] lookup2_profile_r;
+  logic          [         EQD_W-1:0] lookup2_eqd_r;
+  logic          [STAGED_COUNT_W-1:0] staged_count;
+  logic                               lookup_credit;
+
+  assign lookup_credit = (32'(staged_count) + 32'(lookup1_valid_r) + 32'(lookup2_valid_r))
+      < STAGED_FIFO_DEPTH;
+  assign intake = i_enable && in_pop_valid && !in_head_stale && lookup_credit && !stop
+      && !solve_begin;
+  assign in_pop_ready = i_enable && (in_head_stale || intake);
+
+  // Records have the read port first, so the window walk never holds them.
+  logic record_lookup;
+
+  assign record_lookup    = intake && in_head.onu_first;
+  assign o_onu_read       = record_lookup || window_onu_request;
+  assign window_onu_grant = !record_lookup;
+  assign o_onu_read_port  = port_r;
+  assign o_onu_read_index = record_lookup ? in_head.onu : window_onu_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup1_valid_r <= 1'b0;
+      lookup2_valid_r <= 1'b0;
+    end else if (i_enable) begin
+      lookup1_valid_r <= intake;
+      lookup2_valid_r <= lookup1_valid_r && !stop && !solve_begin;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable && intake) begin
+      lookup1_record_r <= in_head;
+    end
+    if (i_enable && lookup1_valid_r) begin
+      lookup2_record_r  <= lookup1_record_r;
+      lookup2_profile_r <= i_onu_entry.profile;
+      lookup2_eqd_r     <= i_onu_live.eqd;
+    end
+  end
+
+  // Group values carry from the first record of an ONU to the rest
+  logic           [   WORD_W-1:0] group_overhead_r;
+  logic           [    EQD_W-1:0] group_offset_r;
+  logic           [PROFILE_W-1:0] group_profile_r;
+  staged_record_t                 staged;
+  logic                           staged_push;
+  logic                           staged_push_ready;
+
+  always_comb begin
+    staged.record = lookup2_record_r;
+    if (lookup2_record_r.onu_first) begin
+      staged.overhead = overhead_r[PROFILE_SEL_W'(lookup2_profile_r)];
+      staged.offset   = eqd_max_r - lookup2_eqd_r;
+      staged.profile  = lookup2_profile_r;
+    end else begin
+      staged.overhead = group_overhead_r;
+      staged.offset   = group_offset_r;
+      staged.profile  = group_profile_r;
+    end
+    staged.header = staged.overhead
+        + ((lookup2_record_r.onu_first && lookup2_record_r.mgmt) ? mgmt_words_r : '0);
+  end
+
+  assign staged_push = i_enable && lookup2_valid_r && !stop && !solve_begin;
+
+  always_ff @(posedge i_clk) begin
+    if (staged_push && lookup2_record_r.onu_first) begin
+      group_overhead_r <= staged.overhead;
+      group_offset_r   <= staged.offset;
+      group_profile_r  <= staged.profile;
+    end
+  end
+
+  logic                               staged_pop_valid;
+  logic                               staged_pop_ready;
+  logic           [STAGED_FIFO_W-1:0] staged_pop_data;
+  logic                               staged_head_epoch;
+  staged_record_t                     staged_head;
+  logic                               staged_head_stale;
+
+  gdb_fifo #(
+      .WIDTH(STAGED_FIFO_W),
+      .DEPTH(STAGED_FIFO_DEPTH)
+  ) u_staged_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(staged_push),
+      .o_push_ready(staged_push_ready),
+      .i_push_data ({epoch_r, staged}),
+      .o_pop_valid (staged_pop_valid),
+      .i_pop_ready (staged_pop_ready),
+      .o_pop_data  (staged_pop_data),
+      .o_count     (staged_count)
+  );
+
+  assign {staged_head_epoch, staged_head} = staged_pop_data;
+  assign staged_head_stale = staged_pop_valid && !(running && (staged_head_epoch == epoch_r));
+
+  // ===========================================================================
+  // Current record
+  // ===========================================================================
+
+  logic                  current_valid_r;
+  logic [   ALLOC_W-1:0] current_alloc_r;
+  logic [     ONU_W-1:0] current_onu_r;
+  logic                  current_report_r;
+  logic                  current_first_r;
+  logic                  current_last_r;
+  logic [    WORD_W-1:0] current_size_r;
+  logic                  current_mgmt_r;
+  logic [    WORD_W-1:0] current_overhead_r;
+  logic [    WORD_W-1:0] current_header_r;
+  logic [     EQD_W-1:0] current_offset_r;
+  logic [ PROFILE_W-1:0] current_profile_r;
+  logic [POSITION_W-1:0] need_mgmt_r;
+  logic [POSITION_W-1:0] need_fresh_r;
+  logic [POSITION_W-1:0] least_mgmt_r;
+  logic [POSITION_W-1:0] least_fresh_r;
+  logic                  current_done;
+  logic                  current_load;
+
+  assign current_load = i_enable && staged_pop_valid && !staged_head_stale
+      && (!current_valid_r || current_done) && (state_r == STATE_PLACE) && !stop;
+  assign staged_pop_ready = i_enable && (staged_head_stale || current_load);
+
+  // ===========================================================================
+  // Placement step
+  // ===========================================================================
+
+  logic                  continues;
+  logic [    WORD_W-1:0] header;
+  logic [POSITION_W-1:0] need;
+  logic [POSITION_W-1:0] least;
+  logic [POSITION_W-1:0] cursor_r;
+  logic                  open_r;
+  logic [POSITION_W-1:0] rx_position;
+  logic [POSITION_W-1:0] burst_end;
+  logic [POSITION_W-1:0] limit;
+  logic                  fits;
+  logic                  cut_fits;
+  logic                  decide;
+  logic [    WORD_W-1:0] cut_words;
+  logic [POSITION_W-1:0] rest_words;
+  logic [    WORD_W-1:0] carried_size;
+  logic                  dropping_r;
+  logic                  fault_seen_r;
+
+  assign continues = open_r && !current_first_r;
+  assign header = continues ? '0 : (current_mgmt_r ? current_header_r : current_overhead_r);
+  assign need      = continues ? POSITION_W'(current_size_r) :
+      (current_mgmt_r ? need_mgmt_r : need_fresh_r);
+  assign least     = continues ? POSITION_W'(min_grant_r) :
+      (current_mgmt_r ? least_mgmt_r : least_fresh_r);
+
+  assign limit = item_valid ? POSITION_W'(item.span_start) : FRAME_END;
+  assign rx_position = cursor_r + POSITION_W'(header);
+  assign burst_end = cursor_r + need;
+  assign fits = burst_end <= limit;
+  assign cut_fits = (cursor_r + least) <= limit;
+  assign decide = item_valid || items_done;
+
+  assign cut_words = WORD_W'(limit - rx_position);
+  assign rest_words = burst_end - limit;
+  assign carried_size = (rest_words > POSITION_W'(min_grant_r)) ? WORD_W'(rest_words) : min_grant_r;
+
+  // ===========================================================================
+  // Entry hold and write register
+  // ===========================================================================
+
+  // An entry waits in the hold register until the next entry shows whether
+  // it ends its burst.
+  logic                      hold_valid_r;
+  list_entry_t               hold_r;
+  logic        [ENTRY_W-1:0] hold_index_r;
+  logic                      write_valid_r;
+  list_entry_t               write_entry_r;
+  logic        [ENTRY_W-1:0] write_index_r;
+  logic        [COUNT_W-1:0] entries_r;
+  logic                      write_free;
+  logic                      emit_ready;
+  logic                      emit;
+  list_entry_t               emit_entry;
+  logic                      overflow;
+
+  assign write_free = !write_valid_r || i_list_write_ready;
+  assign emit_ready = !hold_valid_r || write_free;
+  assign overflow   = emit && (entries_r == FULL_LIST);
+
+  list_entry_t dynamic_entry;
+
+  always_comb begin
+    dynamic_entry                      = '0;
+    dynamic_entry.grant.frame_tag      = count_r[TAG_W-1:0];
+    dynamic_entry.grant.kind           = GRANT_DYNAMIC;
+    dynamic_entry.grant.first_of_burst = !continues;
+    dynamic_entry.grant.mgmt           = current_mgmt_r;
+    dynamic_entry.grant.report         = fits && current_report_r;
+    dynamic_entry.grant.profile        = current_profile_r;
+    dynamic_entry.grant.size           = fits ? current_size_r : cut_words;
+    dynamic_entry.grant.start          = transmit_start(WORD_W'(rx_position), current_offset_r);
+    dynamic_entry.grant.onu            = current_onu_r;
+    dynamic_entry.grant.alloc          = current_alloc_r;
+    dynamic_entry.rx_position          = WORD_W'(rx_position);
+  end
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  logic   take_item;
+  logic   place_whole;
+  logic   place_cut;
+  logic   truncate;
+  logic   fault_now;
+  state_e state_nxt;
+
+  always_comb begin
+    state_nxt    = state_r;
+    emit         = 1'b0;
+    emit_entry   = item.entry;
+    take_item    = 1'b0;
+    current_done = 1'b0;
+    place_whole  = 1'b0;
+    place_cut    = 1'b0;
+    truncate     = 1'b0;
+
+    case (state_r)
+      STATE_PLACE: begin
+        if (item_valid && !item.blocking) begin
+          emit      = emit_ready;
+          take_item = emit_ready;
+        end else if (current_valid_r) begin
+          if ((current_size_r == '0) || dropping_r) begin
+            current_done = 1'b1;
+          end else if (decide) begin
+            if (fits) begin
+              emit         = emit_ready;
+              emit_entry   = dynamic_entry;
+              place_whole  = emit_ready;
+              current_done = emit_ready;
+            end else if (item_valid && cut_fits) begin
+              emit       = emit_ready;
+              emit_entry = dynamic_entry;
+              place_cut  = emit_ready;
+            end else if (item_valid) begin
+              emit      = emit_ready;
+              take_item = emit_ready;
+            end else begin
+              truncate     = 1'b1;
+              current_done = 1'b1;
+            end
+          end
+        end
+        if (current_done && current_last_r) begin
+          state_nxt = STATE_FLUSH;
+        end else if (place_cut) begin
+          state_nxt = STATE_JUMP;
+        end
+      end
+      STATE_JUMP: begin
+        emit      = emit_ready;
+        take_item = emit_ready;
+        if (emit_ready) begin
+          state_nxt = STATE_PLACE;
+        end
+      end
+      STATE_FLUSH: begin
+        if (item_valid) begin
+          emit      = emit_ready;
+          take_item = emit_ready;
+        end else if (items_done) begin
+          state_nxt = STATE_CLOSE;
+        end
+      end
+      STATE_CLOSE: begin
+        if (!hold_valid_r && !write_valid_r) begin
+          state_nxt = STATE_IDLE;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (!i_enable) begin
+      emit         = 1'b0;
+      take_item    = 1'b0;
+      current_done = 1'b0;
+      place_whole  = 1'b0;
+      place_cut    = 1'b0;
+      truncate     = 1'b0;
+      state_nxt    = state_r;
+    end
+  end
+
+  assign item_ready = take_item;
+  assign fault_now  = truncate || overflow;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= STATE_IDLE;
+      epoch_r         <= 1'b0;
+      walk_start_r    <= 1'b0;
+      current_valid_r <= 1'b0;
+      cursor_r        <= '0;
+      open_r          <= 1'b0;
+      dropping_r      <= 1'b0;
+      fault_seen_r    <= 1'b0;
+      hold_valid_r    <= 1'b0;
+      write_valid_r   <= 1'b0;
+      entries_r       <= '0;
+    end else if (i_enable) begin
+      walk_start_r <= solve_begin;
+      if (solve_begin) begin
+        state_r         <= STATE_PLACE;
+        epoch_r         <= !epoch_r;
+        current_valid_r <= 1'b0;
+        cursor_r        <= '0;
+        open_r          <= 1'b0;
+        dropping_r      <= 1'b0;
+        fault_seen_r    <= 1'b0;
+        hold_valid_r    <= 1'b0;
+        write_valid_r   <= 1'b0;
+        entries_r       <= '0;
+      end else if (stop) begin
+        state_r         <= STATE_IDLE;
+        current_valid_r <= 1'b0;
+        hold_valid_r    <= 1'b0;
+        write_valid_r   <= 1'b0;
+      end else begin
+        state_r <= state_nxt;
+
+        // Cursor and burst state
+        if (place_whole) begin
+          cursor_r <= burst_end;
+          open_r   <= 1'b1;
+        end
+        if (take_item && item.blocking) begin
+          cursor_r <= POSITION_W'(item.span_end);
+          open_r   <= 1'b0;
+        end
+        if (place_cut) begin
+          open_r <= 1'b0;
+        end
+        if (truncate) begin
+          dropping_r <= 1'b1;
+        end
+        if (fault_now) begin
+          fault_seen_r <= 1'b1;
+        end
+
+        // Current record
+        if (current_load) begin
+          current_valid_r <= 1'b1;
+        end else if (current_done) begin
+          current_valid_r <= 1'b0;
+        end
+
+        // Hold and write registers
+        if (write_valid_r && i_list_write_ready) begin
+          write_valid_r <= 1'b0;
+        end
+        if (emit && !overflow) begin
+          hold_valid_r <= 1'b1;
+          entries_r    <= entries_r + 1'b1;
+          if (hold_valid_r) begin
+            write_valid_r <= 1'b1;
+          end
+        end
+        if ((state_r == STATE_CLOSE) && hold_valid_r && write_free) begin
+          hold_valid_r  <= 1'b0;
+          write_valid_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      if (current_load) begin
+        current_alloc_r <= staged_head.record.alloc;
+        current_onu_r <= staged_head.record.onu;
+        current_report_r <= staged_head.record.report;
+        current_first_r <= staged_head.record.onu_first;
+        current_last_r <= staged_head.record.last;
+        current_size_r <= staged_head.record.words;
+        current_mgmt_r <= staged_head.record.onu_first && staged_head.record.mgmt;
+        current_overhead_r <= staged_head.overhead;
+        current_header_r <= staged_head.header;
+        current_offset_r <= staged_head.offset;
+        current_profile_r <= staged_head.profile;
+        need_mgmt_r <= POSITION_W'(staged_head.header) + POSITION_W'(staged_head.record.words);
+        need_fresh_r <= POSITION_W'(staged_head.overhead) + POSITION_W'(staged_head.record.words);
+        least_mgmt_r <= POSITION_W'(staged_head.header) + POSITION_W'(min_grant_r);
+        least_fresh_r <= POSITION_W'(staged_head.overhead) + POSITION_W'(min_grant_r);
+      end else begin
+        if (place_cut) begin
+          current_size_r <= carried_size;
+          current_mgmt_r <= 1'b0;
+        end
+        if ((state_r == STATE_JUMP) && take_item) begin
+          need_fresh_r <= POSITION_W'(current_overhead_r) + POSITION_W'(current_size_r);
+        end
+      end
+
+      if (emit && !overflow) begin
+        hold_r       <= emit_entry;
+        hold_index_r <= ENTRY_W'(entries_r);
+        if (hold_valid_r) begin
+          write_entry_r                     <= hold_r;
+          write_entry_r.grant.last_of_burst <= emit_entry.grant.first_of_burst;
+          write_index_r                     <= hold_index_r;
+        end
+      end else if ((state_r == STATE_CLOSE) && hold_valid_r && write_free) begin
+        write_entry_r                     <= hold_r;
+        write_entry_r.grant.last_of_burst <= 1'b1;
+        write_index_r                     <= hold_index_r;
+      end
+    end
+  end
+
+  assign o_list_write       = write_valid_r && i_enable;
+  assign o_list_write_port  = port_r;
+  assign o_list_write_index = write_index_r;
+  assign o_list_write_entry = write_entry_r;
+
+  // ===========================================================================
+  // Completion and faults
+  // ===========================================================================
+
+  logic             done_r;
+  logic [PORTS-1:0] fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r  <= 1'b0;
+      fault_r <= '0;
+    end else if (i_enable) begin
+      done_r  <= (state_r == STATE_CLOSE) && (state_nxt == STATE_IDLE) && !stop && !solve_begin;
+      fault_r <= '0;
+      if (fault_now && !fault_seen_r && !stop && !solve_begin) begin
+        fault_r[PORT_SEL_W'(port_r)] <= 1'b1;
+      end
+    end else begin
+      done_r  <= 1'b0;
+      fault_r <= '0;
+    end
+  end
+
+  assign o_list_done       = done_r;
+  assign o_list_done_port  = port_r;
+  assign o_list_done_count = entries_r;
+  assign o_fault           = fault_r;
+  assign o_busy            = running || done_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_record_held :
+  assert property (@(posedge i_clk) i_rst_n && i_record_valid && !o_record_ready
+                   |=> !i_rst_n || (i_record_valid && $stable(
+      i_record
+  )))
+  else $error("gdb_placer: record valid or data changed before it was taken");
+
+  a_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_list_write && !i_list_write_ready && !stop |=> write_valid_r
+                   && $stable(
+      write_entry_r
+  ) && $stable(
+      write_index_r
+  ))
+  else $error("gdb_placer: list write changed before it was taken");
+
+  a_staged_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_push |-> staged_push_ready)
+  else $error("gdb_placer: lookup pushed into a full FIFO");
+
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) solve_begin |-> !running)
+  else $error("gdb_placer: solve start while a placement runs");
+
+  a_enabled_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running |-> i_enable)
+  else $error("gdb_placer: unit enable low while a placement runs");
+
+  a_no_truncation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !truncate)
+  else $error("gdb_placer: grant of %0d words past the frame end", current_size_r);
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)
+  else $error("gdb_placer: list overflow");
+
+  a_cursor_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cursor_r <= FRAME_END)
+  else $error("gdb_placer: cursor %0d past the frame", cursor_r);
+
+  a_blocking_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   running && item_valid && item.blocking |-> POSITION_W'(item.span_start)
+                   >= cursor_r)
+  else $error("gdb_placer: reserved item behind the cursor");
+
+  a_jump_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == STATE_JUMP) |-> item_valid && item.blocking)
+  else $error("gdb_placer: no reserved item to carry the rest past");
+
+  a_cut_pieces :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_cut |-> cut_words >= min_grant_r)
+  else $error("gdb_placer: cut piece below the minimum grant");
+`endif
+
+endmodule
