@@ -1,0 +1,7 @@
+rtl/gdb_pkg.sv
+rtl/gdb_placement_pkg.sv
+rtl/gdb_ram_sp.sv
+rtl/gdb_ram_1r1w.sv
+rtl/gdb_fifo.sv
+rtl/gdb_grant_output_port.sv
+rtl/gdb_grant_output.sv
