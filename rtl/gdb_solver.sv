@@ -160,6 +160,7 @@ module gdb_solver
         .i_start         (cutoff[port]),
         .i_count         (i_frame_status[port].count),
         .i_min_grant     (i_port_cfg[port].min_grant),
+        .i_mgmt_words    (i_port_cfg[port].mgmt_words),
         .i_serial_size   (i_port_cfg[port].serial_size),
         .i_ranging_size  (i_port_cfg[port].ranging_size),
         .i_poll_slots    (i_port_cfg[port].poll_slots),

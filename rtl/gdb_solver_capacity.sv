@@ -17,6 +17,7 @@ module gdb_solver_capacity
     input  logic                              i_start,
     input  logic           [       SFC_W-1:0] i_count,
     input  logic           [      WORD_W-1:0] i_min_grant,
+    input  logic           [             7:0] i_mgmt_words,
     input  logic           [      WORD_W-1:0] i_serial_size,
     input  logic           [      WORD_W-1:0] i_ranging_size,
     input  logic           [   SETTING_W-1:0] i_poll_slots,
@@ -146,7 +147,7 @@ module gdb_solver_capacity
       split_words_r <= '0;
       windows_r     <= '0;
       splits_r      <= '0;
-      split_unit_r  <= max_overhead + i_min_grant - 1'b1;
+      split_unit_r  <= max_overhead + WORD_W'(i_mgmt_words) + i_min_grant - 1'b1;
     end else if (entry_valid_r) begin
       if (i_window_entry.enable) begin
         windows_r <= windows_r + 1'b1;

@@ -88,7 +88,7 @@ class port_setup;
   // exactly free words
   function void set_free(int unsigned free);
     int unsigned unit;
-    unit = max_overhead() + cfg.min_grant - 1;
+    unit = max_overhead() + cfg.mgmt_words + cfg.min_grant - 1;
     windows[0] = '0;
     windows[0].enable = 1'b1;
     windows[0].start = 16'd0;
@@ -222,7 +222,7 @@ class solver_model;
     tag = n % 16;
 
     // Free capacity and extra-only entries
-    unit = s.max_overhead() + s.cfg.min_grant - 1;
+    unit = s.max_overhead() + s.cfg.mgmt_words + s.cfg.min_grant - 1;
     reserved = 0;
     windows = 0;
     splits = 0;
