@@ -1,0 +1,1512 @@
+// =============================================================================
+// tb_regs.sv : register and tables unit test against a reference model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+// =============================================================================
+// Reference model of one port's shadow bank and its commit checks
+// =============================================================================
+
+class regs_port_model;
+
+  localparam int FRAME = 38880;
+  localparam int GRANTS = 256;
+  localparam int ALLOCS = 512;
+  localparam int ONUS = 128;
+  localparam int WINDOWS = 64;
+  localparam int PROFILES = 4;
+  localparam int BUDGET = 6000;
+
+  bit [31:0] settings      [      11];
+  bit [31:0] profile       [PROFILES];
+  bit [31:0] onu           [    ONUS];
+  bit [31:0] sla           [  ALLOCS] [5];
+  bit [31:0] window        [ WINDOWS] [2];
+
+  // Live state seen by the check of live delays
+  bit [16:0] live_eqd      [    ONUS];
+  bit        live_ranged   [    ONUS];
+
+  // Outcome of the last check
+  int        error;
+  int        entry;
+  int        serial_start;
+  int        ranging_start;
+  int        ce_words      [  ALLOCS];
+
+  function new();
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (settings[i]) settings[i] = 0;
+    foreach (profile[i]) profile[i] = 0;
+    foreach (onu[i]) onu[i] = 0;
+    foreach (sla[i, w]) sla[i][w] = 0;
+    foreach (window[i, w]) window[i][w] = 0;
+    foreach (live_eqd[i]) begin
+      live_eqd[i]    = 0;
+      live_ranged[i] = 0;
+    end
+  endfunction
+
+  function int overhead(int p);
+    return profile[p][7:0] + profile[p][15:8] + profile[p][23:16];
+  endfunction
+
+  function int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // First fit over sorted intervals, from the specification's placement rule
+  function int place(int offset, int size, int starts[$], int ends[$]);
+    int candidate;
+    bit moved;
+    candidate = offset;
+    do begin
+      moved = 0;
+      foreach (starts[i]) begin
+        if ((starts[i] < candidate + size) && (ends[i] > candidate)) begin
+          candidate = ends[i];
+          moved     = 1;
+        end
+      end
+    end while (moved);
+    return candidate;
+  endfunction
+
+  function void fail(int code, int index);
+    if (error == 0) begin
+      error = code;
+      entry = index;
+    end
+  endfunction
+
+  function void check();
+    int cutoff, deadline, eqd_max, min_grant, report_words, mgmt_words;
+    int poll_log2, assured_poll_log2, poll_slots, probe_words, discovery_period;
+    int serial_offset, serial_size, ranging_offset, ranging_size;
+    int h_max, period_max, window_count, assured_count;
+    longint assured_sum, onu_cost, guarantee;
+    bit has_assured[  ONUS];
+    bit has_window [ALLOCS];
+    int previous_start, previous_end;
+    bit previous_valid;
+    int starts[$];
+    int ends[$];
+
+    error             = 0;
+    entry             = 0;
+    serial_start      = 0;
+    ranging_start     = 0;
+
+    cutoff            = settings[1][15:0];
+    deadline          = settings[1][31:16];
+    eqd_max           = settings[2][16:0];
+    min_grant         = settings[3][15:0];
+    report_words      = settings[3][23:16];
+    mgmt_words        = settings[3][31:24];
+    poll_log2         = settings[4][3:0];
+    assured_poll_log2 = settings[4][7:4];
+    poll_slots        = settings[4][15:8];
+    probe_words       = settings[5][15:0];
+    discovery_period  = settings[6][7:0];
+    serial_offset     = settings[7][15:0];
+    serial_size       = settings[7][31:16];
+    ranging_offset    = settings[8][15:0];
+    ranging_size      = settings[8][31:16];
+
+    if (!settings[0][0]) return;
+
+    // Settings
+    if ((cutoff == 0) || (deadline < cutoff + BUDGET)) fail(1, 0);
+    else if (deadline > FRAME - GRANTS) fail(2, 0);
+    else if (assured_poll_log2 > poll_log2) fail(3, 0);
+    else if (min_grant == 0) fail(4, 0);
+    else if ((discovery_period != 0) && ((serial_size == 0) || (ranging_size == 0))) fail(5, 0);
+    if (error != 0) return;
+
+    h_max = 0;
+    for (int p = 0; p < PROFILES; p++) if (overhead(p) > h_max) h_max = overhead(p);
+
+    // ONUs
+    for (int o = 0; o < ONUS; o++) begin
+      bit enabled;
+      int wake_log2, wake_phase;
+      enabled    = onu[o][31];
+      wake_log2  = onu[o][19:16];
+      wake_phase = onu[o][15:8];
+      if (live_ranged[o] && (live_eqd[o] > eqd_max)) fail(6, o);
+      else if (enabled && (overhead(onu[o][1:0]) == 0)) fail(7, o);
+      else if (enabled && ((wake_log2 > 8) || (wake_phase >= (1 << wake_log2)))) fail(8, o);
+      if (error != 0) return;
+    end
+
+    // Allocations
+    assured_sum   = 0;
+    onu_cost      = 0;
+    assured_count = 0;
+    foreach (has_assured[o]) has_assured[o] = 0;
+    for (int a = 0; a < ALLOCS; a++) begin
+      int o, tier, weight, rate;
+      if (!sla[a][0][31]) continue;
+      o      = sla[a][0][22:16];
+      tier   = sla[a][0][29:28];
+      weight = sla[a][3][31:24];
+      rate   = sla[a][2][15:0];
+      if (!onu[o][31]) fail(9, a);
+      else if ((tier == 3) || ((tier != 0) && (weight == 0))) fail(10, a);
+      if (error != 0) return;
+      assured_sum += rate;
+      if (rate != 0) begin
+        assured_count++;
+        if (!has_assured[o]) begin
+          has_assured[o] = 1;
+          onu_cost += overhead(onu[o][1:0]) + mgmt_words;
+        end
+      end
+    end
+
+    // Windows
+    foreach (has_window[a]) has_window[a] = 0;
+    previous_valid = 0;
+    previous_start = 0;
+    previous_end   = 0;
+    period_max     = 0;
+    window_count   = 0;
+    foreach (ce_words[a]) ce_words[a] = -1;
+    for (int w = 0; w < WINDOWS; w++) begin
+      int start, size, alloc, phase, period, kind, o, payload, circuits;
+      if (!window[w][1][31]) continue;
+      start  = window[w][0][15:0];
+      size   = window[w][0][31:16];
+      alloc  = window[w][1][8:0];
+      phase  = window[w][1][22:16];
+      period = window[w][1][26:24];
+      kind   = window[w][1][30];
+      if (!sla[alloc][0][31]) begin
+        fail(11, w);
+        return;
+      end
+      o        = sla[alloc][0][22:16];
+      circuits = sla[alloc][0][7:0];
+      payload  = sla[alloc][4][15:0];
+      if ((kind == 0) && (circuits != 0)) begin
+        // Bytes of P frames of E1, plus the packet overhead, in words
+        payload = circuits * ceil_div(32 * (1 << period) + sla[alloc][0][15:8], 4);
+      end
+      if (window[w][1][15:9] != o) fail(12, w);
+      else if (has_window[alloc]) fail(13, w);
+      else if (phase >= (1 << period)) fail(14, w);
+      else if (previous_valid && (start < previous_start)) fail(15, w);
+      else if (previous_valid && (start < previous_end)) fail(16, w);
+      else if (start + size > FRAME) fail(17, w);
+      else if (size < overhead(onu[o][1:0]) + payload) fail(18, w);
+      if (error != 0) return;
+      ce_words[alloc]   = ((kind == 0) && (circuits != 0)) ? ((payload > 65535) ? 65535 : payload) : 0;
+      has_window[alloc] = 1;
+      previous_valid = 1;
+      previous_start = start;
+      previous_end = start + size;
+      window_count++;
+      if (period > period_max) period_max = period;
+      starts.push_back(start);
+      ends.push_back(start + size);
+    end
+
+    // Discovery windows
+    if (discovery_period != 0) begin
+      serial_start = place(serial_offset, serial_size, starts, ends);
+      if (serial_start + serial_size > FRAME) begin
+        fail(19, 0);
+        return;
+      end
+      starts.push_back(serial_start);
+      ends.push_back(serial_start + serial_size);
+      ranging_start = place(ranging_offset, ranging_size, starts, ends);
+      if (ranging_start + ranging_size > FRAME) begin
+        fail(19, 1);
+        return;
+      end
+    end
+
+    // Free capacity and slots of every frame phase
+    guarantee = assured_sum + onu_cost +
+        longint'(poll_slots) * ((report_words > probe_words ? report_words : probe_words) +
+                                h_max + mgmt_words);
+    for (int n = 0; n < (1 << period_max); n++) begin
+      longint reserved, free_words;
+      int runs, open, entries;
+      bit run_valid;
+      int run_end;
+      reserved  = 0;
+      runs      = 0;
+      run_valid = 0;
+      run_end   = 0;
+      for (int w = 0; w < WINDOWS; w++) begin
+        int start, size, phase, period;
+        if (!window[w][1][31]) continue;
+        start  = window[w][0][15:0];
+        size   = window[w][0][31:16];
+        phase  = window[w][1][22:16];
+        period = window[w][1][26:24];
+        if ((n % (1 << period)) != phase) continue;
+        reserved += size;
+        if (!(run_valid && (start == run_end))) runs++;
+        run_valid = 1;
+        run_end   = start + size;
+      end
+      open = (discovery_period != 0) ? 2 : 0;
+      free_words = FRAME - reserved - ((discovery_period != 0) ? serial_size + ranging_size : 0) -
+                   longint'(runs + open) * (h_max + mgmt_words + min_grant - 1);
+      entries = window_count + runs + open + open + assured_count + poll_slots;
+      if (guarantee > free_words) fail(20, n);
+      else if (entries > GRANTS) fail(21, n);
+      if (error != 0) return;
+    end
+  endfunction
+
+endclass
+
+// =============================================================================
+// Testbench
+// =============================================================================
+
+module tb_regs;
+
+  import gdb_pkg::*;
+
+  localparam int P = NUM_PORTS;
+  localparam int LIVE_READS = 4;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int SWEEP = 512;
+  localparam int TIMEOUT = 8192;
+
+  localparam int ADDR_ID = 'h00000;
+  localparam int ADDR_VERSION = 'h00004;
+  localparam int ADDR_SIZES0 = 'h00008;
+  localparam int ADDR_SIZES1 = 'h0000C;
+  localparam int ADDR_SIZES2 = 'h00010;
+  localparam int ADDR_STATUS = 'h00014;
+  localparam int ADDR_GLOBAL_IRQ = 'h00020;
+  localparam int ADDR_GLOBAL_IRQ_MASK = 'h00024;
+  localparam int ADDR_MALFORMED_HINTS = 'h00028;
+  localparam int ADDR_ACTIVITY_CLEAR = 'h00030;
+  localparam int ADDR_ACTIVITY = 'h00100;
+
+  localparam int OFF_ENABLE = 'h000;
+  localparam int OFF_PLACED = 'h030;
+  localparam int OFF_EQD_LIMIT = 'h034;
+  localparam int OFF_PORT_STATUS = 'h038;
+  localparam int OFF_RANGING_RESULT = 'h03C;
+  localparam int OFF_COMMIT = 'h040;
+  localparam int OFF_COMMIT_STATUS = 'h044;
+  localparam int OFF_RANGING_COMMAND = 'h048;
+  localparam int OFF_IRQ_STATUS = 'h050;
+  localparam int OFF_IRQ_MASK = 'h054;
+  localparam int OFF_EVENT_COUNT = 'h080;
+  localparam int OFF_PROFILE = 'h100;
+  localparam int OFF_ONU = 'h400;
+  localparam int OFF_WINDOW = 'h600;
+  localparam int OFF_LIVE = 'h800;
+  localparam int OFF_SUPERVISOR = 'hC00;
+  localparam int OFF_OCCUPANCY = 'h1000;
+  localparam int OFF_SLA = 'h4000;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  logic psel, penable, pwrite;
+  logic [19:0] paddr;
+  logic [31:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready, pslverr, irq;
+
+  logic init_sweep, init_done;
+  logic [8:0] init_address;
+
+  frame_status_t [P-1:0] frame_status;
+  logic [P-1:0] solve_busy;
+  logic tables_awake;
+
+  port_cfg_t [P-1:0] port_cfg;
+  profile_entry_t [P-1:0][PROFILES_PER_PORT-1:0] profiles;
+  logic [P-1:0] bank_swap, commit_busy;
+  logic [P-1:0][ALLOCS_PER_PORT-1:0] alloc_enable, alloc_assured;
+  logic [P-1:0][EQD_W-1:0] eqd_limit;
+
+  logic sla_read_valid;
+  logic [PORT_W-1:0] sla_read_port;
+  logic [ALLOC_W-1:0] sla_read_alloc;
+  sla_entry_t sla_read_data;
+  logic [1:0] onu_read_valid, window_read_valid;
+  logic [1:0][PORT_W-1:0] onu_read_port, window_read_port;
+  logic [1:0][ONU_W-1:0] onu_read_index;
+  logic [1:0][WINDOW_W-1:0] window_read_index;
+  onu_entry_t [1:0] onu_read_data;
+  window_entry_t [1:0] window_read_data;
+
+  logic [LIVE_READS-1:0] live_read_valid;
+  logic [LIVE_READS-1:0][PORT_W-1:0] live_read_port;
+  logic [LIVE_READS-1:0][ONU_W-1:0] live_read_onu;
+  onu_live_t [LIVE_READS-1:0] live_read_data;
+  logic [P-1:0] ranging_write_valid, ranging_write_ready, ranging_write_ranged;
+  logic [P-1:0][ONU_W-1:0] ranging_write_onu, wake_write_onu;
+  logic [P-1:0][EQD_W-1:0] ranging_write_eqd;
+  logic [P-1:0] wake_write_valid, wake_write_ready, wake_write_awake;
+
+  logic [P-1:0] ranging_command_valid, ranging_command_ready;
+  logic [ONU_W-1:0] ranging_command_onu;
+  logic [P-1:0][31:0] ranging_result;
+  logic [P-1:0][11:0] event_in;
+  logic malformed_hint;
+
+  logic host_read_valid;
+  logic [2:0] host_read_target;
+  logic [PORT_W-1:0] host_read_port;
+  logic [8:0] host_read_index;
+  logic host_read_word;
+  logic [4:0] host_read_done;
+  logic [4:0][31:0] host_read_data;
+  logic activity_clear;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  gdb_regs u_dut (
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_psel                 (psel),
+      .i_penable              (penable),
+      .i_pwrite               (pwrite),
+      .i_paddr                (paddr),
+      .i_pwdata               (pwdata),
+      .i_pstrb                (pstrb),
+      .i_pprot                (pprot),
+      .o_prdata               (prdata),
+      .o_pready               (pready),
+      .o_pslverr              (pslverr),
+      .o_irq                  (irq),
+      .o_init_sweep           (init_sweep),
+      .o_init_address         (init_address),
+      .o_init_done            (init_done),
+      .i_frame_status         (frame_status),
+      .i_solve_busy           (solve_busy),
+      .i_tables_awake         (tables_awake),
+      .o_port_cfg             (port_cfg),
+      .o_profiles             (profiles),
+      .o_bank_swap            (bank_swap),
+      .o_commit_busy          (commit_busy),
+      .o_alloc_enable         (alloc_enable),
+      .o_alloc_assured        (alloc_assured),
+      .o_eqd_limit            (eqd_limit),
+      .i_sla_read_valid       (sla_read_valid),
+      .i_sla_read_port        (sla_read_port),
+      .i_sla_read_alloc       (sla_read_alloc),
+      .o_sla_read_data        (sla_read_data),
+      .i_onu_read_valid       (onu_read_valid),
+      .i_onu_read_port        (onu_read_port),
+      .i_onu_read_index       (onu_read_index),
+      .o_onu_read_data        (onu_read_data),
+      .i_window_read_valid    (window_read_valid),
+      .i_window_read_port     (window_read_port),
+      .i_window_read_index    (window_read_index),
+      .o_window_read_data     (window_read_data),
+      .i_live_read_valid      (live_read_valid),
+      .i_live_read_port       (live_read_port),
+      .i_live_read_onu        (live_read_onu),
+      .o_live_read_data       (live_read_data),
+      .i_ranging_write_valid  (ranging_write_valid),
+      .o_ranging_write_ready  (ranging_write_ready),
+      .i_ranging_write_onu    (ranging_write_onu),
+      .i_ranging_write_eqd    (ranging_write_eqd),
+      .i_ranging_write_ranged (ranging_write_ranged),
+      .i_wake_write_valid     (wake_write_valid),
+      .o_wake_write_ready     (wake_write_ready),
+      .i_wake_write_onu       (wake_write_onu),
+      .i_wake_write_awake     (wake_write_awake),
+      .o_ranging_command_valid(ranging_command_valid),
+      .i_ranging_command_ready(ranging_command_ready),
+      .o_ranging_command_onu  (ranging_command_onu),
+      .i_ranging_result       (ranging_result),
+      .i_event                (event_in),
+      .i_malformed_hint       (malformed_hint),
+      .o_host_read_valid      (host_read_valid),
+      .o_host_read_target     (host_read_target),
+      .o_host_read_port       (host_read_port),
+      .o_host_read_index      (host_read_index),
+      .o_host_read_word       (host_read_word),
+      .i_host_read_done       (host_read_done),
+      .i_host_read_data       (host_read_data),
+      .o_activity_clear       (activity_clear)
+  );
+
+  // ===========================================================================
+  // Clock, bookkeeping and checks
+  // ===========================================================================
+
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+  regs_port_model model[P];
+  int host_read_delay;
+  int host_read_wait;
+  int swap_cycle[P];
+  int live_delay_seen;
+  int active_eqd_max[P];
+  int outcome_count[22];
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int port = 0; port < P; port++) begin
+      if (bank_swap[port]) swap_cycle[port] = int'(cycle);
+    end
+  end
+
+  task automatic expect_true(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_regs: %s", what);
+    end
+  endtask
+
+  task automatic expect_equal(longint actual, longint expected, string what);
+    if (actual == expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_regs: %s: got 0x%0h, expected 0x%0h", what, actual, expected);
+    end
+  endtask
+
+  // Inputs change at the falling edge and outputs are sampled there.
+  task automatic step(int cycles = 1);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Owners of the host read windows answer after host_read_delay cycles, or
+  // never when it is negative.
+  always @(negedge clk) begin
+    host_read_done = '0;
+    if (!rst_n || !host_read_valid) begin
+      host_read_wait = 0;
+    end else begin
+      if ((host_read_delay >= 0) && (host_read_wait == host_read_delay)) begin
+        host_read_done[host_read_target] = 1'b1;
+      end
+      host_read_wait++;
+    end
+  end
+
+  always_comb begin
+    for (int target = 0; target < 5; target++) begin
+      host_read_data[target] = {
+        8'(target), 5'(host_read_port), host_read_index, 8'h5A, 1'b0, host_read_word
+      };
+    end
+  end
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+
+  task automatic apb(input bit write, input int address, input logic [31:0] wdata,
+                     input logic [3:0] strobe, output logic [31:0] rdata, output bit error,
+                     output int waits);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = 20'(address);
+    pwdata  = wdata;
+    pstrb   = write ? strobe : 4'h0;
+    step();
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      waits++;
+      step();
+    end
+    rdata = prdata;
+    error = pslverr;
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic write_word(int address, logic [31:0] data, bit expect_error = 0);
+    logic [31:0] rdata;
+    bit error;
+    int waits;
+    apb(1, address, data, 4'hF, rdata, error, waits);
+    expect_equal(error, expect_error, $sformatf("write 0x%05h error", address));
+  endtask
+
+  task automatic read_word(int address, output logic [31:0] data, input bit expect_error = 0);
+    bit error;
+    int waits;
+    apb(0, address, 0, 4'h0, data, error, waits);
+    expect_equal(error, expect_error, $sformatf("read 0x%05h error", address));
+  endtask
+
+  task automatic read_expect(int address, logic [31:0] expected, string what);
+    logic [31:0] data;
+    read_word(address, data);
+    expect_equal(data, expected, what);
+  endtask
+
+  function automatic int port_base(int port);
+    return 'h40000 + port * 'h10000;
+  endfunction
+
+  // ===========================================================================
+  // Shadow bank writes, mirrored in the model
+  // ===========================================================================
+
+  task automatic set_setting(int port, int word, logic [31:0] value);
+    logic [31:0] masks[11] = '{
+        32'h1,
+        32'hFFFFFFFF,
+        32'h1FFFF,
+        32'hFFFFFFFF,
+        32'hFFFFFF,
+        32'hFFFF,
+        32'hFFFF,
+        32'hFFFFFFFF,
+        32'hFFFFFFFF,
+        32'hFFFFFF,
+        32'hFF
+    };
+    write_word(port_base(port) + 4 * word, value);
+    model[port].settings[word] = value & masks[word];
+  endtask
+
+  task automatic set_profile(int port, int index, int guard, int preamble, int delimiter);
+    logic [31:0] value;
+    value = {8'd0, 8'(delimiter), 8'(preamble), 8'(guard)};
+    write_word(port_base(port) + OFF_PROFILE + 4 * index, value);
+    model[port].profile[index] = value;
+  endtask
+
+  task automatic set_onu(int port, int index, bit enable, int profile, int wake_log2 = 0,
+                         int wake_phase = 0);
+    logic [31:0] value;
+    value = {enable, 11'd0, 4'(wake_log2), 8'(wake_phase), 6'd0, 2'(profile)};
+    write_word(port_base(port) + OFF_ONU + 4 * index, value);
+    model[port].onu[index] = value;
+  endtask
+
+  task automatic set_sla(int port, int alloc, bit enable, int onu, int tier = 0, int weight = 0,
+                         int assured_rate = 0, int fixed_words = 0, int circuits = 0,
+                         int ce_overhead = 0);
+    logic [31:0] words[5];
+    words[0] = {enable, 1'b1, 2'(tier), 5'd0, 7'(onu), 8'(ce_overhead), 8'(circuits)};
+    words[1] = 32'h0000_1000;
+    words[2] = {16'd2000, 16'(assured_rate)};
+    words[3] = {8'(weight), 4'd0, 20'h2000};
+    words[4] = 32'(fixed_words);
+    for (int w = 0; w < 5; w++) begin
+      write_word(port_base(port) + OFF_SLA + 32 * alloc + 4 * w, words[w]);
+      model[port].sla[alloc][w] = words[w];
+    end
+  endtask
+
+  // The ONU field names the allocation's ONU unless one is given.
+  task automatic set_window(int port, int index, bit enable, int start, int size, int alloc,
+                            int kind = 0, int period = 0, int phase = 0, int onu = -1);
+    logic [31:0] words[2];
+    if (onu < 0) onu = model[port].sla[alloc][0][22:16];
+    words[0] = {16'(size), 16'(start)};
+    words[1] = {enable, 1'(kind), 3'd0, 3'(period), 1'b0, 7'(phase), 7'(onu), 9'(alloc)};
+    for (int w = 0; w < 2; w++) begin
+      write_word(port_base(port) + OFF_WINDOW + 8 * index + 4 * w, words[w]);
+      model[port].window[index][w] = words[w];
+    end
+  endtask
+
+  task automatic set_live(int port, int onu, int eqd, bit ranged, bit expect_error = 0);
+    write_word(port_base(port) + OFF_LIVE + 8 * onu, {7'd0, ranged, 7'd0, 17'(eqd)}, expect_error);
+    if (!expect_error) begin
+      model[port].live_eqd[onu]    = 17'(eqd);
+      model[port].live_ranged[onu] = ranged;
+    end
+  endtask
+
+  // A valid base configuration: timing, profiles, a few ONUs and allocations
+  task automatic base_config(int port);
+    set_setting(port, 0, 1);
+    set_setting(port, 1, {16'd20000, 16'd1000});
+    set_setting(port, 2, 2000);
+    set_setting(port, 3, {8'd2, 8'd1, 16'd4});
+    set_setting(port, 4, {8'd0, 8'd8, 4'd2, 4'd4});
+    set_setting(port, 5, 8);
+    set_setting(port, 6, 0);
+    set_profile(port, 0, 4, 6, 2);
+    set_profile(port, 1, 8, 10, 2);
+    for (int o = 0; o < 4; o++) set_onu(port, o, 1, o % 2);
+    set_sla(port, 0, 1, 0, 1, 10, 500);
+    set_sla(port, 1, 1, 1, 2, 20, 0);
+    set_sla(port, 2, 1, 2, 0, 0, 0, 200);
+    set_sla(port, 3, 1, 3, 0, 0, 0, 0, 2, 16);
+    set_window(port, 0, 1, 100, 300, 2, 0, 0, 0);
+    set_window(port, 1, 1, 400, 200, 3, 0, 1, 1);
+  endtask
+
+  // ===========================================================================
+  // Commit helpers
+  // ===========================================================================
+
+  task automatic commit_status(int port, output int state, output int step_code, output int error,
+                               output int entry);
+    logic [31:0] data;
+    read_word(port_base(port) + OFF_COMMIT_STATUS, data);
+    state     = data[1:0];
+    step_code = data[3:2];
+    error     = data[12:8];
+    entry     = data[24:16];
+  endtask
+
+  task automatic wait_commit(int port, output int state, output int error, output int entry);
+    int step_code;
+    int polls;
+    polls = 0;
+    do begin
+      commit_status(port, state, step_code, error, entry);
+      polls++;
+      if (state == 1) step(50);
+    end while ((state == 1) && (polls < 5000));
+  endtask
+
+  // Commit and compare the outcome with the model. Ports are out of sync, so
+  // a passed commit swaps at once.
+  task automatic commit_and_check(int port, string what);
+    int state, error, entry;
+    model[port].check();
+    write_word(port_base(port) + OFF_COMMIT, 1);
+    wait_commit(port, state, error, entry);
+    expect_equal(state, (model[port].error == 0) ? 2 : 3, {what, ": commit state"});
+    expect_equal(error, model[port].error, {what, ": error code"});
+    if (model[port].error == 0) active_eqd_max[port] = model[port].settings[2][16:0];
+    outcome_count[model[port].error]++;
+    expect_equal(entry, model[port].entry, {what, ": failing entry"});
+  endtask
+
+  task automatic expect_rejection(int port, int code, int entry, string what);
+    model[port].check();
+    expect_equal(model[port].error, code, {what, ": model error code"});
+    expect_equal(model[port].entry, entry, {what, ": model entry"});
+    commit_and_check(port, what);
+  endtask
+
+  // ===========================================================================
+  // Datapath reads of the active bank
+  // ===========================================================================
+
+  task automatic read_active_onu(int port, int index, output onu_entry_t data);
+    onu_read_valid[1] = 1'b1;
+    onu_read_port[1]  = PORT_W'(port);
+    onu_read_index[1] = ONU_W'(index);
+    step();
+    onu_read_valid[1] = 1'b0;
+    data              = onu_read_data[1];
+  endtask
+
+  task automatic read_active_window(int port, int index, output window_entry_t data);
+    window_read_valid[0] = 1'b1;
+    window_read_port[0]  = PORT_W'(port);
+    window_read_index[0] = WINDOW_W'(index);
+    step();
+    window_read_valid[0] = 1'b0;
+    data                 = window_read_data[0];
+  endtask
+
+  task automatic read_active_sla(int port, int alloc, output sla_entry_t data);
+    sla_read_valid = 1'b1;
+    sla_read_port  = PORT_W'(port);
+    sla_read_alloc = ALLOC_W'(alloc);
+    step();
+    sla_read_valid = 1'b0;
+    step();
+    data = sla_read_data;
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  task automatic drive_idle();
+    psel                  = 1'b0;
+    penable               = 1'b0;
+    pwrite                = 1'b0;
+    paddr                 = '0;
+    pwdata                = '0;
+    pstrb                 = '0;
+    pprot                 = 3'b010;
+    frame_status          = '0;
+    solve_busy            = '0;
+    tables_awake          = 1'b0;
+    sla_read_valid        = 1'b0;
+    sla_read_port         = '0;
+    sla_read_alloc        = '0;
+    onu_read_valid        = '0;
+    onu_read_port         = '0;
+    onu_read_index        = '0;
+    window_read_valid     = '0;
+    window_read_port      = '0;
+    window_read_index     = '0;
+    live_read_valid       = '0;
+    live_read_port        = '0;
+    live_read_onu         = '0;
+    ranging_write_valid   = '0;
+    ranging_write_onu     = '0;
+    ranging_write_eqd     = '0;
+    ranging_write_ranged  = '0;
+    wake_write_valid      = '0;
+    wake_write_onu        = '0;
+    wake_write_awake      = '0;
+    ranging_command_ready = '1;
+    ranging_result        = '0;
+    event_in              = '0;
+    malformed_hint        = 1'b0;
+  endtask
+
+  task automatic do_reset(int cycles, bit wait_sweep = 1);
+    rst_n = 1'b0;
+    drive_idle();
+    step(cycles);
+    rst_n = 1'b1;
+    foreach (model[port]) model[port].clear();
+    foreach (active_eqd_max[port]) active_eqd_max[port] = 0;
+    if (wait_sweep) step(SWEEP + 2);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // Reset values, the sweep and the first access after it
+  task automatic test_reset_and_sweep();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    longint start_cycle;
+
+    rst_n = 1'b0;
+    drive_idle();
+    step(3);
+    rst_n = 1'b1;
+    foreach (model[port]) model[port].clear();
+    start_cycle = cycle;
+
+    // An access held through the sweep completes in cycle 513
+    step(100);
+    apb(0, ADDR_STATUS, 0, 0, data, error, waits);
+    expect_equal(data[0], 1, "ready after the sweep");
+    expect_equal(waits, SWEEP - 100, "wait states until the sweep ends");
+    expect_true(init_done && !init_sweep, "sweep done");
+
+    read_expect(ADDR_ID, 32'h4744_4241, "block id");
+    read_expect(ADDR_VERSION, 32'h0001_0000, "version");
+    read_expect(ADDR_SIZES0, {8'd0, 8'd64, 8'd4, 8'd4}, "sizes 0");
+    read_expect(ADDR_SIZES1, {16'd128, 16'd512}, "sizes 1");
+    read_expect(ADDR_SIZES2, {16'd256, 16'd38880}, "sizes 2");
+    for (int port = 0; port < P; port++) begin
+      read_expect(port_base(port) + OFF_COMMIT_STATUS, 0, "commit idle after reset");
+      read_expect(port_base(port) + 4, 0, "timing reset value");
+      read_expect(port_base(port) + OFF_SLA + 32 * 511 + 4 * 2, 0, "SLA swept");
+      read_expect(port_base(port) + OFF_LIVE + 8 * 127, 0, "live state reset");
+      read_expect(port_base(port) + OFF_IRQ_MASK, 0, "mask reset");
+    end
+    expect_true(port_cfg == '0, "active settings reset");
+  endtask
+
+  // Decoder outcomes and byte strobes
+  task automatic test_decoder();
+    logic [31:0] data;
+    bit error;
+    int waits;
+
+    apb(0, 'h00018, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "unmapped global word");
+    apb(0, port_base(0) + 'h8000, 0, 0, data, error, waits);
+    expect_true(error, "unmapped port half");
+    apb(0, 'h80000, 0, 0, data, error, waits);
+    expect_true(error, "unmapped top quarter");
+    apb(0, port_base(0) + OFF_SLA + 4 * 5, 0, 0, data, error, waits);
+    expect_true(error, "SLA word 5 unmapped");
+    apb(1, ADDR_ID, 1, 4'hF, data, error, waits);
+    expect_true(error, "write to a read-only register");
+    apb(1, port_base(1) + OFF_OCCUPANCY, 1, 4'hF, data, error, waits);
+    expect_true(error, "write to a read-only window");
+    apb(0, port_base(0) + OFF_COMMIT, 0, 0, data, error, waits);
+    expect_true(!error && (data == 0), "write-only register reads 0");
+    apb(1, port_base(0) + OFF_ONU, 32'h8000_0001, 4'h7, data, error, waits);
+    expect_true(error, "partial table write refused");
+    read_expect(port_base(0) + OFF_ONU, 0, "partial table write had no effect");
+    apb(1, port_base(0) + OFF_LIVE, 5, 4'h1, data, error, waits);
+    expect_true(error, "partial live write refused");
+    apb(1, port_base(2) + 4, 32'hAABB_CCDD, 4'h5, data, error, waits);
+    expect_true(!error && (waits == 1), "byte-strobe register write, one wait state");
+    read_expect(port_base(2) + 4, 32'h00BB_00DD, "strobed bytes written");
+    apb(1, port_base(2) + 4, 32'h1122_3344, 4'h0, data, error, waits);
+    read_expect(port_base(2) + 4, 32'h00BB_00DD, "no strobe changes nothing");
+    write_word(port_base(2) + 4, 0);
+    write_word(port_base(0) + 8, 32'hFFFF_FFFF);
+    read_expect(port_base(0) + 8, 32'h0001_FFFF, "eqd_max reserved bits read 0");
+    write_word(port_base(0) + 8, 0);
+    pprot = 3'b111;
+    read_expect(ADDR_ID, 32'h4744_4241, "protection ignored");
+    pprot = 3'b010;
+
+    // Table round trips with masks
+    write_word(port_base(3) + OFF_SLA + 32 * 7, 32'hFFFF_FFFF);
+    read_expect(port_base(3) + OFF_SLA + 32 * 7, 32'hF07F_FFFF, "SLA word 0 mask");
+    write_word(port_base(3) + OFF_SLA + 32 * 7 + 16, 32'hFFFF_FFFF);
+    read_expect(port_base(3) + OFF_SLA + 32 * 7 + 16, 32'h0000_FFFF, "SLA word 4 mask");
+    write_word(port_base(3) + OFF_WINDOW + 8 * 63 + 4, 32'hFFFF_FFFF);
+    read_expect(port_base(3) + OFF_WINDOW + 8 * 63 + 4, 32'hC77F_FFFF, "window word 1 mask");
+    write_word(port_base(3) + OFF_ONU + 4 * 127, 32'hFFFF_FFFF);
+    read_expect(port_base(3) + OFF_ONU + 4 * 127, 32'h800F_FF03, "ONU mask");
+    write_word(port_base(3) + OFF_PROFILE + 12, 32'hFFFF_FFFF);
+    read_expect(port_base(3) + OFF_PROFILE + 12, 32'h00FF_FFFF, "profile mask");
+    apb(0, port_base(3) + OFF_SLA + 32 * 7, 0, 0, data, error, waits);
+    expect_equal(waits, 2, "table read has two wait states");
+    write_word(port_base(3) + OFF_SLA + 32 * 7, 0);
+    write_word(port_base(3) + OFF_SLA + 32 * 7 + 16, 0);
+    write_word(port_base(3) + OFF_WINDOW + 8 * 63 + 4, 0);
+    write_word(port_base(3) + OFF_ONU + 4 * 127, 0);
+    write_word(port_base(3) + OFF_PROFILE + 12, 0);
+  endtask
+
+  // A disabled commit, the swap without frame timing and the copy
+  task automatic test_commit_basic();
+    int state, error, entry;
+    onu_entry_t onu;
+    window_entry_t window;
+    sla_entry_t sla;
+    logic [31:0] data;
+
+    base_config(0);
+    set_setting(0, 0, 0);
+    commit_and_check(0, "disabled port commit");
+    expect_equal(port_cfg[0].enable, 0, "disabled port stays disabled");
+    read_expect(port_base(0) + OFF_PORT_STATUS, 32'h0004_0000, "bank 1 active");
+
+    set_setting(0, 0, 1);
+    commit_and_check(0, "base configuration");
+    expect_equal(port_cfg[0].enable, 1, "port enabled");
+    expect_equal(port_cfg[0].cutoff, 1000, "active cutoff");
+    expect_equal(port_cfg[0].deadline, 20000, "active deadline");
+    expect_equal(profiles[0][1].guard, 8, "active profile");
+    expect_equal(alloc_enable[0][3:0], 4'hF, "active enable bits");
+    expect_equal(alloc_assured[0][3:0], 4'h1, "active assured bits");
+    read_active_onu(0, 3, onu);
+    expect_true(onu.enable && (onu.profile == 1), "active ONU entry");
+    read_active_window(0, 1, window);
+    expect_true(window.enable && (window.start == 400) && (window.phase == 1), "active window");
+    read_active_sla(0, 3, sla);
+    expect_equal(sla.reserved4, 2 * (8 * 2 + 4), "circuit-emulation size");
+    expect_equal(sla.ce_circuits, 2, "active SLA entry");
+    read_expect(port_base(0) + OFF_SLA + 32 * 3 + 16, 0, "size hidden from the host");
+
+    // The copy leaves the shadow equal to the active bank
+    read_expect(port_base(0) + OFF_WINDOW + 8, {16'd200, 16'd400}, "shadow after copy");
+    read_expect(port_base(0) + OFF_ONU + 12, 32'h8000_0001, "shadow ONU after copy");
+    read_word(port_base(0) + OFF_EVENT_COUNT, data);
+    expect_equal(data, 2, "two commits counted done");
+  endtask
+
+  // Every rejection, each from the base configuration
+  task automatic test_rejections();
+    int port;
+    port = 1;
+    base_config(port);
+    commit_and_check(port, "base on port 1");
+
+    set_setting(port, 1, {16'd6999, 16'd1000});
+    expect_rejection(port, 1, 0, "deadline too early");
+    set_setting(port, 1, {16'd7000, 16'd0});
+    expect_rejection(port, 1, 0, "cutoff zero");
+    set_setting(port, 1, {16'd38625, 16'd1000});
+    expect_rejection(port, 2, 0, "deadline too late");
+    set_setting(port, 1, {16'd38624, 16'd1000});
+    set_setting(port, 4, {8'd0, 8'd8, 4'd5, 4'd4});
+    expect_rejection(port, 3, 0, "assured poll period");
+    set_setting(port, 4, {8'd0, 8'd8, 4'd2, 4'd4});
+    set_setting(port, 3, {8'd2, 8'd1, 16'd0});
+    expect_rejection(port, 4, 0, "minimum grant");
+    set_setting(port, 3, {8'd2, 8'd1, 16'd4});
+    set_setting(port, 6, 8);
+    set_setting(port, 7, {16'd0, 16'd0});
+    expect_rejection(port, 5, 0, "discovery size");
+    set_setting(port, 7, {16'd100, 16'd0});
+    set_setting(port, 8, {16'd100, 16'd0});
+
+    set_live(port, 9, 2001, 1, 1);
+    set_live(port, 9, 1500, 1);
+    set_setting(port, 2, 1400);
+    expect_rejection(port, 6, 9, "live delay above eqd_max");
+    set_setting(port, 2, 2000);
+
+    set_onu(port, 5, 1, 2);
+    expect_rejection(port, 7, 5, "missing profile");
+    set_onu(port, 5, 1, 1, 9, 0);
+    expect_rejection(port, 8, 5, "wake period");
+    set_onu(port, 5, 1, 1, 3, 8);
+    expect_rejection(port, 8, 5, "wake phase");
+    set_onu(port, 5, 1, 1, 3, 7);
+
+    set_sla(port, 40, 1, 60);
+    expect_rejection(port, 9, 40, "allocation of a disabled ONU");
+    set_sla(port, 40, 1, 5, 3, 1);
+    expect_rejection(port, 10, 40, "tier 3");
+    set_sla(port, 40, 1, 5, 2, 0);
+    expect_rejection(port, 10, 40, "sharing weight 0");
+    set_sla(port, 40, 1, 5, 2, 1);
+
+    set_window(port, 5, 1, 2000, 100, 41);
+    expect_rejection(port, 11, 5, "window of a disabled allocation");
+    set_window(port, 5, 1, 2000, 100, 40, 1, 2, 3, 6);
+    expect_rejection(port, 12, 5, "window ONU not the allocation's");
+    set_window(port, 5, 1, 2000, 100, 2);
+    expect_rejection(port, 13, 5, "allocation with two windows");
+    set_window(port, 5, 1, 2000, 100, 40, 1, 2, 4);
+    expect_rejection(port, 14, 5, "window phase");
+    set_window(port, 5, 1, 50, 20, 40, 1, 2, 3);
+    expect_rejection(port, 15, 5, "window order");
+    set_window(port, 5, 1, 599, 20, 40, 1, 2, 3);
+    expect_rejection(port, 16, 5, "window overlap");
+    set_window(port, 5, 1, 38870, 20, 40, 1, 2, 3);
+    expect_rejection(port, 17, 5, "window past the frame");
+    set_sla(port, 40, 1, 5, 2, 1, 0, 30);
+    set_window(port, 5, 1, 2000, 49, 40, 1, 2, 3);
+    expect_rejection(port, 18, 5, "window too small");
+    set_window(port, 5, 1, 2000, 50, 40, 1, 2, 3);
+    commit_and_check(port, "window exactly large enough");
+    set_window(port, 1, 1, 400, 39, 3, 0, 1, 1);
+    expect_rejection(port, 18, 1, "circuit-emulation window too small");
+    set_window(port, 1, 1, 400, 200, 3, 0, 1, 1);
+
+    // Discovery placement around windows
+    set_setting(port, 7, {16'd90, 16'd300});
+    set_setting(port, 8, {16'd50, 16'd200});
+    commit_and_check(port, "discovery placed in gaps");
+    expect_equal(model[port].serial_start, 600, "model serial start");
+    expect_equal(model[port].ranging_start, 690, "model ranging start");
+    expect_equal(port_cfg[port].serial_start, model[port].serial_start, "serial start");
+    expect_equal(port_cfg[port].ranging_start, model[port].ranging_start, "ranging start");
+    set_setting(port, 7, {16'd38000, 16'd200});
+    expect_rejection(port, 19, 0, "no gap for the serial window");
+    set_setting(port, 7, {16'd100, 16'd38700});
+    set_setting(port, 8, {16'd100, 16'd38700});
+    expect_rejection(port, 19, 1, "no gap for the ranging window");
+    set_setting(port, 7, {16'd90, 16'd300});
+    set_setting(port, 8, {16'd50, 16'd200});
+
+    // Capacity and slots
+    set_sla(port, 41, 1, 5, 1, 1, 39000);
+    expect_rejection(port, 20, 0, "assured rates do not fit");
+    set_sla(port, 41, 1, 5, 1, 1, 100);
+    set_setting(port, 4, {8'd0, 8'd250, 4'd2, 4'd4});
+    expect_rejection(port, 21, 0, "too many list entries");
+    set_setting(port, 4, {8'd0, 8'd8, 4'd2, 4'd4});
+    commit_and_check(port, "back to a valid configuration");
+  endtask
+
+  // Shadow writes during a commit are refused until the copy ends
+  task automatic test_write_during_commit();
+    int port, state, step_code, error, entry, refused_before;
+    logic [31:0] data;
+    bit write_error;
+    int waits;
+    window_entry_t window;
+
+    port = 2;
+    base_config(port);
+    commit_and_check(port, "base on port 2");
+    read_word(port_base(port) + OFF_EVENT_COUNT + 4 * 2, data);
+
+    // Keep the port in sync so the commit waits for a frame start
+    frame_status[port].in_sync = 1'b1;
+    set_window(port, 2, 1, 800, 100, 0, 1);
+    model[port].check();
+    write_word(port_base(port) + OFF_COMMIT, 1);
+    refused_before = 0;
+
+    // Walk: writes refused, reads held
+    commit_status(port, state, step_code, error, entry);
+    expect_true((state == 1) && (step_code <= 1), "busy after the request");
+    apb(1, port_base(port) + OFF_WINDOW + 8 * 3, {16'd50, 16'd850}, 4'hF, data, write_error, waits);
+    expect_true(write_error, "shadow table write refused during the walk");
+    refused_before++;
+    apb(1, port_base(port) + 4, 0, 4'hF, data, write_error, waits);
+    expect_true(write_error, "shadow setting write refused during the walk");
+    refused_before++;
+    apb(1, port_base(port) + OFF_COMMIT, 1, 4'hF, data, write_error, waits);
+    expect_true(write_error, "second commit request refused");
+    refused_before++;
+
+    // Swap wait: still refused
+    do
+      commit_status(port, state, step_code, error, entry);
+    while ((state == 1) && (step_code != 2));
+    expect_equal(step_code, 2, "waiting for the frame start");
+    apb(1, port_base(port) + OFF_WINDOW + 8 * 3 + 4, 32'h8000_0001, 4'hF, data, write_error, waits);
+    expect_true(write_error, "shadow write refused while the swap waits");
+    refused_before++;
+    apb(0, port_base(port) + OFF_WINDOW + 8 * 2, 0, 0, data, write_error, waits);
+    expect_true(!write_error && (data == {16'd100, 16'd800}), "shadow read during swap wait");
+    read_active_window(port, 2, window);
+    expect_true(!window.enable, "active bank unchanged before the swap");
+
+    // A solve at the frame start delays the swap
+    solve_busy[port] = 1'b1;
+    frame_status[port].frame_start = 1'b1;
+    step();
+    frame_status[port].frame_start = 1'b0;
+    step(3);
+    commit_status(port, state, step_code, error, entry);
+    expect_equal(step_code, 2, "no swap while the solve runs");
+    solve_busy[port] = 1'b0;
+    step(20);
+    frame_status[port].frame_start = 1'b1;
+    step();
+    frame_status[port].frame_start = 1'b0;
+    expect_equal(bank_swap[port], 1, "bank swap pulse in the cycle after the frame start");
+    expect_true(port_cfg[port].enable, "active settings after the swap");
+    read_active_window(port, 2, window);
+    expect_true(window.enable && (window.start == 800), "new window active after the swap");
+
+    wait_commit(port, state, error, entry);
+    expect_equal(state, 2, "commit done after the copy");
+    read_expect(port_base(port) + OFF_WINDOW + 8 * 3, 0, "refused write never reached a bank");
+    read_active_window(port, 3, window);
+    expect_true(!window.enable && (window.start == 0), "refused window not active");
+    read_word(port_base(port) + OFF_EVENT_COUNT + 4 * 2, data);
+    expect_equal(data, refused_before, "refused writes counted");
+    frame_status[port].in_sync = 1'b0;
+  endtask
+
+  // Live state writes, hold-off during a solve and the writers' order
+  task automatic test_live();
+    int port;
+    logic [31:0] data;
+    bit error;
+    int waits;
+
+    port = 3;
+    base_config(port);
+    commit_and_check(port, "base on port 3");
+    read_expect(port_base(port) + OFF_EQD_LIMIT, 2000, "eqd limit");
+    set_live(port, 4, 2000, 1);
+    set_live(port, 4, 2001, 1, 1);
+    read_expect(port_base(port) + OFF_LIVE + 32, {7'd0, 1'b1, 24'd2000}, "refused delay kept");
+
+    // Power state and wake request
+    write_word(port_base(port) + OFF_LIVE + 36, 32'h0000_0111);
+    read_expect(port_base(port) + OFF_LIVE + 36, 32'h0000_1011, "doze and awake");
+    write_word(port_base(port) + OFF_LIVE + 36, 32'h0000_0100);
+    read_expect(port_base(port) + OFF_LIVE + 36, 32'h0000_0000, "wake ignored while active");
+    write_word(port_base(port) + OFF_LIVE + 36, 32'h0000_0002);
+    read_expect(port_base(port) + OFF_LIVE + 36, 32'h0000_0002, "sleep, not awake");
+
+    // Unit writes and a datapath read
+    wake_write_valid[port] = 1'b1;
+    wake_write_onu[port]   = 4;
+    wake_write_awake[port] = 1'b1;
+    step();
+    wake_write_valid[port] = 1'b0;
+    live_read_valid[2]     = 1'b1;
+    live_read_port[2]      = 2'(port);
+    live_read_onu[2]       = 4;
+    step();
+    live_read_valid[2] = 1'b0;
+    expect_true(
+        live_read_data[2].awake && (live_read_data[2].power == POWER_SLEEP) &&
+                (live_read_data[2].eqd == 2000),
+        "live read port");
+
+    // Hold-off: a host write waits for the solve, unit writes are not ready
+    solve_busy[port] = 1'b1;
+    step();
+    expect_true(!ranging_write_ready[port] && !wake_write_ready[port], "unit writes held");
+    fork
+      begin
+        apb(1, port_base(port) + OFF_LIVE + 40, 32'd777, 4'hF, data, error, waits);
+        live_delay_seen = waits;
+      end
+      begin
+        step(40);
+        live_read_valid[3] = 1'b1;
+        live_read_port[3]  = 2'(port);
+        live_read_onu[3]   = 5;
+        step();
+        live_read_valid[3] = 1'b0;
+        expect_equal(live_read_data[3].eqd, 0, "not written during the solve");
+        solve_busy[port] = 1'b0;
+      end
+    join
+    expect_true(live_delay_seen >= 40, "host live write held during the solve");
+    read_expect(port_base(port) + OFF_LIVE + 40, 777, "written after the solve");
+
+    // Ranging and host write of one ONU in one cycle: the ranging result wins
+    ranging_write_valid[port]  = 1'b1;
+    ranging_write_onu[port]    = 6;
+    ranging_write_eqd[port]    = 1234;
+    ranging_write_ranged[port] = 1'b1;
+    ranging_write_valid[port]  = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 20'(port_base(port) + OFF_LIVE + 48);
+    pwdata  = 32'd55;
+    pstrb   = 4'hF;
+    step();
+    penable = 1'b1;
+    ranging_write_valid[port] = 1'b1;
+    step();
+    ranging_write_valid[port] = 1'b0;
+    expect_equal(pready, 1, "live write in one wait state");
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    read_expect(port_base(port) + OFF_LIVE + 48, {7'd0, 1'b1, 24'd1234},
+                "ranging result applied after the host write");
+
+    // A commit that lowers eqd_max lowers the limit while it is pending
+    frame_status[port].in_sync = 1'b1;
+    set_setting(port, 2, 1500);
+    set_live(port, 4, 1000, 1);
+    set_live(port, 6, 1000, 1);
+    model[port].check();
+    write_word(port_base(port) + OFF_COMMIT, 1);
+    read_expect(port_base(port) + OFF_EQD_LIMIT, 1500, "limit while the commit is pending");
+    frame_status[port].in_sync = 1'b0;
+    begin
+      int state, error, entry;
+      wait_commit(port, state, error, entry);
+      expect_equal(state, 2, "lowered eqd_max committed");
+    end
+  endtask
+
+  // Counters, interrupts and o_irq
+  task automatic test_events();
+    logic [31:0] data;
+    bit error;
+    int waits;
+
+    write_word(port_base(0) + OFF_IRQ_MASK, 32'hFFFF);
+    write_word(port_base(0) + OFF_IRQ_STATUS, 32'hFFFF);
+    step(3);
+    expect_equal(irq, 0, "interrupt low after clear");
+    event_in[0][3] = 1'b1;  // event 7, ranging failed
+    step();
+    event_in[0][3] = 1'b0;
+    expect_equal(irq, 0, "interrupt not yet raised");
+    step();
+    expect_equal(irq, 1, "interrupt two cycles after the pulse");
+    read_expect(port_base(0) + OFF_EVENT_COUNT + 4 * 7, 1, "event counted");
+    read_expect(port_base(0) + OFF_EVENT_COUNT + 4 * 7, 0, "read clears the count");
+
+    // Pulse and W1C of the same bit in one cycle: the bit stays set
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 20'(port_base(0) + OFF_IRQ_STATUS);
+    pwdata  = 32'h0000_0080;
+    pstrb   = 4'hF;
+    step();
+    penable = 1'b1;
+    event_in[0][3] = 1'b1;
+    step();
+    event_in[0][3] = 1'b0;
+    while (!pready) step();
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    read_word(port_base(0) + OFF_IRQ_STATUS, data);
+    expect_equal(data[7], 1, "pulse wins over clear");
+    write_word(port_base(0) + OFF_IRQ_STATUS, 32'h0000_0080);
+    read_word(port_base(0) + OFF_IRQ_STATUS, data);
+    expect_equal(data[7], 0, "cleared by W1C");
+
+    // Read and pulse in one cycle: the read returns the old count
+    event_in[0][4] = 1'b1;  // event 8
+    step(5);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 20'(port_base(0) + OFF_EVENT_COUNT + 4 * 8);
+    step();
+    penable = 1'b1;
+    step();
+    event_in[0][4] = 1'b0;
+    while (!pready) step();
+    data = prdata;
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_equal(data, 6, "count before the read cycle");
+    read_expect(port_base(0) + OFF_EVENT_COUNT + 4 * 8, 1, "pulse in the read cycle kept");
+
+    // Saturation
+    event_in[1][8] = 1'b1;  // event 12
+    step(70000);
+    event_in[1][8] = 1'b0;
+    read_expect(port_base(1) + OFF_EVENT_COUNT + 4 * 12, 65535, "counter saturates");
+
+    // Global malformed hint interrupt
+    write_word(ADDR_GLOBAL_IRQ_MASK, 1);
+    malformed_hint = 1'b1;
+    step();
+    malformed_hint = 1'b0;
+    step(2);
+    read_expect(ADDR_MALFORMED_HINTS, 1, "malformed hint counted");
+    read_word(ADDR_STATUS, data);
+    expect_equal(data[20], 1, "global interrupt pending");
+    write_word(ADDR_GLOBAL_IRQ, 1);
+    write_word(ADDR_GLOBAL_IRQ_MASK, 0);
+    for (int port = 0; port < P; port++) begin
+      write_word(port_base(port) + OFF_IRQ_MASK, 0);
+    end
+    step(2);
+    expect_equal(irq, 0, "interrupt low when masked");
+  endtask
+
+  // Reads passed to other units, with the time-out
+  task automatic test_host_reads();
+    logic [31:0] data;
+    bit error;
+    int waits;
+
+    host_read_delay = 0;
+    apb(0, port_base(1) + OFF_OCCUPANCY + 8 * 300 + 4, 0, 0, data, error, waits);
+    expect_true(!error && (data == {8'd1, 5'd1, 9'd300, 8'h5A, 1'b0, 1'b1}), "occupancy read");
+    expect_equal(waits, 2, "fastest host read");
+    host_read_delay = 100;
+    apb(0, port_base(2) + OFF_SUPERVISOR + 8 * 5, 0, 0, data, error, waits);
+    expect_true(!error && (data == {8'd0, 5'd2, 9'd5, 8'h5A, 1'b0, 1'b0}), "supervisor read");
+    expect_equal(waits, 102, "host read waits for the owner");
+    apb(0, ADDR_ACTIVITY + 4 * 17, 0, 0, data, error, waits);
+    expect_true(!error && (data[31:24] == 4), "activity read");
+    apb(0, ADDR_ACTIVITY + 4 * 18, 0, 0, data, error, waits);
+    expect_true(error, "activity past the last counter");
+    write_word(ADDR_ACTIVITY_CLEAR, 1);
+    host_read_delay = -1;
+    apb(0, port_base(3) + 'h3000, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "host read timed out");
+    expect_equal(waits, TIMEOUT + 1, "time-out bound");
+    read_expect(port_base(3) + OFF_EVENT_COUNT + 4 * 3, 1, "time-out counted");
+    host_read_delay = 0;
+  endtask
+
+  // Random configurations against the model. Each trial injects at most one
+  // kind of fault into an otherwise valid configuration.
+  task automatic test_random(int count);
+    int port;
+    int distinct;
+    port = 0;
+    foreach (outcome_count[code]) outcome_count[code] = 0;
+    for (int trial = 0; trial < count; trial++) begin
+      int windows, position, fault, cutoff, eqd_max;
+      fault   = $urandom_range(0, 15);
+      cutoff  = $urandom_range(1, 3000);
+      eqd_max = (fault == 6) ? $urandom_range(0, 500) : $urandom_range(2000, 3000);
+      set_setting(port, 0, 1);
+      set_setting(port, 1, {
+                  16'(cutoff + 6000 + ((fault == 0) ? -$urandom_range(
+                      1, 20
+                  ) : $urandom_range(
+                      0, 20000
+                  ))),
+                  16'(cutoff)
+                  });
+      set_setting(port, 2, eqd_max);
+      set_setting(port, 3, {
+                  8'($urandom_range(0, 8)),
+                  8'($urandom_range(0, 8)),
+                  16'((fault == 11) ? 0 : $urandom_range(1, 20))
+                  });
+      set_setting(port, 4, {
+                  8'd0,
+                  8'((fault == 10) ? 250 : $urandom_range(0, 40)),
+                  4'((fault == 12) ? 3 : $urandom_range(0, 2)),
+                  4'd2
+                  });
+      set_setting(port, 5, $urandom_range(0, 30));
+      set_setting(port, 6, ($urandom_range(0, 2) != 0) ? $urandom_range(1, 16) : 0);
+      set_setting(port, 7, {16'($urandom_range(1, 400)), 16'($urandom_range(0, 38000))});
+      set_setting(port, 8, {16'($urandom_range(1, 400)), 16'($urandom_range(0, 38000))});
+      for (int profile = 0; profile < 4; profile++) begin
+        set_profile(port, profile, $urandom_range(0, 8), $urandom_range(0, 8), $urandom_range(
+                    (fault == 1) ? 0 : 1, 4));
+      end
+      for (int o = 0; o < 12; o++) begin
+        int wake_log2;
+        wake_log2 = $urandom_range(0, 8);
+        set_onu(port, o, 1, $urandom_range(0, 3), (fault == 2) ? $urandom_range(0, 9) : wake_log2,
+                (fault == 2) ? $urandom_range(0, 255) : $urandom_range(0, (1 << wake_log2) - 1));
+      end
+      for (int a = 0; a < 24; a++) begin
+        int tier;
+        tier = $urandom_range(0, 2);
+        set_sla(port, a, (a < 16) || ($urandom_range(0, 1) == 0), $urandom_range(
+                0, (fault == 3) ? 15 : 11), (fault == 4) ? $urandom_range(0, 3) : tier,
+                (fault == 4) ? $urandom_range(0, 2) : $urandom_range(1, 9), ($urandom_range(0, 2
+                ) == 0) ? $urandom_range(1, (fault == 5) ? 9000 : 400) : 0, $urandom_range(0, 100),
+                ($urandom_range(0, 3) == 0) ? $urandom_range(1, 2) : 0, $urandom_range(0, 40));
+      end
+      windows  = $urandom_range(0, 12);
+      position = $urandom_range(0, 2000);
+      for (int w = 0; w < 16; w++) begin
+        int size, gap;
+        size = $urandom_range(400, 900);
+        gap  = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 1500);
+        if ((fault == 7) && ($urandom_range(0, 3) == 0)) gap = -$urandom_range(1, 300);
+        position = position + gap;
+        if (position < 0) position = 0;
+        set_window(port, w, w < windows, position, size, ((fault == 8) && ($urandom_range(0, 3
+                   ) == 0)) ? $urandom_range(0, 30) : w, $urandom_range(0, 1), $urandom_range(0, 3),
+                   (fault == 9) ? $urandom_range(0, 8) : $urandom_range(0, 7),
+                   ((fault == 13) && ($urandom_range(0, 3) == 0)) ? $urandom_range(0, 11) : -1);
+        // Keep the phase below the period unless a phase fault is wanted
+        if ((fault != 9) && (model[port].window[w][1][22:16] >= (1 << model[port].window[w][1][26:24])))
+        begin
+          set_window(port, w, w < windows, position, size, model[port].window[w][1][8:0],
+                     model[port].window[w][1][30], model[port].window[w][1][26:24], 0);
+        end
+        position = position + size;
+      end
+      for (int o = 0; o < 12; o++) begin
+        int eqd;
+        eqd = $urandom_range(0, 2000);
+        if (eqd <= active_eqd_max[port]) set_live(port, o, eqd, $urandom_range(0, 1));
+      end
+      commit_and_check(port, $sformatf("random configuration %0d", trial));
+    end
+    distinct = 0;
+    foreach (outcome_count[code]) begin
+      if (outcome_count[code] > 0) distinct++;
+      $display("tb_regs: random commits with outcome %0d: %0d", code, outcome_count[code]);
+    end
+    expect_true((outcome_count[0] > 0) && (distinct >= 8), "random commits reach varied outcomes");
+  endtask
+
+  // The longest walk, with a 128-frame period, and a table read held by it
+  task automatic test_walk_length();
+    int port, state, step_code, error, entry, waits;
+    longint start_cycle, walk_cycles;
+    logic [31:0] data;
+    bit read_error;
+
+    port = 3;
+    set_window(port, 7, 1, 30000, 200, 1, 1, 7, 127);
+    set_setting(port, 6, 4);
+    set_setting(port, 7, {16'd50, 16'd0});
+    set_setting(port, 8, {16'd50, 16'd0});
+    frame_status[port].in_sync = 1'b1;
+    model[port].check();
+    expect_equal(model[port].error, 0, "long walk configuration valid");
+    start_cycle = cycle;
+    write_word(port_base(port) + OFF_COMMIT, 1);
+    apb(0, port_base(port) + OFF_SLA + 32 * 1, 0, 0, data, read_error, waits);
+    expect_true(!read_error && (data == model[port].sla[1][0]), "table read during the walk");
+    expect_true(waits > 8000, "table read held by the walk");
+    do begin
+      commit_status(port, state, step_code, error, entry);
+    end while ((state == 1) && (step_code <= 1));
+    walk_cycles = cycle - start_cycle;
+    $display("tb_regs: longest walk took at most %0d cycles", walk_cycles);
+    expect_true(walk_cycles <= 10000, "walk within 10,000 cycles");
+    expect_equal(step_code, 2, "long walk passed");
+    frame_status[port].in_sync = 1'b0;
+    wait_commit(port, state, error, entry);
+    expect_equal(state, 2, "long walk committed");
+  endtask
+
+  // Reset in mid-commit and mid-transfer, and an access right after the sweep
+  task automatic test_reset_in_traffic();
+    logic [31:0] data;
+    bit error;
+    int waits;
+
+    base_config(0);
+    frame_status[0].in_sync = 1'b1;
+    write_word(port_base(0) + OFF_COMMIT, 1);
+    step(30);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 20'(port_base(1) + 4);
+    pwdata  = 32'h1234_5678;
+    pstrb   = 4'hF;
+    step();
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    step();
+    expect_true(!pready && !irq, "outputs low in reset");
+    step(2);
+    drive_idle();
+    rst_n = 1'b1;
+    foreach (model[port]) model[port].clear();
+
+    // A transfer set up in the last cycle of the sweep
+    step(SWEEP - 1);
+    apb(0, port_base(0) + OFF_COMMIT_STATUS, 0, 0, data, error, waits);
+    expect_true(!error && (data == 0), "commit lost in reset");
+    expect_equal(waits, 1, "access in the first cycle after the sweep");
+    read_expect(port_base(1) + 4, 0, "write in reset lost");
+    read_expect(port_base(0) + OFF_SLA, 0, "tables swept after reset");
+    expect_true(port_cfg[0] == '0, "active bank cleared");
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    passed          = 0;
+    failed          = 0;
+    cycle           = 0;
+    host_read_delay = 0;
+    rst_n           = 1'b0;
+    foreach (model[port]) model[port] = new();
+    foreach (swap_cycle[port]) swap_cycle[port] = 0;
+    drive_idle();
+
+    test_reset_and_sweep();
+    test_decoder();
+    test_commit_basic();
+    test_rejections();
+    test_write_during_commit();
+    test_live();
+    test_events();
+    test_host_reads();
+    test_walk_length();
+    test_random(200);
+    test_reset_in_traffic();
+
+    $display("tb_regs: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_regs: failures");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("tb_regs: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_regs: watchdog time-out");
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+rtl/gdb_pkg.sv
+rtl/gdb_regs_pkg.sv
+rtl/gdb_ram_sp.sv
+rtl/gdb_regs_apb.sv
+rtl/gdb_regs_config.sv
+rtl/gdb_regs_tables.sv
+rtl/gdb_regs_live.sv
+rtl/gdb_regs_events.sv
+rtl/gdb_regs_capacity.sv
+rtl/gdb_regs_place.sv
+rtl/gdb_regs_walk.sv
+rtl/gdb_regs_commit.sv
+rtl/gdb_regs.sv

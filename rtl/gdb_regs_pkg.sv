@@ -1,0 +1,191 @@
+// =============================================================================
+// gdb_regs_pkg.sv : register unit types, offsets and codes
+// =============================================================================
+
+package gdb_regs_pkg;
+
+  // ===========================================================================
+  // Identification and limits
+  // ===========================================================================
+
+  localparam logic [31:0] BLOCK_ID = 32'h4744_4241;
+  localparam logic [31:0] VERSION = 32'h0001_0000;
+
+  localparam int unsigned SOLVE_BUDGET = 6000;
+  localparam int unsigned HOST_READ_TIMEOUT = 8192;
+  localparam int unsigned EVENTS = 16;
+  localparam int unsigned EXTERNAL_EVENTS = 12;
+  localparam int unsigned COUNTER_W = 16;
+  localparam int unsigned ACTIVITY_COUNTERS = 18;
+  localparam int unsigned SETTINGS_WORDS = 11;
+  localparam int unsigned WAKE_LOG2_MAX = 8;
+
+  // ===========================================================================
+  // Host request routing
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    REGION_NONE          = 4'd0,   // answered by the decoder itself
+    REGION_GLOBAL        = 4'd1,
+    REGION_GLOBAL_EVENTS = 4'd2,
+    REGION_SETTINGS      = 4'd3,
+    REGION_PROFILE       = 4'd4,
+    REGION_COMMIT        = 4'd5,
+    REGION_PORT_MISC     = 4'd6,
+    REGION_PORT_EVENTS   = 4'd7,
+    REGION_SLA           = 4'd8,
+    REGION_ONU           = 4'd9,
+    REGION_WINDOW        = 4'd10,
+    REGION_LIVE          = 4'd11,
+    REGION_HOST_READ     = 4'd12
+  } region_e;
+
+  // Owners of the read-only live windows
+  typedef enum logic [2:0] {
+    TARGET_SUPERVISOR = 3'd0,
+    TARGET_OCCUPANCY  = 3'd1,
+    TARGET_CREDIT     = 3'd2,
+    TARGET_ESTIMATE   = 3'd3,
+    TARGET_ACTIVITY   = 3'd4
+  } host_target_e;
+
+  localparam int unsigned HOST_TARGETS = 5;
+
+  typedef struct packed {
+    logic [3:0]  region;
+    logic [2:0]  target;
+    logic [1:0]  port;
+    logic [8:0]  index;   // table entry, or register word within its region
+    logic [2:0]  word;    // word within a table entry
+    logic        write;
+    logic [31:0] wdata;
+    logic [3:0]  strobe;
+    logic        error;   // static error found by the decoder
+  } host_request_t;
+
+  typedef struct packed {
+    logic        done;
+    logic        error;
+    logic        refused;  // shadow write refused while the commit is busy
+    logic [31:0] rdata;
+  } host_response_t;
+
+  // ===========================================================================
+  // Register words
+  // ===========================================================================
+
+  // Global block, word index
+  localparam logic [5:0] GLOBAL_BLOCK_ID = 6'h00;
+  localparam logic [5:0] GLOBAL_VERSION = 6'h01;
+  localparam logic [5:0] GLOBAL_SIZES0 = 6'h02;
+  localparam logic [5:0] GLOBAL_SIZES1 = 6'h03;
+  localparam logic [5:0] GLOBAL_SIZES2 = 6'h04;
+  localparam logic [5:0] GLOBAL_STATUS = 6'h05;
+  localparam logic [5:0] GLOBAL_IRQ = 6'h08;
+  localparam logic [5:0] GLOBAL_IRQ_MASK = 6'h09;
+  localparam logic [5:0] GLOBAL_MALFORMED_HINTS = 6'h0A;
+  localparam logic [5:0] GLOBAL_ACTIVITY_CLEAR = 6'h0C;
+
+  // Port block, word index
+  localparam logic [5:0] PORT_ENABLE = 6'h00;
+  localparam logic [5:0] PORT_TIMING = 6'h01;
+  localparam logic [5:0] PORT_EQD_MAX = 6'h02;
+  localparam logic [5:0] PORT_GRANT_SIZES = 6'h03;
+  localparam logic [5:0] PORT_POLL = 6'h04;
+  localparam logic [5:0] PORT_PROBE = 6'h05;
+  localparam logic [5:0] PORT_DISCOVERY = 6'h06;
+  localparam logic [5:0] PORT_SERIAL_WINDOW = 6'h07;
+  localparam logic [5:0] PORT_RANGING_WINDOW = 6'h08;
+  localparam logic [5:0] PORT_WAKE_THRESHOLD = 6'h09;
+  localparam logic [5:0] PORT_SUPERVISION = 6'h0A;
+  localparam logic [5:0] PORT_PLACED = 6'h0C;
+  localparam logic [5:0] PORT_EQD_LIMIT = 6'h0D;
+  localparam logic [5:0] PORT_STATUS = 6'h0E;
+  localparam logic [5:0] PORT_RANGING_RESULT = 6'h0F;
+  localparam logic [5:0] PORT_COMMIT = 6'h10;
+  localparam logic [5:0] PORT_COMMIT_STATUS = 6'h11;
+  localparam logic [5:0] PORT_RANGING_COMMAND = 6'h12;
+  localparam logic [5:0] PORT_IRQ_STATUS = 6'h14;
+  localparam logic [5:0] PORT_IRQ_MASK = 6'h15;
+  localparam logic [5:0] PORT_EVENT_COUNT = 6'h20;  // to 6'h2F
+
+  // Writable bits of each shadow settings word
+  localparam logic [31:0] SETTINGS_MASK[SETTINGS_WORDS] = '{
+      32'h0000_0001,  // enable
+      32'hFFFF_FFFF,  // cutoff, deadline
+      32'h0001_FFFF,  // eqd_max
+      32'hFFFF_FFFF,  // min_grant, report_words, mgmt_words
+      32'h00FF_FFFF,  // poll_log2, assured_poll_log2, poll_slots, stale_frames
+      32'h0000_FFFF,  // probe_words
+      32'h0000_FFFF,  // discovery_period, ranging_timeout
+      32'hFFFF_FFFF,  // serial_offset, serial_size
+      32'hFFFF_FFFF,  // ranging_offset, ranging_size
+      32'h00FF_FFFF,  // wake_threshold
+      32'h0000_00FF  // burst_tolerance
+  };
+
+  // Stored bits of table words
+  localparam logic [31:0] SLA_MASK[5] = '{
+      32'hF07F_FFFF,
+      32'h000F_FFFF,
+      32'hFFFF_FFFF,
+      32'hFF0F_FFFF,
+      32'h0000_FFFF
+  };
+  localparam logic [31:0] ONU_MASK = 32'h800F_FF03;
+  localparam logic [31:0] PROFILE_MASK = 32'h00FF_FFFF;
+  localparam logic [31:0] WINDOW_MASK[2] = '{32'hFFFF_FFFF, 32'hC77F_FFFF};
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE     = 2'd0,
+    COMMIT_BUSY     = 2'd1,
+    COMMIT_DONE     = 2'd2,
+    COMMIT_REJECTED = 2'd3
+  } commit_state_e;
+
+  typedef enum logic [1:0] {
+    STEP_QUEUED    = 2'd0,
+    STEP_WALK      = 2'd1,
+    STEP_SWAP_WAIT = 2'd2,
+    STEP_COPY      = 2'd3
+  } commit_step_e;
+
+  typedef enum logic [4:0] {
+    ERROR_NONE            = 5'd0,
+    ERROR_CUTOFF          = 5'd1,
+    ERROR_DEADLINE        = 5'd2,
+    ERROR_POLL            = 5'd3,
+    ERROR_MIN_GRANT       = 5'd4,
+    ERROR_DISCOVERY_SIZE  = 5'd5,
+    ERROR_LIVE_DELAY      = 5'd6,
+    ERROR_ONU_PROFILE     = 5'd7,
+    ERROR_ONU_WAKE        = 5'd8,
+    ERROR_ALLOC_ONU       = 5'd9,
+    ERROR_ALLOC_TIER      = 5'd10,
+    ERROR_WINDOW_ALLOC    = 5'd11,
+    ERROR_WINDOW_ONU      = 5'd12,
+    ERROR_WINDOW_SHARED   = 5'd13,
+    ERROR_WINDOW_PHASE    = 5'd14,
+    ERROR_WINDOW_ORDER    = 5'd15,
+    ERROR_WINDOW_OVERLAP  = 5'd16,
+    ERROR_WINDOW_FRAME    = 5'd17,
+    ERROR_WINDOW_SIZE     = 5'd18,
+    ERROR_DISCOVERY_PLACE = 5'd19,
+    ERROR_GUARANTEE       = 5'd20,
+    ERROR_SLOTS           = 5'd21
+  } commit_error_e;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  localparam int unsigned EVENT_COMMIT_DONE = 0;
+  localparam int unsigned EVENT_COMMIT_REJECTED = 1;
+  localparam int unsigned EVENT_REFUSED_WRITE = 2;
+  localparam int unsigned EVENT_HOST_READ_TIMEOUT = 3;
+
+endpackage

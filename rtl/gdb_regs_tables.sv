@@ -1,0 +1,590 @@
+// =============================================================================
+// gdb_regs_tables.sv : one port's table banks, bank swap and copy
+// =============================================================================
+
+module gdb_regs_tables
+  import gdb_regs_pkg::*;
+#(
+    parameter  int unsigned ALLOCS_PER_PORT  = gdb_pkg::ALLOCS_PER_PORT,
+    parameter  int unsigned ONUS_PER_PORT    = gdb_pkg::ONUS_PER_PORT,
+    parameter  int unsigned WINDOWS_PER_PORT = gdb_pkg::WINDOWS_PER_PORT,
+    parameter  int unsigned SWEEP_W          = 9,
+    localparam int unsigned ALLOC_W          = $clog2(ALLOCS_PER_PORT),
+    localparam int unsigned ONU_W            = $clog2(ONUS_PER_PORT),
+    localparam int unsigned WINDOW_W         = $clog2(WINDOWS_PER_PORT),
+    localparam int unsigned SLA_COLUMNS      = gdb_pkg::SLA_COLUMNS,
+    localparam int unsigned CE_W             = 16,
+    localparam int unsigned READ_PORTS       = 2
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_sweep,
+    input logic [SWEEP_W-1:0] i_sweep_address,
+    input logic               i_tables_awake,
+
+    // Host
+    input  logic           i_request_valid,
+    // Each target decodes only the request fields of its own region.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  host_request_t  i_request,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output host_response_t o_response,
+    input  logic           i_commit_busy,
+
+    // Commit walk over the shadow bank
+    input  logic                      i_walk_active,
+    input  logic                      i_walk_sla_read,
+    input  logic [       ALLOC_W-1:0] i_walk_sla_alloc,
+    output logic [SLA_COLUMNS*32-1:0] o_walk_sla_data,
+    input  logic                      i_walk_onu_read,
+    input  logic [         ONU_W-1:0] i_walk_onu_index,
+    output logic [              31:0] o_walk_onu_data,
+    input  logic                      i_walk_window_read,
+    input  logic [      WINDOW_W-1:0] i_walk_window_index,
+    output logic [              63:0] o_walk_window_data,
+    input  logic                      i_walk_ce_write,
+    input  logic [       ALLOC_W-1:0] i_walk_ce_alloc,
+    input  logic [          CE_W-1:0] i_walk_ce_data,
+
+    // Swap and background copy
+    input  logic i_swap,
+    output logic o_copy_busy,
+    output logic o_copy_done,
+    output logic o_active_bank,
+
+    // Datapath reads of the active bank, data one cycle later
+    input  logic                                               i_sla_read,
+    input  logic                [   ALLOC_W-1:0]               i_sla_alloc,
+    output gdb_pkg::sla_entry_t                                o_sla_data,
+    input  logic                [READ_PORTS-1:0]               i_onu_read,
+    input  logic                [READ_PORTS-1:0][   ONU_W-1:0] i_onu_index,
+    output logic                [READ_PORTS-1:0][        31:0] o_onu_data,
+    input  logic                [READ_PORTS-1:0]               i_window_read,
+    input  logic                [READ_PORTS-1:0][WINDOW_W-1:0] i_window_index,
+    output logic                [READ_PORTS-1:0][        63:0] o_window_data
+);
+
+  localparam int unsigned BANKS = 2;
+
+  // RAM data outputs
+  logic [          31:0] sla_rdata                   [BANKS] [SLA_COLUMNS];
+  logic [      CE_W-1:0] ce_rdata                    [BANKS];
+  logic [          31:0] onu_rdata                   [BANKS] [ READ_PORTS];
+  logic [          31:0] window_rdata                [BANKS] [ READ_PORTS] [2];
+
+  // Bank state
+  logic                  bank_r;
+  logic                  sla_bank_r;
+  logic [READ_PORTS-1:0] onu_bank_r;
+  logic [READ_PORTS-1:0] window_bank_r;
+  logic                  host_bank_r;
+
+  // Copy
+  logic                  copy_sla_pending_r;
+  logic                  copy_onu_pending_r;
+  logic                  copy_window_pending_r;
+  logic [   ALLOC_W-1:0] copy_sla_address_r;
+  logic [     ONU_W-1:0] copy_onu_address_r;
+  logic [  WINDOW_W-1:0] copy_window_address_r;
+  logic                  copy_sla_write_r;
+  logic                  copy_onu_write_r;
+  logic                  copy_window_write_r;
+  logic [   ALLOC_W-1:0] copy_sla_write_address_r;
+  logic [     ONU_W-1:0] copy_onu_write_address_r;
+  logic [  WINDOW_W-1:0] copy_window_write_address_r;
+  logic                  copy_sla_read;
+  logic                  copy_onu_read;
+  logic                  copy_window_read;
+  logic                  copy_busy;
+  logic                  copy_busy_r;
+
+  // Host
+  logic                  host_table;
+  logic                  host_write;
+  logic                  host_read_issue;
+  logic                  host_read_pending_r;
+  logic                  host_refused;
+  logic [          31:0] host_wdata;
+  logic [          31:0] host_rdata;
+
+  // ===========================================================================
+  // Bank select
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r <= 1'b0;
+    end else if (i_swap) begin
+      bank_r <= !bank_r;
+    end
+  end
+
+  assign o_active_bank = bank_r;
+
+  // Each reader keeps the bank it read, so a read in the swap cycle returns
+  // the old bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sla_bank_r    <= 1'b0;
+      onu_bank_r    <= '0;
+      window_bank_r <= '0;
+      host_bank_r   <= 1'b0;
+    end else begin
+      if (i_sla_read) begin
+        sla_bank_r <= bank_r;
+      end
+      for (int port = 0; port < READ_PORTS; port++) begin
+        if (i_onu_read[port]) begin
+          onu_bank_r[port] <= bank_r;
+        end
+        if (i_window_read[port]) begin
+          window_bank_r[port] <= bank_r;
+        end
+      end
+      if (host_read_issue) begin
+        host_bank_r <= !bank_r;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Host access to the shadow bank
+  // ===========================================================================
+
+  assign host_table = i_request_valid && ((region_e'(i_request.region) == REGION_SLA) ||
+                                          (region_e'(i_request.region) == REGION_ONU) ||
+                                          (region_e'(i_request.region) == REGION_WINDOW));
+
+  always_comb begin
+    host_wdata = i_request.wdata;
+    case (region_e'(i_request.region))
+      REGION_SLA: begin
+        for (int column = 0; column < SLA_COLUMNS; column++) begin
+          if (i_request.word == 3'(column)) begin
+            host_wdata = i_request.wdata & SLA_MASK[column];
+          end
+        end
+      end
+      REGION_ONU:    host_wdata = i_request.wdata & ONU_MASK;
+      REGION_WINDOW: host_wdata = i_request.wdata & WINDOW_MASK[i_request.word[0]];
+      default:       host_wdata = i_request.wdata;
+    endcase
+  end
+
+  // Reads wait while the walk or copy owns the shadow bank. Writes are
+  // refused for the whole commit instead, so the host never stalls on them.
+  assign host_refused = host_table && i_request.write && i_commit_busy;
+  assign host_write = host_table && i_request.write && !i_commit_busy && !i_sweep;
+  assign host_read_issue = host_table && !i_request.write && !host_read_pending_r &&
+                           !i_walk_active && !copy_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_read_pending_r <= 1'b0;
+    end else begin
+      host_read_pending_r <= host_read_issue;
+    end
+  end
+
+  always_comb begin
+    host_rdata = '0;
+    case (region_e'(i_request.region))
+      REGION_SLA: begin
+        for (int column = 0; column < SLA_COLUMNS; column++) begin
+          if (i_request.word == 3'(column)) begin
+            host_rdata = sla_rdata[host_bank_r][column];
+          end
+        end
+      end
+      REGION_ONU:    host_rdata = onu_rdata[host_bank_r][0];
+      REGION_WINDOW: host_rdata = window_rdata[host_bank_r][0][i_request.word[0]];
+      default:       host_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    o_response = '0;
+    if (host_refused) begin
+      o_response.done    = 1'b1;
+      o_response.error   = 1'b1;
+      o_response.refused = 1'b1;
+    end else if (host_write) begin
+      o_response.done = 1'b1;
+    end else if (host_table && host_read_pending_r) begin
+      o_response.done  = 1'b1;
+      o_response.rdata = host_rdata;
+    end
+  end
+
+  // ===========================================================================
+  // Background copy of the new active bank into the new shadow bank
+  // ===========================================================================
+
+  // Each table copies in cycles in which no datapath read uses read port 0
+  // of the port.
+  assign copy_sla_read = copy_sla_pending_r && !i_sla_read;
+  assign copy_onu_read = copy_onu_pending_r && !i_onu_read[0];
+  assign copy_window_read = copy_window_pending_r && !i_window_read[0];
+  assign copy_busy        = copy_sla_pending_r || copy_onu_pending_r || copy_window_pending_r ||
+                            copy_sla_write_r || copy_onu_write_r || copy_window_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_sla_pending_r          <= 1'b0;
+      copy_onu_pending_r          <= 1'b0;
+      copy_window_pending_r       <= 1'b0;
+      copy_sla_address_r          <= '0;
+      copy_onu_address_r          <= '0;
+      copy_window_address_r       <= '0;
+      copy_sla_write_r            <= 1'b0;
+      copy_onu_write_r            <= 1'b0;
+      copy_window_write_r         <= 1'b0;
+      copy_sla_write_address_r    <= '0;
+      copy_onu_write_address_r    <= '0;
+      copy_window_write_address_r <= '0;
+      copy_busy_r                 <= 1'b0;
+    end else begin
+      copy_busy_r         <= copy_busy;
+      copy_sla_write_r    <= copy_sla_read;
+      copy_onu_write_r    <= copy_onu_read;
+      copy_window_write_r <= copy_window_read;
+      if (copy_sla_read) begin
+        copy_sla_write_address_r <= copy_sla_address_r;
+      end
+      if (copy_onu_read) begin
+        copy_onu_write_address_r <= copy_onu_address_r;
+      end
+      if (copy_window_read) begin
+        copy_window_write_address_r <= copy_window_address_r;
+      end
+
+      if (i_swap) begin
+        copy_sla_pending_r    <= 1'b1;
+        copy_onu_pending_r    <= 1'b1;
+        copy_window_pending_r <= 1'b1;
+        copy_sla_address_r    <= '0;
+        copy_onu_address_r    <= '0;
+        copy_window_address_r <= '0;
+      end else begin
+        if (copy_sla_read) begin
+          copy_sla_address_r <= copy_sla_address_r + 1'b1;
+          if (32'(copy_sla_address_r) == ALLOCS_PER_PORT - 1) begin
+            copy_sla_pending_r <= 1'b0;
+          end
+        end
+        if (copy_onu_read) begin
+          copy_onu_address_r <= copy_onu_address_r + 1'b1;
+          if (32'(copy_onu_address_r) == ONUS_PER_PORT - 1) begin
+            copy_onu_pending_r <= 1'b0;
+          end
+        end
+        if (copy_window_read) begin
+          copy_window_address_r <= copy_window_address_r + 1'b1;
+          if (32'(copy_window_address_r) == WINDOWS_PER_PORT - 1) begin
+            copy_window_pending_r <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_copy_busy = copy_busy;
+  assign o_copy_done = copy_busy_r && !copy_busy;
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic active;
+    logic active_sleep;
+    logic shadow_sleep;
+    logic sleep;
+    logic sweep_sla;
+    logic sweep_onu;
+    logic sweep_window;
+
+    assign active = (bank_r == 1'(bank));
+    assign active_sleep = !(i_tables_awake || copy_busy || i_sweep || i_sla_read ||
+                            (|i_onu_read) || (|i_window_read));
+    assign shadow_sleep = !(i_sweep || copy_busy || i_walk_active || host_table);
+    assign sleep = active ? active_sleep : shadow_sleep;
+    assign sweep_sla = i_sweep && (32'(i_sweep_address) < ALLOCS_PER_PORT);
+    assign sweep_onu = i_sweep && (32'(i_sweep_address) < ONUS_PER_PORT);
+    assign sweep_window = i_sweep && (32'(i_sweep_address) < WINDOWS_PER_PORT);
+
+    // SLA columns
+    for (genvar column = 0; column < SLA_COLUMNS; column++) begin : g_sla
+      logic               enable;
+      logic               write;
+      logic [ALLOC_W-1:0] address;
+      logic [       31:0] wdata;
+
+      always_comb begin
+        enable  = 1'b0;
+        write   = 1'b0;
+        address = '0;
+        wdata   = '0;
+        if (sweep_sla) begin
+          enable  = 1'b1;
+          write   = 1'b1;
+          address = ALLOC_W'(i_sweep_address);
+        end else if (active) begin
+          if (i_sla_read) begin
+            enable  = 1'b1;
+            address = i_sla_alloc;
+          end else if (copy_sla_read) begin
+            enable  = 1'b1;
+            address = copy_sla_address_r;
+          end
+        end else if (copy_sla_write_r) begin
+          enable  = 1'b1;
+          write   = 1'b1;
+          address = copy_sla_write_address_r;
+          wdata   = sla_rdata[1-bank][column];
+        end else if (i_walk_sla_read) begin
+          enable  = 1'b1;
+          address = i_walk_sla_alloc;
+        end else if ((host_write || host_read_issue) &&
+                     (region_e'(i_request.region) == REGION_SLA) &&
+                     (i_request.word == 3'(column))) begin
+          enable  = 1'b1;
+          write   = host_write;
+          address = ALLOC_W'(i_request.index);
+          wdata   = host_wdata;
+        end
+      end
+
+      gdb_ram_sp #(
+          .DEPTH(ALLOCS_PER_PORT),
+          .WIDTH(32)
+      ) u_ram (
+          .i_clk   (i_clk),
+          .i_sleep (sleep),
+          .i_enable(enable),
+          .i_write (write),
+          .i_addr  (address),
+          .i_wdata (wdata),
+          .o_rdata (sla_rdata[bank][column])
+      );
+    end
+
+    // Circuit-emulation size, written only by the walk
+    if (1) begin : g_ce
+      logic               enable;
+      logic               write;
+      logic [ALLOC_W-1:0] address;
+      logic [   CE_W-1:0] wdata;
+
+      always_comb begin
+        enable  = 1'b0;
+        write   = 1'b0;
+        address = '0;
+        wdata   = '0;
+        if (sweep_sla) begin
+          enable  = 1'b1;
+          write   = 1'b1;
+          address = ALLOC_W'(i_sweep_address);
+        end else if (active) begin
+          if (i_sla_read) begin
+            enable  = 1'b1;
+            address = i_sla_alloc;
+          end else if (copy_sla_read) begin
+            enable  = 1'b1;
+            address = copy_sla_address_r;
+          end
+        end else if (copy_sla_write_r) begin
+          enable  = 1'b1;
+          write   = 1'b1;
+          address = copy_sla_write_address_r;
+          wdata   = ce_rdata[1-bank];
+        end else if (i_walk_ce_write) begin
+          enable  = 1'b1;
+          write   = 1'b1;
+          address = i_walk_ce_alloc;
+          wdata   = i_walk_ce_data;
+        end
+      end
+
+      gdb_ram_sp #(
+          .DEPTH(ALLOCS_PER_PORT),
+          .WIDTH(CE_W)
+      ) u_ram (
+          .i_clk   (i_clk),
+          .i_sleep (sleep),
+          .i_enable(enable),
+          .i_write (write),
+          .i_addr  (address),
+          .i_wdata (wdata),
+          .o_rdata (ce_rdata[bank])
+      );
+    end
+
+    // ONU table, one copy per read port
+    for (genvar copy = 0; copy < READ_PORTS; copy++) begin : g_onu
+      logic             enable;
+      logic             write;
+      logic [ONU_W-1:0] address;
+      logic [     31:0] wdata;
+
+      always_comb begin
+        enable  = 1'b0;
+        write   = 1'b0;
+        address = '0;
+        wdata   = '0;
+        if (sweep_onu) begin
+          enable  = 1'b1;
+          write   = 1'b1;
+          address = ONU_W'(i_sweep_address);
+        end else if (active) begin
+          if (i_onu_read[copy]) begin
+            enable  = 1'b1;
+            address = i_onu_index[copy];
+          end else if ((copy == 0) && copy_onu_read) begin
+            enable  = 1'b1;
+            address = copy_onu_address_r;
+          end
+        end else if (copy_onu_write_r) begin
+          enable  = 1'b1;
+          write   = 1'b1;
+          address = copy_onu_write_address_r;
+          wdata   = onu_rdata[1-bank][0];
+        end else if ((copy == 0) && i_walk_onu_read) begin
+          enable  = 1'b1;
+          address = i_walk_onu_index;
+        end else if ((host_write || ((copy == 0) && host_read_issue)) &&
+                     (region_e'(i_request.region) == REGION_ONU)) begin
+          enable  = 1'b1;
+          write   = host_write;
+          address = ONU_W'(i_request.index);
+          wdata   = host_wdata;
+        end
+      end
+
+      gdb_ram_sp #(
+          .DEPTH(ONUS_PER_PORT),
+          .WIDTH(32)
+      ) u_ram (
+          .i_clk   (i_clk),
+          .i_sleep (sleep),
+          .i_enable(enable),
+          .i_write (write),
+          .i_addr  (address),
+          .i_wdata (wdata),
+          .o_rdata (onu_rdata[bank][copy])
+      );
+    end
+
+    // Window table, one copy per read port, two word columns each
+    for (genvar copy = 0; copy < READ_PORTS; copy++) begin : g_window
+      for (genvar column = 0; column < 2; column++) begin : g_column
+        logic                enable;
+        logic                write;
+        logic [WINDOW_W-1:0] address;
+        logic [        31:0] wdata;
+
+        always_comb begin
+          enable  = 1'b0;
+          write   = 1'b0;
+          address = '0;
+          wdata   = '0;
+          if (sweep_window) begin
+            enable  = 1'b1;
+            write   = 1'b1;
+            address = WINDOW_W'(i_sweep_address);
+          end else if (active) begin
+            if (i_window_read[copy]) begin
+              enable  = 1'b1;
+              address = i_window_index[copy];
+            end else if ((copy == 0) && copy_window_read) begin
+              enable  = 1'b1;
+              address = copy_window_address_r;
+            end
+          end else if (copy_window_write_r) begin
+            enable  = 1'b1;
+            write   = 1'b1;
+            address = copy_window_write_address_r;
+            wdata   = window_rdata[1-bank][0][column];
+          end else if ((copy == 0) && i_walk_window_read) begin
+            enable  = 1'b1;
+            address = i_walk_window_index;
+          end else if ((host_write || ((copy == 0) && host_read_issue)) &&
+                       (region_e'(i_request.region) == REGION_WINDOW) &&
+                       (i_request.word[0] == 1'(column))) begin
+            enable  = 1'b1;
+            write   = host_write;
+            address = WINDOW_W'(i_request.index);
+            wdata   = host_wdata;
+          end
+        end
+
+        gdb_ram_sp #(
+            .DEPTH(WINDOWS_PER_PORT),
+            .WIDTH(32)
+        ) u_ram (
+            .i_clk   (i_clk),
+            .i_sleep (sleep),
+            .i_enable(enable),
+            .i_write (write),
+            .i_addr  (address),
+            .i_wdata (wdata),
+            .o_rdata (window_rdata[bank][copy][column])
+        );
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  always_comb begin
+    o_sla_data = gdb_pkg::sla_entry_t'({
+      ce_rdata[sla_bank_r],
+      sla_rdata[sla_bank_r][4][15:0],
+      sla_rdata[sla_bank_r][3],
+      sla_rdata[sla_bank_r][2],
+      sla_rdata[sla_bank_r][1],
+      sla_rdata[sla_bank_r][0]
+    });
+    for (int port = 0; port < READ_PORTS; port++) begin
+      o_onu_data[port] = onu_rdata[onu_bank_r[port]][port];
+      o_window_data[port] = {
+        window_rdata[window_bank_r[port]][port][1], window_rdata[window_bank_r[port]][port][0]
+      };
+    end
+  end
+
+  // The walk never spans a swap of its own port.
+  always_comb begin
+    o_walk_sla_data = '0;
+    for (int column = 0; column < SLA_COLUMNS; column++) begin
+      o_walk_sla_data[column*32+:32] = sla_rdata[!bank_r][column];
+    end
+    o_walk_onu_data    = onu_rdata[!bank_r][0];
+    o_walk_window_data = {window_rdata[!bank_r][0][1], window_rdata[!bank_r][0][0]};
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_no_swap_during_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> !copy_busy)
+  else $error("gdb_regs_tables: swap during the background copy");
+
+  a_no_walk_during_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_active |-> !copy_busy)
+  else $error("gdb_regs_tables: walk during the background copy");
+
+  a_no_walk_during_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_active |-> !i_swap)
+  else $error("gdb_regs_tables: swap during the walk");
+
+  a_host_write_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) host_write |-> !copy_busy)
+  else $error("gdb_regs_tables: host write during the copy");
+`endif
+
+endmodule
