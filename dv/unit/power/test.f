@@ -1,0 +1,4 @@
+rtl/gdb_pkg.sv
+rtl/gdb_power_pkg.sv
+rtl/gdb_power.sv
+dv/unit/power/tb_power.sv

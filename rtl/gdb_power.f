@@ -1,0 +1,3 @@
+rtl/gdb_pkg.sv
+rtl/gdb_power_pkg.sv
+rtl/gdb_power.sv
