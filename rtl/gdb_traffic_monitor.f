@@ -1,0 +1,4 @@
+rtl/gdb_pkg.sv
+rtl/gdb_fifo.sv
+rtl/gdb_ram_1r1w.sv
+rtl/gdb_traffic_monitor.sv

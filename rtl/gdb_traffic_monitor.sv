@@ -1,0 +1,561 @@
+// =============================================================================
+// gdb_traffic_monitor.sv : demand estimate of non-reporting allocations
+// =============================================================================
+
+module gdb_traffic_monitor
+  import gdb_pkg::PORT_W, gdb_pkg::ALLOC_W, gdb_pkg::OCC_W, gdb_pkg::WORD_W, gdb_pkg::STREAM_W;
+  import gdb_pkg::EVENT_USAGE, gdb_pkg::frame_status_t, gdb_pkg::burst_event_t;
+#(
+    parameter int unsigned NUM_PORTS = gdb_pkg::NUM_PORTS,
+    parameter int unsigned ALLOCS_PER_PORT = gdb_pkg::ALLOCS_PER_PORT,
+    parameter int unsigned GRANTS_PER_LIST = gdb_pkg::GRANTS_PER_LIST,
+    parameter int unsigned USAGE_FIFO_DEPTH = 32,
+    localparam int unsigned INIT_SWEEP_CYCLES = (ALLOCS_PER_PORT > 2 * GRANTS_PER_LIST) ?
+                                                ALLOCS_PER_PORT : 2 * GRANTS_PER_LIST,
+    localparam int unsigned INIT_COUNT_W = $clog2(INIT_SWEEP_CYCLES + 1),
+    localparam int unsigned FIFO_COUNT_W = $clog2(USAGE_FIFO_DEPTH + 1),
+    localparam int unsigned RAM_ADDR_W = (ALLOCS_PER_PORT > 1) ? $clog2(ALLOCS_PER_PORT) : 1
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // Power coordinator
+    input  logic                                        i_enable,
+    input  logic                                        i_sleep,
+    output logic                                        o_active,
+    // Frame timing and solver status
+    input  frame_status_t [NUM_PORTS-1:0]               i_frame_status,
+    input  logic          [NUM_PORTS-1:0]               i_busy,
+    input  logic          [NUM_PORTS-1:0]               i_gather_busy,
+    output logic          [NUM_PORTS-1:0]               o_settled,
+    // Usage events from the burst-event router
+    input  logic          [NUM_PORTS-1:0]               i_usage_valid,
+    output logic          [NUM_PORTS-1:0]               o_usage_ready,
+    input  logic          [NUM_PORTS-1:0][STREAM_W-1:0] i_usage_event,
+    output logic          [NUM_PORTS-1:0]               o_usage_error,
+    // Configuration copy
+    input  logic                                        i_sla_copy_valid,
+    input  logic          [   PORT_W-1:0]               i_sla_copy_port,
+    input  logic          [  ALLOC_W-1:0]               i_sla_copy_alloc,
+    input  logic                                        i_sla_copy_enable,
+    input  logic                                        i_sla_copy_reporting,
+    // Solver lookup
+    input  logic                                        i_lookup_valid,
+    input  logic          [   PORT_W-1:0]               i_lookup_port,
+    input  logic          [  ALLOC_W-1:0]               i_lookup_alloc,
+    output logic          [    OCC_W-1:0]               o_lookup_estimate,
+    // Activations to the report ingress
+    output logic                                        o_activate_valid,
+    input  logic                                        i_activate_ready,
+    output logic          [   PORT_W-1:0]               o_activate_port,
+    output logic          [  ALLOC_W-1:0]               o_activate_alloc,
+    // Host reads of the estimate window
+    input  logic                                        i_host_read_valid,
+    input  logic          [   PORT_W-1:0]               i_host_read_port,
+    input  logic          [  ALLOC_W-1:0]               i_host_read_alloc,
+    output logic                                        o_host_read_done,
+    output logic          [         63:0]               o_host_read_data
+);
+
+  // ===========================================================================
+  // Estimate format
+  // ===========================================================================
+
+  localparam int unsigned ESTIMATE_W = 24;
+  localparam int unsigned FRACTION_W = 4;
+
+  // A well-formed event never uses more than it was granted, so the used
+  // words fit the width of the granted ones.
+  typedef struct packed {
+    logic [ALLOC_W-1:0] alloc;
+    logic [WORD_W-1:0]  granted;
+    logic [WORD_W-1:0]  used;
+  } usage_t;
+
+  localparam int unsigned USAGE_W = $bits(usage_t);
+
+  // ===========================================================================
+  // Initialization sweep
+  // ===========================================================================
+
+  logic [INIT_COUNT_W-1:0] init_count_r;
+  logic                    sweeping;
+
+  assign sweeping = (init_count_r != INIT_COUNT_W'(INIT_SWEEP_CYCLES));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_count_r <= '0;
+    end else if (sweeping && i_enable) begin
+      init_count_r <= init_count_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Port lanes
+  // ===========================================================================
+
+  logic [NUM_PORTS-1:0][     ESTIMATE_W-1:0] read_data;
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] activate_set;
+  logic [NUM_PORTS-1:0]                      lane_active;
+  logic [NUM_PORTS-1:0]                      host_issue;
+  logic                                      host_inflight_r;
+  logic [   PORT_W-1:0]                      host_port_r;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lane
+
+    // -------------------------------------------------------------------------
+    // Usage FIFO
+    // -------------------------------------------------------------------------
+
+    // The monitor reads the index and the two values, and the kind in its
+    // assertion.
+    /* verilator lint_off UNUSEDSIGNAL */
+    burst_event_t                    event_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    usage_t                          incoming;
+    usage_t                          head;
+    logic                            well_formed;
+    logic                            accept;
+    logic                            push_ready;
+    logic                            head_valid;
+    logic                            pop;
+    logic         [FIFO_COUNT_W-1:0] fifo_count;
+    logic                            error_r;
+
+    assign event_word = burst_event_t'(i_usage_event[port]);
+    assign incoming.alloc = event_word.alloc;
+    assign incoming.granted = event_word.value_a;
+    assign incoming.used = event_word.value_b[WORD_W-1:0];
+    assign well_formed      = (event_word.value_a != '0)
+                              && (event_word.value_b <= 24'(event_word.value_a))
+                              && (32'(event_word.alloc) < ALLOCS_PER_PORT);
+
+    assign o_usage_ready[port] = push_ready && !sweeping;
+    assign accept = i_usage_valid[port] && o_usage_ready[port];
+
+    gdb_fifo #(
+        .WIDTH(USAGE_W),
+        .DEPTH(USAGE_FIFO_DEPTH)
+    ) u_usage_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(i_usage_valid[port] && !sweeping && well_formed),
+        .o_push_ready(push_ready),
+        .i_push_data (incoming),
+        .o_pop_valid (head_valid),
+        .i_pop_ready (pop),
+        .o_pop_data  (head),
+        .o_count     (fifo_count)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        error_r <= 1'b0;
+      end else if (i_enable) begin
+        error_r <= accept && !well_formed;
+      end
+    end
+
+    assign o_usage_error[port] = error_r;
+
+    // -------------------------------------------------------------------------
+    // Hold from the cutoff
+    // -------------------------------------------------------------------------
+
+    // Events already queued at the cutoff are counted and still applied, so
+    // the Gather phase sees every event taken before the cutoff cycle.
+    logic                    held;
+    logic [FIFO_COUNT_W-1:0] before_cutoff_r;
+    logic                    cutoff;
+    logic                    work_available;
+
+    assign cutoff = i_frame_status[port].cutoff;
+    assign held = i_gather_busy[port];
+    assign work_available = head_valid && !sweeping
+                            && (!held || (!cutoff && (before_cutoff_r != '0)));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        before_cutoff_r <= '0;
+      end else if (i_enable) begin
+        if (cutoff) begin
+          before_cutoff_r <= fifo_count;
+        end else if (held && pop) begin
+          before_cutoff_r <= before_cutoff_r - 1'b1;
+        end
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Monitored allocations
+    // -------------------------------------------------------------------------
+
+    logic [ALLOCS_PER_PORT-1:0] monitored_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        monitored_r <= '0;
+      end else if (i_enable && i_sla_copy_valid && (i_sla_copy_port == PORT_W'(port))
+                   && (32'(i_sla_copy_alloc) < ALLOCS_PER_PORT)) begin
+        monitored_r[i_sla_copy_alloc] <= i_sla_copy_enable && !i_sla_copy_reporting;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Pipeline: read, update, write
+    // -------------------------------------------------------------------------
+
+    logic                  lookup_here;
+    logic                  head_monitored;
+    logic                  read_event;
+
+    logic                  update_valid_r;
+    logic [   ALLOC_W-1:0] update_alloc_r;
+    logic                  update_full_r;
+    logic [ESTIMATE_W-1:0] update_target_r;
+    logic [ESTIMATE_W-1:0] old_estimate;
+    logic                  target_above;
+    logic                  target_below;
+    logic [ESTIMATE_W+1:0] quarter_floor;
+    logic [ESTIMATE_W+1:0] quarter_ceiling;
+    logic [ESTIMATE_W+1:0] half_sum;
+    logic [ESTIMATE_W-1:0] new_estimate;
+
+    logic                  write_valid_r;
+    logic [   ALLOC_W-1:0] write_alloc_r;
+    logic [ESTIMATE_W-1:0] write_data_r;
+    logic                  written_valid_r;
+    logic [   ALLOC_W-1:0] written_alloc_r;
+    logic [ESTIMATE_W-1:0] written_data_r;
+
+    logic                  ram_read;
+    logic [RAM_ADDR_W-1:0] ram_read_addr;
+    logic                  ram_write;
+    logic [RAM_ADDR_W-1:0] ram_write_addr;
+    logic [ESTIMATE_W-1:0] ram_write_data;
+
+    // Read stage
+    assign lookup_here    = i_lookup_valid && (i_lookup_port == PORT_W'(port));
+    assign pop            = work_available && !lookup_here;
+    assign head_monitored = monitored_r[RAM_ADDR_W'(head.alloc)];
+    assign read_event     = pop && head_monitored;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        update_valid_r  <= 1'b0;
+        write_valid_r   <= 1'b0;
+        written_valid_r <= 1'b0;
+      end else if (i_enable) begin
+        update_valid_r  <= read_event;
+        write_valid_r   <= update_valid_r;
+        written_valid_r <= write_valid_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable && read_event) begin
+        update_alloc_r <= head.alloc;
+        update_full_r <= head.used == head.granted;
+        update_target_r <= (head.used == head.granted) ? ESTIMATE_W'({head.granted, 5'b00000})
+                                                       : ESTIMATE_W'({head.used, 4'b0000});
+      end
+    end
+
+    // Update stage. The RAM word is stale while an earlier event of the same
+    // allocation is being written or was written in the last cycle, so those
+    // values are forwarded.
+    always_comb begin
+      old_estimate = read_data[port];
+      if (write_valid_r && (write_alloc_r == update_alloc_r)) begin
+        old_estimate = write_data_r;
+      end else if (written_valid_r && (written_alloc_r == update_alloc_r)) begin
+        old_estimate = written_data_r;
+      end
+    end
+
+    // E + ((X - E) >> 1) is (E + X) >> 1, and E +- (|X - E| >> 2) is
+    // (3E + X) >> 2 rounded down when rising and up when falling. Both
+    // roundings are summed beside the compare, so the update has one carry
+    // chain in series.
+    assign target_above = update_target_r > old_estimate;
+    assign target_below = update_target_r < old_estimate;
+    assign half_sum = (ESTIMATE_W + 2)'(old_estimate) + (ESTIMATE_W + 2)'(update_target_r);
+    assign quarter_floor = (ESTIMATE_W + 2)'({old_estimate, 1'b0})
+                           + (ESTIMATE_W + 2)'(old_estimate) + (ESTIMATE_W + 2)'(update_target_r);
+    assign quarter_ceiling = (ESTIMATE_W + 2)'({old_estimate, 1'b0})
+                             + (ESTIMATE_W + 2)'(old_estimate) + (ESTIMATE_W + 2)'(update_target_r)
+                             + (ESTIMATE_W + 2)'(3);
+
+    always_comb begin
+      if (update_full_r) begin
+        new_estimate = target_above ? ESTIMATE_W'(half_sum >> 1) : old_estimate;
+      end else if (target_below) begin
+        new_estimate = ESTIMATE_W'(quarter_ceiling >> 2);
+      end else begin
+        new_estimate = ESTIMATE_W'(quarter_floor >> 2);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable && update_valid_r) begin
+        write_alloc_r <= update_alloc_r;
+        write_data_r  <= new_estimate;
+      end
+      if (i_enable && write_valid_r) begin
+        written_alloc_r <= write_alloc_r;
+        written_data_r  <= write_data_r;
+      end
+    end
+
+    // Write stage
+    always_comb begin
+      activate_set[port] = '0;
+      if (write_valid_r && (write_data_r[ESTIMATE_W-1:FRACTION_W] != '0)) begin
+        activate_set[port][write_alloc_r] = 1'b1;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Estimate RAM
+    // -------------------------------------------------------------------------
+
+    // Read priority: solver, event, host
+    assign host_issue[port] = i_host_read_valid && (i_host_read_port == PORT_W'(port))
+                              && !host_inflight_r && !sweeping && !lookup_here && !read_event;
+
+    always_comb begin
+      ram_read      = lookup_here || read_event || host_issue[port];
+      ram_read_addr = RAM_ADDR_W'(i_host_read_alloc);
+      if (lookup_here) begin
+        ram_read_addr = RAM_ADDR_W'(i_lookup_alloc);
+      end else if (read_event) begin
+        ram_read_addr = RAM_ADDR_W'(head.alloc);
+      end
+    end
+
+    assign ram_write      = sweeping ? ((32'(init_count_r) < ALLOCS_PER_PORT) && i_enable)
+                                     : (write_valid_r && i_enable);
+    assign ram_write_addr = sweeping ? RAM_ADDR_W'(init_count_r) : RAM_ADDR_W'(write_alloc_r);
+    assign ram_write_data = sweeping ? '0 : write_data_r;
+
+    gdb_ram_1r1w #(
+        .DEPTH(ALLOCS_PER_PORT),
+        .WIDTH(ESTIMATE_W)
+    ) u_estimate_ram (
+        .i_clk       (i_clk),
+        .i_sleep     (i_sleep),
+        .i_read      (ram_read),
+        .i_read_addr (ram_read_addr),
+        .o_read_data (read_data[port]),
+        .i_write     (ram_write),
+        .i_write_addr(ram_write_addr),
+        .i_write_data(ram_write_data)
+    );
+
+    assign o_settled[port] = held && !cutoff && (before_cutoff_r == '0) && !update_valid_r
+                             && !write_valid_r;
+
+    assign lane_active[port] = accept || work_available || update_valid_r || write_valid_r
+                               || written_valid_r || error_r || cutoff;
+
+    // -------------------------------------------------------------------------
+    // Assertions
+    // -------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+    a_usage_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_usage_valid[port] |-> (event_word.kind == EVENT_USAGE))
+    else $error("gdb_traffic_monitor: port %0d offered a word of another kind", port);
+
+    a_usage_held :
+    assert property (@(posedge i_clk) i_rst_n && i_usage_valid[port] && !o_usage_ready[port]
+                     |=> !i_rst_n || (i_usage_valid[port] && $stable(
+        i_usage_event[port]
+    )))
+    else $error("gdb_traffic_monitor: port %0d usage word withdrawn", port);
+
+    a_before_cutoff_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     held |-> (before_cutoff_r <= fifo_count))
+    else $error("gdb_traffic_monitor: port %0d counts more held events than it holds", port);
+
+    a_lookup_after_settle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_here |-> o_settled[port])
+    else
+      $error("gdb_traffic_monitor: port %0d estimate read before the events of the cutoff", port);
+
+    a_estimate_direction :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     update_valid_r |-> (target_above ? (new_estimate >= old_estimate)
+                                                      : (new_estimate <= old_estimate))
+                     && (!update_full_r || (new_estimate >= old_estimate)))
+    else $error("gdb_traffic_monitor: port %0d estimate moved away from its target", port);
+
+    a_estimate_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     update_valid_r |-> (new_estimate <= old_estimate)
+                     || (new_estimate <= update_target_r))
+    else $error("gdb_traffic_monitor: port %0d estimate passed its target", port);
+`endif
+  end
+
+  // ===========================================================================
+  // Solver lookup
+  // ===========================================================================
+
+  logic [PORT_W-1:0] lookup_port_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_port_r <= '0;
+    end else if (i_enable && i_lookup_valid) begin
+      lookup_port_r <= i_lookup_port;
+    end
+  end
+
+  assign o_lookup_estimate = OCC_W'(read_data[lookup_port_r]);
+
+  // ===========================================================================
+  // Host reads
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_inflight_r <= 1'b0;
+      host_port_r     <= '0;
+    end else if (i_enable) begin
+      host_inflight_r <= host_issue != '0;
+      if (host_issue != '0) begin
+        host_port_r <= i_host_read_port;
+      end
+    end
+  end
+
+  assign o_host_read_done = host_inflight_r;
+  assign o_host_read_data = {
+    32'(read_data[host_port_r][ESTIMATE_W-1:FRACTION_W]), 32'(read_data[host_port_r])
+  };
+
+  // ===========================================================================
+  // Activations
+  // ===========================================================================
+
+  // A pending bit per allocation never blocks the estimate pipeline, and a
+  // second activation of a waiting allocation merges with the first.
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] pending_r;
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] pending_nxt;
+  logic [NUM_PORTS-1:0]                      candidate;
+  logic                                      offer_valid_r;
+  logic [   PORT_W-1:0]                      offer_port_r;
+  logic [  ALLOC_W-1:0]                      offer_alloc_r;
+  logic [   PORT_W-1:0]                      turn_r;
+  logic                                      offer_load;
+  logic                                      choice_found;
+  logic [   PORT_W-1:0]                      choice_port;
+  logic [  ALLOC_W-1:0]                      choice_alloc;
+
+  function automatic logic [ALLOC_W-1:0] lowest_set(logic [ALLOCS_PER_PORT-1:0] bits);
+    logic [ALLOC_W-1:0] index;
+    index = '0;
+    for (int position = ALLOCS_PER_PORT - 1; position >= 0; position--) begin
+      if (bits[position]) begin
+        index = ALLOC_W'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_candidate
+    assign candidate[port] = (pending_r[port] != '0) && !i_busy[port];
+  end
+
+  // Ports take turns from the one after the last offered
+  always_comb begin
+    choice_found = 1'b0;
+    choice_port  = '0;
+    for (int offset = NUM_PORTS; offset >= 1; offset--) begin
+      if (candidate[(32'(turn_r)+offset)%NUM_PORTS]) begin
+        choice_found = 1'b1;
+        choice_port  = PORT_W'((32'(turn_r) + offset) % NUM_PORTS);
+      end
+    end
+    choice_alloc = lowest_set(pending_r[choice_port]);
+  end
+
+  assign offer_load = (!offer_valid_r || i_activate_ready) && choice_found;
+
+  always_comb begin
+    pending_nxt = pending_r;
+    if (offer_load) begin
+      pending_nxt[choice_port][choice_alloc] = 1'b0;
+    end
+    pending_nxt = pending_nxt | activate_set;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r     <= '0;
+      offer_valid_r <= 1'b0;
+      offer_port_r  <= '0;
+      offer_alloc_r <= '0;
+      turn_r        <= PORT_W'(NUM_PORTS - 1);
+    end else if (i_enable) begin
+      pending_r <= pending_nxt;
+      if (offer_load) begin
+        offer_valid_r <= 1'b1;
+        offer_port_r  <= choice_port;
+        offer_alloc_r <= choice_alloc;
+        turn_r        <= choice_port;
+      end else if (i_activate_ready) begin
+        offer_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_activate_valid = offer_valid_r;
+  assign o_activate_port = offer_port_r;
+  assign o_activate_alloc = offer_alloc_r;
+
+  // ===========================================================================
+  // Activity
+  // ===========================================================================
+
+  assign o_active = sweeping || (lane_active != '0) || (candidate != '0) || offer_valid_r
+                    || (i_host_read_valid && !host_inflight_r) || host_inflight_r
+                    || i_lookup_valid || i_sla_copy_valid;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_enabled_when_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_active |-> i_enable)
+  else $error("gdb_traffic_monitor: work pending while the unit is disabled");
+
+  a_activate_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_activate_valid && !i_activate_ready |=> o_activate_valid && $stable(
+      {o_activate_port, o_activate_alloc}
+  ))
+  else $error("gdb_traffic_monitor: activation withdrawn before it was taken");
+
+  a_activate_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_activate_valid |-> (32'(o_activate_alloc) < ALLOCS_PER_PORT)
+                   && (32'(o_activate_port) < NUM_PORTS))
+  else $error("gdb_traffic_monitor: activation names no allocation");
+
+  a_lookup_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_lookup_valid |-> (32'(i_lookup_alloc) < ALLOCS_PER_PORT)
+                   && (32'(i_lookup_port) < NUM_PORTS))
+  else $error("gdb_traffic_monitor: lookup names no allocation");
+
+  a_one_host_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_issue))
+  else $error("gdb_traffic_monitor: two host reads issued at once");
+`endif
+
+endmodule
