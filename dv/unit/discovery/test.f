@@ -1,0 +1,4 @@
+rtl/gdb_pkg.sv
+rtl/gdb_fifo.sv
+rtl/gdb_discovery.sv
+dv/unit/discovery/tb_discovery.sv
