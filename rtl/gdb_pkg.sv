@@ -135,7 +135,7 @@ package gdb_pkg;
 
   // SLA entry, five 32-bit columns, word 0 at the bottom
   typedef struct packed {
-    logic [15:0]         reserved4;      // word 4
+    logic [15:0]         ce_words;       // word 4, circuit-emulation size
     logic [WORD_W-1:0]   fixed_words;
     logic [WEIGHT_W-1:0] weight;         // word 3
     logic [3:0]          reserved3;

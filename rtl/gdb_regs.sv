@@ -62,6 +62,18 @@ module gdb_regs
     output logic                    [NUM_PORTS-1:0][  ALLOCS_PER_PORT-1:0] o_alloc_enable,
     output logic                    [NUM_PORTS-1:0][  ALLOCS_PER_PORT-1:0] o_alloc_assured,
     output logic                    [NUM_PORTS-1:0][            EQD_W-1:0] o_eqd_limit,
+    output logic                    [NUM_PORTS-1:0][            ALLOC_W:0] o_assured_allocs,
+
+    // Configuration copy after each bank swap, one word per cycle
+    output logic               o_sla_copy_valid,
+    output logic [ PORT_W-1:0] o_sla_copy_port,
+    output logic [ALLOC_W-1:0] o_sla_copy_alloc,
+    output logic               o_sla_copy_enable,
+    output logic [  ONU_W-1:0] o_sla_copy_onu,
+    output logic               o_sla_copy_reporting,
+    output logic               o_lc_copy_valid,
+    output logic [ PORT_W-1:0] o_lc_copy_port,
+    output logic [ALLOC_W-1:0] o_lc_copy_alloc,
 
     // Active table reads: SLA data two cycles later, ONU and window one
     input  logic                                                   i_sla_read_valid,
@@ -141,6 +153,10 @@ module gdb_regs
   logic [NUM_PORTS-1:0] placed_valid;
   logic [NUM_PORTS-1:0] copy_done;
   logic [NUM_PORTS-1:0] copy_busy;
+  logic [NUM_PORTS-1:0] copy_waiting;
+  logic [NUM_PORTS-1:0] copy_running;
+  logic [NUM_PORTS-1:0] copy_start;
+  logic [PORT_W-1:0] copy_port_r;
   logic [NUM_PORTS-1:0] active_bank;
   logic [NUM_PORTS-1:0] event_done;
   logic [NUM_PORTS-1:0] event_rejected;
@@ -162,6 +178,7 @@ module gdb_regs
   logic walk_window_read;
   logic [T_WINDOW_W-1:0] walk_window_index;
   logic [63:0] walk_window_data[NUM_PORTS];
+  logic [ALLOC_W:0] assured_count;
   logic walk_ce_write;
   logic [T_ALLOC_W-1:0] walk_ce_alloc;
   logic [15:0] walk_ce_data;
@@ -196,6 +213,24 @@ module gdb_regs
   logic global_pending;
   logic [NUM_PORTS-1:0] refused_event;
   logic [NUM_PORTS-1:0] timeout_event;
+
+  // Configuration copy
+  logic [NUM_PORTS-1:0] port_sla_copy_valid;
+  logic [NUM_PORTS-1:0][T_ALLOC_W-1:0] port_sla_copy_alloc;
+  logic [NUM_PORTS-1:0] port_sla_copy_enable;
+  logic [NUM_PORTS-1:0][ONU_W-1:0] port_sla_copy_onu;
+  logic [NUM_PORTS-1:0] port_sla_copy_reporting;
+  logic [NUM_PORTS-1:0] port_lc_copy_valid;
+  logic [NUM_PORTS-1:0][ALLOC_W-1:0] port_lc_copy_alloc;
+  logic sla_copy_valid_r;
+  logic [PORT_W-1:0] sla_copy_port_r;
+  logic [ALLOC_W-1:0] sla_copy_alloc_r;
+  logic sla_copy_enable_r;
+  logic [ONU_W-1:0] sla_copy_onu_r;
+  logic sla_copy_reporting_r;
+  logic lc_copy_valid_r;
+  logic [PORT_W-1:0] lc_copy_port_r;
+  logic [ALLOC_W-1:0] lc_copy_alloc_r;
 
   // ===========================================================================
   // Initialization sweep
@@ -286,6 +321,7 @@ module gdb_regs
         .i_placed_valid   (placed_valid[port]),
         .i_serial_start   (walk_serial_start),
         .i_ranging_start  (walk_ranging_start),
+        .i_assured_count  (assured_count),
         .i_swap           (swap[port]),
         .o_shadow_cfg     (shadow_cfg[port]),
         .o_shadow_profiles(shadow_profiles[port]),
@@ -293,7 +329,8 @@ module gdb_regs
         .o_active_profiles(o_profiles[port]),
         .o_alloc_enable   (o_alloc_enable[port]),
         .o_alloc_assured  (o_alloc_assured[port]),
-        .o_eqd_limit      (o_eqd_limit[port])
+        .o_eqd_limit      (o_eqd_limit[port]),
+        .o_assured_allocs (o_assured_allocs[port])
     );
 
     gdb_regs_tables #(
@@ -302,45 +339,135 @@ module gdb_regs
         .WINDOWS_PER_PORT(WINDOWS_PER_PORT),
         .SWEEP_W         (SWEEP_W)
     ) u_tables (
-        .i_clk              (i_clk),
-        .i_rst_n            (i_rst_n),
-        .i_sweep            (sweeping_r),
-        .i_sweep_address    (sweep_address_r),
-        .i_tables_awake     (i_tables_awake),
-        .i_request_valid    (port_select[port]),
-        .i_request          (request),
-        .o_response         (tables_response[port]),
-        .i_commit_busy      (commit_busy[port]),
-        .i_walk_active      (walk_here),
-        .i_walk_sla_read    (walk_here && walk_sla_read),
-        .i_walk_sla_alloc   (walk_sla_alloc),
-        .o_walk_sla_data    (walk_sla_data[port]),
-        .i_walk_onu_read    (walk_here && walk_onu_read),
-        .i_walk_onu_index   (walk_onu_index),
-        .o_walk_onu_data    (walk_onu_data[port]),
-        .i_walk_window_read (walk_here && walk_window_read),
-        .i_walk_window_index(walk_window_index),
-        .o_walk_window_data (walk_window_data[port]),
-        .i_walk_ce_write    (walk_here && walk_ce_write),
-        .i_walk_ce_alloc    (walk_ce_alloc),
-        .i_walk_ce_data     (walk_ce_data),
-        .i_swap             (swap[port]),
-        .o_copy_busy        (copy_busy[port]),
-        .o_copy_done        (copy_done[port]),
-        .o_active_bank      (active_bank[port]),
-        .i_sla_read         (sla_read),
-        .i_sla_alloc        (T_ALLOC_W'(i_sla_read_alloc)),
-        .o_sla_data         (sla_data[port]),
-        .i_onu_read         (onu_read),
-        .i_onu_index        (onu_index),
-        .o_onu_data         (onu_data[port]),
-        .i_window_read      (window_read),
-        .i_window_index     (window_index),
-        .o_window_data      (window_data[port])
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sweep             (sweeping_r),
+        .i_sweep_address     (sweep_address_r),
+        .i_tables_awake      (i_tables_awake),
+        .i_request_valid     (port_select[port]),
+        .i_request           (request),
+        .o_response          (tables_response[port]),
+        .i_commit_busy       (commit_busy[port]),
+        .i_walk_active       (walk_here),
+        .i_walk_sla_read     (walk_here && walk_sla_read),
+        .i_walk_sla_alloc    (walk_sla_alloc),
+        .o_walk_sla_data     (walk_sla_data[port]),
+        .i_walk_onu_read     (walk_here && walk_onu_read),
+        .i_walk_onu_index    (walk_onu_index),
+        .o_walk_onu_data     (walk_onu_data[port]),
+        .i_walk_window_read  (walk_here && walk_window_read),
+        .i_walk_window_index (walk_window_index),
+        .o_walk_window_data  (walk_window_data[port]),
+        .i_walk_ce_write     (walk_here && walk_ce_write),
+        .i_walk_ce_alloc     (walk_ce_alloc),
+        .i_walk_ce_data      (walk_ce_data),
+        .i_swap              (swap[port]),
+        .i_copy_start        (copy_start[port]),
+        .o_copy_waiting      (copy_waiting[port]),
+        .o_copy_running      (copy_running[port]),
+        .o_copy_busy         (copy_busy[port]),
+        .o_copy_done         (copy_done[port]),
+        .o_active_bank       (active_bank[port]),
+        .o_sla_copy_valid    (port_sla_copy_valid[port]),
+        .o_sla_copy_alloc    (port_sla_copy_alloc[port]),
+        .o_sla_copy_enable   (port_sla_copy_enable[port]),
+        .o_sla_copy_onu      (port_sla_copy_onu[port]),
+        .o_sla_copy_reporting(port_sla_copy_reporting[port]),
+        .o_lc_copy_valid     (port_lc_copy_valid[port]),
+        .o_lc_copy_alloc     (port_lc_copy_alloc[port]),
+        .i_sla_read          (sla_read),
+        .i_sla_alloc         (T_ALLOC_W'(i_sla_read_alloc)),
+        .o_sla_data          (sla_data[port]),
+        .i_onu_read          (onu_read),
+        .i_onu_index         (onu_index),
+        .o_onu_data          (onu_data[port]),
+        .i_window_read       (window_read),
+        .i_window_index      (window_index),
+        .o_window_data       (window_data[port])
     );
   end
 
   assign o_commit_busy = commit_busy;
+
+  // ===========================================================================
+  // Configuration copy
+  // ===========================================================================
+
+  function automatic int unsigned port_after(logic [PORT_W-1:0] port, int unsigned offset);
+    int unsigned next;
+    next = 32'(port) + offset;
+    if (next >= NUM_PORTS) begin
+      next = next - NUM_PORTS;
+    end
+    return next;
+  endfunction
+
+  // One port copies at a time because the copies share the two streams.
+  // Waiting ports start in turn from the port after the last one, which
+  // bounds the wait of every port.
+  always_comb begin
+    copy_start = '0;
+    if (!(|copy_running)) begin
+      for (int offset = NUM_PORTS; offset >= 1; offset--) begin
+        if (copy_waiting[port_after(copy_port_r, offset)]) begin
+          copy_start = '0;
+          copy_start[port_after(copy_port_r, offset)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_port_r <= PORT_W'(NUM_PORTS - 1);
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (copy_start[port]) begin
+          copy_port_r <= PORT_W'(port);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sla_copy_valid_r     <= 1'b0;
+      sla_copy_port_r      <= '0;
+      sla_copy_alloc_r     <= '0;
+      sla_copy_enable_r    <= 1'b0;
+      sla_copy_onu_r       <= '0;
+      sla_copy_reporting_r <= 1'b0;
+      lc_copy_valid_r      <= 1'b0;
+      lc_copy_port_r       <= '0;
+      lc_copy_alloc_r      <= '0;
+    end else begin
+      sla_copy_valid_r <= |port_sla_copy_valid;
+      lc_copy_valid_r  <= |port_lc_copy_valid;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_sla_copy_valid[port]) begin
+          sla_copy_port_r      <= PORT_W'(port);
+          sla_copy_alloc_r     <= ALLOC_W'(port_sla_copy_alloc[port]);
+          sla_copy_enable_r    <= port_sla_copy_enable[port];
+          sla_copy_onu_r       <= port_sla_copy_onu[port];
+          sla_copy_reporting_r <= port_sla_copy_reporting[port];
+        end
+        if (port_lc_copy_valid[port]) begin
+          lc_copy_port_r  <= PORT_W'(port);
+          lc_copy_alloc_r <= port_lc_copy_alloc[port];
+        end
+      end
+    end
+  end
+
+  assign o_sla_copy_valid     = sla_copy_valid_r;
+  assign o_sla_copy_port      = sla_copy_port_r;
+  assign o_sla_copy_alloc     = sla_copy_alloc_r;
+  assign o_sla_copy_enable    = sla_copy_enable_r;
+  assign o_sla_copy_onu       = sla_copy_onu_r;
+  assign o_sla_copy_reporting = sla_copy_reporting_r;
+  assign o_lc_copy_valid      = lc_copy_valid_r;
+  assign o_lc_copy_port       = lc_copy_port_r;
+  assign o_lc_copy_alloc      = lc_copy_alloc_r;
 
   // ===========================================================================
   // Commit
@@ -393,6 +520,7 @@ module gdb_regs
       .o_entry        (walk_entry),
       .o_serial_start (walk_serial_start),
       .o_ranging_start(walk_ranging_start),
+      .o_assured_count(assured_count),
       .o_sla_read     (walk_sla_read),
       .o_sla_alloc    (walk_sla_alloc),
       .i_sla_data     (walk_sla_data[walk_port]),
@@ -685,6 +813,18 @@ module gdb_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (|i_host_read_done) |-> host_read_valid_r)
   else $error("gdb_regs: host read answered without a request");
+
+  a_one_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(copy_running))
+  else $error("gdb_regs: two configuration copies at once");
+
+  a_copy_words_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      port_sla_copy_valid
+  ) && $onehot0(
+      port_lc_copy_valid
+  ))
+  else $error("gdb_regs: copy words of two ports in one cycle");
 
   a_no_write_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(walking & copy_busy)) == 1'b0)

@@ -8,7 +8,8 @@ module gdb_regs_config
     parameter  int unsigned ALLOCS_PER_PORT   = gdb_pkg::ALLOCS_PER_PORT,
     parameter  int unsigned PROFILES_PER_PORT = gdb_pkg::PROFILES_PER_PORT,
     localparam int unsigned WORD_W            = gdb_pkg::WORD_W,
-    localparam int unsigned EQD_W             = gdb_pkg::EQD_W
+    localparam int unsigned EQD_W             = gdb_pkg::EQD_W,
+    localparam int unsigned COUNT_W           = $clog2(ALLOCS_PER_PORT) + 1
 ) (
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
@@ -22,6 +23,7 @@ module gdb_regs_config
     input  logic                                            i_placed_valid,
     input  logic                    [           WORD_W-1:0] i_serial_start,
     input  logic                    [           WORD_W-1:0] i_ranging_start,
+    input  logic                    [          COUNT_W-1:0] i_assured_count,
     input  logic                                            i_swap,
     output gdb_pkg::port_cfg_t                              o_shadow_cfg,
     output gdb_pkg::profile_entry_t [PROFILES_PER_PORT-1:0] o_shadow_profiles,
@@ -29,13 +31,16 @@ module gdb_regs_config
     output gdb_pkg::profile_entry_t [PROFILES_PER_PORT-1:0] o_active_profiles,
     output logic                    [  ALLOCS_PER_PORT-1:0] o_alloc_enable,
     output logic                    [  ALLOCS_PER_PORT-1:0] o_alloc_assured,
-    output logic                    [            EQD_W-1:0] o_eqd_limit
+    output logic                    [            EQD_W-1:0] o_eqd_limit,
+    output logic                    [          COUNT_W-1:0] o_assured_allocs
 );
 
-  logic                    [                 31:0] settings_r        [   SETTINGS_WORDS];
-  logic                    [                 31:0] profile_r         [PROFILES_PER_PORT];
+  logic                    [                 31:0] settings_r             [   SETTINGS_WORDS];
+  logic                    [                 31:0] profile_r              [PROFILES_PER_PORT];
   logic                    [           WORD_W-1:0] placed_serial_r;
   logic                    [           WORD_W-1:0] placed_ranging_r;
+  logic                    [          COUNT_W-1:0] placed_assured_r;
+  logic                    [          COUNT_W-1:0] active_assured_count_r;
   gdb_pkg::port_cfg_t                              active_cfg_r;
   gdb_pkg::profile_entry_t [PROFILES_PER_PORT-1:0] active_profiles_r;
   logic                    [  ALLOCS_PER_PORT-1:0] shadow_enable_r;
@@ -178,18 +183,21 @@ module gdb_regs_config
     if (!i_rst_n) begin
       placed_serial_r  <= '0;
       placed_ranging_r <= '0;
+      placed_assured_r <= '0;
     end else if (i_placed_valid) begin
       placed_serial_r  <= i_serial_start;
       placed_ranging_r <= i_ranging_start;
+      placed_assured_r <= i_assured_count;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_cfg_r      <= '0;
-      active_profiles_r <= '0;
-      active_enable_r   <= '0;
-      active_assured_r  <= '0;
+      active_cfg_r           <= '0;
+      active_profiles_r      <= '0;
+      active_enable_r        <= '0;
+      active_assured_r       <= '0;
+      active_assured_count_r <= '0;
     end else if (i_swap) begin
       active_cfg_r               <= shadow_cfg;
       active_cfg_r.serial_start  <= placed_serial_r;
@@ -197,6 +205,7 @@ module gdb_regs_config
       active_profiles_r          <= o_shadow_profiles;
       active_enable_r            <= shadow_enable_r;
       active_assured_r           <= shadow_assured_r;
+      active_assured_count_r     <= placed_assured_r;
     end
   end
 
@@ -213,6 +222,7 @@ module gdb_regs_config
   assign o_active_profiles = active_profiles_r;
   assign o_alloc_enable    = active_enable_r;
   assign o_alloc_assured   = active_assured_r;
+  assign o_assured_allocs  = active_assured_count_r;
 
   // ===========================================================================
   // Assertions
@@ -230,6 +240,10 @@ module gdb_regs_config
       shadow_cfg
   ))
   else $error("gdb_regs_config: shadow changed during a commit");
+
+  a_assured_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_assured_allocs) <= ALLOCS_PER_PORT)
+  else $error("gdb_regs_config: more assured allocations than allocations");
 `endif
 
 endmodule

@@ -48,9 +48,21 @@ module gdb_regs_tables
 
     // Swap and background copy
     input  logic i_swap,
+    input  logic i_copy_start,
+    output logic o_copy_waiting,
+    output logic o_copy_running,
     output logic o_copy_busy,
     output logic o_copy_done,
     output logic o_active_bank,
+
+    // Configuration copy words, one SLA entry and one window per cycle
+    output logic                        o_sla_copy_valid,
+    output logic [         ALLOC_W-1:0] o_sla_copy_alloc,
+    output logic                        o_sla_copy_enable,
+    output logic [  gdb_pkg::ONU_W-1:0] o_sla_copy_onu,
+    output logic                        o_sla_copy_reporting,
+    output logic                        o_lc_copy_valid,
+    output logic [gdb_pkg::ALLOC_W-1:0] o_lc_copy_alloc,
 
     // Datapath reads of the active bank, data one cycle later
     input  logic                                               i_sla_read,
@@ -95,6 +107,8 @@ module gdb_regs_tables
   logic                  copy_sla_read;
   logic                  copy_onu_read;
   logic                  copy_window_read;
+  logic                  copy_queued_r;
+  logic                  copy_running;
   logic                  copy_busy;
   logic                  copy_busy_r;
 
@@ -225,11 +239,13 @@ module gdb_regs_tables
   assign copy_sla_read = copy_sla_pending_r && !i_sla_read;
   assign copy_onu_read = copy_onu_pending_r && !i_onu_read[0];
   assign copy_window_read = copy_window_pending_r && !i_window_read[0];
-  assign copy_busy        = copy_sla_pending_r || copy_onu_pending_r || copy_window_pending_r ||
+  assign copy_running     = copy_sla_pending_r || copy_onu_pending_r || copy_window_pending_r ||
                             copy_sla_write_r || copy_onu_write_r || copy_window_write_r;
+  assign copy_busy = copy_queued_r || copy_running;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      copy_queued_r               <= 1'b0;
       copy_sla_pending_r          <= 1'b0;
       copy_onu_pending_r          <= 1'b0;
       copy_window_pending_r       <= 1'b0;
@@ -258,7 +274,14 @@ module gdb_regs_tables
         copy_window_write_address_r <= copy_window_address_r;
       end
 
+      // Ports take the copy streams in turn, so a swapped port waits for its start.
       if (i_swap) begin
+        copy_queued_r <= 1'b1;
+      end else if (i_copy_start) begin
+        copy_queued_r <= 1'b0;
+      end
+
+      if (i_copy_start) begin
         copy_sla_pending_r    <= 1'b1;
         copy_onu_pending_r    <= 1'b1;
         copy_window_pending_r <= 1'b1;
@@ -288,8 +311,44 @@ module gdb_regs_tables
     end
   end
 
-  assign o_copy_busy = copy_busy;
-  assign o_copy_done = copy_busy_r && !copy_busy;
+  assign o_copy_waiting = copy_queued_r;
+  assign o_copy_running = copy_running;
+  assign o_copy_busy    = copy_busy;
+  assign o_copy_done    = copy_busy_r && !copy_busy;
+
+  // ===========================================================================
+  // Configuration copy words
+  // ===========================================================================
+
+  // Only the fields that the receivers copy are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gdb_pkg::sla_entry_t    copy_entry;
+  gdb_pkg::window_entry_t copy_window;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A copy write cycle holds the active bank's entry read in the cycle before.
+  always_comb begin
+    copy_entry = gdb_pkg::sla_entry_t'({
+      ce_rdata[bank_r],
+      sla_rdata[bank_r][4][15:0],
+      sla_rdata[bank_r][3],
+      sla_rdata[bank_r][2],
+      sla_rdata[bank_r][1],
+      sla_rdata[bank_r][0]
+    });
+    copy_window = gdb_pkg::window_entry_t'({
+      window_rdata[bank_r][0][1], window_rdata[bank_r][0][0]
+    });
+  end
+
+  assign o_sla_copy_valid = copy_sla_write_r;
+  assign o_sla_copy_alloc = copy_sla_write_address_r;
+  assign o_sla_copy_enable = copy_entry.enable;
+  assign o_sla_copy_onu = copy_entry.onu;
+  assign o_sla_copy_reporting = copy_entry.reporting;
+  assign o_lc_copy_valid      = copy_window_write_r && copy_window.enable &&
+                                (copy_window.kind == gdb_pkg::WINDOW_LC);
+  assign o_lc_copy_alloc = copy_window.alloc;
 
   // ===========================================================================
   // Banks
@@ -581,6 +640,10 @@ module gdb_regs_tables
   a_no_walk_during_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_active |-> !i_swap)
   else $error("gdb_regs_tables: swap during the walk");
+
+  a_copy_start_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy_start |-> copy_queued_r)
+  else $error("gdb_regs_tables: copy started without a swap");
 
   a_host_write_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_write |-> !copy_busy)

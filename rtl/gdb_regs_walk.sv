@@ -33,6 +33,7 @@ module gdb_regs_walk
     output logic                    [                  8:0] o_entry,
     output logic                    [           WORD_W-1:0] o_serial_start,
     output logic                    [           WORD_W-1:0] o_ranging_start,
+    output logic                    [            ALLOC_W:0] o_assured_count,
 
     // Shadow bank of the port being walked, data one cycle after a read
     output logic                o_sla_read,
@@ -740,6 +741,7 @@ module gdb_regs_walk
   assign o_entry         = entry_r;
   assign o_serial_start  = WORD_W'(serial_start_r);
   assign o_ranging_start = WORD_W'(ranging_start_r);
+  assign o_assured_count = (ALLOC_W + 1)'(assured_count_r);
 
   // ===========================================================================
   // Assertions

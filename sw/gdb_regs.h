@@ -248,7 +248,8 @@ enum gdb_event {
 /* SLA word 3 */
 #define GDB_SLA3(peak_depth, weight) \
     (GDB_FIELD(peak_depth, 0, 20) | GDB_FIELD(weight, 24, 8))
-/* SLA word 4 */
+/* SLA word 4. Bits 31:16 hold ce_words, which the commit writes and the
+ * host reads as 0. */
 #define GDB_SLA4(fixed_words)              GDB_FIELD(fixed_words, 0, 16)
 
 enum gdb_tier {

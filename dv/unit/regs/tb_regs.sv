@@ -51,6 +51,17 @@ class regs_port_model;
     end
   endfunction
 
+  // Enabled allocations with an assured rate, 0 for a disabled port
+  function int assured_allocs();
+    int count;
+    count = 0;
+    if (!settings[0][0]) return 0;
+    for (int a = 0; a < ALLOCS; a++) begin
+      if (sla[a][0][31] && (sla[a][2][15:0] != 0)) count++;
+    end
+    return count;
+  endfunction
+
   function int overhead(int p);
     return profile[p][7:0] + profile[p][15:8] + profile[p][23:16];
   endfunction
@@ -340,6 +351,13 @@ module tb_regs;
   logic [P-1:0] bank_swap, commit_busy;
   logic [P-1:0][ALLOCS_PER_PORT-1:0] alloc_enable, alloc_assured;
   logic [P-1:0][EQD_W-1:0] eqd_limit;
+  logic [P-1:0][ALLOC_W:0] assured_allocs;
+
+  logic sla_copy_valid, sla_copy_enable, sla_copy_reporting;
+  logic [PORT_W-1:0] sla_copy_port, lc_copy_port;
+  logic [ALLOC_W-1:0] sla_copy_alloc, lc_copy_alloc;
+  logic [ONU_W-1:0] sla_copy_onu;
+  logic lc_copy_valid;
 
   logic sla_read_valid;
   logic [PORT_W-1:0] sla_read_port;
@@ -407,6 +425,16 @@ module tb_regs;
       .o_alloc_enable         (alloc_enable),
       .o_alloc_assured        (alloc_assured),
       .o_eqd_limit            (eqd_limit),
+      .o_assured_allocs       (assured_allocs),
+      .o_sla_copy_valid       (sla_copy_valid),
+      .o_sla_copy_port        (sla_copy_port),
+      .o_sla_copy_alloc       (sla_copy_alloc),
+      .o_sla_copy_enable      (sla_copy_enable),
+      .o_sla_copy_onu         (sla_copy_onu),
+      .o_sla_copy_reporting   (sla_copy_reporting),
+      .o_lc_copy_valid        (lc_copy_valid),
+      .o_lc_copy_port         (lc_copy_port),
+      .o_lc_copy_alloc        (lc_copy_alloc),
       .i_sla_read_valid       (sla_read_valid),
       .i_sla_read_port        (sla_read_port),
       .i_sla_read_alloc       (sla_read_alloc),
@@ -462,6 +490,7 @@ module tb_regs;
   int live_delay_seen;
   int active_eqd_max[P];
   int outcome_count[22];
+  int active_assured[P];
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -515,6 +544,122 @@ module tb_regs;
       host_read_data[target] = {
         8'(target), 5'(host_read_port), host_read_index, 8'h5A, 1'b0, host_read_word
       };
+    end
+  end
+
+  // ===========================================================================
+  // Configuration copy and assured count checker
+  // ===========================================================================
+
+  // Each bank swap expects every SLA entry of the new bank in allocation
+  // order, and every enabled latency-critical window in window order.
+  int sla_copy_expected[P][$];
+  int lc_copy_expected[P][$];
+  int copy_errors[P];
+  bit copy_open[P];
+  bit commit_busy_seen[P];
+  longint copy_swap_cycle[P];
+  longint copy_last_cycle;
+  int copy_words_seen;
+  int copy_port_order[$];
+
+  function automatic int sla_copy_word(int alloc, bit enable, int onu, bit reporting);
+    return (alloc << 9) | (int'(enable) << 8) | (onu << 1) | int'(reporting);
+  endfunction
+
+  function automatic void copy_mismatch(int port, string what);
+    copy_errors[port]++;
+    if (copy_errors[port] <= 4) $error("tb_regs: port %0d copy stream: %s", port, what);
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < P; port++) begin
+        sla_copy_expected[port].delete();
+        lc_copy_expected[port].delete();
+        copy_errors[port]      = 0;
+        copy_open[port]        = 0;
+        commit_busy_seen[port] = 0;
+        active_assured[port]   = 0;
+      end
+    end else begin
+      for (int port = 0; port < P; port++) begin
+        if (bank_swap[port]) begin
+          if ((sla_copy_expected[port].size() != 0) || (lc_copy_expected[port].size() != 0)) begin
+            copy_mismatch(port, "swap before the previous copy ended");
+          end
+          sla_copy_expected[port].delete();
+          lc_copy_expected[port].delete();
+          for (int a = 0; a < ALLOCS_PER_PORT; a++) begin
+            sla_copy_expected[port].push_back(sla_copy_word(
+                                              a,
+                                              model[port].sla[a][0][31],
+                                              model[port].sla[a][0][22:16],
+                                              model[port].sla[a][0][30]
+                                              ));
+          end
+          for (int w = 0; w < WINDOWS_PER_PORT; w++) begin
+            if (model[port].window[w][1][31] && model[port].window[w][1][30]) begin
+              lc_copy_expected[port].push_back(model[port].window[w][1][8:0]);
+            end
+          end
+          copy_open[port]       = 1;
+          copy_swap_cycle[port] = cycle;
+          active_assured[port]  = model[port].assured_allocs();
+          expect_equal(assured_allocs[port], active_assured[port], $sformatf(
+                       "assured allocations of port %0d from the swap", port));
+        end else if (assured_allocs[port] != active_assured[port]) begin
+          expect_equal(assured_allocs[port], active_assured[port], $sformatf(
+                       "assured allocations of port %0d held between swaps", port));
+        end
+
+        // The copy stream has ended when the commit reads done.
+        if (copy_open[port] && commit_busy_seen[port] && !commit_busy[port]) begin
+          expect_true(
+              (copy_errors[port] == 0) && (sla_copy_expected[port].size() == 0) &&
+                          (lc_copy_expected[port].size() == 0),
+              $sformatf("copy stream of port %0d complete and in order", port));
+          copy_open[port]   = 0;
+          copy_errors[port] = 0;
+        end
+        commit_busy_seen[port] = commit_busy[port];
+      end
+
+      if (sla_copy_valid) begin
+        int port, word;
+        port = int'(sla_copy_port);
+        word = sla_copy_word(sla_copy_alloc, sla_copy_enable, sla_copy_onu, sla_copy_reporting);
+        copy_words_seen++;
+        copy_last_cycle = cycle;
+        if ((copy_port_order.size() == 0) || (copy_port_order[$] != port)) begin
+          copy_port_order.push_back(port);
+        end
+        if (sla_copy_expected[port].size() == 0) begin
+          copy_mismatch(port, $sformatf("SLA word 0x%0h without a swap", word));
+        end else if (word != sla_copy_expected[port][0]) begin
+          copy_mismatch(port, $sformatf(
+                        "SLA word 0x%0h, expected 0x%0h", word, sla_copy_expected[port][0]));
+          void'(sla_copy_expected[port].pop_front());
+        end else begin
+          void'(sla_copy_expected[port].pop_front());
+        end
+      end
+
+      if (lc_copy_valid) begin
+        int port;
+        port = int'(lc_copy_port);
+        copy_words_seen++;
+        if (lc_copy_expected[port].size() == 0) begin
+          copy_mismatch(port, $sformatf("latency-critical word %0d not expected", lc_copy_alloc));
+        end else if (int'(lc_copy_alloc) != lc_copy_expected[port][0]) begin
+          copy_mismatch(
+              port, $sformatf(
+              "latency-critical word %0d, expected %0d", lc_copy_alloc, lc_copy_expected[port][0]));
+          void'(lc_copy_expected[port].pop_front());
+        end else begin
+          void'(lc_copy_expected[port].pop_front());
+        end
+      end
     end
   end
 
@@ -700,6 +845,7 @@ module tb_regs;
     expect_equal(error, model[port].error, {what, ": error code"});
     if (model[port].error == 0) active_eqd_max[port] = model[port].settings[2][16:0];
     outcome_count[model[port].error]++;
+    expect_equal(assured_allocs[port], active_assured[port], {what, ": assured allocations"});
     expect_equal(entry, model[port].entry, {what, ": failing entry"});
   endtask
 
@@ -830,6 +976,8 @@ module tb_regs;
       read_expect(port_base(port) + OFF_IRQ_MASK, 0, "mask reset");
     end
     expect_true(port_cfg == '0, "active settings reset");
+    expect_true(assured_allocs == '0, "no assured allocations after reset");
+    expect_equal(copy_words_seen, 0, "no copy words after the sweep");
   endtask
 
   // Decoder outcomes and byte strobes
@@ -917,7 +1065,7 @@ module tb_regs;
     read_active_window(0, 1, window);
     expect_true(window.enable && (window.start == 400) && (window.phase == 1), "active window");
     read_active_sla(0, 3, sla);
-    expect_equal(sla.reserved4, 2 * (8 * 2 + 4), "circuit-emulation size");
+    expect_equal(sla.ce_words, 2 * (8 * 2 + 4), "circuit-emulation size");
     expect_equal(sla.ce_circuits, 2, "active SLA entry");
     read_expect(port_base(0) + OFF_SLA + 32 * 3 + 16, 0, "size hidden from the host");
 
@@ -1285,6 +1433,70 @@ module tb_regs;
     expect_equal(irq, 0, "interrupt low when masked");
   endtask
 
+  // Four ports swap at one frame start. The copies run in turn from the port
+  // after the last one that copied, and datapath reads of the first port's
+  // SLA table during its copy delay the streams.
+  task automatic test_copy_streams();
+    int state, step_code, error, entry;
+    int length, first;
+    longint swap_seen;
+
+    set_sla(0, 1, 0, 1, 2, 20);
+    for (int port = 0; port < P; port++) begin
+      set_sla(port, 60, 1, 2, 0, 0, 0, 10);
+      set_window(port, 20, 1, 36000, 100, 60, 1);
+      set_sla(port, 61, 1, 3, 0, 0, 50);
+    end
+
+    // Port 1 copies last, so port 2 is first in turn
+    commit_and_check(1, "port 1 before the common swap");
+    expect_equal(copy_port_order[$], 1, "port 1 copied last");
+    for (int port = 0; port < P; port++) begin
+      frame_status[port].in_sync = 1'b1;
+      model[port].check();
+      expect_equal(model[port].error, 0, $sformatf("copy test configuration of port %0d", port));
+      write_word(port_base(port) + OFF_COMMIT, 1);
+    end
+    for (int port = 0; port < P; port++) begin
+      do begin
+        commit_status(port, state, step_code, error, entry);
+        if (step_code != 2) step(50);
+      end while ((state == 1) && (step_code != 2));
+      expect_equal(step_code, 2, $sformatf("port %0d waits for the frame start", port));
+    end
+
+    first = (copy_port_order.size() == 0) ? 0 : (copy_port_order[$] + 1) % P;
+    copy_port_order.delete();
+    for (int port = 0; port < P; port++) frame_status[port].frame_start = 1'b1;
+    step();
+    for (int port = 0; port < P; port++) frame_status[port].frame_start = 1'b0;
+    expect_true(bank_swap == '1, "four swaps in one cycle");
+    swap_seen = cycle;
+    step(19);
+    for (int read = 0; read < 100; read++) begin
+      sla_read_valid = 1'b1;
+      sla_read_port  = PORT_W'(first);
+      sla_read_alloc = ALLOC_W'(read * 5);
+      step();
+    end
+    sla_read_valid = 1'b0;
+    for (int port = 0; port < P; port++) begin
+      wait_commit(port, state, error, entry);
+      expect_equal(state, 2, $sformatf("port %0d done after its copy", port));
+      expect_equal(assured_allocs[port], model[port].assured_allocs(), $sformatf(
+                   "assured allocations of port %0d", port));
+      frame_status[port].in_sync = 1'b0;
+    end
+    expect_equal(assured_allocs[0], 2, "assured count with a disabled allocation");
+    expect_equal(copy_port_order.size(), P, "one copy run per port");
+    foreach (copy_port_order[run]) begin
+      expect_equal(copy_port_order[run], (first + run) % P, $sformatf("copy run %0d in turn", run));
+    end
+    length = int'(copy_last_cycle - swap_seen);
+    $display("tb_regs: four copies ended %0d cycles after the bank swap", length);
+    expect_equal(length, P * (ALLOCS_PER_PORT + 2) + 100, "copy length with 100 datapath reads");
+  endtask
+
   // Reads passed to other units, with the time-out
   task automatic test_host_reads();
     logic [31:0] data;
@@ -1495,6 +1707,7 @@ module tb_regs;
     test_events();
     test_host_reads();
     test_walk_length();
+    test_copy_streams();
     test_random(200);
     test_reset_in_traffic();
 
