@@ -1,0 +1,1192 @@
+// =============================================================================
+// tb_ingress.sv : report ingress against a list and occupancy model
+// =============================================================================
+
+module tb_ingress;
+
+  import gdb_pkg::*;
+
+  localparam int unsigned PORTS = 4;
+  localparam int unsigned ALLOCS = 128;
+  localparam int unsigned ONUS = 16;
+  localparam int unsigned LATENCY = 5;
+  localparam int unsigned INIT_CYCLES = 2 * GRANTS_PER_LIST;
+  localparam int unsigned FRAME_BASE = 2600;
+  localparam int unsigned DEFAULT_FRAMES = 120;
+  localparam int unsigned REPORT_LIMIT = 20;
+
+  localparam int EVENT_REPORT = 0;
+  localparam int EVENT_ACTIVATION = 1;
+  localparam int EVENT_SWEEP = 2;
+
+  typedef struct {
+    int kind;
+    int alloc;
+    int occupancy;
+    int tag;
+    int stamp;
+    int reserved;
+  } event_t;
+
+  typedef struct {
+    int alloc;
+    int onu;
+    int onu_first;
+    int onu_last;
+    int last;
+    int demand;
+    int poll;
+  } expect_t;
+
+  typedef struct {
+    int alloc;
+    int words;
+    int poll_done;
+    int tag;
+  } writeback_item_t;
+
+  typedef struct {
+    int onu;
+    int occupancy;
+  } written_t;
+
+  // ===========================================================================
+  // Clock, reset and counters
+  // ===========================================================================
+
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned frames;
+  int unsigned reset_cycle;
+  logic        quiet       [PORTS];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= REPORT_LIMIT) begin
+        $display("tb_ingress: cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  frame_status_t  [  PORTS-1:0]             frame_status;
+  port_cfg_t      [  PORTS-1:0]             port_cfg;
+  logic           [  PORTS-1:0]             busy;
+  logic           [  PORTS-1:0][ALLOCS-1:0] alloc_enable;
+  logic           [  PORTS-1:0][ALLOCS-1:0] alloc_assured;
+  logic           [  PORTS-1:0]             report_valid;
+  logic           [  PORTS-1:0]             report_ready;
+  report_t        [  PORTS-1:0]             report_data;
+  logic                                     hint_valid;
+  logic                                     hint_ready;
+  hint_t                                    hint_data;
+  logic                                     activate_valid;
+  logic                                     activate_ready;
+  logic           [ PORT_W-1:0]             activate_port;
+  logic           [ALLOC_W-1:0]             activate_alloc;
+  logic           [  PORTS-1:0]             bank_swap;
+  logic                                     sla_copy_valid;
+  logic           [ PORT_W-1:0]             sla_copy_port;
+  logic           [ALLOC_W-1:0]             sla_copy_alloc;
+  logic                                     sla_copy_reporting;
+  logic           [  ONU_W-1:0]             sla_copy_onu;
+  logic                                     lc_copy_valid;
+  logic           [ PORT_W-1:0]             lc_copy_port;
+  logic           [ALLOC_W-1:0]             lc_copy_alloc;
+  logic                                     walk_start;
+  logic           [ PORT_W-1:0]             walk_start_port;
+  logic                                     walk_valid;
+  walk_entry_t                              walk_entry;
+  logic                                     walk_empty;
+  logic                                     decision_valid;
+  walk_decision_t                           decision;
+  logic                                     writeback_valid;
+  logic                                     writeback_ready;
+  logic           [ PORT_W-1:0]             writeback_port;
+  writeback_t                               writeback;
+  logic                                     rotation_valid;
+  logic                                     rotation_ready;
+  logic           [ PORT_W-1:0]             rotation_port;
+  logic                                     rotation_left_out;
+  logic           [  ONU_W-1:0]             rotation_onu;
+  logic           [ALLOC_W-1:0]             rotation_alloc;
+  logic                                     hint_read_valid;
+  logic           [ PORT_W-1:0]             hint_read_port;
+  logic           [ALLOC_W-1:0]             hint_read_alloc;
+  logic           [ WORD_W-1:0]             hint_read_words;
+  logic                                     host_read_valid;
+  logic           [ PORT_W-1:0]             host_read_port;
+  logic           [ALLOC_W-1:0]             host_read_alloc;
+  logic                                     host_read_word;
+  logic                                     host_read_done;
+  logic           [       63:0]             host_read_data;
+  logic           [  PORTS-1:0]             written_valid;
+  logic           [  PORTS-1:0][ ONU_W-1:0] written_onu;
+  logic           [  PORTS-1:0][ OCC_W-1:0] written_occupancy;
+  logic           [  PORTS-1:0]             report_malformed;
+  logic                                     hint_malformed;
+  logic           [  PORTS-1:0]             hint_dropped;
+  logic                                     active;
+  logic                                     init_done;
+
+  gdb_report_ingress #(
+      .PORTS      (PORTS),
+      .ALLOCS     (ALLOCS),
+      .ONUS       (ONUS),
+      .INIT_CYCLES(INIT_CYCLES)
+  ) dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_frame_status      (frame_status),
+      .i_port_cfg          (port_cfg),
+      .i_busy              (busy),
+      .i_alloc_enable      (alloc_enable),
+      .i_alloc_assured     (alloc_assured),
+      .i_report_valid      (report_valid),
+      .o_report_ready      (report_ready),
+      .i_report_data       (report_data),
+      .i_hint_valid        (hint_valid),
+      .o_hint_ready        (hint_ready),
+      .i_hint_data         (hint_data),
+      .i_activate_valid    (activate_valid),
+      .o_activate_ready    (activate_ready),
+      .i_activate_port     (activate_port),
+      .i_activate_alloc    (activate_alloc),
+      .i_bank_swap         (bank_swap),
+      .i_sla_copy_valid    (sla_copy_valid),
+      .i_sla_copy_port     (sla_copy_port),
+      .i_sla_copy_alloc    (sla_copy_alloc),
+      .i_sla_copy_reporting(sla_copy_reporting),
+      .i_sla_copy_onu      (sla_copy_onu),
+      .i_lc_copy_valid     (lc_copy_valid),
+      .i_lc_copy_port      (lc_copy_port),
+      .i_lc_copy_alloc     (lc_copy_alloc),
+      .i_walk_start        (walk_start),
+      .i_walk_start_port   (walk_start_port),
+      .o_walk_valid        (walk_valid),
+      .o_walk_entry        (walk_entry),
+      .o_walk_empty        (walk_empty),
+      .i_decision_valid    (decision_valid),
+      .i_decision          (decision),
+      .i_writeback_valid   (writeback_valid),
+      .o_writeback_ready   (writeback_ready),
+      .i_writeback_port    (writeback_port),
+      .i_writeback         (writeback),
+      .i_rotation_valid    (rotation_valid),
+      .o_rotation_ready    (rotation_ready),
+      .i_rotation_port     (rotation_port),
+      .i_rotation_left_out (rotation_left_out),
+      .i_rotation_onu      (rotation_onu),
+      .i_rotation_alloc    (rotation_alloc),
+      .i_hint_read_valid   (hint_read_valid),
+      .i_hint_read_port    (hint_read_port),
+      .i_hint_read_alloc   (hint_read_alloc),
+      .o_hint_read_words   (hint_read_words),
+      .i_host_read_valid   (host_read_valid),
+      .i_host_read_port    (host_read_port),
+      .i_host_read_alloc   (host_read_alloc),
+      .i_host_read_word    (host_read_word),
+      .o_host_read_done    (host_read_done),
+      .o_host_read_data    (host_read_data),
+      .o_written_valid     (written_valid),
+      .o_written_onu       (written_onu),
+      .o_written_occupancy (written_occupancy),
+      .o_report_malformed  (report_malformed),
+      .o_hint_malformed    (hint_malformed),
+      .o_hint_dropped      (hint_dropped),
+      .o_active            (active),
+      .o_init_done         (init_done)
+  );
+
+  // Used only to wait for a port to settle before a configuration copy
+  logic port_busy[PORTS];
+  for (genvar port = 0; port < PORTS; port++) begin : g_peek
+    assign port_busy[port] = dut.g_port[port].u_port.o_active || dut.g_port[port].u_port.fifo_valid;
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  // Cases reached, printed at the end
+  int       seen_entries;
+  int       seen_unlinks;
+  int       seen_rotations;
+  int       seen_advances;
+  int       seen_stale;
+  int       seen_subtract;
+  int       seen_polls;
+  int       seen_mismatch;
+  int       seen_abandon;
+  int       seen_empty;
+  int       seen_hints;
+
+  // Copied configuration
+  bit       copy_enable           [PORTS] [ALLOCS];
+  bit       copy_reporting        [PORTS] [ALLOCS];
+  bit       copy_assured          [PORTS] [ALLOCS];
+  int       copy_onu              [PORTS] [ALLOCS];
+  bit       copy_lc               [PORTS] [ALLOCS];
+
+  // Allocation state
+  int       demand                [PORTS] [ALLOCS];
+  int       stamp                 [PORTS] [ALLOCS];
+  int       flight_words          [PORTS] [ALLOCS];
+  int       flight_tag            [PORTS] [ALLOCS];
+  bit       linked                [PORTS] [ALLOCS];
+  bit       poll                  [PORTS] [ALLOCS];
+  int       list_onu              [PORTS] [ALLOCS];
+
+  // Lists, front is the head
+  int       ring                  [PORTS] [     $];
+  int       onu_list              [PORTS] [  ONUS] [$];
+
+  // Ordering
+  event_t   held                  [PORTS] [     $];
+  bit       frozen                [PORTS];
+  int       cut_count             [PORTS];
+  written_t written_expect        [PORTS] [     $];
+  int       malformed_expect      [PORTS];
+  int       malformed_seen        [PORTS];
+  int       hint_malformed_expect;
+  int       hint_malformed_seen;
+  int       hint_dropped_expect   [PORTS];
+  int       hint_dropped_seen     [PORTS];
+
+  // Hints by the count of the cutoff they belong to
+  int       hint_pending          [PORTS] [int]    [int];
+  int       hint_latched          [PORTS] [int];
+  bit       cutoff_in_frame       [PORTS];
+
+  function automatic void model_reset();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+        copy_enable[port][alloc]    = 0;
+        copy_reporting[port][alloc] = 0;
+        copy_assured[port][alloc]   = 0;
+        copy_onu[port][alloc]       = 0;
+        copy_lc[port][alloc]        = 0;
+        demand[port][alloc]         = 0;
+        stamp[port][alloc]          = 0;
+        flight_words[port][alloc]   = 0;
+        flight_tag[port][alloc]     = 0;
+        linked[port][alloc]         = 0;
+        poll[port][alloc]           = 0;
+        list_onu[port][alloc]       = 0;
+      end
+      ring[port].delete();
+      for (int onu = 0; onu < ONUS; onu++) begin
+        onu_list[port][onu].delete();
+      end
+      held[port].delete();
+      written_expect[port].delete();
+      hint_pending[port].delete();
+      hint_latched[port].delete();
+      frozen[port]          = 0;
+      cut_count[port]       = 0;
+      cutoff_in_frame[port] = 0;
+    end
+  endfunction
+
+  function automatic void link(int port, int alloc, bit with_poll);
+    int onu;
+    onu                   = copy_onu[port][alloc];
+    linked[port][alloc]   = 1;
+    poll[port][alloc]     = with_poll;
+    list_onu[port][alloc] = onu;
+    if (onu_list[port][onu].size() == 0) begin
+      ring[port].push_back(onu);
+    end
+    onu_list[port][onu].push_back(alloc);
+  endfunction
+
+  function automatic void unlink(int port, int alloc);
+    int onu;
+    onu = list_onu[port][alloc];
+    for (int i = 0; i < onu_list[port][onu].size(); i++) begin
+      if (onu_list[port][onu][i] == alloc) begin
+        onu_list[port][onu].delete(i);
+        break;
+      end
+    end
+    if (onu_list[port][onu].size() == 0) begin
+      for (int i = 0; i < ring[port].size(); i++) begin
+        if (ring[port][i] == onu) begin
+          ring[port].delete(i);
+          break;
+        end
+      end
+    end
+    linked[port][alloc] = 0;
+    poll[port][alloc]   = 0;
+  endfunction
+
+  function automatic void apply_event(int port, event_t word);
+    int distance;
+    int mask_normal;
+    int mask_assured;
+    int shift;
+    case (word.kind)
+      EVENT_REPORT: begin
+        if (word.reserved != 0) begin
+          malformed_expect[port]++;
+        end else if (copy_enable[port][word.alloc]) begin
+          distance = (flight_tag[port][word.alloc] - word.tag) & 15;
+          if ((distance >= 1) && (distance <= 7)) begin
+            seen_subtract += (flight_words[port][word.alloc] != 0);
+            demand[port][word.alloc] = (word.occupancy > flight_words[port][word.alloc]) ?
+                word.occupancy - flight_words[port][word.alloc] : 0;
+          end else begin
+            demand[port][word.alloc]       = word.occupancy;
+            flight_words[port][word.alloc] = 0;
+          end
+          stamp[port][word.alloc] = word.stamp;
+          if (copy_reporting[port][word.alloc]) begin
+            written_expect[port].push_back('{onu: copy_onu[port][word.alloc],
+                                           occupancy: word.occupancy});
+          end
+          if ((demand[port][word.alloc] != 0) && !linked[port][word.alloc]) begin
+            link(port, word.alloc, 0);
+          end
+        end
+      end
+      EVENT_ACTIVATION: begin
+        if (copy_enable[port][word.alloc] && !copy_reporting[port][word.alloc]
+            && !linked[port][word.alloc]) begin
+          link(port, word.alloc, 0);
+        end
+      end
+      default: begin
+        mask_normal  = (1 << port_cfg[port].poll_log2) - 1;
+        mask_assured = (1 << port_cfg[port].assured_poll_log2) - 1;
+        for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+          if ((((alloc ^ word.stamp) & mask_normal) == 0)
+              || (copy_assured[port][alloc] && (((alloc ^ word.stamp) & mask_assured) == 0))) begin
+            if (copy_enable[port][alloc] && !linked[port][alloc]) begin
+              seen_polls++;
+              link(port, alloc, 1);
+            end
+          end
+        end
+        shift = 0;
+      end
+    endcase
+  endfunction
+
+  function automatic void accept_event(int port, event_t word);
+    if (frozen[port]) begin
+      held[port].push_back(word);
+    end else begin
+      apply_event(port, word);
+    end
+  endfunction
+
+  function automatic void release_port(int port);
+    frozen[port] = 0;
+    while (held[port].size() != 0) begin
+      apply_event(port, held[port].pop_front());
+    end
+  endfunction
+
+  function automatic bit is_stale(int port, int alloc);
+    return ((cut_count[port] - stamp[port][alloc]) & 16'hffff) > port_cfg[port].stale_frames;
+  endfunction
+
+  // ===========================================================================
+  // Frame timers
+  // ===========================================================================
+
+  int frame_length[PORTS];
+  int cutoff_position[PORTS];
+  int position[PORTS];
+  int count[PORTS];
+
+  // Ports have no frame timing until the sweep ends, as after a reset
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      frame_status[port]             = '0;
+      frame_status[port].frame_start = init_done && (position[port] == 0);
+      frame_status[port].cutoff      = init_done && (position[port] == cutoff_position[port]);
+      frame_status[port].in_sync     = 1'b1;
+      frame_status[port].position    = 16'(position[port]);
+      frame_status[port].count       = 16'(count[port]);
+    end
+  end
+
+  // ===========================================================================
+  // Solver model
+  // ===========================================================================
+
+  // Walk engine
+  int              solve_queue       [    $];
+  bit              walking;
+  int              walk_port;
+  int              walk_delay;
+  expect_t         walk_expect       [    $];
+  int              walk_index;
+  bit              flush_walk;
+  int              walk_pending;
+  bit              decision_due_valid[int];
+  walk_decision_t  decision_due      [int];
+
+  // Write-back engine, one solve at a time
+  int              done_queue        [    $];
+  writeback_item_t done_items        [PORTS] [$];
+  int              done_kept         [PORTS] [$];
+  int              done_onu          [PORTS] [$];
+  bit              done_abandon      [PORTS];
+  localparam int WRITE_IDLE = 0;
+  localparam int WRITE_WORDS = 1;
+  localparam int WRITE_ROTATION = 2;
+  localparam int WRITE_END = 3;
+
+  int write_state;
+  bit late_release;
+  int write_port;
+  int write_delay;
+
+  // Stimulus state
+  int hint_weight;
+  int commit_port;
+  int commit_phase;
+  int commit_index;
+  int host_reads_left;
+  int copy_alloc;
+  int host_port_r;
+  int host_alloc_r;
+
+  function automatic walk_decision_t make_decision(int port, expect_t entry);
+    walk_decision_t result;
+    result       = '0;
+    result.alloc = ALLOC_W'(entry.alloc);
+    if (flush_walk) begin
+      result.unlink = 1'b1;
+    end else if (!copy_enable[port][entry.alloc] || (copy_onu[port][entry.alloc] != entry.onu)) begin
+      result.unlink = 1'b1;
+      result.clear  = 1'b1;
+      seen_mismatch++;
+    end else if ((entry.demand == 0) && !entry.poll) begin
+      result.unlink = ($urandom_range(0, 99) < 80);
+    end else begin
+      result.unlink = ($urandom_range(0, 99) < 10);
+      result.clear  = ($urandom_range(0, 99) < 5);
+    end
+    return result;
+  endfunction
+
+  function automatic void model_decision(int port, walk_decision_t choice, expect_t entry,
+                                         bit stale);
+    if (choice.unlink || choice.clear || stale) begin
+      demand[port][entry.alloc] = 0;
+    end
+    if (choice.clear) begin
+      flight_words[port][entry.alloc] = 0;
+    end
+    if (choice.unlink) begin
+      unlink(port, entry.alloc);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stimulus and checks
+  // ===========================================================================
+
+  // The model takes a copy word in the cycle the ingress sees it
+  function automatic void send_copy(int port, int alloc);
+    sla_copy_valid     <= 1'b1;
+    sla_copy_port      <= PORT_W'(port);
+    sla_copy_alloc     <= ALLOC_W'(alloc);
+    sla_copy_reporting <= ($urandom_range(0, 99) < 80);
+    sla_copy_onu       <= ONU_W'($urandom_range(0, ONUS - 1));
+  endfunction
+
+  int frame_limit;
+  int end_wait;
+  int hot_base;
+
+  assign hot_base = ((frames / 3) * 37) % ALLOCS;
+
+  // A copy and its host reads stay clear of the sweep and the cutoff
+  function automatic bit copy_window(int port);
+    int start;
+    start = position[port];
+    return ((start > 200) && (start + 500 < cutoff_position[port]))
+        || ((start > cutoff_position[port] + 100) && (start + 500 < frame_length[port]));
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("FRAMES=%d", frame_limit)) begin
+      frame_limit = DEFAULT_FRAMES;
+    end
+  end
+
+  always @(posedge clk) begin
+    int             port;
+    event_t         word;
+    expect_t        entry;
+    bit             stale;
+    int             key;
+    int             expected_words;
+    logic    [63:0] expected_data;
+
+    cycle <= cycle + 1;
+
+    // -------------------------------------------------------------------------
+    // Reset, at the start and once in mid-traffic
+    // -------------------------------------------------------------------------
+    if ((cycle < 4) || ((cycle >= reset_cycle) && (cycle < reset_cycle + 3))) begin
+      rst_n <= 1'b0;
+      model_reset();
+      solve_queue.delete();
+      done_queue.delete();
+      decision_due_valid.delete();
+      walking         = 0;
+      write_state     = WRITE_IDLE;
+      commit_phase    = 0;
+      host_reads_left = 0;
+      busy            <= '0;
+      report_valid    <= '0;
+      hint_valid      <= 1'b0;
+      activate_valid  <= 1'b0;
+      bank_swap       <= '0;
+      sla_copy_valid  <= 1'b0;
+      lc_copy_valid   <= 1'b0;
+      walk_start      <= 1'b0;
+      decision_valid  <= 1'b0;
+      writeback_valid <= 1'b0;
+      rotation_valid  <= 1'b0;
+      hint_read_valid <= 1'b0;
+      host_read_valid <= 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        done_items[p].delete();
+        done_kept[p].delete();
+        done_onu[p].delete();
+        quiet[p]               = 1;
+        malformed_seen[p]      = 0;
+        malformed_expect[p]    = 0;
+        hint_dropped_seen[p]   = 0;
+        hint_dropped_expect[p] = 0;
+      end
+      hint_malformed_seen   = 0;
+      hint_malformed_expect = 0;
+      commit_index          = 0;
+    end else begin
+      rst_n <= 1'b1;
+
+      // Readies stay low while the sweep runs
+      if (rst_n && !init_done) begin
+        check(
+            (report_ready == '0) && !hint_ready && !activate_ready && !writeback_ready
+              && !rotation_ready,
+            "ready high during the initialization sweep");
+      end
+
+      // -----------------------------------------------------------------------
+      // Frame timing
+      // -----------------------------------------------------------------------
+      for (port = 0; port < PORTS; port++) begin
+        if (frame_status[port].frame_start) begin
+          if (!cutoff_in_frame[port]) begin
+            hint_pending[port].delete();
+          end
+          cutoff_in_frame[port] = 0;
+          word = '{
+              kind: EVENT_SWEEP,
+              alloc: 0,
+              occupancy: 0,
+              tag: 0,
+              stamp: count[port],
+              reserved: 0
+          };
+          accept_event(port, word);
+          if (port == 0) begin
+            frames++;
+          end
+        end
+        if (frame_status[port].cutoff) begin
+          frozen[port]    = 1;
+          cut_count[port] = count[port];
+          busy[port] <= 1'b1;
+          solve_queue.push_back(port);
+          cutoff_in_frame[port] = 1;
+          hint_latched[port].delete();
+          if (hint_pending[port].exists(count[port])) begin
+            hint_latched[port] = hint_pending[port][count[port]];
+            hint_pending[port].delete(count[port]);
+          end
+        end
+        position[port] <= (position[port] == frame_length[port] - 1) ? 0 : position[port] + 1;
+        if (position[port] == frame_length[port] - 1) begin
+          count[port] <= (count[port] + 1) & 16'hffff;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Accepted words
+      // -----------------------------------------------------------------------
+      for (port = 0; port < PORTS; port++) begin
+        if (report_valid[port] && report_ready[port]) begin
+          word = '{
+              kind: EVENT_REPORT,
+              alloc: report_data[port].alloc,
+              occupancy: report_data[port].occupancy,
+              tag: report_data[port].rx_tag,
+              stamp: count[port],
+              reserved: report_data[port].reserved
+          };
+          accept_event(port, word);
+        end
+        if (report_malformed[port]) begin
+          malformed_seen[port]++;
+        end
+        if (hint_dropped[port]) begin
+          hint_dropped_seen[port]++;
+        end
+        if (written_valid[port]) begin
+          if (written_expect[port].size() == 0) begin
+            check(0, $sformatf("port %0d wrote a report the model did not", port));
+          end else begin
+            check(
+                (written_expect[port][0].onu == written_onu[port])
+                  && (written_expect[port][0].occupancy == written_occupancy[port]),
+                $sformatf(
+                "port %0d written report ONU %0d occupancy %0d, expected %0d %0d",
+                port,
+                written_onu[port],
+                written_occupancy[port],
+                written_expect[port][0].onu,
+                written_expect[port][0].occupancy
+                ));
+            void'(written_expect[port].pop_front());
+          end
+        end
+      end
+      if (activate_valid && activate_ready) begin
+        word = '{
+            kind: EVENT_ACTIVATION,
+            alloc: activate_alloc,
+            occupancy: 0,
+            tag: 0,
+            stamp: count[activate_port],
+            reserved: 0
+        };
+        accept_event(activate_port, word);
+      end
+      if (hint_malformed) begin
+        hint_malformed_seen++;
+      end
+
+      // Configuration copy as the ingress sees it, after this cycle's words
+      for (port = 0; port < PORTS; port++) begin
+        if (bank_swap[port]) begin
+          for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+            copy_lc[port][alloc] = 0;
+          end
+        end
+      end
+      for (port = 0; port < PORTS; port++) begin
+        for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+          copy_enable[port][alloc]  = alloc_enable[port][alloc];
+          copy_assured[port][alloc] = alloc_assured[port][alloc];
+        end
+      end
+      if (sla_copy_valid) begin
+        copy_reporting[sla_copy_port][sla_copy_alloc] = sla_copy_reporting;
+        copy_onu[sla_copy_port][sla_copy_alloc]       = sla_copy_onu;
+      end
+      if (lc_copy_valid) begin
+        copy_lc[lc_copy_port][lc_copy_alloc] = 1;
+      end
+
+      // Hints, after the cutoffs of this cycle, checked against the window bits
+      // of the next cycle
+      if (hint_valid && hint_ready) begin
+        if ((hint_data.reserved_high != 0) || (hint_data.reserved_low != 0)
+            || (hint_data.port >= PORTS) || (hint_data.alloc >= ALLOCS)) begin
+          hint_malformed_expect++;
+        end else if (!copy_lc[hint_data.port][hint_data.alloc]) begin
+          hint_dropped_expect[hint_data.port]++;
+        end else begin
+          key = cutoff_in_frame[hint_data.port] ? (count[hint_data.port] + 1) & 16'hffff :
+                                                  count[hint_data.port];
+          hint_pending[hint_data.port][key][hint_data.alloc] = hint_data.words;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Walk
+      // -----------------------------------------------------------------------
+      if (walk_valid) begin
+        if (!walking || (walk_index >= walk_expect.size())) begin
+          check(0, "walk entry that the model did not expect");
+        end else begin
+          entry = walk_expect[walk_index];
+          check(
+              (walk_entry.alloc == entry.alloc) && (walk_entry.onu == entry.onu)
+                && (walk_entry.onu_first == entry.onu_first)
+                && (walk_entry.onu_last == entry.onu_last) && (walk_entry.last == entry.last)
+                && (walk_entry.demand == entry.demand) && (walk_entry.poll == entry.poll),
+              $sformatf(
+              {
+                "port %0d walk %0d: alloc %0d onu %0d f%0d l%0d e%0d demand %0d ",
+                "poll %0d, expected %0d %0d f%0d l%0d e%0d %0d %0d"
+              },
+              walk_port,
+              walk_index,
+              walk_entry.alloc,
+              walk_entry.onu,
+              walk_entry.onu_first,
+              walk_entry.onu_last,
+              walk_entry.last,
+              walk_entry.demand,
+              walk_entry.poll,
+              entry.alloc,
+              entry.onu,
+              entry.onu_first,
+              entry.onu_last,
+              entry.last,
+              entry.demand,
+              entry.poll
+              ));
+          decision_due[cycle+LATENCY] = make_decision(walk_port, entry);
+          decision_due_valid[cycle+LATENCY] = 1;
+          stale = is_stale(walk_port, entry.alloc);
+          seen_entries++;
+          seen_stale += (stale && (demand[walk_port][entry.alloc] != 0));
+          seen_unlinks += decision_due[cycle+LATENCY].unlink;
+          model_decision(walk_port, decision_due[cycle+LATENCY], entry, stale);
+          if (!decision_due[cycle+LATENCY].unlink) begin
+            done_kept[walk_port].push_back(entry.alloc);
+            done_onu[walk_port].push_back(entry.onu);
+          end
+          if ($urandom_range(0, 99) < 70) begin
+            done_items[walk_port].push_back('{alloc: entry.alloc, words: $urandom_range(0, 3000),
+                                            poll_done: entry.poll && ($urandom_range(0, 1) == 1),
+                                            tag: (cut_count[walk_port] + 1) & 15});
+            // A second word for the same allocation tests the RAM bypass
+            if ($urandom_range(0, 99) < 10) begin
+              done_items[walk_port].push_back('{alloc: entry.alloc,
+                                              words: $urandom_range(0, 3000), poll_done: 0,
+                                              tag: (cut_count[walk_port] + 1) & 15});
+            end
+          end
+          walk_index++;
+          walk_pending = LATENCY + 1;
+        end
+      end
+      if (walk_empty) begin
+        check(walking && (walk_expect.size() == 0), "walk-empty pulse the model did not expect");
+        walk_pending = 1;
+        seen_empty++;
+      end
+
+      // Decisions exactly LATENCY cycles after their entries
+      decision_valid <= decision_due_valid.exists(cycle + 1);
+      if (decision_due_valid.exists(cycle + 1)) begin
+        decision <= decision_due[cycle+1];
+        decision_due_valid.delete(cycle + 1);
+        decision_due.delete(cycle + 1);
+      end
+
+      walk_start <= 1'b0;
+      if (walking) begin
+        if ((walk_pending > 0) && (walk_index == walk_expect.size())) begin
+          walk_pending--;
+          if (walk_pending == 0) begin
+            walking = 0;
+            done_abandon[walk_port] = ($urandom_range(0, 99) < 15);
+            done_queue.push_back(walk_port);
+          end
+        end
+      end else if ((solve_queue.size() != 0) && !((write_state != WRITE_IDLE) && (write_port == solve_queue[0]))) begin
+        if (walk_delay > 0) begin
+          walk_delay--;
+        end else begin
+          walk_port  = solve_queue.pop_front();
+          walk_delay = $urandom_range(1, 20);
+          walking    = 1;
+          walk_index = 0;
+          walk_pending = 0;
+          walk_expect.delete();
+          done_items[walk_port].delete();
+          done_kept[walk_port].delete();
+          done_onu[walk_port].delete();
+          for (int r = 0; r < ring[walk_port].size(); r++) begin
+            int onu;
+            onu = ring[walk_port][r];
+            for (int i = 0; i < onu_list[walk_port][onu].size(); i++) begin
+              int alloc;
+              alloc           = onu_list[walk_port][onu][i];
+              entry.alloc     = alloc;
+              entry.onu       = onu;
+              entry.onu_first = (i == 0);
+              entry.onu_last  = (i == onu_list[walk_port][onu].size() - 1);
+              entry.last      = entry.onu_last && (r == ring[walk_port].size() - 1);
+              entry.demand    = is_stale(walk_port, alloc) ? 0 : demand[walk_port][alloc];
+              entry.poll      = poll[walk_port][alloc];
+              walk_expect.push_back(entry);
+            end
+          end
+          // Now and then a walk unlinks everything and empties the ring
+          flush_walk = ($urandom_range(0, 99) < 4);
+          walk_start      <= 1'b1;
+          walk_start_port <= PORT_W'(walk_port);
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Write-back and rotation
+      // -----------------------------------------------------------------------
+      if (writeback_valid && writeback_ready) begin
+        flight_words[write_port][writeback.alloc] = writeback.words;
+        flight_tag[write_port][writeback.alloc] = writeback.tag;
+        demand[write_port][writeback.alloc] =
+            (demand[write_port][writeback.alloc] > writeback.words) ?
+            demand[write_port][writeback.alloc] - writeback.words : 0;
+        if (writeback.poll_done) begin
+          poll[write_port][writeback.alloc] = 0;
+        end
+        writeback_valid <= 1'b0;
+      end
+      if (rotation_valid && rotation_ready) begin
+        if (rotation_left_out && linked[write_port][rotation_alloc]) begin
+          int onu;
+          onu = list_onu[write_port][rotation_alloc];
+          while (ring[write_port][0] != onu) begin
+            ring[write_port].push_back(ring[write_port].pop_front());
+          end
+          seen_rotations++;
+          while (onu_list[write_port][onu][0] != rotation_alloc) begin
+            onu_list[write_port][onu].push_back(onu_list[write_port][onu].pop_front());
+          end
+        end else if (ring[write_port].size() >= 2) begin
+          seen_advances++;
+          ring[write_port].push_back(ring[write_port].pop_front());
+        end
+        rotation_valid <= 1'b0;
+      end
+
+      case (write_state)
+        WRITE_IDLE: begin
+          if ((done_queue.size() != 0) && !rotation_valid && !writeback_valid) begin
+            write_port  = done_queue.pop_front();
+            write_state = done_abandon[write_port] ? WRITE_END : WRITE_WORDS;
+            seen_abandon += done_abandon[write_port];
+            write_delay = $urandom_range(0, 10);
+          end
+        end
+        WRITE_WORDS: begin
+          if (write_delay > 0) begin
+            write_delay--;
+          end else if (writeback_valid && !writeback_ready) begin
+            // held until taken
+          end else if (done_items[write_port].size() != 0) begin
+            if ($urandom_range(0, 3) != 0) begin
+              writeback_item_t item;
+              item = done_items[write_port].pop_front();
+              writeback_valid     <= 1'b1;
+              writeback_port      <= PORT_W'(write_port);
+              writeback.alloc     <= ALLOC_W'(item.alloc);
+              writeback.words     <= WORD_W'(item.words);
+              writeback.poll_done <= item.poll_done[0];
+              writeback.tag       <= TAG_W'(item.tag);
+            end
+          end else if (!writeback_valid || writeback_ready) begin
+            int pick;
+            rotation_valid <= 1'b1;
+            rotation_port  <= PORT_W'(write_port);
+            if ((done_kept[write_port].size() != 0) && ($urandom_range(0, 99) < 60)) begin
+              pick = $urandom_range(0, done_kept[write_port].size() - 1);
+              rotation_left_out <= 1'b1;
+              rotation_alloc    <= ALLOC_W'(done_kept[write_port][pick]);
+              rotation_onu      <= ONU_W'(done_onu[write_port][pick]);
+            end else begin
+              pick = $urandom_range(0, ALLOCS - 1);
+              rotation_left_out <= ($urandom_range(0, 99) < 20);
+              rotation_alloc    <= ALLOC_W'(pick);
+              rotation_onu      <= ONU_W'(list_onu[write_port][pick]);
+            end
+            write_state = WRITE_ROTATION;
+          end
+        end
+        WRITE_ROTATION: begin
+          if (rotation_valid && rotation_ready) begin
+            write_state = WRITE_END;
+            write_delay = $urandom_range(0, 6);
+          end
+        end
+        default: begin
+          if (write_delay > 0) begin
+            write_delay--;
+          end else if ((write_port == 3) && ($urandom_range(0, 1) == 0)) begin
+            // Port 3 sometimes stays frozen until just before its next frame
+            // start, so held words meet the sweep and the early cutoff
+            late_release = 1;
+            write_state  = WRITE_IDLE;
+          end else begin
+            // The solve ends, and the freeze with it
+            busy[write_port] <= 1'b0;
+            release_port(write_port);
+            write_state = WRITE_IDLE;
+          end
+        end
+      endcase
+
+      if (late_release && (position[3] == frame_length[3] - 4)) begin
+        busy[3] <= 1'b0;
+        release_port(3);
+        late_release = 0;
+      end
+
+      // -----------------------------------------------------------------------
+      // Report, activation and hint streams
+      // -----------------------------------------------------------------------
+      for (port = 0; port < PORTS; port++) begin
+        if (!report_valid[port] || report_ready[port]) begin
+          report_valid[port] <= init_done && !quiet[port] && (end_wait == 0) && ($urandom_range(
+              0, 99
+          ) < ((position[port] < 200) ? 90 : 35));
+          // The busy set moves every few frames, so the allocations it leaves
+          // keep their demand until it goes stale
+          // Repeats put two reports of one allocation back to back
+          if ($urandom_range(0, 99) >= 15) begin
+            report_data[port].alloc <= ALLOC_W
+                '($urandom_range(0, 99) < 85 ? (hot_base + $urandom_range(0, ALLOCS / 4)) % ALLOCS :
+                  $urandom_range(0, ALLOCS - 1));
+          end
+          report_data[port].occupancy <= OCC_W'(($urandom_range(
+              0, 99
+          ) < 30) ? 0 : $urandom_range(
+              1, 5000
+          ));
+          report_data[port].reserved <= ($urandom_range(0, 99) < 2) ? 3'd5 : 3'd0;
+          case ($urandom_range(
+              0, 3
+          ))
+            0: report_data[port].rx_tag <= TAG_W'(count[port] - 1);
+            1: report_data[port].rx_tag <= TAG_W'(count[port]);
+            2: report_data[port].rx_tag <= TAG_W'(count[port] + 1);
+            default: report_data[port].rx_tag <= TAG_W'($urandom_range(0, 15));
+          endcase
+        end
+      end
+
+      if (!activate_valid || activate_ready) begin
+        port = $urandom_range(0, PORTS - 1);
+        activate_valid <= init_done && !quiet[port] && (end_wait == 0) && ($urandom_range(
+            0, 99
+        ) < 5);
+        activate_port <= PORT_W'(port);
+        activate_alloc <= ALLOC_W'($urandom_range(0, ALLOCS - 1));
+      end
+
+      if (!hint_valid || hint_ready) begin
+        hint_valid <= init_done && (end_wait == 0) && ($urandom_range(0, 99) < 20);
+        hint_data <= '0;
+        hint_data.port <= PORT_W'($urandom_range(0, PORTS - 1));
+        hint_data.alloc <= ALLOC_W'(($urandom_range(
+            0, 99
+        ) < 3) ? $urandom_range(
+            ALLOCS, 511
+        ) : $urandom_range(
+            0, ALLOCS - 1
+        ));
+        hint_data.words <= WORD_W'($urandom_range(0, 900));
+        hint_data.reserved_low <= ($urandom_range(0, 99) < 2) ? 5'd1 : 5'd0;
+      end
+
+      // Placer reads while a port's solve runs
+      hint_read_valid <= 1'b0;
+      port = $urandom_range(0, PORTS - 1);
+      if (busy[port] && ($urandom_range(0, 99) < 30)) begin
+        hint_read_valid <= 1'b1;
+        hint_read_port  <= PORT_W'(port);
+        hint_read_alloc <= ALLOC_W'($urandom_range(0, ALLOCS - 1));
+      end
+
+      // -----------------------------------------------------------------------
+      // Configuration copies and host reads on a quiet port
+      // -----------------------------------------------------------------------
+      sla_copy_valid <= 1'b0;
+      lc_copy_valid  <= 1'b0;
+      bank_swap      <= '0;
+      case (commit_phase)
+        0: begin
+          if (init_done && (cycle > 600) && ($urandom_range(
+                  0, 999
+              ) < 2 || commit_index < PORTS)) begin
+            commit_port = (commit_index < PORTS) ? commit_index : $urandom_range(0, PORTS - 1);
+            commit_phase = 1;
+            quiet[commit_port] = 1;
+          end else if (commit_index >= PORTS) begin
+            for (int p = 0; p < PORTS; p++) begin
+              quiet[p] = 0;
+            end
+          end
+        end
+        1: begin
+          // Wait until nothing of the port is in flight
+          if (!frozen[commit_port] && !report_valid[commit_port] && !port_busy[commit_port]
+              && !(activate_valid && (activate_port == commit_port)) && !busy[commit_port]
+              && copy_window(
+                  commit_port
+              )) begin
+            commit_phase = 2;
+            commit_index++;
+            host_reads_left = 12;
+            bank_swap[commit_port] <= 1'b1;
+            for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+              alloc_enable[commit_port][alloc]  <= ($urandom_range(0, 99) < 85);
+              alloc_assured[commit_port][alloc] <= ($urandom_range(0, 99) < 30);
+            end
+          end
+        end
+        2: begin
+          // Host reads of the settled port
+          if (host_read_valid && host_read_done) begin
+            expected_data = {
+              16'(stamp[host_port_r][host_alloc_r]),
+              16'(flight_words[host_port_r][host_alloc_r]),
+              1'b0,
+              linked[host_port_r][host_alloc_r],
+              poll[host_port_r][host_alloc_r],
+              1'b0,
+              4'(flight_tag[host_port_r][host_alloc_r]),
+              24'(demand[host_port_r][host_alloc_r])
+            };
+            check(host_read_data == (host_read_word ? expected_data[63:32] : expected_data[31:0]),
+                  $sformatf(
+                  "host read port %0d alloc %0d: %h, expected %h",
+                  host_port_r,
+                  host_alloc_r,
+                  host_read_data,
+                  expected_data
+                  ));
+            host_read_valid <= 1'b0;
+            host_reads_left--;
+          end else if (!host_read_valid && (host_reads_left > 0)) begin
+            host_port_r  = commit_port;
+            host_alloc_r = $urandom_range(0, ALLOCS - 1);
+            host_read_valid <= 1'b1;
+            host_read_port  <= PORT_W'(host_port_r);
+            host_read_alloc <= ALLOC_W'(host_alloc_r);
+            host_read_word  <= $urandom_range(0, 1);
+          end else if (!host_read_valid) begin
+            commit_phase = 3;
+            copy_alloc   = 0;
+          end
+        end
+        3: begin
+          send_copy(commit_port, copy_alloc);
+          if (($urandom_range(0, 99) < 12)) begin
+            lc_copy_valid <= 1'b1;
+            lc_copy_port  <= PORT_W'(commit_port);
+            lc_copy_alloc <= ALLOC_W'(copy_alloc);
+          end
+          copy_alloc++;
+          if (copy_alloc == ALLOCS) begin
+            commit_phase = 0;
+            quiet[commit_port] = 0;
+          end
+        end
+        default: commit_phase = 0;
+      endcase
+
+      // -----------------------------------------------------------------------
+      // End of run
+      // -----------------------------------------------------------------------
+      // The streams stop a few cycles early, so the last words are applied and
+      // their count pulses are in before the counts are compared.
+      if ((frames >= frame_limit) && (end_wait == 0)) begin
+        end_wait = 300;
+      end else if (end_wait > 1) begin
+        end_wait--;
+      end
+      if ((end_wait == 1) || (cycle > 400000)) begin
+        check(frames >= frame_limit, "watchdog: the run did not reach its frames");
+        for (int p = 0; p < PORTS; p++) begin
+          check(malformed_seen[p] == malformed_expect[p], $sformatf(
+                "port %0d malformed reports %0d, expected %0d",
+                p,
+                malformed_seen[p],
+                malformed_expect[p]
+                ));
+          check(hint_dropped_seen[p] == hint_dropped_expect[p], $sformatf(
+                "port %0d dropped hints %0d, expected %0d",
+                p,
+                hint_dropped_seen[p],
+                hint_dropped_expect[p]
+                ));
+        end
+        check(hint_malformed_seen == hint_malformed_expect, $sformatf(
+              "malformed hints %0d, expected %0d", hint_malformed_seen, hint_malformed_expect));
+        $display(
+            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints",
+            seen_entries, seen_unlinks, seen_rotations, seen_advances, seen_stale, seen_subtract,
+            seen_polls, seen_mismatch, seen_abandon, seen_empty, seen_hints);
+        $display("tb_ingress: %0d passed, %0d failed", passed, failed);
+        if (failed != 0) begin
+          $fatal(1, "tb_ingress: %0d checks failed", failed);
+        end
+        $finish;
+      end
+    end
+  end
+
+  // Placer read answers come one cycle after the read
+  logic hint_check_r;
+  int   hint_expect_r;
+  always @(posedge clk) begin
+    if (hint_check_r && rst_n) begin
+      seen_hints += (hint_expect_r != 0);
+      check(hint_read_words == WORD_W'(hint_expect_r), $sformatf(
+            "latched hint %0d, expected %0d", hint_read_words, hint_expect_r));
+    end
+    hint_check_r <= hint_read_valid && rst_n && init_done;
+    hint_expect_r <= hint_latched[hint_read_port].exists(
+        hint_read_alloc
+    ) ? hint_latched[hint_read_port][hint_read_alloc] : 0;
+  end
+
+  initial begin
+    cycle       = 0;
+    passed      = 0;
+    failed      = 0;
+    frames      = 0;
+    end_wait    = 0;
+    reset_cycle = 150000 + $urandom_range(0, 3000);
+    rst_n       = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      frame_length[port] = FRAME_BASE + 97 * port;
+      // Port 3 cuts off while its frame-start sweep is still pending or
+      // running, and the solve of port 2 runs over its next frame start
+      case (port)
+        2:       cutoff_position[port] = frame_length[port] - 70;
+        3:       cutoff_position[port] = 6;
+        default: cutoff_position[port] = 900 + 211 * port;
+      endcase
+      position[port]                   = 13 * port;
+      count[port]                      = 3 * port;
+      port_cfg[port]                   = '0;
+      port_cfg[port].enable            = 1'b1;
+      port_cfg[port].poll_log2         = 4'($urandom_range(1, 4));
+      port_cfg[port].assured_poll_log2 = 4'($urandom_range(0, 1));
+      port_cfg[port].stale_frames      = 8'($urandom_range(1, 3));
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f dv/models/gdb_macros.f
+-f rtl/gdb_report_ingress.f
+dv/unit/ingress/tb_ingress.sv

@@ -1,0 +1,218 @@
+// =============================================================================
+// gdb_ingress_hints.sv : latency-critical hint store and latch
+// =============================================================================
+
+module gdb_ingress_hints
+  import gdb_pkg::*;
+#(
+    parameter  int unsigned PORTS   = NUM_PORTS,
+    parameter  int unsigned ALLOCS  = ALLOCS_PER_PORT,
+    localparam int unsigned INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_init_done,
+    input  frame_status_t [  PORTS-1:0] i_frame_status,
+    input  logic                        i_hint_valid,
+    output logic                        o_hint_ready,
+    input  hint_t                       i_hint_data,
+    input  logic          [  PORTS-1:0] i_bank_swap,
+    input  logic                        i_lc_copy_valid,
+    input  logic          [ PORT_W-1:0] i_lc_copy_port,
+    input  logic          [ALLOC_W-1:0] i_lc_copy_alloc,
+    input  logic                        i_read_valid,
+    input  logic          [ PORT_W-1:0] i_read_port,
+    input  logic          [ALLOC_W-1:0] i_read_alloc,
+    output logic          [ WORD_W-1:0] o_read_words,
+    output logic                        o_malformed,
+    output logic          [  PORTS-1:0] o_dropped,
+    output logic                        o_active
+);
+
+  // One RAM holds two slots per allocation and port. Slot c mod 2 takes the
+  // hints that belong to the cutoff of frame c, so the placer reads one slot
+  // while the stream fills the other.
+  localparam int unsigned PORT_IW = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned ADDR_W = PORT_IW + 1 + INDEX_W;
+  localparam int unsigned DEPTH = PORTS * 2 * (2 ** INDEX_W);
+
+  logic [PORTS-1:0][       1:0][ALLOCS-1:0] valid_r;
+  logic [PORTS-1:0][ALLOCS-1:0]             lc_r;
+  logic [PORTS-1:0]                         cutoff_seen_r;
+  logic [PORTS-1:0]                         latched_slot_r;
+
+  function automatic logic [INDEX_W-1:0] alloc_index(logic [ALLOC_W-1:0] alloc);
+    return INDEX_W'(alloc);
+  endfunction
+
+  function automatic logic [PORT_IW-1:0] port_index(logic [PORT_W-1:0] port);
+    return PORT_IW'(port);
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  // A hint is registered with its slot in the cycle it is accepted and
+  // checked in the next, so the wide window-bit lookup starts from a flop.
+  logic                hint_take;
+  logic  [  PORTS-1:0] take_slot;
+  logic                held_r;
+  hint_t               held_hint_r;
+  logic                held_slot_r;
+  logic                hint_malformed;
+  logic                hint_has_window;
+  logic                hint_discarded;
+  logic                hint_store;
+  logic  [PORT_IW-1:0] held_port;
+
+  assign o_hint_ready = i_init_done;
+  assign hint_take    = i_hint_valid && o_hint_ready;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_slot
+    logic cutoff_seen;
+
+    // A hint in the cutoff cycle already counts after the cutoff
+    assign cutoff_seen = i_frame_status[port].cutoff
+                         || (cutoff_seen_r[port] && !i_frame_status[port].frame_start);
+    assign take_slot[port] = i_frame_status[port].count[0] ^ cutoff_seen;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else begin
+      held_r <= hint_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hint_take) begin
+      held_hint_r <= i_hint_data;
+      held_slot_r <= take_slot[port_index(i_hint_data.port)];
+    end
+  end
+
+  assign held_port = port_index(held_hint_r.port);
+  assign hint_malformed = (held_hint_r.reserved_high != '0) || (held_hint_r.reserved_low != '0)
+                          || (32'(held_hint_r.port) >= PORTS)
+                          || (32'(held_hint_r.alloc) >= ALLOCS);
+  assign hint_has_window = lc_r[held_port][alloc_index(held_hint_r.alloc)];
+
+  // A frame start in the check cycle that ends a frame without a cutoff
+  // discards the hint with the rest of that frame's hints.
+  assign hint_discarded = i_frame_status[held_port].frame_start && !cutoff_seen_r[held_port];
+  assign hint_store = held_r && !hint_malformed && hint_has_window && !hint_discarded;
+
+  assign o_malformed = held_r && hint_malformed;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    assign o_dropped[port] = held_r && !hint_malformed && !hint_has_window
+                             && (held_hint_r.port == PORT_W'(port));
+  end
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r        <= '0;
+      lc_r           <= '0;
+      cutoff_seen_r  <= '0;
+      latched_slot_r <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+
+        // Latch at the cutoff and open the slot of the next cutoff
+        if (i_frame_status[port].cutoff) begin
+          cutoff_seen_r[port] <= 1'b1;
+          latched_slot_r[port] <= i_frame_status[port].count[0];
+          valid_r[port][!i_frame_status[port].count[0]] <= '0;
+        end
+
+        // A frame without a cutoff gave its hints to no solve
+        if (i_frame_status[port].frame_start) begin
+          cutoff_seen_r[port] <= 1'b0;
+          if (!cutoff_seen_r[port]) begin
+            valid_r[port] <= '0;
+          end
+        end
+
+        if (i_bank_swap[port]) begin
+          lc_r[port] <= '0;
+        end
+      end
+
+      if (hint_store) begin
+        valid_r[held_port][held_slot_r][alloc_index(held_hint_r.alloc)] <= 1'b1;
+      end
+
+      if (i_lc_copy_valid) begin
+        lc_r[port_index(i_lc_copy_port)][alloc_index(i_lc_copy_alloc)] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Hint RAM
+  // ===========================================================================
+
+  logic [ADDR_W-1:0] write_addr;
+  logic [ADDR_W-1:0] read_addr;
+  logic [WORD_W-1:0] read_data;
+  logic              read_valid_r;
+
+  assign write_addr = {held_port, held_slot_r, alloc_index(held_hint_r.alloc)};
+  assign read_addr = {
+    port_index(i_read_port), latched_slot_r[port_index(i_read_port)], alloc_index(i_read_alloc)
+  };
+
+  gdb_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WORD_W)
+  ) u_hint_ram (
+      .i_clk       (i_clk),
+      .i_sleep     (1'b0),
+      .i_read      (i_read_valid),
+      .i_read_addr (read_addr),
+      .o_read_data (read_data),
+      .i_write     (hint_store),
+      .i_write_addr(write_addr),
+      .i_write_data(held_hint_r.words)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_read_valid) begin
+      read_valid_r <= valid_r[port_index(i_read_port)][latched_slot_r[port_index(i_read_port)]][
+          alloc_index(i_read_alloc)];
+    end
+  end
+
+  assign o_read_words = read_valid_r ? read_data : '0;
+  assign o_active     = hint_take || held_r || i_read_valid;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_read_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_read_valid |-> (32'(i_read_port) < PORTS) && (32'(i_read_alloc) < ALLOCS))
+  else $error("gdb_ingress_hints: placer read out of range");
+
+  a_write_not_latched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hint_store && i_read_valid |-> (write_addr != read_addr))
+  else $error("gdb_ingress_hints: hint written into the slot the placer reads");
+
+  a_hint_held :
+  assert property (@(posedge i_clk) i_rst_n && i_hint_valid && !o_hint_ready
+                   |=> !i_rst_n || (i_hint_valid && $stable(
+      i_hint_data
+  )))
+  else $error("gdb_ingress_hints: hint changed before it was taken");
+`endif
+
+endmodule

@@ -1,0 +1,9 @@
+rtl/gdb_pkg.sv
+rtl/gdb_ingress_pkg.sv
+rtl/gdb_ram_1r1w.sv
+rtl/gdb_fifo.sv
+rtl/gdb_ingress_lists.sv
+rtl/gdb_ingress_occupancy.sv
+rtl/gdb_ingress_hints.sv
+rtl/gdb_ingress_port.sv
+rtl/gdb_report_ingress.sv
