@@ -1,0 +1,456 @@
+// =============================================================================
+// tb_credit.sv : credit engine against a token bucket model
+// =============================================================================
+
+module tb_credit;
+
+  import gdb_pkg::*;
+
+  localparam int unsigned PORTS = 4;
+  localparam int unsigned ALLOCS = 64;
+  localparam int unsigned INIT_CYCLES = 2 * GRANTS_PER_LIST;
+  localparam int unsigned DEFAULT_CYCLES = 60000;
+  localparam int unsigned REPORT_LIMIT = 20;
+  localparam int unsigned LATENCY = 3;
+
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle_limit;
+  int unsigned reset_cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= REPORT_LIMIT) begin
+        $display("tb_credit: cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  frame_status_t [  PORTS-1:0] frame_status;
+  logic                        lookup_valid;
+  logic          [ PORT_W-1:0] lookup_port;
+  logic          [ALLOC_W-1:0] lookup_alloc;
+  logic                        entitle_valid;
+  logic          [ PORT_W-1:0] entitle_port;
+  logic          [ALLOC_W-1:0] entitle_alloc;
+  entitlement_t                entitle;
+  logic                        debit_valid;
+  logic                        debit_ready;
+  logic          [ PORT_W-1:0] debit_port;
+  debit_t                      debit;
+  logic                        sla_read;
+  logic          [ PORT_W-1:0] sla_read_port;
+  logic          [ALLOC_W-1:0] sla_read_alloc;
+  sla_entry_t                  sla_read_entry;
+  logic                        host_read_valid;
+  logic          [ PORT_W-1:0] host_read_port;
+  logic          [ALLOC_W-1:0] host_read_alloc;
+  logic                        host_read_word;
+  logic                        host_read_done;
+  logic          [       31:0] host_read_data;
+  logic                        active;
+  logic                        init_done;
+
+  gdb_credit_engine #(
+      .PORTS      (PORTS),
+      .ALLOCS     (ALLOCS),
+      .INIT_CYCLES(INIT_CYCLES)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_frame_status   (frame_status),
+      .i_lookup_valid   (lookup_valid),
+      .i_lookup_port    (lookup_port),
+      .i_lookup_alloc   (lookup_alloc),
+      .o_entitle_valid  (entitle_valid),
+      .o_entitle_port   (entitle_port),
+      .o_entitle_alloc  (entitle_alloc),
+      .o_entitle        (entitle),
+      .i_debit_valid    (debit_valid),
+      .o_debit_ready    (debit_ready),
+      .i_debit_port     (debit_port),
+      .i_debit          (debit),
+      .o_sla_read       (sla_read),
+      .o_sla_read_port  (sla_read_port),
+      .o_sla_read_alloc (sla_read_alloc),
+      .i_sla_read_entry (sla_read_entry),
+      .i_host_read_valid(host_read_valid),
+      .i_host_read_port (host_read_port),
+      .i_host_read_alloc(host_read_alloc),
+      .i_host_read_word (host_read_word),
+      .o_host_read_done (host_read_done),
+      .o_host_read_data (host_read_data),
+      .o_active         (active),
+      .o_init_done      (init_done)
+  );
+
+  // ===========================================================================
+  // SLA table, answered two cycles after each read
+  // ===========================================================================
+
+  sla_entry_t table_entry[PORTS][ALLOCS];
+
+  function automatic sla_entry_t random_sla();
+    sla_entry_t entry;
+    entry             = '0;
+    entry.enable      = ($urandom_range(0, 99) < 85);
+    entry.reporting   = $urandom_range(0, 1);
+    entry.tier        = 2'($urandom_range(0, 2));
+    entry.onu         = ONU_W'($urandom_range(0, 127));
+    entry.weight      = WEIGHT_W'($urandom_range(1, 255));
+    entry.fixed_words = WORD_W'($urandom_range(0, 500));
+    entry.ce_words    = 16'($urandom_range(0, 900));
+    entry.ce_circuits = 8'($urandom_range(0, 3));
+    case ($urandom_range(
+        0, 3
+    ))
+      0: begin
+        entry.assured_rate = '0;
+      end
+      1: begin
+        entry.assured_rate = RATE_W'($urandom_range(0, 65535));
+      end
+      default: begin
+        entry.assured_rate = RATE_W'($urandom_range(1, 400));
+      end
+    endcase
+    entry.peak_rate =
+        RATE_W'(($urandom_range(0, 9) == 0) ? $urandom_range(0, 65535) : $urandom_range(0, 2000));
+    entry.assured_depth =
+        DEPTH_W'(($urandom_range(0, 9) == 0) ? 20'hfffff : $urandom_range(0, 20000));
+    entry.peak_depth = DEPTH_W'(($urandom_range(0, 9) == 0) ? 20'hfffff : $urandom_range(0, 60000));
+    return entry;
+  endfunction
+
+  sla_entry_t sla_delay;
+
+  always @(posedge clk) begin
+    sla_delay      <= sla_read ? table_entry[sla_read_port][sla_read_alloc] : 'x;
+    sla_read_entry <= sla_delay;
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  int         seen_refill_capped;
+  int         seen_debit_waits;
+  int         seen_fresh;
+  int         seen_long;
+  int         seen_partial;
+  bit         used               [PORTS] [ALLOCS];
+  int         stamp              [PORTS] [ALLOCS];
+  longint     assured_tokens     [PORTS] [ALLOCS];
+  longint     peak_tokens        [PORTS] [ALLOCS];
+  int         frame              [PORTS];
+
+  // Expected answers by cycle
+  bit         answer_valid       [int];
+  int         answer_port        [int];
+  int         answer_alloc       [int];
+  sla_entry_t answer_sla         [int];
+  longint     answer_assured     [int];
+  longint     answer_peak        [int];
+
+  // Operations in flight per allocation, by the cycle they were taken
+  int         last_taken         [PORTS] [ALLOCS];
+
+  function automatic void model_reset();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+        used[port][alloc]           = 0;
+        stamp[port][alloc]          = 0;
+        assured_tokens[port][alloc] = 0;
+        peak_tokens[port][alloc]    = 0;
+        last_taken[port][alloc]     = -100;
+      end
+      frame[port] = 0;
+    end
+    answer_valid.delete();
+  endfunction
+
+  function automatic longint refill(longint tokens, int rate, int elapsed, int depth);
+    longint sum;
+    sum = tokens + longint'(rate) * longint'(elapsed);
+    return (sum > depth) ? depth : sum;
+  endfunction
+
+  function automatic void model_lookup(int port, int alloc, int when);
+    sla_entry_t entry;
+    int         elapsed;
+    longint     assured;
+    longint     peak;
+    entry = table_entry[port][alloc];
+    if (!used[port][alloc]) begin
+      assured = entry.assured_depth;
+      peak    = entry.peak_depth;
+    end else begin
+      elapsed = (frame[port] - stamp[port][alloc]) & 16'hffff;
+      seen_long += (elapsed >= 1000);
+      assured =
+          refill(assured_tokens[port][alloc], entry.assured_rate, elapsed, entry.assured_depth);
+      peak = refill(peak_tokens[port][alloc], entry.peak_rate, elapsed, entry.peak_depth);
+      seen_partial += (assured < entry.assured_depth) && (assured > assured_tokens[port][alloc]);
+    end
+    answer_valid[when]   = 1;
+    answer_port[when]    = port;
+    answer_alloc[when]   = alloc;
+    answer_sla[when]     = entry;
+    answer_assured[when] = assured;
+    answer_peak[when]    = peak;
+    if (entry.enable) begin
+      used[port][alloc]           = 1;
+      stamp[port][alloc]          = frame[port];
+      assured_tokens[port][alloc] = assured;
+      peak_tokens[port][alloc]    = peak;
+    end else begin
+      used[port][alloc]           = 0;
+      stamp[port][alloc]          = 0;
+      assured_tokens[port][alloc] = 0;
+      peak_tokens[port][alloc]    = 0;
+    end
+  endfunction
+
+  function automatic void model_debit(int port, int alloc, int assured, int peak);
+    if (used[port][alloc]) begin
+      assured_tokens[port][alloc] = (assured_tokens[port][alloc] > assured) ?
+                                    assured_tokens[port][alloc] - assured : 0;
+      peak_tokens[port][alloc]    = (peak_tokens[port][alloc] > peak) ?
+                                    peak_tokens[port][alloc] - peak : 0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int count[PORTS];
+  int host_port_r;
+  int host_alloc_r;
+
+  logic cutoff[PORTS];
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      frame_status[port]        = '0;
+      frame_status[port].cutoff = cutoff[port];
+      frame_status[port].count  = 16'(count[port]);
+    end
+  end
+
+  always @(posedge clk) begin
+    int port;
+    int alloc;
+    int tries;
+    bit host_hold;
+    logic [63:0] expected_data;
+
+    cycle <= cycle + 1;
+    if ((cycle < 4) || ((cycle >= reset_cycle) && (cycle < reset_cycle + 2))) begin
+      rst_n           <= 1'b0;
+      lookup_valid    <= 1'b0;
+      debit_valid     <= 1'b0;
+      host_read_valid <= 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        cutoff[p] <= 1'b0;
+      end
+      model_reset();
+    end else begin
+      rst_n <= 1'b1;
+
+      if (rst_n && !init_done) begin
+        check(!debit_ready, "debit ready during the initialization sweep");
+      end
+
+      // Cutoffs set the frame being scheduled
+      for (port = 0; port < PORTS; port++) begin
+        if (frame_status[port].cutoff) begin
+          frame[port] = (count[port] + 1) & 16'hffff;
+        end
+      end
+
+      // Answers exactly LATENCY cycles after the request
+      if (answer_valid.exists(cycle)) begin
+        check(
+            entitle_valid && (entitle_port == answer_port[cycle])
+              && (entitle_alloc == answer_alloc[cycle])
+              && (entitle.sla == answer_sla[cycle])
+              && (entitle.assured_tokens == answer_assured[cycle])
+              && (entitle.peak_tokens == answer_peak[cycle]),
+            $sformatf(
+            "answer port %0d alloc %0d tokens %0d %0d, expected %0d %0d %0d %0d",
+            entitle_port,
+            entitle_alloc,
+            entitle.assured_tokens,
+            entitle.peak_tokens,
+            answer_port[cycle],
+            answer_alloc[cycle],
+            answer_assured[cycle],
+            answer_peak[cycle]
+            ));
+        seen_refill_capped += (answer_assured[cycle] == answer_sla[cycle].assured_depth);
+        answer_valid.delete(cycle);
+      end else begin
+        check(!entitle_valid, "answer without a lookup");
+      end
+
+      // Requests taken in this cycle
+      if (lookup_valid) begin
+        seen_fresh += !used[lookup_port][lookup_alloc];
+        model_lookup(lookup_port, lookup_alloc, cycle + LATENCY);
+        last_taken[lookup_port][lookup_alloc] = cycle;
+      end
+      if (debit_valid && debit_ready) begin
+        model_debit(debit_port, debit.alloc, debit.assured_words, debit.peak_words);
+        last_taken[debit_port][debit.alloc] = cycle;
+        debit_valid <= 1'b0;
+      end else if (debit_valid) begin
+        seen_debit_waits++;
+      end
+
+      // Host reads of the stored entry, of an allocation left alone meanwhile
+      if (host_read_valid && host_read_done) begin
+        expected_data = {
+          12'(stamp[host_port_r][host_alloc_r]),
+          20'(peak_tokens[host_port_r][host_alloc_r]),
+          used[host_port_r][host_alloc_r],
+          11'd0,
+          20'(assured_tokens[host_port_r][host_alloc_r])
+        };
+        check(host_read_data == (host_read_word ? expected_data[63:32] : expected_data[31:0]),
+              $sformatf(
+              "host read %0d %0d: %h, expected %h",
+              host_port_r,
+              host_alloc_r,
+              host_read_data,
+              expected_data
+              ));
+        host_read_valid <= 1'b0;
+      end else if (!host_read_valid && init_done && ($urandom_range(0, 99) < 3)) begin
+        host_port_r  = $urandom_range(0, PORTS - 1);
+        host_alloc_r = $urandom_range(0, ALLOCS - 1);
+      end
+      if (!host_read_valid && init_done && (last_taken[host_port_r][host_alloc_r] + 4 < int'(cycle))
+          && !(debit_valid && (debit_port == host_port_r) && (debit.alloc == host_alloc_r))
+          && ($urandom_range(
+              0, 99
+          ) < 5)) begin
+        host_read_valid <= 1'b1;
+        host_read_port  <= PORT_W'(host_port_r);
+        host_read_alloc <= ALLOC_W'(host_alloc_r);
+        host_read_word  <= $urandom_range(0, 1);
+        host_hold = 1;
+      end else begin
+        host_hold = host_read_valid && !host_read_done;
+      end
+
+      // Frame counts, with the odd long gap to reach large elapsed counts
+      for (port = 0; port < PORTS; port++) begin
+        cutoff[port] <= 1'b0;
+        if ($urandom_range(0, 999) < 4) begin
+          case ($urandom_range(
+              0, 9
+          ))
+            0: count[port] <= (count[port] + $urandom_range(60000, 65535)) & 16'hffff;
+            1: count[port] <= (count[port] + $urandom_range(100, 3000)) & 16'hffff;
+            default: count[port] <= (count[port] + $urandom_range(1, 3)) & 16'hffff;
+          endcase
+          cutoff[port] <= 1'b1;
+        end
+      end
+
+      // Occasional table changes, as a commit would make them
+      if ($urandom_range(0, 99) < 2) begin
+        port  = $urandom_range(0, PORTS - 1);
+        alloc = $urandom_range(0, ALLOCS - 1);
+        if (last_taken[port][alloc] + 2 < int'(cycle)) begin
+          table_entry[port][alloc] = random_sla();
+        end
+      end
+
+      // Lookups: never an allocation taken in the last three cycles
+      lookup_valid <= 1'b0;
+      if (init_done && ($urandom_range(0, 99) < 70)) begin
+        tries = 0;
+        do begin
+          port  = $urandom_range(0, PORTS - 1);
+          alloc = $urandom_range(0, ALLOCS - 1);
+          tries++;
+        end while ((last_taken[port][alloc] + 3 >= int'(cycle)) && (tries < 8));
+        if ((last_taken[port][alloc] + 3 < int'(cycle))
+            && !(debit_valid && (debit_port == port) && (debit.alloc == alloc))
+            && !(host_hold && (host_port_r == port) && (host_alloc_r == alloc))) begin
+          lookup_valid <= 1'b1;
+          lookup_port  <= PORT_W'(port);
+          lookup_alloc <= ALLOC_W'(alloc);
+        end
+      end
+
+      // Debits, often of an allocation just looked up, so they must wait
+      if (!debit_valid || debit_ready) begin
+        if (init_done && ($urandom_range(0, 99) < 50)) begin
+          if (lookup_valid && ($urandom_range(0, 1) == 0)) begin
+            port  = lookup_port;
+            alloc = lookup_alloc;
+          end else begin
+            port  = $urandom_range(0, PORTS - 1);
+            alloc = $urandom_range(0, ALLOCS - 1);
+          end
+          debit_valid <= !(host_hold && (host_port_r == port) && (host_alloc_r == alloc));
+          debit_port <= PORT_W'(port);
+          debit.alloc <= ALLOC_W'(alloc);
+          debit.assured_words <= DEPTH_W'($urandom_range(0, 3000));
+          debit.peak_words <= DEPTH_W'(($urandom_range(
+              0, 9
+          ) == 0) ? 20'hfffff : $urandom_range(
+              0, 6000
+          ));
+        end
+      end
+
+      if (cycle >= cycle_limit) begin
+        $display(
+            "tb_credit: reached %0d capped and %0d partial refills, %0d debit waits, %0d fresh lookups, %0d elapsed counts of 1000 or more",
+            seen_refill_capped, seen_partial, seen_debit_waits, seen_fresh, seen_long);
+        $display("tb_credit: %0d passed, %0d failed", passed, failed);
+        if (failed != 0) begin
+          $fatal(1, "tb_credit: %0d checks failed", failed);
+        end
+        $finish;
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("CYCLES=%d", cycle_limit)) begin
+      cycle_limit = DEFAULT_CYCLES;
+    end
+    cycle       = 0;
+    passed      = 0;
+    failed      = 0;
+    reset_cycle = cycle_limit / 2 + $urandom_range(0, 100);
+    rst_n       = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      count[port] = $urandom_range(0, 65535);
+      for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+        table_entry[port][alloc] = random_sla();
+      end
+    end
+  end
+
+endmodule
