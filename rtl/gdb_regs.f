@@ -8,6 +8,10 @@ rtl/gdb_regs_live.sv
 rtl/gdb_regs_events.sv
 rtl/gdb_regs_capacity.sv
 rtl/gdb_regs_place.sv
+rtl/gdb_regs_walk_window.sv
 rtl/gdb_regs_walk.sv
 rtl/gdb_regs_commit.sv
+rtl/gdb_regs_copy.sv
+rtl/gdb_regs_local.sv
+rtl/gdb_regs_reads.sv
 rtl/gdb_regs.sv

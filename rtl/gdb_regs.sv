@@ -52,7 +52,13 @@ module gdb_regs
     // Port timing and solves
     input gdb_pkg::frame_status_t [NUM_PORTS-1:0] i_frame_status,
     input logic                   [NUM_PORTS-1:0] i_solve_busy,
-    input logic                                   i_tables_awake,
+
+    // Power coordinator
+    input  logic [NUM_PORTS-1:0] i_live_hold,
+    input  logic                 i_active_tables_sleep,
+    input  logic                 i_shadow_tables_sleep,
+    output logic                 o_commit_active,
+    output logic                 o_shadow_access,
 
     // Active configuration
     output gdb_pkg::port_cfg_t      [NUM_PORTS-1:0]                        o_port_cfg,
@@ -104,6 +110,14 @@ module gdb_regs
     input  logic               [      NUM_PORTS-1:0][ ONU_W-1:0] i_wake_write_onu,
     input  logic               [      NUM_PORTS-1:0]             i_wake_write_awake,
 
+    // Wake sweep reads of the power coordinator, data one cycle after the read
+    input  logic                             i_power_read_valid,
+    output logic                             o_power_read_ready,
+    input  logic                [PORT_W-1:0] i_power_read_port,
+    input  logic                [ ONU_W-1:0] i_power_read_onu,
+    output gdb_pkg::onu_entry_t              o_power_read_entry,
+    output gdb_pkg::onu_live_t               o_power_read_live,
+
     // Discovery
     output logic [NUM_PORTS-1:0]             o_ranging_command_valid,
     input  logic [NUM_PORTS-1:0]             i_ranging_command_ready,
@@ -125,7 +139,6 @@ module gdb_regs
     output logic                                o_activity_clear
 );
 
-  localparam int unsigned TIMEOUT_W = $clog2(HOST_READ_TIMEOUT);
   localparam int unsigned T_ALLOC_W = $clog2(ALLOCS_PER_PORT);
   localparam int unsigned T_ONU_W = $clog2(ONUS_PER_PORT);
   localparam int unsigned T_WINDOW_W = $clog2(WINDOWS_PER_PORT);
@@ -145,6 +158,7 @@ module gdb_regs
   host_response_t commit_response;
   host_response_t local_response;
   logic [NUM_PORTS-1:0] port_select;
+  logic shadow_request;
 
   // Commit and walk
   logic [NUM_PORTS-1:0] commit_busy;
@@ -156,7 +170,6 @@ module gdb_regs
   logic [NUM_PORTS-1:0] copy_waiting;
   logic [NUM_PORTS-1:0] copy_running;
   logic [NUM_PORTS-1:0] copy_start;
-  logic [PORT_W-1:0] copy_port_r;
   logic [NUM_PORTS-1:0] active_bank;
   logic [NUM_PORTS-1:0] event_done;
   logic [NUM_PORTS-1:0] event_rejected;
@@ -188,24 +201,17 @@ module gdb_regs
   gdb_pkg::profile_entry_t [NUM_PORTS-1:0][PROFILES_PER_PORT-1:0] shadow_profiles;
 
   // Datapath reads
-  gdb_pkg::sla_entry_t sla_data[NUM_PORTS];
-  logic [TABLE_READS-1:0][31:0] onu_data[NUM_PORTS];
-  logic [TABLE_READS-1:0][63:0] window_data[NUM_PORTS];
-  logic sla_valid_r;
-  logic [PORT_W-1:0] sla_port_r;
-  gdb_pkg::sla_entry_t sla_data_r;
-  logic [TABLE_READS-1:0][PORT_W-1:0] onu_port_r;
-  logic [TABLE_READS-1:0][PORT_W-1:0] window_port_r;
+  gdb_pkg::sla_entry_t [NUM_PORTS-1:0] sla_data;
+  logic [NUM_PORTS-1:0][TABLE_READS-1:0][31:0] onu_data;
+  logic [NUM_PORTS-1:0][TABLE_READS-1:0][63:0] window_data;
 
-  // Host reads of other units
-  logic host_read_valid_r;
-  logic [TIMEOUT_W-1:0] host_read_timer_r;
-  logic host_read_request;
-  logic host_read_answer;
-  logic host_read_timeout;
-  logic activity_clear_r;
-  logic host_read_done;
-  logic [DATA_W-1:0] host_read_data;
+  // Power coordinator reads
+  logic power_read;
+  logic [NUM_PORTS-1:0][31:0] power_onu_data;
+  logic [LIVE_READ_PORTS:0] live_read_valid;
+  logic [LIVE_READ_PORTS:0][PORT_W-1:0] live_read_port;
+  logic [LIVE_READ_PORTS:0][ONU_W-1:0] live_read_onu;
+  gdb_pkg::onu_live_t [LIVE_READ_PORTS:0] live_read_data;
 
   // Events
   logic [NUM_PORTS-1:0][EVENTS-1:0] events;
@@ -222,15 +228,6 @@ module gdb_regs
   logic [NUM_PORTS-1:0] port_sla_copy_reporting;
   logic [NUM_PORTS-1:0] port_lc_copy_valid;
   logic [NUM_PORTS-1:0][ALLOC_W-1:0] port_lc_copy_alloc;
-  logic sla_copy_valid_r;
-  logic [PORT_W-1:0] sla_copy_port_r;
-  logic [ALLOC_W-1:0] sla_copy_alloc_r;
-  logic sla_copy_enable_r;
-  logic [ONU_W-1:0] sla_copy_onu_r;
-  logic sla_copy_reporting_r;
-  logic lc_copy_valid_r;
-  logic [PORT_W-1:0] lc_copy_port_r;
-  logic [ALLOC_W-1:0] lc_copy_alloc_r;
 
   // ===========================================================================
   // Initialization sweep
@@ -343,7 +340,8 @@ module gdb_regs
         .i_rst_n             (i_rst_n),
         .i_sweep             (sweeping_r),
         .i_sweep_address     (sweep_address_r),
-        .i_tables_awake      (i_tables_awake),
+        .i_active_sleep      (i_active_tables_sleep),
+        .i_shadow_sleep      (i_shadow_tables_sleep),
         .i_request_valid     (port_select[port]),
         .i_request           (request),
         .o_response          (tables_response[port]),
@@ -383,7 +381,10 @@ module gdb_regs
         .o_onu_data          (onu_data[port]),
         .i_window_read       (window_read),
         .i_window_index      (window_index),
-        .o_window_data       (window_data[port])
+        .o_window_data       (window_data[port]),
+        .i_power_read        (power_read && (32'(i_power_read_port) == port)),
+        .i_power_index       (T_ONU_W'(i_power_read_onu)),
+        .o_power_data        (power_onu_data[port])
     );
   end
 
@@ -393,81 +394,32 @@ module gdb_regs
   // Configuration copy
   // ===========================================================================
 
-  function automatic int unsigned port_after(logic [PORT_W-1:0] port, int unsigned offset);
-    int unsigned next;
-    next = 32'(port) + offset;
-    if (next >= NUM_PORTS) begin
-      next = next - NUM_PORTS;
-    end
-    return next;
-  endfunction
-
-  // One port copies at a time because the copies share the two streams.
-  // Waiting ports start in turn from the port after the last one, which
-  // bounds the wait of every port.
-  always_comb begin
-    copy_start = '0;
-    if (!(|copy_running)) begin
-      for (int offset = NUM_PORTS; offset >= 1; offset--) begin
-        if (copy_waiting[port_after(copy_port_r, offset)]) begin
-          copy_start = '0;
-          copy_start[port_after(copy_port_r, offset)] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_port_r <= PORT_W'(NUM_PORTS - 1);
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (copy_start[port]) begin
-          copy_port_r <= PORT_W'(port);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sla_copy_valid_r     <= 1'b0;
-      sla_copy_port_r      <= '0;
-      sla_copy_alloc_r     <= '0;
-      sla_copy_enable_r    <= 1'b0;
-      sla_copy_onu_r       <= '0;
-      sla_copy_reporting_r <= 1'b0;
-      lc_copy_valid_r      <= 1'b0;
-      lc_copy_port_r       <= '0;
-      lc_copy_alloc_r      <= '0;
-    end else begin
-      sla_copy_valid_r <= |port_sla_copy_valid;
-      lc_copy_valid_r  <= |port_lc_copy_valid;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (port_sla_copy_valid[port]) begin
-          sla_copy_port_r      <= PORT_W'(port);
-          sla_copy_alloc_r     <= ALLOC_W'(port_sla_copy_alloc[port]);
-          sla_copy_enable_r    <= port_sla_copy_enable[port];
-          sla_copy_onu_r       <= port_sla_copy_onu[port];
-          sla_copy_reporting_r <= port_sla_copy_reporting[port];
-        end
-        if (port_lc_copy_valid[port]) begin
-          lc_copy_port_r  <= PORT_W'(port);
-          lc_copy_alloc_r <= port_lc_copy_alloc[port];
-        end
-      end
-    end
-  end
-
-  assign o_sla_copy_valid     = sla_copy_valid_r;
-  assign o_sla_copy_port      = sla_copy_port_r;
-  assign o_sla_copy_alloc     = sla_copy_alloc_r;
-  assign o_sla_copy_enable    = sla_copy_enable_r;
-  assign o_sla_copy_onu       = sla_copy_onu_r;
-  assign o_sla_copy_reporting = sla_copy_reporting_r;
-  assign o_lc_copy_valid      = lc_copy_valid_r;
-  assign o_lc_copy_port       = lc_copy_port_r;
-  assign o_lc_copy_alloc      = lc_copy_alloc_r;
+  gdb_regs_copy #(
+      .NUM_PORTS      (NUM_PORTS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT)
+  ) u_copy (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_waiting           (copy_waiting),
+      .i_running           (copy_running),
+      .o_start             (copy_start),
+      .i_sla_valid         (port_sla_copy_valid),
+      .i_sla_alloc         (port_sla_copy_alloc),
+      .i_sla_enable        (port_sla_copy_enable),
+      .i_sla_onu           (port_sla_copy_onu),
+      .i_sla_reporting     (port_sla_copy_reporting),
+      .i_lc_valid          (port_lc_copy_valid),
+      .i_lc_alloc          (port_lc_copy_alloc),
+      .o_sla_copy_valid    (o_sla_copy_valid),
+      .o_sla_copy_port     (o_sla_copy_port),
+      .o_sla_copy_alloc    (o_sla_copy_alloc),
+      .o_sla_copy_enable   (o_sla_copy_enable),
+      .o_sla_copy_onu      (o_sla_copy_onu),
+      .o_sla_copy_reporting(o_sla_copy_reporting),
+      .o_lc_copy_valid     (o_lc_copy_valid),
+      .o_lc_copy_port      (o_lc_copy_port),
+      .o_lc_copy_alloc     (o_lc_copy_alloc)
+  );
 
   // ===========================================================================
   // Commit
@@ -496,6 +448,7 @@ module gdb_regs
       .o_placed_valid  (placed_valid),
       .o_busy          (commit_busy),
       .o_walking       (walking),
+      .o_active        (o_commit_active),
       .o_event_done    (event_done),
       .o_event_rejected(event_rejected)
   );
@@ -544,20 +497,21 @@ module gdb_regs
   gdb_regs_live #(
       .NUM_PORTS      (NUM_PORTS),
       .ONUS_PER_PORT  (ONUS_PER_PORT),
-      .LIVE_READ_PORTS(LIVE_READ_PORTS)
+      .LIVE_READ_PORTS(LIVE_READ_PORTS + 1)
   ) u_live (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ready         (!sweeping_r),
       .i_solve_busy    (i_solve_busy),
+      .i_live_hold     (i_live_hold),
       .i_eqd_limit     (o_eqd_limit),
       .i_request_valid (request_valid),
       .i_request       (request),
       .o_response      (live_response),
-      .i_read_valid    (i_live_read_valid),
-      .i_read_port     (i_live_read_port),
-      .i_read_onu      (i_live_read_onu),
-      .o_read_data     (o_live_read_data),
+      .i_read_valid    (live_read_valid),
+      .i_read_port     (live_read_port),
+      .i_read_onu      (live_read_onu),
+      .o_read_data     (live_read_data),
       .i_walk_port     (walk_port),
       .i_walk_onu      (walk_live_onu),
       .o_walk_data     (walk_live_data),
@@ -603,139 +557,50 @@ module gdb_regs
   );
 
   // ===========================================================================
-  // Host reads of other units
+  // Registers of the top level and host reads of other units
   // ===========================================================================
-
-  // The owner answers at its lowest priority. A read that waits too long is
-  // withdrawn, so a stuck owner cannot hang the bus.
-  assign host_read_request = request_valid && (region_e'(request.region) == REGION_HOST_READ);
-  always_comb begin
-    host_read_done = 1'b0;
-    host_read_data = '0;
-    for (int target = 0; target < HOST_TARGETS; target++) begin
-      if (32'(request.target) == target) begin
-        host_read_done = i_host_read_done[target];
-        host_read_data = i_host_read_data[target];
-      end
-    end
-  end
-
-  assign host_read_answer = host_read_valid_r && host_read_done;
-  assign host_read_timeout = host_read_valid_r && !host_read_answer &&
-                             (32'(host_read_timer_r) == HOST_READ_TIMEOUT - 1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      host_read_valid_r <= 1'b0;
-      host_read_timer_r <= '0;
-    end else begin
-      if (host_read_answer || host_read_timeout) begin
-        host_read_valid_r <= 1'b0;
-      end else if (host_read_request && !host_read_valid_r) begin
-        host_read_valid_r <= 1'b1;
-        host_read_timer_r <= '0;
-      end else if (host_read_valid_r) begin
-        host_read_timer_r <= host_read_timer_r + 1'b1;
-      end
-    end
-  end
-
-  assign o_host_read_valid  = host_read_valid_r;
-  assign o_host_read_target = request.target;
-  assign o_host_read_port   = request.port;
-  assign o_host_read_index  = request.index;
-  assign o_host_read_word   = request.word[0];
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      timeout_event[port] = host_read_timeout && (32'(request.port) == port) &&
-                            (host_target_e'(request.target) != TARGET_ACTIVITY);
       refused_event[port] = response.done && response.refused && (32'(request.port) == port);
     end
   end
 
-  // ===========================================================================
-  // Registers of the top level
-  // ===========================================================================
-
-  always_comb begin
-    local_response = '0;
-    case (region_e'(request.region))
-      REGION_GLOBAL: begin
-        local_response.done = 1'b1;
-        case (request.index[5:0])
-          GLOBAL_BLOCK_ID: local_response.rdata = BLOCK_ID;
-          GLOBAL_VERSION:  local_response.rdata = VERSION;
-          GLOBAL_SIZES0: begin
-            local_response.rdata = {
-              8'd0, 8'(WINDOWS_PER_PORT), 8'(PROFILES_PER_PORT), 8'(NUM_PORTS)
-            };
-          end
-          GLOBAL_SIZES1:   local_response.rdata = {16'(ONUS_PER_PORT), 16'(ALLOCS_PER_PORT)};
-          GLOBAL_SIZES2:   local_response.rdata = {16'(GRANTS_PER_LIST), 16'(FRAME_WORDS)};
-          GLOBAL_STATUS: begin
-            local_response.rdata[0]     = !sweeping_r;
-            local_response.rdata[8+:4]  = 4'(commit_busy);
-            local_response.rdata[16+:4] = 4'(port_pending);
-            local_response.rdata[20]    = global_pending;
-          end
-          default:         local_response.rdata = '0;
-        endcase
-        if (request.write) begin
-          local_response.rdata = '0;
-        end
-      end
-      REGION_PORT_MISC: begin
-        case (request.index[5:0])
-          PORT_STATUS: begin
-            local_response.done        = 1'b1;
-            local_response.rdata[15:0] = i_frame_status[request.port].count;
-            local_response.rdata[16]   = i_frame_status[request.port].in_sync;
-            local_response.rdata[17]   = i_solve_busy[request.port];
-            local_response.rdata[18]   = active_bank[request.port];
-          end
-          PORT_RANGING_RESULT: begin
-            local_response.done  = 1'b1;
-            local_response.rdata = i_ranging_result[request.port];
-          end
-          default: begin
-            local_response.done  = 1'b1;
-            local_response.error = request.strobe[0] && !i_ranging_command_ready[request.port];
-          end
-        endcase
-      end
-      REGION_HOST_READ: begin
-        local_response.done  = host_read_answer || host_read_timeout;
-        local_response.error = host_read_timeout;
-        local_response.rdata = host_read_data;
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    o_ranging_command_valid = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      o_ranging_command_valid[port] = port_select[port] &&
-          (region_e'(request.region) == REGION_PORT_MISC) &&
-          (request.index[5:0] == PORT_RANGING_COMMAND) && request.write && request.strobe[0] &&
-          i_ranging_command_ready[port];
-    end
-  end
-
-  assign o_ranging_command_onu = ONU_W'(request.wdata[6:0]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      activity_clear_r <= 1'b0;
-    end else begin
-      activity_clear_r <= request_valid && (region_e'(request.region) == REGION_GLOBAL) &&
-                          (request.index[5:0] == GLOBAL_ACTIVITY_CLEAR) && request.write &&
-                          request.strobe[0] && request.wdata[0];
-    end
-  end
-
-  assign o_activity_clear = activity_clear_r;
+  gdb_regs_local #(
+      .NUM_PORTS        (NUM_PORTS),
+      .FRAME_WORDS      (FRAME_WORDS),
+      .ALLOCS_PER_PORT  (ALLOCS_PER_PORT),
+      .ONUS_PER_PORT    (ONUS_PER_PORT),
+      .GRANTS_PER_LIST  (GRANTS_PER_LIST),
+      .PROFILES_PER_PORT(PROFILES_PER_PORT),
+      .WINDOWS_PER_PORT (WINDOWS_PER_PORT)
+  ) u_local (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_ready                (!sweeping_r),
+      .i_request_valid        (request_valid),
+      .i_request              (request),
+      .o_response             (local_response),
+      .i_frame_status         (i_frame_status),
+      .i_solve_busy           (i_solve_busy),
+      .i_commit_busy          (commit_busy),
+      .i_active_bank          (active_bank),
+      .i_port_pending         (port_pending),
+      .i_global_pending       (global_pending),
+      .i_ranging_result       (i_ranging_result),
+      .o_ranging_command_valid(o_ranging_command_valid),
+      .i_ranging_command_ready(i_ranging_command_ready),
+      .o_ranging_command_onu  (o_ranging_command_onu),
+      .o_host_read_valid      (o_host_read_valid),
+      .o_host_read_target     (o_host_read_target),
+      .o_host_read_port       (o_host_read_port),
+      .o_host_read_index      (o_host_read_index),
+      .o_host_read_word       (o_host_read_word),
+      .i_host_read_done       (i_host_read_done),
+      .i_host_read_data       (i_host_read_data),
+      .o_timeout_event        (timeout_event),
+      .o_activity_clear       (o_activity_clear)
+  );
 
   // ===========================================================================
   // Response select
@@ -759,39 +624,59 @@ module gdb_regs
   // Active table read data
   // ===========================================================================
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sla_valid_r   <= 1'b0;
-      sla_port_r    <= '0;
-      sla_data_r    <= '0;
-      onu_port_r    <= '0;
-      window_port_r <= '0;
-    end else begin
-      sla_valid_r <= i_sla_read_valid;
-      if (i_sla_read_valid) begin
-        sla_port_r <= i_sla_read_port;
+  gdb_regs_reads #(
+      .NUM_PORTS  (NUM_PORTS),
+      .TABLE_READS(TABLE_READS)
+  ) u_reads (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sla_read   (i_sla_read_valid),
+      .i_sla_port   (i_sla_read_port),
+      .i_onu_read   (i_onu_read_valid),
+      .i_onu_port   (i_onu_read_port),
+      .i_window_read(i_window_read_valid),
+      .i_window_port(i_window_read_port),
+      .i_power_read (power_read),
+      .i_power_port (i_power_read_port),
+      .i_sla_data   (sla_data),
+      .i_onu_data   (onu_data),
+      .i_window_data(window_data),
+      .i_power_data (power_onu_data),
+      .o_sla_data   (o_sla_read_data),
+      .o_onu_data   (o_onu_read_data),
+      .o_window_data(o_window_read_data),
+      .o_power_data (o_power_read_entry)
+  );
+
+  // ===========================================================================
+  // Power coordinator reads and activity
+  // ===========================================================================
+
+  // The wake sweep has its own ONU table copy and live read port, so every
+  // read is taken in its cycle once the initialization sweep has ended.
+  assign o_power_read_ready = !sweeping_r;
+  assign power_read = i_power_read_valid && o_power_read_ready;
+
+  // Live reads, the power coordinator's last
+  assign live_read_valid = {power_read, i_live_read_valid};
+  assign live_read_port = {i_power_read_port, i_live_read_port};
+  assign live_read_onu = {i_power_read_onu, i_live_read_onu};
+  assign o_live_read_data = live_read_data[LIVE_READ_PORTS-1:0];
+  assign o_power_read_live = live_read_data[LIVE_READ_PORTS];
+
+  // Host access to a shadow register, profile or table
+  always_comb begin
+    case (region_e'(request.region))
+      REGION_PROFILE, REGION_SLA, REGION_ONU, REGION_WINDOW: shadow_request = 1'b1;
+      REGION_SETTINGS: begin
+        shadow_request = (request.index[5:0] != PORT_PLACED) &&
+                         (request.index[5:0] != PORT_EQD_LIMIT);
       end
-      if (sla_valid_r) begin
-        sla_data_r <= sla_data[sla_port_r];
-      end
-      for (int read = 0; read < TABLE_READS; read++) begin
-        if (i_onu_read_valid[read]) begin
-          onu_port_r[read] <= i_onu_read_port[read];
-        end
-        if (i_window_read_valid[read]) begin
-          window_port_r[read] <= i_window_read_port[read];
-        end
-      end
-    end
+      default: shadow_request = 1'b0;
+    endcase
   end
 
-  always_comb begin
-    o_sla_read_data = sla_data_r;
-    for (int read = 0; read < TABLE_READS; read++) begin
-      o_onu_read_data[read]    = gdb_pkg::onu_entry_t'(onu_data[onu_port_r[read]][read]);
-      o_window_read_data[read] = gdb_pkg::window_entry_t'(window_data[window_port_r[read]][read]);
-    end
-  end
+  assign o_shadow_access = request_valid && shadow_request;
 
   // ===========================================================================
   // Assertions
@@ -809,26 +694,32 @@ module gdb_regs
       sweeping_r |-> !i_sla_read_valid && !(|i_onu_read_valid) && !(|i_window_read_valid))
   else $error("gdb_regs: table read during the initialization sweep");
 
-  a_host_answer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|i_host_read_done) |-> host_read_valid_r)
-  else $error("gdb_regs: host read answered without a request");
-
-  a_one_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(copy_running))
-  else $error("gdb_regs: two configuration copies at once");
-
-  a_copy_words_one_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      port_sla_copy_valid
-  ) && $onehot0(
-      port_lc_copy_valid
-  ))
-  else $error("gdb_regs: copy words of two ports in one cycle");
-
   a_no_write_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(walking & copy_busy)) == 1'b0)
   else $error("gdb_regs: walk and copy of one port at once");
+
+  // Every table RAM access needs its group awake, so these name the access
+  // that met a sleeping group before the RAM wrapper fails.
+  a_active_tables_awake :
+  assert property (@(posedge i_clk) i_rst_n && (sweeping_r || o_commit_active ||
+                   i_sla_read_valid || (|i_onu_read_valid) || (|i_window_read_valid) ||
+                   power_read) |-> !i_active_tables_sleep)
+  else $error("gdb_regs: active table access while the active tables sleep");
+
+  a_shadow_tables_awake :
+  assert property (@(posedge i_clk) i_rst_n && (sweeping_r || o_commit_active ||
+                   o_shadow_access) |-> !i_shadow_tables_sleep)
+  else $error("gdb_regs: shadow table access while the shadow tables sleep");
+
+  a_commit_active_busy :
+  assert property (@(posedge i_clk) i_rst_n && o_commit_active |-> (|commit_busy))
+  else $error("gdb_regs: commit activity without a busy commit");
+
+  a_power_read_in_range :
+  assert property (@(posedge i_clk) i_rst_n && power_read |->
+                   (32'(i_power_read_port) < NUM_PORTS) &&
+                   (32'(i_power_read_onu) < ONUS_PER_PORT))
+  else $error("gdb_regs: power coordinator read out of range");
 `endif
 
 endmodule

@@ -35,6 +35,7 @@ module gdb_regs_commit
     output logic [NUM_PORTS-1:0] o_placed_valid,
     output logic [NUM_PORTS-1:0] o_busy,
     output logic [NUM_PORTS-1:0] o_walking,
+    output logic                 o_active,
     output logic [NUM_PORTS-1:0] o_event_done,
     output logic [NUM_PORTS-1:0] o_event_rejected
 );
@@ -209,6 +210,17 @@ module gdb_regs_commit
   end
 
   assign o_bank_swap = bank_swap_r;
+
+  // Walk, swap wait or copy of any port, for the table RAM sleep
+  always_comb begin
+    o_active = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if ((state_r[port] == PORT_WALK) || (state_r[port] == PORT_SWAP_WAIT) ||
+          (state_r[port] == PORT_COPY)) begin
+        o_active = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -16,6 +16,7 @@ module gdb_regs_live
     input logic                            i_rst_n,
     input logic                            i_ready,
     input logic [NUM_PORTS-1:0]            i_solve_busy,
+    input logic [NUM_PORTS-1:0]            i_live_hold,
     input logic [NUM_PORTS-1:0][EQD_W-1:0] i_eqd_limit,
 
     // Host
@@ -71,10 +72,12 @@ module gdb_regs_live
   // Hold-off
   // ===========================================================================
 
-  // Writes to a port wait while its solve runs, so one solve sees one value.
-  assign write_open = i_ready ? ~i_solve_busy : '0;
+  // Host and ranging writes to a port wait while its solve runs and while the
+  // power coordinator drains its awake clears. Awake writes are never held,
+  // because a wake that a solve must see arrives before its walk.
+  assign write_open = i_ready ? ~(i_solve_busy | i_live_hold) : '0;
   assign o_ranging_ready = write_open;
-  assign o_wake_ready = write_open;
+  assign o_wake_ready = {NUM_PORTS{i_ready}};
 
   // ===========================================================================
   // Host access
@@ -186,10 +189,14 @@ module gdb_regs_live
         (i_ranging_eqd[port] <= i_eqd_limit[port]))
     else $error("gdb_regs_live: ranging delay above the limit on port %0d", port);
 
-    a_no_write_in_solve :
+    a_ranging_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_solve_busy[port] |-> !o_ranging_ready[port] && !o_wake_ready[port])
-    else $error("gdb_regs_live: live write open during a solve on port %0d", port);
+        i_solve_busy[port] || i_live_hold[port] |-> !o_ranging_ready[port])
+    else $error("gdb_regs_live: ranging write open during a hold on port %0d", port);
+
+    a_wake_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ready |-> o_wake_ready[port])
+    else $error("gdb_regs_live: awake write not taken on port %0d", port);
   end
 
   a_host_read_port :

@@ -14,13 +14,15 @@ module gdb_regs_tables
     localparam int unsigned WINDOW_W         = $clog2(WINDOWS_PER_PORT),
     localparam int unsigned SLA_COLUMNS      = gdb_pkg::SLA_COLUMNS,
     localparam int unsigned CE_W             = 16,
-    localparam int unsigned READ_PORTS       = 2
+    localparam int unsigned READ_PORTS       = 2,
+    localparam int unsigned ONU_COPIES       = READ_PORTS + 1
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
     input logic               i_sweep,
     input logic [SWEEP_W-1:0] i_sweep_address,
-    input logic               i_tables_awake,
+    input logic               i_active_sleep,
+    input logic               i_shadow_sleep,
 
     // Host
     input  logic           i_request_valid,
@@ -73,53 +75,62 @@ module gdb_regs_tables
     output logic                [READ_PORTS-1:0][        31:0] o_onu_data,
     input  logic                [READ_PORTS-1:0]               i_window_read,
     input  logic                [READ_PORTS-1:0][WINDOW_W-1:0] i_window_index,
-    output logic                [READ_PORTS-1:0][        63:0] o_window_data
+    output logic                [READ_PORTS-1:0][        63:0] o_window_data,
+
+    // Power coordinator read of the active ONU table, data one cycle later
+    input  logic             i_power_read,
+    input  logic [ONU_W-1:0] i_power_index,
+    output logic [     31:0] o_power_data
 );
 
   localparam int unsigned BANKS = 2;
 
   // RAM data outputs
-  logic [          31:0] sla_rdata                   [BANKS] [SLA_COLUMNS];
-  logic [      CE_W-1:0] ce_rdata                    [BANKS];
-  logic [          31:0] onu_rdata                   [BANKS] [ READ_PORTS];
-  logic [          31:0] window_rdata                [BANKS] [ READ_PORTS] [2];
+  logic [          31:0]            sla_rdata                   [BANKS] [SLA_COLUMNS];
+  logic [      CE_W-1:0]            ce_rdata                    [BANKS];
+  logic [          31:0]            onu_rdata                   [BANKS] [ ONU_COPIES];
+  logic [          31:0]            window_rdata                [BANKS] [ READ_PORTS] [2];
 
   // Bank state
-  logic                  bank_r;
-  logic                  sla_bank_r;
-  logic [READ_PORTS-1:0] onu_bank_r;
-  logic [READ_PORTS-1:0] window_bank_r;
-  logic                  host_bank_r;
+  logic                             bank_r;
+  logic                             sla_bank_r;
+  logic [ONU_COPIES-1:0]            onu_bank_r;
+  logic [READ_PORTS-1:0]            window_bank_r;
+  logic                             host_bank_r;
 
   // Copy
-  logic                  copy_sla_pending_r;
-  logic                  copy_onu_pending_r;
-  logic                  copy_window_pending_r;
-  logic [   ALLOC_W-1:0] copy_sla_address_r;
-  logic [     ONU_W-1:0] copy_onu_address_r;
-  logic [  WINDOW_W-1:0] copy_window_address_r;
-  logic                  copy_sla_write_r;
-  logic                  copy_onu_write_r;
-  logic                  copy_window_write_r;
-  logic [   ALLOC_W-1:0] copy_sla_write_address_r;
-  logic [     ONU_W-1:0] copy_onu_write_address_r;
-  logic [  WINDOW_W-1:0] copy_window_write_address_r;
-  logic                  copy_sla_read;
-  logic                  copy_onu_read;
-  logic                  copy_window_read;
-  logic                  copy_queued_r;
-  logic                  copy_running;
-  logic                  copy_busy;
-  logic                  copy_busy_r;
+  logic                             copy_sla_pending_r;
+  logic                             copy_onu_pending_r;
+  logic                             copy_window_pending_r;
+  logic [   ALLOC_W-1:0]            copy_sla_address_r;
+  logic [     ONU_W-1:0]            copy_onu_address_r;
+  logic [  WINDOW_W-1:0]            copy_window_address_r;
+  logic                             copy_sla_write_r;
+  logic                             copy_onu_write_r;
+  logic                             copy_window_write_r;
+  logic [   ALLOC_W-1:0]            copy_sla_write_address_r;
+  logic [     ONU_W-1:0]            copy_onu_write_address_r;
+  logic [  WINDOW_W-1:0]            copy_window_write_address_r;
+  logic                             copy_sla_read;
+  logic                             copy_onu_read;
+  logic                             copy_window_read;
+  logic                             copy_queued_r;
+  logic                             copy_running;
+  logic                             copy_busy;
+  logic                             copy_busy_r;
+
+  // ONU reads, the power coordinator's on the last copy
+  logic [ONU_COPIES-1:0]            onu_read;
+  logic [ONU_COPIES-1:0][ONU_W-1:0] onu_index;
 
   // Host
-  logic                  host_table;
-  logic                  host_write;
-  logic                  host_read_issue;
-  logic                  host_read_pending_r;
-  logic                  host_refused;
-  logic [          31:0] host_wdata;
-  logic [          31:0] host_rdata;
+  logic                             host_table;
+  logic                             host_write;
+  logic                             host_read_issue;
+  logic                             host_read_pending_r;
+  logic                             host_refused;
+  logic [          31:0]            host_wdata;
+  logic [          31:0]            host_rdata;
 
   // ===========================================================================
   // Bank select
@@ -135,6 +146,9 @@ module gdb_regs_tables
 
   assign o_active_bank = bank_r;
 
+  assign onu_read = {i_power_read, i_onu_read};
+  assign onu_index = {i_power_index, i_onu_index};
+
   // Each reader keeps the bank it read, so a read in the swap cycle returns
   // the old bank.
   always_ff @(posedge i_clk) begin
@@ -147,10 +161,12 @@ module gdb_regs_tables
       if (i_sla_read) begin
         sla_bank_r <= bank_r;
       end
-      for (int port = 0; port < READ_PORTS; port++) begin
-        if (i_onu_read[port]) begin
-          onu_bank_r[port] <= bank_r;
+      for (int copy = 0; copy < ONU_COPIES; copy++) begin
+        if (onu_read[copy]) begin
+          onu_bank_r[copy] <= bank_r;
         end
+      end
+      for (int port = 0; port < READ_PORTS; port++) begin
         if (i_window_read[port]) begin
           window_bank_r[port] <= bank_r;
         end
@@ -356,18 +372,13 @@ module gdb_regs_tables
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic active;
-    logic active_sleep;
-    logic shadow_sleep;
     logic sleep;
     logic sweep_sla;
     logic sweep_onu;
     logic sweep_window;
 
     assign active = (bank_r == 1'(bank));
-    assign active_sleep = !(i_tables_awake || copy_busy || i_sweep || i_sla_read ||
-                            (|i_onu_read) || (|i_window_read));
-    assign shadow_sleep = !(i_sweep || copy_busy || i_walk_active || host_table);
-    assign sleep = active ? active_sleep : shadow_sleep;
+    assign sleep = active ? i_active_sleep : i_shadow_sleep;
     assign sweep_sla = i_sweep && (32'(i_sweep_address) < ALLOCS_PER_PORT);
     assign sweep_onu = i_sweep && (32'(i_sweep_address) < ONUS_PER_PORT);
     assign sweep_window = i_sweep && (32'(i_sweep_address) < WINDOWS_PER_PORT);
@@ -480,7 +491,7 @@ module gdb_regs_tables
     end
 
     // ONU table, one copy per read port
-    for (genvar copy = 0; copy < READ_PORTS; copy++) begin : g_onu
+    for (genvar copy = 0; copy < ONU_COPIES; copy++) begin : g_onu
       logic             enable;
       logic             write;
       logic [ONU_W-1:0] address;
@@ -496,9 +507,9 @@ module gdb_regs_tables
           write   = 1'b1;
           address = ONU_W'(i_sweep_address);
         end else if (active) begin
-          if (i_onu_read[copy]) begin
+          if (onu_read[copy]) begin
             enable  = 1'b1;
-            address = i_onu_index[copy];
+            address = onu_index[copy];
           end else if ((copy == 0) && copy_onu_read) begin
             enable  = 1'b1;
             address = copy_onu_address_r;
@@ -606,6 +617,7 @@ module gdb_regs_tables
       sla_rdata[sla_bank_r][1],
       sla_rdata[sla_bank_r][0]
     });
+    o_power_data = onu_rdata[onu_bank_r[READ_PORTS]][READ_PORTS];
     for (int port = 0; port < READ_PORTS; port++) begin
       o_onu_data[port] = onu_rdata[onu_bank_r[port]][port];
       o_window_data[port] = {

@@ -76,97 +76,85 @@ module gdb_regs_walk
     STEP_FINISH        = 4'd9
   } step_e;
 
-  step_e                                        step_r;
-  step_e                                        step_nxt;
+  step_e                                      step_r;
+  step_e                                      step_nxt;
 
   // Issue counters and stage valids, shared by the steps
-  logic                                         issuing_r;
-  logic                   [        INDEX_W-1:0] issue_index_r;
-  logic                   [        PHASE_W-1:0] issue_phase_r;
-  logic                   [         STAGES-1:0] valid_r;
-  logic                   [        INDEX_W-1:0] index_r           [           STAGES];
-  logic                   [        PHASE_W-1:0] phase_r           [           STAGES];
-  logic                                         issue;
-  logic                                         issue_last;
-  logic                   [        INDEX_W-1:0] issue_limit;
-  logic                                         drained;
-  logic                                         step_start;
+  logic                                       issuing_r;
+  logic                   [      INDEX_W-1:0] issue_index_r;
+  logic                   [      PHASE_W-1:0] issue_phase_r;
+  logic                   [       STAGES-1:0] valid_r;
+  logic                   [      INDEX_W-1:0] index_r           [           STAGES];
+  logic                   [      PHASE_W-1:0] phase_r           [           STAGES];
+  logic                                       issue;
+  logic                                       issue_last;
+  logic                   [      INDEX_W-1:0] issue_limit;
+  logic                                       drained;
+  logic                                       step_start;
 
   // Outcome
-  logic                                         failed;
-  logic                   [                4:0] fail_error;
-  logic                   [                8:0] fail_entry;
-  logic                   [                4:0] error_r;
-  logic                   [                8:0] entry_r;
-  logic                                         done_r;
-  logic                                         pass_r;
+  logic                                       failed;
+  logic                   [              4:0] fail_error;
+  logic                   [              8:0] fail_entry;
+  logic                   [              4:0] error_r;
+  logic                   [              8:0] entry_r;
+  logic                                       done_r;
+  logic                                       pass_r;
 
   // Constants of the walk
-  logic                   [               17:0] profile_overhead_r[PROFILES_PER_PORT];
-  logic                   [               17:0] h_max_r;
-  logic                   [               17:0] split_reserve_r;
-  logic                   [          SUM_W-1:0] poll_load_r;
-  logic                                         discovery_on;
-  logic                   [               17:0] discovery_words;
-  logic                   [                1:0] discovery_count;
+  logic                   [             17:0] profile_overhead_r[PROFILES_PER_PORT];
+  logic                   [             17:0] h_max_r;
+  logic                   [             17:0] split_reserve_r;
+  logic                   [        SUM_W-1:0] poll_load_r;
+  logic                                       discovery_on;
+  logic                   [             17:0] discovery_words;
+  logic                   [              1:0] discovery_count;
 
   // Sums
-  logic                   [          SUM_W-1:0] assured_sum_r;
-  logic                   [          SUM_W-1:0] onu_cost_sum_r;
-  logic                   [          SUM_W-1:0] guarantee_r;
-  logic                   [                9:0] assured_count_r;
-  logic                   [  ONUS_PER_PORT-1:0] has_assured_r;
-  logic                   [ALLOCS_PER_PORT-1:0] has_window_r;
-  logic                   [                7:0] window_count_r;
-  logic                   [                2:0] period_max_r;
-  logic                                         previous_valid_r;
-  logic                   [               17:0] previous_start_r;
-  logic                   [               17:0] previous_end_r;
+  logic                   [        SUM_W-1:0] assured_sum_r;
+  logic                   [        SUM_W-1:0] onu_cost_sum_r;
+  logic                   [        SUM_W-1:0] guarantee_r;
+  logic                   [              9:0] assured_count_r;
+  logic                   [ONUS_PER_PORT-1:0] has_assured_r;
+  logic                   [              7:0] window_count;
+  logic                   [              2:0] period_max;
 
   // Placement
-  logic                   [               17:0] candidate;
-  logic                   [               17:0] candidate_end;
-  logic                   [               17:0] place_size;
-  logic                   [               17:0] place_offset;
-  logic                                         place_load;
-  logic                                         place_step;
-  logic                   [               17:0] serial_start_r;
-  logic                   [               17:0] serial_end_r;
+  logic                   [             17:0] candidate;
+  logic                   [             17:0] candidate_end;
+  logic                   [             17:0] place_size;
+  logic                   [             17:0] place_offset;
+  logic                                       place_load;
+  logic                                       place_step;
+  logic                   [             17:0] serial_start_r;
+  logic                   [             17:0] serial_end_r;
   // A placed start has passed the frame check, so it fits a word position.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   [               17:0] ranging_start_r;
+  logic                   [             17:0] ranging_start_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage data. Each stage keeps whole entries and reads a few fields.
+  // SLA stage data. The stage keeps the whole entry and reads a few fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  gdb_pkg::window_entry_t                       window_s2_r;
-  gdb_pkg::window_entry_t                       window_s3_r;
-  gdb_pkg::window_entry_t                       window_s4_r;
-  gdb_pkg::sla_entry_t                          sla_s2_r;
-  gdb_pkg::sla_entry_t                          sla_s3_r;
-  logic                   [                7:0] ce_circuits_s4_r;
-  logic                                         alloc_ok_s2_r;
-  logic                                         alloc_ok_s3_r;
-  logic                                         alloc_ok_s4_r;
-  logic                   [ gdb_pkg::ONU_W-1:0] alloc_onu_s4_r;
-  logic                                         onu_ok_s2_r;
-  logic                   [               17:0] overhead_s4_r;
-  logic                   [               19:0] ce_words_s4_r;
-  logic                   [               17:0] window_end_s4_r;
-
+  gdb_pkg::sla_entry_t                        sla_s2_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       onu_ok_s2_r;
+
+  // Window checks
+  logic                                       window_onu_due;
+  logic                                       window_failed;
+  logic                   [              4:0] window_error;
 
   // Table entries as read; the walk checks some of their fields
   /* verilator lint_off UNUSEDSIGNAL */
   // Capacity of the frame phases
-  logic                                         capacity_valid;
-  logic                   [        PHASE_W-1:0] capacity_phase;
-  logic                                         guarantee_fail;
-  logic                                         slots_fail;
+  logic                                       capacity_valid;
+  logic                   [      PHASE_W-1:0] capacity_phase;
+  logic                                       guarantee_fail;
+  logic                                       slots_fail;
 
-  gdb_pkg::onu_entry_t                          onu_data;
-  gdb_pkg::window_entry_t                       window_data;
-  gdb_pkg::sla_entry_t                          sla_data;
+  gdb_pkg::onu_entry_t                        onu_data;
+  gdb_pkg::window_entry_t                     window_data;
+  gdb_pkg::sla_entry_t                        sla_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign onu_data    = gdb_pkg::onu_entry_t'(i_onu_data);
@@ -202,7 +190,7 @@ module gdb_regs_walk
   assign issue = issuing_r;
   assign issue_last = (issue_index_r == issue_limit) &&
                       ((step_r != STEP_PHASE) ||
-                       (issue_phase_r == PHASE_W'((1 << period_max_r) - 1)));
+                       (issue_phase_r == PHASE_W'((1 << period_max) - 1)));
   assign drained = !issuing_r && (valid_r == '0);
 
   always_comb begin
@@ -325,8 +313,7 @@ module gdb_regs_walk
         o_window_index = WINDOW_W'(issue_index_r);
         o_sla_read = valid_r[0] && window_data.enable && (32'(window_data.alloc) < ALLOCS_PER_PORT);
         o_sla_alloc = ALLOC_W'(window_data.alloc);
-        o_onu_read     = valid_r[1] && window_s2_r.enable && alloc_ok_s2_r &&
-                         (32'(sla_data.onu) < ONUS_PER_PORT);
+        o_onu_read = valid_r[1] && window_onu_due && (32'(sla_data.onu) < ONUS_PER_PORT);
         o_onu_index = ONU_W'(sla_data.onu);
       end
       STEP_SERIAL, STEP_RANGING, STEP_RANGING_AGAIN, STEP_PHASE: begin
@@ -441,33 +428,8 @@ module gdb_regs_walk
       // Window table, four stages after the read
       STEP_WINDOW: begin
         fail_entry = 9'(index_r[3]);
-        if (valid_r[3] && window_s4_r.enable) begin
-          if (!alloc_ok_s4_r) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_ALLOC;
-          end else if (window_s4_r.onu != alloc_onu_s4_r) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_ONU;
-          end else if (has_window_r[ALLOC_W'(window_s4_r.alloc)]) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_SHARED;
-          end else if (8'(window_s4_r.phase) >= (8'd1 << window_s4_r.period_log2)) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_PHASE;
-          end else if (previous_valid_r && (18'(window_s4_r.start) < previous_start_r)) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_ORDER;
-          end else if (previous_valid_r && (18'(window_s4_r.start) < previous_end_r)) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_OVERLAP;
-          end else if (32'(window_end_s4_r) > FRAME_WORDS) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_FRAME;
-          end else if (20'(window_s4_r.size) < (20'(overhead_s4_r) + ce_words_s4_r)) begin
-            failed     = 1'b1;
-            fail_error = ERROR_WINDOW_SIZE;
-          end
-        end
+        failed     = window_failed;
+        fail_error = window_error;
       end
 
       // Discovery placement, at the end of each pass
@@ -541,85 +503,28 @@ module gdb_regs_walk
   // Window checks and circuit-emulation size
   // ===========================================================================
 
-  logic [9:0] ce_overhead_bytes;
-  logic [9:0] ce_overhead_words;
-
-  assign ce_overhead_bytes = 10'(sla_s3_r.ce_overhead) + 10'd3;
-  assign ce_overhead_words = ce_overhead_bytes >> 2;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_s2_r      <= '0;
-      window_s3_r      <= '0;
-      window_s4_r      <= '0;
-      sla_s3_r         <= '0;
-      ce_circuits_s4_r <= '0;
-      alloc_ok_s2_r    <= 1'b0;
-      alloc_ok_s3_r    <= 1'b0;
-      alloc_ok_s4_r    <= 1'b0;
-      alloc_onu_s4_r   <= '0;
-      overhead_s4_r    <= '0;
-      ce_words_s4_r    <= '0;
-      window_end_s4_r  <= '0;
-      has_window_r     <= '0;
-      window_count_r   <= '0;
-      period_max_r     <= '0;
-      previous_valid_r <= 1'b0;
-      previous_start_r <= '0;
-      previous_end_r   <= '0;
-    end else begin
-      if (step_r == STEP_SETTINGS) begin
-        has_window_r     <= '0;
-        window_count_r   <= '0;
-        period_max_r     <= '0;
-        previous_valid_r <= 1'b0;
-      end
-
-      // Stage 2: window entry, allocation read issued
-      window_s2_r      <= window_data;
-      alloc_ok_s2_r    <= window_data.enable && (32'(window_data.alloc) < ALLOCS_PER_PORT);
-
-      // Stage 3: SLA entry, ONU read issued
-      window_s3_r      <= window_s2_r;
-      sla_s3_r         <= sla_data;
-      alloc_ok_s3_r    <= alloc_ok_s2_r && sla_data.enable && (32'(sla_data.onu) < ONUS_PER_PORT);
-
-      // Stage 4: overhead and payload
-      window_s4_r      <= window_s3_r;
-      ce_circuits_s4_r <= sla_s3_r.ce_circuits;
-      alloc_ok_s4_r    <= alloc_ok_s3_r;
-      alloc_onu_s4_r   <= sla_s3_r.onu;
-      overhead_s4_r    <= profile_overhead_r[profile_select(onu_data.profile)];
-      window_end_s4_r  <= 18'(window_s3_r.start) + 18'(window_s3_r.size);
-      if ((window_s3_r.kind == gdb_pkg::WINDOW_FIXED) && (sla_s3_r.ce_circuits != '0)) begin
-        ce_words_s4_r <= 20'(sla_s3_r.ce_circuits) *
-                         ((20'd8 << window_s3_r.period_log2) + 20'(ce_overhead_words));
-      end else begin
-        ce_words_s4_r <= 20'(sla_s3_r.fixed_words);
-      end
-
-      // Stage 5: checked, list state advanced
-      if ((step_r == STEP_WINDOW) && valid_r[3] && window_s4_r.enable && !failed) begin
-        has_window_r[ALLOC_W'(window_s4_r.alloc)] <= 1'b1;
-        window_count_r <= window_count_r + 1'b1;
-        previous_valid_r <= 1'b1;
-        previous_start_r <= 18'(window_s4_r.start);
-        previous_end_r <= window_end_s4_r;
-        if (window_s4_r.period_log2 > period_max_r) begin
-          period_max_r <= window_s4_r.period_log2;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    o_ce_write = (step_r == STEP_WINDOW) && valid_r[3] && window_s4_r.enable && !failed;
-    o_ce_alloc = ALLOC_W'(window_s4_r.alloc);
-    o_ce_data  = (ce_words_s4_r > 20'hFFFF) ? '1 : CE_W'(ce_words_s4_r);
-    if ((window_s4_r.kind != gdb_pkg::WINDOW_FIXED) || (ce_circuits_s4_r == '0)) begin
-      o_ce_data = '0;
-    end
-  end
+  gdb_regs_walk_window #(
+      .FRAME_WORDS    (FRAME_WORDS),
+      .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+      .ONUS_PER_PORT  (ONUS_PER_PORT)
+  ) u_window (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (step_r == STEP_SETTINGS),
+      .i_check       (step_r == STEP_WINDOW),
+      .i_valid       (valid_r[3]),
+      .i_window      (window_data),
+      .i_sla         (sla_data),
+      .i_onu_overhead(profile_overhead_r[profile_select(onu_data.profile)]),
+      .o_onu_due     (window_onu_due),
+      .o_failed      (window_failed),
+      .o_error       (window_error),
+      .o_window_count(window_count),
+      .o_period_max  (period_max),
+      .o_ce_write    (o_ce_write),
+      .o_ce_alloc    (o_ce_alloc),
+      .o_ce_data     (o_ce_data)
+  );
 
   // ===========================================================================
   // Discovery placement
@@ -694,7 +599,7 @@ module gdb_regs_walk
       .i_first          (index_r[0] == '0),
       .i_last           (32'(index_r[0]) == WINDOWS_PER_PORT - 1),
       .i_window         (window_data),
-      .i_window_count   (window_count_r),
+      .i_window_count   (window_count),
       .i_assured_count  (assured_count_r),
       .i_poll_slots     (i_cfg.poll_slots),
       .i_guarantee      (guarantee_r),

@@ -344,7 +344,9 @@ module tb_regs;
 
   frame_status_t [P-1:0] frame_status;
   logic [P-1:0] solve_busy;
-  logic tables_awake;
+  logic [P-1:0] live_hold;
+  logic active_tables_sleep, shadow_tables_sleep;
+  logic commit_active, shadow_access;
 
   port_cfg_t [P-1:0] port_cfg;
   profile_entry_t [P-1:0][PROFILES_PER_PORT-1:0] profiles;
@@ -378,6 +380,12 @@ module tb_regs;
   logic [P-1:0][ONU_W-1:0] ranging_write_onu, wake_write_onu;
   logic [P-1:0][EQD_W-1:0] ranging_write_eqd;
   logic [P-1:0] wake_write_valid, wake_write_ready, wake_write_awake;
+
+  logic power_read_valid, power_read_ready;
+  logic [PORT_W-1:0] power_read_port;
+  logic [ONU_W-1:0] power_read_onu;
+  onu_entry_t power_read_entry;
+  onu_live_t power_read_live;
 
   logic [P-1:0] ranging_command_valid, ranging_command_ready;
   logic [ONU_W-1:0] ranging_command_onu;
@@ -417,7 +425,11 @@ module tb_regs;
       .o_init_done            (init_done),
       .i_frame_status         (frame_status),
       .i_solve_busy           (solve_busy),
-      .i_tables_awake         (tables_awake),
+      .i_live_hold            (live_hold),
+      .i_active_tables_sleep  (active_tables_sleep),
+      .i_shadow_tables_sleep  (shadow_tables_sleep),
+      .o_commit_active        (commit_active),
+      .o_shadow_access        (shadow_access),
       .o_port_cfg             (port_cfg),
       .o_profiles             (profiles),
       .o_bank_swap            (bank_swap),
@@ -460,6 +472,12 @@ module tb_regs;
       .o_wake_write_ready     (wake_write_ready),
       .i_wake_write_onu       (wake_write_onu),
       .i_wake_write_awake     (wake_write_awake),
+      .i_power_read_valid     (power_read_valid),
+      .o_power_read_ready     (power_read_ready),
+      .i_power_read_port      (power_read_port),
+      .i_power_read_onu       (power_read_onu),
+      .o_power_read_entry     (power_read_entry),
+      .o_power_read_live      (power_read_live),
       .o_ranging_command_valid(ranging_command_valid),
       .i_ranging_command_ready(ranging_command_ready),
       .o_ranging_command_onu  (ranging_command_onu),
@@ -544,6 +562,88 @@ module tb_regs;
       host_read_data[target] = {
         8'(target), 5'(host_read_port), host_read_index, 8'h5A, 1'b0, host_read_word
       };
+    end
+  end
+
+  // ===========================================================================
+  // Table RAM sleep and the power coordinator's activity inputs
+  // ===========================================================================
+
+  // The table groups sleep as the power coordinator drives them: awake in
+  // the initialization sweep, while a commit runs, in every cycle in which
+  // a reader of the active tables is enabled (here, its read cycle) and while
+  // a host access to the shadow bank runs. A RAM access outside these fails
+  // an assertion of the RAM wrapper, which ends the test.
+  int sweep_left = SWEEP;
+  bit tb_sweeping;
+  bit readers_enabled;
+  bit apb_access;
+  bit commit_active_sampled;
+  logic [P-1:0] commit_busy_sampled;
+  int shadow_mismatches;
+  int shadow_cycles;
+  int commit_active_orphans;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_left <= SWEEP;
+    end else if (sweep_left > 0) begin
+      sweep_left <= sweep_left - 1;
+    end
+  end
+
+  assign tb_sweeping = !rst_n || (sweep_left != 0);
+
+  always_comb begin
+    readers_enabled = sla_read_valid || (|onu_read_valid) || (|window_read_valid) ||
+                      power_read_valid;
+    active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled);
+    shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active);
+  end
+
+  // Shadow registers (type S), profiles and the words of the shadow tables
+  function automatic bit shadow_address(logic [19:0] address, bit write, logic [3:0] strobe);
+    int offset;
+    bit whole;
+    if (address[19:18] != 2'b01) return 0;
+    offset = int'(address[15:0]);
+    whole  = !write || (strobe == 4'hF);
+    if (offset <= 'h028) return 1;
+    if ((offset >= OFF_PROFILE) && (offset < OFF_PROFILE + 4 * PROFILES_PER_PORT)) return 1;
+    if ((offset >= OFF_ONU) && (offset < OFF_LIVE)) return whole;
+    if ((offset >= OFF_SLA) && (offset < OFF_SLA + 32 * ALLOCS_PER_PORT)) begin
+      return whole && ((offset % 32) < 20);
+    end
+    return 0;
+  endfunction
+
+  // APB access phase, from the cycle after the setup phase until PREADY
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apb_access <= 1'b0;
+    end else if (!apb_access && psel && !pready) begin
+      apb_access <= 1'b1;
+    end else if (apb_access && pready) begin
+      apb_access <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    bit expected;
+    expected = apb_access && penable && !pready && !tb_sweeping &&
+        shadow_address(paddr, pwrite, pstrb);
+    if (rst_n && (shadow_access !== expected)) begin
+      shadow_mismatches++;
+      if (shadow_mismatches <= 5) begin
+        $error("tb_regs: o_shadow_access %0b, expected %0b at 0x%05h", shadow_access, expected,
+               paddr);
+      end
+    end
+    if (rst_n && expected) shadow_cycles++;
+    if (rst_n && commit_active && (commit_busy == '0)) commit_active_orphans++;
+    if (apb_access && penable && !pready) begin
+      commit_active_sampled <= commit_active;
+      commit_busy_sampled   <= commit_busy;
     end
   end
 
@@ -821,6 +921,11 @@ module tb_regs;
     step_code = data[3:2];
     error     = data[12:8];
     entry     = data[24:16];
+    // With no other commit busy, the activity output follows this port's step.
+    if ((commit_busy_sampled & ~(P'(1) << port)) == '0) begin
+      expect_equal(commit_active_sampled, (state == 1) && (step_code != 0), $sformatf(
+                   "commit activity in state %0d step %0d", state, step_code));
+    end
   endtask
 
   task automatic wait_commit(int port, output int state, output int error, output int entry);
@@ -902,7 +1007,10 @@ module tb_regs;
     pprot                 = 3'b010;
     frame_status          = '0;
     solve_busy            = '0;
-    tables_awake          = 1'b0;
+    live_hold             = '0;
+    power_read_valid      = 1'b0;
+    power_read_port       = '0;
+    power_read_onu        = '0;
     sla_read_valid        = 1'b0;
     sla_read_port         = '0;
     sla_read_alloc        = '0;
@@ -958,10 +1066,12 @@ module tb_regs;
 
     // An access held through the sweep completes in cycle 513
     step(100);
+    expect_true(!power_read_ready, "power coordinator read not taken in the sweep");
     apb(0, ADDR_STATUS, 0, 0, data, error, waits);
     expect_equal(data[0], 1, "ready after the sweep");
     expect_equal(waits, SWEEP - 100, "wait states until the sweep ends");
     expect_true(init_done && !init_sweep, "sweep done");
+    expect_true(power_read_ready, "power coordinator read taken after the sweep");
 
     read_expect(ADDR_ID, 32'h4744_4241, "block id");
     read_expect(ADDR_VERSION, 32'h0001_0000, "version");
@@ -1286,10 +1396,12 @@ module tb_regs;
                 (live_read_data[2].eqd == 2000),
         "live read port");
 
-    // Hold-off: a host write waits for the solve, unit writes are not ready
+    // Hold-off: a host write waits for the solve, ranging writes are not
+    // ready, and awake writes are taken at once
     solve_busy[port] = 1'b1;
     step();
-    expect_true(!ranging_write_ready[port] && !wake_write_ready[port], "unit writes held");
+    expect_true(!ranging_write_ready[port], "ranging write held during the solve");
+    expect_true(wake_write_ready[port], "awake write ready during the solve");
     fork
       begin
         apb(1, port_base(port) + OFF_LIVE + 40, 32'd777, 4'hF, data, error, waits);
@@ -1303,11 +1415,58 @@ module tb_regs;
         step();
         live_read_valid[3] = 1'b0;
         expect_equal(live_read_data[3].eqd, 0, "not written during the solve");
+        wake_write_valid[port] = 1'b1;
+        wake_write_onu[port]   = 4;
+        wake_write_awake[port] = 1'b0;
+        step();
+        wake_write_valid[port] = 1'b0;
+        live_read_valid[3]     = 1'b1;
+        live_read_onu[3]       = 4;
+        step();
+        live_read_valid[3] = 1'b0;
+        expect_true(!live_read_data[3].awake, "awake clear applied during the solve");
+        wake_write_valid[port] = 1'b1;
+        wake_write_awake[port] = 1'b1;
+        step();
+        wake_write_valid[port] = 1'b0;
+        live_read_valid[3]     = 1'b1;
+        step();
+        live_read_valid[3] = 1'b0;
+        expect_true(live_read_data[3].awake, "wake applied during the solve");
         solve_busy[port] = 1'b0;
       end
     join
     expect_true(live_delay_seen >= 40, "host live write held during the solve");
     read_expect(port_base(port) + OFF_LIVE + 40, 777, "written after the solve");
+
+    // The power coordinator's hold after a list completion holds host and
+    // ranging writes of its port only, and never awake writes or host reads
+    live_hold[port] = 1'b1;
+    step();
+    expect_true(!ranging_write_ready[port], "ranging write held by the live hold");
+    expect_true(wake_write_ready[port], "awake write ready during the live hold");
+    expect_true(ranging_write_ready[port-1] && wake_write_ready[port-1], "other port not held");
+    apb(0, port_base(port) + OFF_LIVE + 40, 0, 0, data, error, waits);
+    expect_true(!error && (data == 777) && (waits == 1), "host live read not held");
+    fork
+      begin
+        apb(1, port_base(port) + OFF_LIVE + 40, 32'd778, 4'hF, data, error, waits);
+        live_delay_seen = waits;
+      end
+      begin
+        step(30);
+        live_read_valid[3] = 1'b1;
+        live_read_port[3]  = 2'(port);
+        live_read_onu[3]   = 5;
+        step();
+        live_read_valid[3] = 1'b0;
+        expect_equal(live_read_data[3].eqd, 777, "not written during the live hold");
+        live_hold[port] = 1'b0;
+      end
+    join
+    expect_true(live_delay_seen >= 30, "host live write held by the live hold");
+    expect_true(ranging_write_ready[port], "ranging write ready after the live hold");
+    read_expect(port_base(port) + OFF_LIVE + 40, 778, "written after the live hold");
 
     // Ranging and host write of one ONU in one cycle: the ranging result wins
     ranging_write_valid[port]  = 1'b1;
@@ -1347,6 +1506,107 @@ module tb_regs;
       wait_commit(port, state, error, entry);
       expect_equal(state, 2, "lowered eqd_max committed");
     end
+  endtask
+
+  // Wake sweep reads of the power coordinator: taken in every cycle, also
+  // beside the other ONU reads and during a commit, with data one cycle later
+  task automatic test_power_reads();
+    int port;
+    int state, step_code, error, entry;
+    int entry_errors, live_errors, other_errors, ready_lows;
+    int phase;
+    bit done;
+    bit swapped;
+    logic [31:0] old_entry;
+
+    port = 0;
+    for (int o = 4; o < 128; o++) begin
+      phase = (o * 7) % (1 << (o % 9));
+      set_onu(port, o, (o % 3) != 0, o % 2, o % 9, phase);
+    end
+    for (int o = 0; o < 128; o += 5) set_live(port, o, 10 * o, o % 2);
+    commit_and_check(port, "ONU table for the wake sweep reads");
+
+    // One sweep of the port, with both datapath ONU reads of the same port
+    entry_errors = 0;
+    live_errors  = 0;
+    other_errors = 0;
+    ready_lows   = 0;
+    for (int o = 0; o < 128; o++) begin
+      power_read_valid  = 1'b1;
+      power_read_port   = PORT_W'(port);
+      power_read_onu    = ONU_W'(o);
+      onu_read_valid    = '1;
+      onu_read_port     = '{PORT_W'(port), PORT_W'(port)};
+      onu_read_index[0] = ONU_W'((o + 1) % 128);
+      onu_read_index[1] = ONU_W'((o + 2) % 128);
+      if (!power_read_ready) ready_lows++;
+      step();
+      if (32'(power_read_entry) !== model[port].onu[o]) entry_errors++;
+      if ((power_read_live.eqd !== model[port].live_eqd[o]) ||
+          (power_read_live.ranged !== model[port].live_ranged[o])) begin
+        live_errors++;
+      end
+      if ((32'(onu_read_data[0]) !== model[port].onu[(o+1)%128]) ||
+          (32'(onu_read_data[1]) !== model[port].onu[(o+2)%128])) begin
+        other_errors++;
+      end
+    end
+    power_read_valid = 1'b0;
+    onu_read_valid   = '0;
+    expect_equal(ready_lows, 0, "wake sweep read taken in every cycle");
+    expect_equal(entry_errors, 0, "wake sweep ONU entries");
+    expect_equal(live_errors, 0, "wake sweep live states");
+    expect_equal(other_errors, 0, "datapath ONU reads beside the wake sweep");
+
+    // Reads through a commit give the old entry up to the swap cycle and the
+    // new one from the bank swap pulse on
+    old_entry = model[port].onu[7];
+    set_onu(port, 7, 1, 1, 3, 5);
+    frame_status[port].in_sync = 1'b1;
+    model[port].check();
+    write_word(port_base(port) + OFF_COMMIT, 1);
+    done         = 0;
+    swapped      = 0;
+    entry_errors = 0;
+    ready_lows   = 0;
+    fork
+      begin
+        while (!done) begin
+          bit new_bank;
+          power_read_valid = 1'b1;
+          power_read_port  = PORT_W'(port);
+          power_read_onu   = 7;
+          if (!power_read_ready) ready_lows++;
+          swapped  = swapped || bank_swap[port];
+          new_bank = swapped;
+          step();
+          if (32'(power_read_entry) !== (new_bank ? model[port].onu[7] : old_entry)) begin
+            entry_errors++;
+          end
+        end
+        power_read_valid = 1'b0;
+      end
+      begin
+        do begin
+          commit_status(port, state, step_code, error, entry);
+        end while ((state == 1) && (step_code != 2));
+        expect_equal(step_code, 2, "power read commit waits for the frame start");
+        expect_true(commit_active, "commit activity while the swap waits");
+        frame_status[port].frame_start = 1'b1;
+        step();
+        frame_status[port].frame_start = 1'b0;
+        wait_commit(port, state, error, entry);
+        expect_equal(state, 2, "power read commit done");
+        step(2);
+        expect_true(!commit_active, "no commit activity after the commit");
+        done = 1;
+      end
+    join
+    frame_status[port].in_sync = 1'b0;
+    expect_true(swapped, "bank swap seen by the power reads");
+    expect_equal(ready_lows, 0, "wake sweep read taken during the commit");
+    expect_equal(entry_errors, 0, "wake sweep entries around the swap");
   endtask
 
   // Counters, interrupts and o_irq
@@ -1704,12 +1964,17 @@ module tb_regs;
     test_rejections();
     test_write_during_commit();
     test_live();
+    test_power_reads();
     test_events();
     test_host_reads();
     test_walk_length();
     test_copy_streams();
     test_random(200);
     test_reset_in_traffic();
+
+    expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
+    expect_true(shadow_cycles > 1000, "shadow accesses seen");
+    expect_equal(commit_active_orphans, 0, "commit activity only with a busy commit");
 
     $display("tb_regs: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_regs: failures");
