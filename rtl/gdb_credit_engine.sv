@@ -12,6 +12,8 @@ module gdb_credit_engine
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
+    input  logic                           i_enable,
+    input  logic                           i_sleep_credit,
     input  frame_status_t [     PORTS-1:0] i_frame_status,
     input  logic                           i_lookup_valid,
     input  logic          [    PORT_W-1:0] i_lookup_port,
@@ -40,8 +42,10 @@ module gdb_credit_engine
 
   localparam int unsigned STAGES = 3;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned PRODUCT_W = RATE_W + SFC_W;
-  localparam int unsigned SUM_W = PRODUCT_W + 1;
+  localparam int unsigned SPLIT_W = SFC_W / 2;
+  localparam int unsigned PART_W = RATE_W + SPLIT_W;
+  localparam int unsigned LOW_W = PART_W + 1;
+  localparam int unsigned SUM_W = RATE_W + SFC_W + 1;
 
   typedef struct packed {
     logic               used;
@@ -63,7 +67,7 @@ module gdb_credit_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_count_r <= '0;
-    end else if (init_active) begin
+    end else if (i_enable && init_active) begin
       init_count_r <= init_count_r + 1'b1;
     end
   end
@@ -77,13 +81,18 @@ module gdb_credit_engine
   // ===========================================================================
 
   logic [PORTS-1:0][SFC_W-1:0] frame_r;
+  logic [PORTS-1:0]            cutoff;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_cutoff
+    assign cutoff[port] = i_frame_status[port].cutoff;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_r <= '0;
-    end else begin
+    end else if (i_enable) begin
       for (int port = 0; port < PORTS; port++) begin
-        if (i_frame_status[port].cutoff) begin
+        if (cutoff[port]) begin
           frame_r[port] <= i_frame_status[port].count + 1'b1;
         end
       end
@@ -131,17 +140,19 @@ module gdb_credit_engine
     if (!i_rst_n) begin
       lookup_stage_valid_r <= '0;
       debit_stage_valid_r  <= '0;
-    end else begin
+    end else if (i_enable) begin
       lookup_stage_valid_r <= {lookup_stage_valid_r[STAGES-1:1], lookup_take};
       debit_stage_valid_r  <= {debit_stage_valid_r[STAGES-1:1], debit_take};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lookup_stage_port_r  <= {lookup_stage_port_r[STAGES-1:1], i_lookup_port};
-    lookup_stage_alloc_r <= {lookup_stage_alloc_r[STAGES-1:1], i_lookup_alloc};
-    debit_stage_port_r   <= {debit_stage_port_r[STAGES-1:1], i_debit_port};
-    debit_stage_alloc_r  <= {debit_stage_alloc_r[STAGES-1:1], i_debit.alloc};
+    if (i_enable) begin
+      lookup_stage_port_r  <= {lookup_stage_port_r[STAGES-1:1], i_lookup_port};
+      lookup_stage_alloc_r <= {lookup_stage_alloc_r[STAGES-1:1], i_lookup_alloc};
+      debit_stage_port_r   <= {debit_stage_port_r[STAGES-1:1], i_debit_port};
+      debit_stage_alloc_r  <= {debit_stage_alloc_r[STAGES-1:1], i_debit.alloc};
+    end
   end
 
   // SLA read for the lookup
@@ -174,7 +185,7 @@ module gdb_credit_engine
     assign debit_here = debit_take && (i_debit_port == PORT_W'(port));
     assign host_take[port] = i_host_read_valid && !host_pending_r && !host_answer_r && !init_active
                              && (i_host_read_port == PORT_W'(port)) && !lookup_here && !debit_here;
-    assign read = lookup_here || debit_here || host_take[port];
+    assign read = i_enable && (lookup_here || debit_here || host_take[port]);
 
     always_comb begin
       if (lookup_here) begin
@@ -190,14 +201,14 @@ module gdb_credit_engine
                           && (lookup_stage_port_r[STAGES] == PORT_W'(port));
     assign debit_write = debit_stage_valid_r[STAGES]
                          && (debit_stage_port_r[STAGES] == PORT_W'(port));
-    assign ram_write[port] = init_write || lookup_write || debit_write;
+    assign ram_write[port] = i_enable && (init_write || lookup_write || debit_write);
 
     gdb_ram_1r1w #(
         .DEPTH(ALLOCS),
         .WIDTH(CREDIT_W)
     ) u_credit_ram (
         .i_clk(i_clk),
-        .i_sleep(1'b0),
+        .i_sleep(i_sleep_credit),
         .i_read(read),
         .i_read_addr(read_index),
         .o_read_data(ram_read_entry[port]),
@@ -221,27 +232,29 @@ module gdb_credit_engine
   // Lookup pipeline
   // ===========================================================================
 
-  credit_entry_t                 lookup_entry;
-  logic                          lookup_used_r;
-  logic          [    SFC_W-1:0] lookup_elapsed_r;
-  logic          [  DEPTH_W-1:0] lookup_assured_r;
-  logic          [  DEPTH_W-1:0] lookup_peak_r;
-  logic          [    SFC_W-1:0] lookup_frame_r   [STAGES:2];
-  sla_entry_t                    lookup_sla_r;
-  logic          [  DEPTH_W-1:0] assured_base_r;
-  logic          [  DEPTH_W-1:0] peak_base_r;
-  logic          [PRODUCT_W-1:0] assured_refill_r;
-  logic          [PRODUCT_W-1:0] peak_refill_r;
-  logic          [    SUM_W-1:0] assured_sum;
-  logic          [    SUM_W-1:0] peak_sum;
-  logic          [  DEPTH_W-1:0] assured_tokens;
-  logic          [  DEPTH_W-1:0] peak_tokens;
+  credit_entry_t               lookup_entry;
+  logic                        lookup_used_r;
+  logic          [  SFC_W-1:0] lookup_elapsed_r;
+  logic          [DEPTH_W-1:0] lookup_assured_r;
+  logic          [DEPTH_W-1:0] lookup_peak_r;
+  logic          [  SFC_W-1:0] lookup_frame_r   [STAGES:2];
+  sla_entry_t                  lookup_sla_r;
+  logic          [  LOW_W-1:0] assured_low_r;
+  logic          [  LOW_W-1:0] peak_low_r;
+  logic          [ PART_W-1:0] assured_high_r;
+  logic          [ PART_W-1:0] peak_high_r;
+  logic          [SPLIT_W-1:0] elapsed_low;
+  logic          [SPLIT_W-1:0] elapsed_high;
+  logic          [  SUM_W-1:0] assured_sum;
+  logic          [  SUM_W-1:0] peak_sum;
+  logic          [DEPTH_W-1:0] assured_tokens;
+  logic          [DEPTH_W-1:0] peak_tokens;
 
   // Stage 1: entry read, elapsed frames
   assign lookup_entry = ram_read_entry[lookup_stage_port_r[1]];
 
   always_ff @(posedge i_clk) begin
-    if (lookup_stage_valid_r[1]) begin
+    if (i_enable && lookup_stage_valid_r[1]) begin
       lookup_used_r     <= lookup_entry.used;
       lookup_elapsed_r  <= frame_r[lookup_stage_port_r[1]] - lookup_entry.stamp;
       lookup_assured_r  <= lookup_entry.assured_tokens;
@@ -250,22 +263,34 @@ module gdb_credit_engine
     end
   end
 
-  // Stage 2: the SLA entry arrives, refill products. An unused entry starts
-  // from the depth with nothing to add.
+  // Stage 2: the SLA entry arrives late in the cycle, so each refill product
+  // is split into two 16x8 halves. The low half takes the stored tokens as a
+  // third addend, and an unused entry starts from the depth with nothing to
+  // add.
+  assign elapsed_low  = lookup_elapsed_r[SPLIT_W-1:0];
+  assign elapsed_high = lookup_elapsed_r[SFC_W-1:SPLIT_W];
+
   always_ff @(posedge i_clk) begin
-    if (lookup_stage_valid_r[2]) begin
+    if (i_enable && lookup_stage_valid_r[2]) begin
       lookup_sla_r      <= i_sla_read_entry;
       lookup_frame_r[3] <= lookup_frame_r[2];
-      assured_base_r    <= lookup_used_r ? lookup_assured_r : i_sla_read_entry.assured_depth;
-      peak_base_r       <= lookup_used_r ? lookup_peak_r : i_sla_read_entry.peak_depth;
-      assured_refill_r  <= lookup_used_r ? i_sla_read_entry.assured_rate * lookup_elapsed_r : '0;
-      peak_refill_r     <= lookup_used_r ? i_sla_read_entry.peak_rate * lookup_elapsed_r : '0;
+      if (lookup_used_r) begin
+        assured_low_r  <= LOW_W'(lookup_assured_r) + i_sla_read_entry.assured_rate * elapsed_low;
+        peak_low_r     <= LOW_W'(lookup_peak_r) + i_sla_read_entry.peak_rate * elapsed_low;
+        assured_high_r <= i_sla_read_entry.assured_rate * elapsed_high;
+        peak_high_r    <= i_sla_read_entry.peak_rate * elapsed_high;
+      end else begin
+        assured_low_r  <= LOW_W'(i_sla_read_entry.assured_depth);
+        peak_low_r     <= LOW_W'(i_sla_read_entry.peak_depth);
+        assured_high_r <= '0;
+        peak_high_r    <= '0;
+      end
     end
   end
 
-  // Stage 3: add and cap at the depth
-  assign assured_sum = SUM_W'(assured_base_r) + SUM_W'(assured_refill_r);
-  assign peak_sum = SUM_W'(peak_base_r) + SUM_W'(peak_refill_r);
+  // Stage 3: join the halves and cap at the depth
+  assign assured_sum = SUM_W'(assured_low_r) + SUM_W'({assured_high_r, SPLIT_W'(0)});
+  assign peak_sum = SUM_W'(peak_low_r) + SUM_W'({peak_high_r, SPLIT_W'(0)});
 
   assign assured_tokens = (assured_sum > SUM_W'(lookup_sla_r.assured_depth)) ?
                           lookup_sla_r.assured_depth : assured_sum[DEPTH_W-1:0];
@@ -300,7 +325,7 @@ module gdb_credit_engine
   logic          [DEPTH_W-1:0] debit_peak_r;
 
   always_ff @(posedge i_clk) begin
-    if (debit_take) begin
+    if (i_enable && debit_take) begin
       debit_assured_r <= i_debit.assured_words;
       debit_peak_r    <= i_debit.peak_words;
     end
@@ -322,10 +347,10 @@ module gdb_credit_engine
   // Stages 2 and 3 hold the result, so every write lands 3 cycles after its
   // read and the RAM sees one write per cycle.
   always_ff @(posedge i_clk) begin
-    if (debit_stage_valid_r[1]) begin
+    if (i_enable && debit_stage_valid_r[1]) begin
       debit_result_r[2] <= debit_result;
     end
-    if (debit_stage_valid_r[2]) begin
+    if (i_enable && debit_stage_valid_r[2]) begin
       debit_result_r[3] <= debit_result_r[2];
     end
   end
@@ -343,7 +368,7 @@ module gdb_credit_engine
     if (!i_rst_n) begin
       host_pending_r <= 1'b0;
       host_answer_r  <= 1'b0;
-    end else begin
+    end else if (i_enable) begin
       host_answer_r <= host_pending_r;
       if (|host_take) begin
         host_pending_r <= 1'b1;
@@ -354,7 +379,7 @@ module gdb_credit_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (|host_take) begin
+    if (i_enable && (|host_take)) begin
       host_answer_port_r <= i_host_read_port;
       host_answer_word_r <= i_host_read_word;
     end
@@ -363,7 +388,7 @@ module gdb_credit_engine
   assign host_entry = ram_read_entry[host_answer_port_r];
 
   always_ff @(posedge i_clk) begin
-    if (host_pending_r) begin
+    if (i_enable && host_pending_r) begin
       if (host_answer_word_r) begin
         o_host_read_data <= {host_entry.stamp[APB_DATA_W-DEPTH_W-1:0], host_entry.peak_tokens};
       end else begin
@@ -380,8 +405,11 @@ module gdb_credit_engine
   // Activity
   // ===========================================================================
 
+  // Every cycle that changes a flop or reaches a credit RAM: a request or
+  // strobe taken, a stage in flight, a waiting host read or the sweep
   assign o_active = init_active || lookup_take || debit_take || (|lookup_stage_valid_r)
-                    || (|debit_stage_valid_r) || host_pending_r || host_answer_r;
+                    || (|debit_stage_valid_r) || i_host_read_valid || host_pending_r
+                    || host_answer_r || (|cutoff);
 
   // ===========================================================================
   // Assertions
@@ -430,6 +458,14 @@ module gdb_credit_engine
       i_debit_port
   )))
   else $error("gdb_credit_engine: debit changed before it was taken");
+
+  a_enabled_when_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_active |-> i_enable)
+  else $error("gdb_credit_engine: active while the enable is low");
+
+  a_awake_when_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable |-> !i_sleep_credit)
+  else $error("gdb_credit_engine: credit RAMs asleep while the engine is enabled");
 
   a_entitle_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ module gdb_ingress_hints
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_init_done,
+    input  logic                        i_sleep_occupancy,
     input  frame_status_t [  PORTS-1:0] i_frame_status,
     input  logic                        i_hint_valid,
     output logic                        o_hint_ready,
@@ -36,10 +37,17 @@ module gdb_ingress_hints
   localparam int unsigned ADDR_W = PORT_IW + 1 + INDEX_W;
   localparam int unsigned DEPTH = PORTS * 2 * (2 ** INDEX_W);
 
-  logic [PORTS-1:0][       1:0][ALLOCS-1:0] valid_r;
-  logic [PORTS-1:0][ALLOCS-1:0]             lc_r;
-  logic [PORTS-1:0]                         cutoff_seen_r;
-  logic [PORTS-1:0]                         latched_slot_r;
+  // The latency-critical bits of a port are held in groups of GROUP_SIZE
+  // allocations, so a check can look up its group in the acceptance cycle.
+  localparam int unsigned GROUP_W = (INDEX_W > 4) ? 4 : INDEX_W;
+  localparam int unsigned GROUP_SIZE = 2 ** GROUP_W;
+  localparam int unsigned GROUPS = 2 ** (INDEX_W - GROUP_W);
+  localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  logic [PORTS-1:0][       1:0][    ALLOCS-1:0] valid_r;
+  logic [PORTS-1:0][GROUPS-1:0][GROUP_SIZE-1:0] lc_r;
+  logic [PORTS-1:0]                             cutoff_seen_r;
+  logic [PORTS-1:0]                             latched_slot_r;
 
   function automatic logic [INDEX_W-1:0] alloc_index(logic [ALLOC_W-1:0] alloc);
     return INDEX_W'(alloc);
@@ -49,25 +57,44 @@ module gdb_ingress_hints
     return PORT_IW'(port);
   endfunction
 
+  function automatic logic [GROUP_IW-1:0] group_index(logic [ALLOC_W-1:0] alloc);
+    logic [INDEX_W-1:0] index;
+    index = alloc_index(alloc);
+    return (GROUPS > 1) ? GROUP_IW'(index >> GROUP_W) : '0;
+  endfunction
+
+  // The bits above the member are the group, taken by group_index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [GROUP_W-1:0] member_index(logic [ALLOC_W-1:0] alloc);
+    return GROUP_W'(alloc);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  // A hint is registered with its slot in the cycle it is accepted and
-  // checked in the next, so the wide window-bit lookup starts from a flop.
-  logic                hint_take;
-  logic  [  PORTS-1:0] take_slot;
-  logic                held_r;
-  hint_t               held_hint_r;
-  logic                held_slot_r;
-  logic                hint_malformed;
-  logic                hint_has_window;
-  logic                hint_discarded;
-  logic                hint_store;
-  logic  [PORT_IW-1:0] held_port;
+  // A hint is registered with its slot and the latency-critical bits of its
+  // group in the cycle it is accepted, and checked in the next. The group
+  // takes the copy word and bank swap of the acceptance cycle as the flops
+  // do, so the check sees the bits of its own cycle.
+  logic                   hint_take;
+  logic  [     PORTS-1:0] take_slot;
+  logic                   held_r;
+  hint_t                  held_hint_r;
+  logic                   held_slot_r;
+  logic  [GROUP_SIZE-1:0] held_group_r;
+  logic  [GROUP_SIZE-1:0] take_group;
+  logic  [   PORT_IW-1:0] take_port;
+  logic                   hint_malformed;
+  logic                   hint_has_window;
+  logic                   hint_discarded;
+  logic                   hint_store;
+  logic  [   PORT_IW-1:0] held_port;
 
   assign o_hint_ready = i_init_done;
   assign hint_take    = i_hint_valid && o_hint_ready;
+  assign take_port    = port_index(i_hint_data.port);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_slot
     logic cutoff_seen;
@@ -76,6 +103,22 @@ module gdb_ingress_hints
     assign cutoff_seen = i_frame_status[port].cutoff
                          || (cutoff_seen_r[port] && !i_frame_status[port].frame_start);
     assign take_slot[port] = i_frame_status[port].count[0] ^ cutoff_seen;
+  end
+
+  always_comb begin
+    take_group = lc_r[take_port][group_index(i_hint_data.alloc)];
+    if (i_bank_swap[take_port]) begin
+      take_group = '0;
+    end
+    if (i_lc_copy_valid && (port_index(
+            i_lc_copy_port
+        ) == take_port) && (group_index(
+            i_lc_copy_alloc
+        ) == group_index(
+            i_hint_data.alloc
+        ))) begin
+      take_group[member_index(i_lc_copy_alloc)] = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -88,8 +131,9 @@ module gdb_ingress_hints
 
   always_ff @(posedge i_clk) begin
     if (hint_take) begin
-      held_hint_r <= i_hint_data;
-      held_slot_r <= take_slot[port_index(i_hint_data.port)];
+      held_hint_r  <= i_hint_data;
+      held_slot_r  <= take_slot[take_port];
+      held_group_r <= take_group;
     end
   end
 
@@ -97,7 +141,7 @@ module gdb_ingress_hints
   assign hint_malformed = (held_hint_r.reserved_high != '0) || (held_hint_r.reserved_low != '0)
                           || (32'(held_hint_r.port) >= PORTS)
                           || (32'(held_hint_r.alloc) >= ALLOCS);
-  assign hint_has_window = lc_r[held_port][alloc_index(held_hint_r.alloc)];
+  assign hint_has_window = held_group_r[member_index(held_hint_r.alloc)];
 
   // A frame start in the check cycle that ends a frame without a cutoff
   // discards the hint with the rest of that frame's hints.
@@ -115,28 +159,45 @@ module gdb_ingress_hints
   // Slot state
   // ===========================================================================
 
+  // The slot clears of a cutoff or a discarding frame start are applied one
+  // cycle late, so a placer read can look up its valid bit in the cycle after
+  // the read and still see the bit of the read cycle. No store meets a late
+  // clear, and a store of the next cycle is ordered after it.
+  logic [PORTS-1:0] clear_r;
+  logic [PORTS-1:0] clear_slot_r;
+  logic [PORTS-1:0] discard_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r        <= '0;
       lc_r           <= '0;
       cutoff_seen_r  <= '0;
       latched_slot_r <= '0;
+      clear_r        <= '0;
+      clear_slot_r   <= '0;
+      discard_r      <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
 
         // Latch at the cutoff and open the slot of the next cutoff
+        clear_r[port] <= i_frame_status[port].cutoff;
         if (i_frame_status[port].cutoff) begin
-          cutoff_seen_r[port] <= 1'b1;
+          cutoff_seen_r[port]  <= 1'b1;
           latched_slot_r[port] <= i_frame_status[port].count[0];
-          valid_r[port][!i_frame_status[port].count[0]] <= '0;
+          clear_slot_r[port]   <= !i_frame_status[port].count[0];
         end
 
         // A frame without a cutoff gave its hints to no solve
+        discard_r[port] <= i_frame_status[port].frame_start && !cutoff_seen_r[port];
         if (i_frame_status[port].frame_start) begin
           cutoff_seen_r[port] <= 1'b0;
-          if (!cutoff_seen_r[port]) begin
-            valid_r[port] <= '0;
-          end
+        end
+
+        if (clear_r[port]) begin
+          valid_r[port][clear_slot_r[port]] <= '0;
+        end
+        if (discard_r[port]) begin
+          valid_r[port] <= '0;
         end
 
         if (i_bank_swap[port]) begin
@@ -149,7 +210,8 @@ module gdb_ingress_hints
       end
 
       if (i_lc_copy_valid) begin
-        lc_r[port_index(i_lc_copy_port)][alloc_index(i_lc_copy_alloc)] <= 1'b1;
+        lc_r[port_index(i_lc_copy_port)][group_index(i_lc_copy_alloc)][
+            member_index(i_lc_copy_alloc)] <= 1'b1;
       end
     end
   end
@@ -158,10 +220,12 @@ module gdb_ingress_hints
   // Hint RAM
   // ===========================================================================
 
-  logic [ADDR_W-1:0] write_addr;
-  logic [ADDR_W-1:0] read_addr;
-  logic [WORD_W-1:0] read_data;
-  logic              read_valid_r;
+  logic [ ADDR_W-1:0] write_addr;
+  logic [ ADDR_W-1:0] read_addr;
+  logic [ WORD_W-1:0] read_data;
+  logic [PORT_IW-1:0] read_port_r;
+  logic               read_slot_r;
+  logic [INDEX_W-1:0] read_index_r;
 
   assign write_addr = {held_port, held_slot_r, alloc_index(held_hint_r.alloc)};
   assign read_addr = {
@@ -173,7 +237,7 @@ module gdb_ingress_hints
       .WIDTH(WORD_W)
   ) u_hint_ram (
       .i_clk       (i_clk),
-      .i_sleep     (1'b0),
+      .i_sleep     (i_sleep_occupancy),
       .i_read      (i_read_valid),
       .i_read_addr (read_addr),
       .o_read_data (read_data),
@@ -182,15 +246,30 @@ module gdb_ingress_hints
       .i_write_data(held_hint_r.words)
   );
 
+  // Valid bit of the read, looked up in the answer cycle
   always_ff @(posedge i_clk) begin
     if (i_read_valid) begin
-      read_valid_r <= valid_r[port_index(i_read_port)][latched_slot_r[port_index(i_read_port)]][
-          alloc_index(i_read_alloc)];
+      read_port_r  <= port_index(i_read_port);
+      read_slot_r  <= latched_slot_r[port_index(i_read_port)];
+      read_index_r <= alloc_index(i_read_alloc);
     end
   end
 
-  assign o_read_words = read_valid_r ? read_data : '0;
-  assign o_active     = hint_take || held_r || i_read_valid;
+  assign o_read_words = valid_r[read_port_r][read_slot_r][read_index_r] ? read_data : '0;
+
+  // Takes, checks and reads, and the strobes and copy words that change the
+  // slot and window flops
+  logic strobes;
+
+  always_comb begin
+    strobes = i_lc_copy_valid || (i_bank_swap != '0);
+    for (int port = 0; port < PORTS; port++) begin
+      strobes = strobes || i_frame_status[port].cutoff || i_frame_status[port].frame_start;
+    end
+  end
+
+  assign o_active = hint_take || held_r || i_read_valid || strobes || (clear_r != '0)
+                    || (discard_r != '0);
 
   // ===========================================================================
   // Assertions

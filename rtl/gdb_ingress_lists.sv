@@ -13,6 +13,7 @@ module gdb_ingress_lists
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_sleep_occupancy,
     input  logic                     i_insert_valid,
     input  logic       [ALLOC_W-1:0] i_insert_alloc,
     input  logic       [  ONU_W-1:0] i_insert_onu,
@@ -261,23 +262,29 @@ module gdb_ingress_lists
   assign insert_new_onu = !in_ring_r[onu_index(insert_onu)];
   assign rotate_onu     = kept_read_data.onu;
 
+  // Inserts, decisions and rotations never meet, so the address and data
+  // are chosen by the early decision and rotation flags, and only the write
+  // enable waits for the insert's demand test.
+  logic insert_write;
+  logic unlink_write;
+  logic rotate_write;
+
+  assign insert_write = insert && !insert_new_onu;
+  assign unlink_write = i_decision_valid && i_decision_unlink && decision_onu_kept
+                        && !decision.onu_last;
+  assign rotate_write = rotate_r && !kept_read_data.first;
+  assign next_write = insert_write || unlink_write || rotate_write;
+
   always_comb begin
-    next_write       = 1'b0;
-    next_write_alloc = '0;
-    next_write_data  = '0;
-    if (insert && !insert_new_onu) begin
-      next_write       = 1'b1;
-      next_write_alloc = alloc_tail_r[onu_index(insert_onu)];
-      next_write_data  = i_insert_alloc;
-    end else if (i_decision_valid && i_decision_unlink && decision_onu_kept
-                 && !decision.onu_last) begin
-      next_write       = 1'b1;
+    if (i_decision_valid) begin
       next_write_alloc = last_kept_alloc_r;
       next_write_data  = decision.next;
-    end else if (rotate_r && !kept_read_data.first) begin
-      next_write       = 1'b1;
+    end else if (rotate_r) begin
       next_write_alloc = alloc_tail_r[onu_index(rotate_onu)];
       next_write_data  = alloc_head_r[onu_index(rotate_onu)];
+    end else begin
+      next_write_alloc = alloc_tail_r[onu_index(insert_onu)];
+      next_write_data  = i_insert_alloc;
     end
   end
 
@@ -286,7 +293,7 @@ module gdb_ingress_lists
       .WIDTH(ALLOC_W)
   ) u_next_ram (
       .i_clk       (i_clk),
-      .i_sleep     (1'b0),
+      .i_sleep     (i_sleep_occupancy),
       .i_read      (issue),
       .i_read_addr (link_index(issue_alloc)),
       .o_read_data (next_read_data),
@@ -300,7 +307,7 @@ module gdb_ingress_lists
       .WIDTH($bits(kept_entry_t))
   ) u_kept_ram (
       .i_clk       (i_clk),
-      .i_sleep     (1'b0),
+      .i_sleep     (i_sleep_occupancy),
       .i_read      (rotate_start),
       .i_read_addr (link_index(i_rotation_alloc)),
       .o_read_data (kept_read_data),

@@ -11,6 +11,7 @@ module gdb_ingress_occupancy
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_sleep_occupancy,
     input  logic                        i_init_write,
     input  logic          [INDEX_W-1:0] i_init_index,
     input  logic                        i_read,
@@ -22,7 +23,7 @@ module gdb_ingress_occupancy
     input  logic          [  OCC_W-1:0] i_report_occupancy,
     input  logic          [  TAG_W-1:0] i_report_tag,
     input  logic          [  SFC_W-1:0] i_report_stamp,
-    output logic          [  OCC_W-1:0] o_report_demand,
+    output logic                        o_report_nonzero,
     input  logic                        i_writeback,
     input  logic          [ WORD_W-1:0] i_writeback_words,
     input  logic          [  TAG_W-1:0] i_writeback_tag,
@@ -30,7 +31,8 @@ module gdb_ingress_occupancy
     input  logic                        i_clear_demand,
     input  logic                        i_clear_flight,
     input  logic          [  SFC_W-1:0] i_clear_stamp,
-    input  logic          [  TAG_W-1:0] i_clear_tag
+    input  logic          [  TAG_W-1:0] i_clear_tag,
+    output logic                        o_active
 );
 
   function automatic logic [INDEX_W-1:0] entry_index(logic [ALLOC_W-1:0] alloc);
@@ -53,7 +55,7 @@ module gdb_ingress_occupancy
       .WIDTH($bits(demand_entry_t))
   ) u_demand_ram (
       .i_clk       (i_clk),
-      .i_sleep     (1'b0),
+      .i_sleep     (i_sleep_occupancy),
       .i_read      (i_read),
       .i_read_addr (entry_index(i_read_alloc)),
       .o_read_data (o_read_demand),
@@ -67,7 +69,7 @@ module gdb_ingress_occupancy
       .WIDTH($bits(flight_entry_t))
   ) u_flight_ram (
       .i_clk       (i_clk),
-      .i_sleep     (1'b0),
+      .i_sleep     (i_sleep_occupancy),
       .i_read      (i_read),
       .i_read_addr (entry_index(i_read_alloc)),
       .o_read_data (o_read_flight),
@@ -124,13 +126,18 @@ module gdb_ingress_occupancy
   // Report rule against the in-flight grant
   logic [TAG_W-1:0] tag_distance;
   logic             before_flight;
+  logic [OCC_W-1:0] report_demand;
   logic [OCC_W-1:0] writeback_demand;
 
   assign tag_distance = old_flight.tag - i_report_tag;
   assign before_flight = (tag_distance != '0) && !tag_distance[TAG_W-1];
-  assign o_report_demand = !before_flight ? i_report_occupancy :
+  assign report_demand = !before_flight ? i_report_occupancy :
                            ((i_report_occupancy > OCC_W'(old_flight.words)) ?
                             i_report_occupancy - OCC_W'(old_flight.words) : '0);
+  // The link decision needs only whether the demand is 0, which comes
+  // before the difference
+  assign o_report_nonzero = before_flight ? (i_report_occupancy > OCC_W'(old_flight.words)) :
+                            (i_report_occupancy != '0);
   assign writeback_demand = (old_demand.demand > OCC_W'(i_writeback_words)) ?
                             old_demand.demand - OCC_W'(i_writeback_words) : '0;
 
@@ -148,7 +155,7 @@ module gdb_ingress_occupancy
       flight_write_alloc = ALLOC_W'(i_init_index);
     end else if (i_report) begin
       demand_write             = 1'b1;
-      demand_write_data.demand = o_report_demand;
+      demand_write_data.demand = report_demand;
       demand_write_data.stamp  = i_report_stamp;
       flight_write             = !before_flight && (old_flight.words != '0);
       flight_write_data.tag    = old_flight.tag;
@@ -169,6 +176,9 @@ module gdb_ingress_occupancy
     end
   end
 
+  // The bypass flags fall in the cycle after a write
+  assign o_active = demand_bypass_r || flight_bypass_r;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -179,6 +189,11 @@ module gdb_ingress_occupancy
       {i_init_write, i_report || i_writeback, i_clear_demand || i_clear_flight}
   ))
   else $error("gdb_ingress_occupancy: writers met");
+
+  a_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_report |-> (o_report_nonzero == (report_demand != '0)))
+  else $error("gdb_ingress_occupancy: demand test disagrees with the demand");
 
   a_report_or_writeback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_report && i_writeback))

@@ -14,6 +14,7 @@ module gdb_ingress_port
     input  logic                         i_rst_n,
     input  logic                         i_init_write,
     input  logic           [INDEX_W-1:0] i_init_index,
+    input  logic                         i_sleep_occupancy,
     /* verilator lint_off UNUSEDSIGNAL */
     // The port reads the strobes, the count and the poll and staleness fields
     input  frame_status_t                i_frame_status,
@@ -329,7 +330,7 @@ module gdb_ingress_port
       .WIDTH(ONU_W)
   ) u_onu_ram (
       .i_clk       (i_clk),
-      .i_sleep     (1'b0),
+      .i_sleep     (i_sleep_occupancy),
       .i_read      (a_proceed && (a_op != OP_WRITEBACK)),
       .i_read_addr (alloc_index(a_alloc)),
       .o_read_data (onu_read_data),
@@ -373,7 +374,8 @@ module gdb_ingress_port
     end
   end
 
-  logic [OCC_W-1:0] report_demand;
+  logic report_nonzero;
+  logic occupancy_active;
 
   logic b_report;
   logic b_writeback;
@@ -385,7 +387,7 @@ module gdb_ingress_port
   assign b_fresh = !linked[alloc_index(b_alloc_r)];
   assign b_insert = b_valid_r && b_fresh
                     && ((b_op_r == OP_ACTIVATION) || (b_op_r == OP_POLL)
-                        || ((b_op_r == OP_REPORT) && (report_demand != '0)));
+                        || ((b_op_r == OP_REPORT) && report_nonzero));
 
   assign o_written_valid = b_report && reporting_r[alloc_index(b_alloc_r)];
   assign o_written_onu = onu_read_data;
@@ -496,6 +498,7 @@ module gdb_ingress_port
   ) u_occupancy (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_sleep_occupancy (i_sleep_occupancy),
       .i_init_write      (i_init_write),
       .i_init_index      (i_init_index),
       .i_read            (occupancy_read),
@@ -507,7 +510,7 @@ module gdb_ingress_port
       .i_report_occupancy(b_occupancy_r),
       .i_report_tag      (b_rx_tag_r),
       .i_report_stamp    (b_stamp_r),
-      .o_report_demand   (report_demand),
+      .o_report_nonzero  (report_nonzero),
       .i_writeback       (b_writeback),
       .i_writeback_words (b_words_r),
       .i_writeback_tag   (b_tag_r),
@@ -515,7 +518,8 @@ module gdb_ingress_port
       .i_clear_demand    (decision_demand),
       .i_clear_flight    (decision_flight),
       .i_clear_stamp     (decided.stamp),
-      .i_clear_tag       (decided.tag)
+      .i_clear_tag       (decided.tag),
+      .o_active          (occupancy_active)
   );
 
   // ===========================================================================
@@ -528,6 +532,7 @@ module gdb_ingress_port
   ) u_lists (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_sleep_occupancy  (i_sleep_occupancy),
       .i_insert_valid     (b_insert),
       .i_insert_alloc     (b_alloc_r),
       .i_insert_onu       (onu_read_data),
@@ -621,9 +626,17 @@ module gdb_ingress_port
   // Activity
   // ===========================================================================
 
-  assign o_active = (fifo_valid && (!frozen_r || (cut_ahead_r != '0))) || b_valid_r || sweep_pending_r || sweep_running_r
-                    || o_walk_active || entry_valid_r || rotation_pending_r || rotation_busy
-                    || host_pending_r
+  // A cycle is active when it takes a word, applies one, reaches a RAM or
+  // changes a control flop. Words held by the freeze and a sweep waiting for
+  // the freeze to end change nothing.
+  assign o_active = i_push_valid || (fifo_valid && (!frozen_r || (cut_ahead_r != '0)))
+                    || b_valid_r || occupancy_active
+                    || (sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running_r
+                    || i_frame_status.frame_start || i_frame_status.cutoff
+                    || (frozen_r && (i_busy != busy_seen_r)) || i_sla_copy_valid
+                    || i_walk_start || o_walk_active || entry_valid_r || empty_r[0] || empty_r[1]
+                    || i_writeback_valid || (i_rotation_valid && o_rotation_ready)
+                    || rotation_pending_r || rotation_busy || i_host_read_valid || host_pending_r
                     || host_answer_r;
 
   // ===========================================================================

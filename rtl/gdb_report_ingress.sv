@@ -14,6 +14,7 @@ module gdb_report_ingress
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
+    input  logic                                        i_sleep_occupancy,
     input  frame_status_t  [     PORTS-1:0]             i_frame_status,
     input  port_cfg_t      [     PORTS-1:0]             i_port_cfg,
     input  logic           [     PORTS-1:0]             i_busy,
@@ -186,6 +187,7 @@ module gdb_report_ingress
         .i_rst_n(i_rst_n),
         .i_init_write(init_write),
         .i_init_index(INDEX_W'(init_count_r)),
+        .i_sleep_occupancy(i_sleep_occupancy),
         .i_frame_status(i_frame_status[port]),
         .i_port_cfg(i_port_cfg[port]),
         .i_busy(i_busy[port]),
@@ -266,27 +268,30 @@ module gdb_report_ingress
       .PORTS (PORTS),
       .ALLOCS(ALLOCS)
   ) u_hints (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_init_done    (!init_active),
-      .i_frame_status (i_frame_status),
-      .i_hint_valid   (i_hint_valid),
-      .o_hint_ready   (o_hint_ready),
-      .i_hint_data    (i_hint_data),
-      .i_bank_swap    (i_bank_swap),
-      .i_lc_copy_valid(i_lc_copy_valid),
-      .i_lc_copy_port (i_lc_copy_port),
-      .i_lc_copy_alloc(i_lc_copy_alloc),
-      .i_read_valid   (i_hint_read_valid),
-      .i_read_port    (i_hint_read_port),
-      .i_read_alloc   (i_hint_read_alloc),
-      .o_read_words   (o_hint_read_words),
-      .o_malformed    (o_hint_malformed),
-      .o_dropped      (o_hint_dropped),
-      .o_active       (hints_active)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (!init_active),
+      .i_sleep_occupancy(i_sleep_occupancy),
+      .i_frame_status   (i_frame_status),
+      .i_hint_valid     (i_hint_valid),
+      .o_hint_ready     (o_hint_ready),
+      .i_hint_data      (i_hint_data),
+      .i_bank_swap      (i_bank_swap),
+      .i_lc_copy_valid  (i_lc_copy_valid),
+      .i_lc_copy_port   (i_lc_copy_port),
+      .i_lc_copy_alloc  (i_lc_copy_alloc),
+      .i_read_valid     (i_hint_read_valid),
+      .i_read_port      (i_hint_read_port),
+      .i_read_alloc     (i_hint_read_alloc),
+      .o_read_words     (o_hint_read_words),
+      .o_malformed      (o_hint_malformed),
+      .o_dropped        (o_hint_dropped),
+      .o_active         (hints_active)
   );
 
-  assign o_active = init_active || (|port_active) || hints_active;
+  // The write-back and walk start terms cover the flops of this level
+  assign o_active = init_active || (|port_active) || hints_active || i_walk_start
+                    || i_writeback_valid || writeback_valid_r;
 
   // ===========================================================================
   // Assertions

@@ -65,6 +65,8 @@ module tb_credit;
   logic          [       31:0] host_read_data;
   logic                        active;
   logic                        init_done;
+  logic                        enable;
+  logic                        sleep_credit;
 
   gdb_credit_engine #(
       .PORTS      (PORTS),
@@ -73,6 +75,8 @@ module tb_credit;
   ) dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
+      .i_enable         (enable),
+      .i_sleep_credit   (sleep_credit),
       .i_frame_status   (frame_status),
       .i_lookup_valid   (lookup_valid),
       .i_lookup_port    (lookup_port),
@@ -98,6 +102,34 @@ module tb_credit;
       .o_active         (active),
       .o_init_done      (init_done)
   );
+
+  // ===========================================================================
+  // Power coordinator
+  // ===========================================================================
+
+  // The engine is enabled during the sweep, while it is active and while a
+  // solve keeps the solver enabled. The credit RAMs sleep whenever it is not.
+  logic        solver_enabled;
+  int unsigned sweep_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_count    <= 0;
+      solver_enabled <= 1'b0;
+    end else begin
+      if (sweep_count < INIT_CYCLES) begin
+        sweep_count <= sweep_count + 1;
+      end
+      if ($urandom_range(0, 99) < 2) begin
+        solver_enabled <= !solver_enabled;
+      end
+    end
+  end
+
+  always_comb begin
+    enable       = !rst_n || (sweep_count < INIT_CYCLES) || active || solver_enabled;
+    sleep_credit = !enable;
+  end
 
   // ===========================================================================
   // SLA table, answered two cycles after each read
@@ -239,11 +271,20 @@ module tb_credit;
   // Stimulus
   // ===========================================================================
 
-  int count[PORTS];
-  int host_port_r;
-  int host_alloc_r;
+  int          count         [  PORTS];
+  int          host_port_r;
+  int          host_alloc_r;
 
-  logic cutoff[PORTS];
+  // Activity: requests taken in the last three cycles, and the outputs seen
+  // in a cycle with the enable low
+  bit          taken_history [LATENCY];
+  bit          was_disabled;
+  logic [63:0] held_outputs;
+  int          seen_idle;
+  int          seen_disabled;
+  bit          traffic_on;
+
+  logic        cutoff        [  PORTS];
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -262,7 +303,9 @@ module tb_credit;
 
     cycle <= cycle + 1;
     if ((cycle < 4) || ((cycle >= reset_cycle) && (cycle < reset_cycle + 2))) begin
-      rst_n           <= 1'b0;
+      rst_n <= 1'b0;
+      was_disabled  = 0;
+      taken_history = '{default: 0};
       lookup_valid    <= 1'b0;
       debit_valid     <= 1'b0;
       host_read_valid <= 1'b0;
@@ -275,6 +318,40 @@ module tb_credit;
 
       if (rst_n && !init_done) begin
         check(!debit_ready, "debit ready during the initialization sweep");
+      end
+
+      // Active in the sweep, for a request or strobe taken, for the three
+      // cycles of each operation in flight and while a host read waits
+      if (rst_n) begin
+        bit expected_active;
+        bit taken;
+        taken = lookup_valid || (debit_valid && debit_ready);
+        expected_active = !init_done || taken || host_read_valid;
+        for (port = 0; port < PORTS; port++) begin
+          expected_active |= frame_status[port].cutoff;
+        end
+        for (int stage = 0; stage < LATENCY; stage++) begin
+          expected_active |= taken_history[stage];
+        end
+        check(active == expected_active, $sformatf(
+              "active %0b, expected %0b", active, expected_active));
+        seen_idle += !expected_active && !enable;
+        for (int stage = LATENCY - 1; stage > 0; stage--) begin
+          taken_history[stage] = taken_history[stage-1];
+        end
+        taken_history[0] = taken;
+
+        // Nothing moves while the enable is low
+        if (was_disabled) begin
+          check(
+              ({entitle_port, entitle_alloc, entitle.assured_tokens, host_read_data}
+                 === held_outputs[PORT_W+ALLOC_W+DEPTH_W+31:0]) && !entitle_valid
+                && !host_read_done,
+              "outputs changed while the enable was low");
+          seen_disabled++;
+        end
+        was_disabled = !enable;
+        held_outputs = 64'({entitle_port, entitle_alloc, entitle.assured_tokens, host_read_data});
       end
 
       // Cutoffs set the frame being scheduled
@@ -385,7 +462,12 @@ module tb_credit;
 
       // Lookups: never an allocation taken in the last three cycles
       lookup_valid <= 1'b0;
-      if (init_done && ($urandom_range(0, 99) < 70)) begin
+      // Traffic comes in bursts, so the engine also sees idle stretches
+      if ($urandom_range(0, 99) < 1) begin
+        traffic_on = !traffic_on;
+      end
+
+      if (init_done && traffic_on && ($urandom_range(0, 99) < 70)) begin
         tries = 0;
         do begin
           port  = $urandom_range(0, PORTS - 1);
@@ -403,7 +485,7 @@ module tb_credit;
 
       // Debits, often of an allocation just looked up, so they must wait
       if (!debit_valid || debit_ready) begin
-        if (init_done && ($urandom_range(0, 99) < 50)) begin
+        if (init_done && traffic_on && ($urandom_range(0, 99) < 50)) begin
           if (lookup_valid && ($urandom_range(0, 1) == 0)) begin
             port  = lookup_port;
             alloc = lookup_alloc;
@@ -425,8 +507,9 @@ module tb_credit;
 
       if (cycle >= cycle_limit) begin
         $display(
-            "tb_credit: reached %0d capped and %0d partial refills, %0d debit waits, %0d fresh lookups, %0d elapsed counts of 1000 or more",
-            seen_refill_capped, seen_partial, seen_debit_waits, seen_fresh, seen_long);
+            "tb_credit: reached %0d capped and %0d partial refills, %0d debit waits, %0d fresh lookups, %0d elapsed counts of 1000 or more, %0d idle and %0d disabled cycles",
+            seen_refill_capped, seen_partial, seen_debit_waits, seen_fresh, seen_long, seen_idle,
+            seen_disabled);
         $display("tb_credit: %0d passed, %0d failed", passed, failed);
         if (failed != 0) begin
           $fatal(1, "tb_credit: %0d checks failed", failed);
@@ -444,6 +527,7 @@ module tb_credit;
     passed      = 0;
     failed      = 0;
     reset_cycle = cycle_limit / 2 + $urandom_range(0, 100);
+    traffic_on  = 1;
     rst_n       = 1'b0;
     for (int port = 0; port < PORTS; port++) begin
       count[port] = $urandom_range(0, 65535);

@@ -142,6 +142,7 @@ module tb_ingress;
   logic           [  PORTS-1:0]             hint_dropped;
   logic                                     active;
   logic                                     init_done;
+  logic                                     sleep_occupancy;
 
   gdb_report_ingress #(
       .PORTS      (PORTS),
@@ -151,6 +152,7 @@ module tb_ingress;
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
+      .i_sleep_occupancy   (sleep_occupancy),
       .i_frame_status      (frame_status),
       .i_port_cfg          (port_cfg),
       .i_busy              (busy),
@@ -212,6 +214,66 @@ module tb_ingress;
       .o_init_done         (init_done)
   );
 
+  // ===========================================================================
+  // Power coordinator and activity checks
+  // ===========================================================================
+
+  // The occupancy group is kept awake by the ingress alone, which is stricter
+  // than the power coordinator, where a running solve also keeps it awake. An
+  // access while asleep fails in the RAM wrappers.
+  localparam int unsigned IDLE_CYCLES = 200;
+
+  int unsigned             sweep_count;
+  int unsigned             last_work;
+  logic                    hint_taken_r;
+  logic        [PORTS-1:0] busy_r;
+  int                      seen_asleep;
+  int                      seen_idle;
+  bit                      pause;
+
+  always_comb begin
+    sleep_occupancy = !(!rst_n || (sweep_count < INIT_CYCLES) || active);
+  end
+
+  always @(posedge clk) begin
+    bit work;
+    if (!rst_n) begin
+      sweep_count  <= 0;
+      hint_taken_r <= 1'b0;
+      last_work    <= cycle;
+    end else begin
+      if (sweep_count < INIT_CYCLES) begin
+        sweep_count <= sweep_count + 1;
+      end
+      hint_taken_r <= hint_valid && hint_ready;
+
+      // Every take, strobe, copy word, walk step and waiting host read must
+      // raise the active output in its own cycle
+      work = ((report_valid & report_ready) != '0) || (activate_valid && activate_ready)
+          || (hint_valid && hint_ready) || hint_taken_r || hint_read_valid || (bank_swap != '0)
+          || sla_copy_valid || lc_copy_valid || host_read_valid || walk_start || walk_valid
+          || walk_empty || decision_valid || (writeback_valid && writeback_ready)
+          || (rotation_valid && rotation_ready);
+      for (int port = 0; port < PORTS; port++) begin
+        work = work || frame_status[port].frame_start || frame_status[port].cutoff;
+      end
+      if (work || !init_done) begin
+        check(active, "inactive in a cycle with work");
+      end
+
+      // Long after the last work and the last solver busy change, the unit
+      // has nothing left to apply and its RAMs sleep
+      if (work || (busy != busy_r)) begin
+        last_work <= cycle;
+      end else if (init_done && (cycle > last_work + IDLE_CYCLES)) begin
+        check(!active, "active with no work left");
+        seen_idle++;
+      end
+      seen_asleep += sleep_occupancy;
+      busy_r <= busy;
+    end
+  end
+
   // Used only to wait for a port to settle before a configuration copy
   logic port_busy[PORTS];
   for (genvar port = 0; port < PORTS; port++) begin : g_peek
@@ -234,6 +296,8 @@ module tb_ingress;
   int       seen_abandon;
   int       seen_empty;
   int       seen_hints;
+  int       seen_hint_copy;
+  int       seen_hint_swap;
 
   // Copied configuration
   bit       copy_enable           [PORTS] [ALLOCS];
@@ -715,6 +779,9 @@ module tb_ingress;
       // Hints, after the cutoffs of this cycle, checked against the window bits
       // of the next cycle
       if (hint_valid && hint_ready) begin
+        seen_hint_copy += (lc_copy_valid && (lc_copy_port == hint_data.port)
+                           && ((lc_copy_alloc ^ hint_data.alloc) < 16));
+        seen_hint_swap += bank_swap[hint_data.port];
         if ((hint_data.reserved_high != 0) || (hint_data.reserved_low != 0)
             || (hint_data.port >= PORTS) || (hint_data.alloc >= ALLOCS)) begin
           hint_malformed_expect++;
@@ -955,9 +1022,14 @@ module tb_ingress;
       // -----------------------------------------------------------------------
       // Report, activation and hint streams
       // -----------------------------------------------------------------------
+
+      // The streams pause now and then for a stretch of idle cycles
+      if ($urandom_range(0, 9999) < (pause ? 20 : 8)) begin
+        pause = !pause;
+      end
       for (port = 0; port < PORTS; port++) begin
         if (!report_valid[port] || report_ready[port]) begin
-          report_valid[port] <= init_done && !quiet[port] && (end_wait == 0) && ($urandom_range(
+          report_valid[port] <= init_done && !quiet[port] && (end_wait == 0) && !pause && ($urandom_range(
               0, 99
           ) < ((position[port] < 200) ? 90 : 35));
           // The busy set moves every few frames, so the allocations it leaves
@@ -987,7 +1059,7 @@ module tb_ingress;
 
       if (!activate_valid || activate_ready) begin
         port = $urandom_range(0, PORTS - 1);
-        activate_valid <= init_done && !quiet[port] && (end_wait == 0) && ($urandom_range(
+        activate_valid <= init_done && !quiet[port] && (end_wait == 0) && !pause && ($urandom_range(
             0, 99
         ) < 5);
         activate_port <= PORT_W'(port);
@@ -995,7 +1067,7 @@ module tb_ingress;
       end
 
       if (!hint_valid || hint_ready) begin
-        hint_valid <= init_done && (end_wait == 0) && ($urandom_range(0, 99) < 20);
+        hint_valid <= init_done && (end_wait == 0) && !pause && ($urandom_range(0, 99) < 20);
         hint_data <= '0;
         hint_data.port <= PORT_W'($urandom_range(0, PORTS - 1));
         hint_data.alloc <= ALLOC_W'(($urandom_range(
@@ -1012,7 +1084,7 @@ module tb_ingress;
       // Placer reads while a port's solve runs
       hint_read_valid <= 1'b0;
       port = $urandom_range(0, PORTS - 1);
-      if (busy[port] && ($urandom_range(0, 99) < 30)) begin
+      if (busy[port] && !pause && ($urandom_range(0, 99) < 30)) begin
         hint_read_valid <= 1'b1;
         hint_read_port  <= PORT_W'(port);
         hint_read_alloc <= ALLOC_W'($urandom_range(0, ALLOCS - 1));
@@ -1096,6 +1168,15 @@ module tb_ingress;
             lc_copy_valid <= 1'b1;
             lc_copy_port  <= PORT_W'(commit_port);
             lc_copy_alloc <= ALLOC_W'(copy_alloc);
+            // A hint of the same allocation in the same cycle must see the
+            // new window bit
+            if ((!hint_valid || hint_ready) && ($urandom_range(0, 99) < 30)) begin
+              hint_valid      <= 1'b1;
+              hint_data       <= '0;
+              hint_data.port  <= PORT_W'(commit_port);
+              hint_data.alloc <= ALLOC_W'(copy_alloc);
+              hint_data.words <= WORD_W'($urandom_range(1, 900));
+            end
           end
           copy_alloc++;
           if (copy_alloc == ALLOCS) begin
@@ -1135,9 +1216,10 @@ module tb_ingress;
         check(hint_malformed_seen == hint_malformed_expect, $sformatf(
               "malformed hints %0d, expected %0d", hint_malformed_seen, hint_malformed_expect));
         $display(
-            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints",
+            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints, %0d hints meeting a copy word and %0d a bank swap, %0d idle and %0d asleep cycles",
             seen_entries, seen_unlinks, seen_rotations, seen_advances, seen_stale, seen_subtract,
-            seen_polls, seen_mismatch, seen_abandon, seen_empty, seen_hints);
+            seen_polls, seen_mismatch, seen_abandon, seen_empty, seen_hints, seen_hint_copy,
+            seen_hint_swap, seen_idle, seen_asleep);
         $display("tb_ingress: %0d passed, %0d failed", passed, failed);
         if (failed != 0) begin
           $fatal(1, "tb_ingress: %0d checks failed", failed);
@@ -1168,6 +1250,7 @@ module tb_ingress;
     failed      = 0;
     frames      = 0;
     end_wait    = 0;
+    pause       = 0;
     reset_cycle = 150000 + $urandom_range(0, 3000);
     rst_n       = 1'b0;
     for (int port = 0; port < PORTS; port++) begin
