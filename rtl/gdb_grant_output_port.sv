@@ -250,7 +250,7 @@ module gdb_grant_output_port
   always_comb begin
     stage2_granted = (stage2_entry_r.grant.kind == GRANT_WINDOW) && window_reserved(
         stream_count_r[PHASE_W-1:0], stage2_entry_r.period_log2, stage2_entry_r.phase) &&
-        onu_eligible(stream_count_r, i_onu_entry, i_onu_live) && (stage2_entry_r.grant.size != '0);
+        onu_eligible(i_onu_entry, i_onu_live, stream_count_r) && (stage2_entry_r.grant.size != '0);
     stage2_grant = stage2_entry_r.grant;
     if (stream_r.fallback) begin
       stage2_grant.start = transmit_start(stage2_entry_r.rx_position, i_eqd_max - i_onu_live.eqd);

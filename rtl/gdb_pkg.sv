@@ -20,6 +20,10 @@ package gdb_pkg;
   localparam int unsigned PROFILES_PER_PORT = 4;
   localparam int unsigned WINDOWS_PER_PORT  = 64;
 
+  // Initialization sweep length, one RAM entry per cycle
+  localparam int unsigned INIT_SWEEP_CYCLES = (ALLOCS_PER_PORT > 2 * GRANTS_PER_LIST) ?
+      ALLOCS_PER_PORT : 2 * GRANTS_PER_LIST;
+
   // ===========================================================================
   // Field widths
   // ===========================================================================
@@ -335,5 +339,25 @@ package gdb_pkg;
   function automatic logic [WORD_W-1:0] profile_overhead(profile_entry_t profile);
     return WORD_W'(profile.guard) + WORD_W'(profile.preamble) + WORD_W'(profile.delimiter);
   endfunction
+
+  // Frame n is a wake window of the ONU when n mod 2^wake_log2 equals
+  // wake_phase, so a phase of 2^wake_log2 or more never matches.
+  // Whole entries are passed, and the rules read only their own fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic wake_window(onu_entry_t entry, logic [SFC_W-1:0] frame);
+    logic [SFC_W-1:0] mask;
+    mask = (SFC_W'(1) << entry.wake_log2) - SFC_W'(1);
+    return (frame & mask) == SFC_W'(entry.wake_phase);
+  endfunction
+
+  // Every reader of the ONU entry and live state (solver, placer, grant
+  // output fallback) applies this rule to the values it reads.
+  function automatic logic onu_eligible(onu_entry_t entry, onu_live_t live,
+                                        logic [SFC_W-1:0] frame);
+    logic granted_always;
+    granted_always = (live.power == POWER_ACTIVE) || live.awake || wake_window(entry, frame);
+    return entry.enable && live.ranged && (live.power != POWER_OFF) && granted_always;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

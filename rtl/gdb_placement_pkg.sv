@@ -57,19 +57,6 @@ package gdb_placement_pkg;
     return (count_low & mask) == phase;
   endfunction
 
-  // Whole entries are passed for readability, and only the fields of the
-  // rule are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic onu_eligible(logic [SFC_W-1:0] count, onu_entry_t onu, onu_live_t live);
-    logic [SFC_W-1:0] mask;
-    logic             wake;
-    mask = ~({SFC_W{1'b1}} << onu.wake_log2);
-    wake = (count & mask) == SFC_W'(onu.wake_phase);
-    return onu.enable && live.ranged && (live.power != POWER_OFF)
-        && ((live.power == POWER_ACTIVE) || live.awake || wake);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Transmit start from a receive position and the offset eqd_max - eqd
   function automatic logic [START_W-1:0] transmit_start(logic [WORD_W-1:0] rx_position,
                                                         logic [EQD_W-1:0] offset);

@@ -283,7 +283,7 @@ module gdb_placer_windows
           stage3_granted_r <= window_reserved(
               i_count[PHASE_W-1:0], stage2_window_r.period_log2, stage2_window_r.phase
           ) && onu_eligible(
-              i_count, stage2_onu_r, stage2_live_r
+              stage2_onu_r, stage2_live_r, i_count
           );
           stage3_room_r <= window_room;
           stage3_rx_r <= stage2_window_r.start + overhead;

@@ -11,7 +11,8 @@ module gdb_power
     parameter int unsigned ONUS_PER_PORT = gdb_pkg::ONUS_PER_PORT,
     parameter int unsigned ALLOCS_PER_PORT = gdb_pkg::ALLOCS_PER_PORT,
     parameter int unsigned GRANTS_PER_LIST = gdb_pkg::GRANTS_PER_LIST,
-    localparam int unsigned INIT_SWEEP_CYCLES = init_sweep_cycles(ALLOCS_PER_PORT, GRANTS_PER_LIST),
+    localparam int unsigned INIT_SWEEP_CYCLES = (ALLOCS_PER_PORT > 2 * GRANTS_PER_LIST) ?
+        ALLOCS_PER_PORT : 2 * GRANTS_PER_LIST,
     localparam int unsigned INIT_COUNT_W = $clog2(INIT_SWEEP_CYCLES + 1)
 ) (
     input  logic                                            i_clk,
@@ -50,6 +51,7 @@ module gdb_power
     input  logic                                            i_supervisor_active,
     input  logic                                            i_commit_active,
     input  logic                                            i_shadow_access,
+    input  logic                                            i_window_scan,
     // Unit enables
     output logic                                            o_solver_enable,
     output logic                                            o_credit_enable,
@@ -82,14 +84,19 @@ module gdb_power
   // ===========================================================================
 
   logic [INIT_COUNT_W-1:0] init_count_r;
+  logic                    sweep_running;
   logic                    sweeping;
 
-  assign sweeping = (init_count_r != INIT_COUNT_W'(INIT_SWEEP_CYCLES));
+  assign sweep_running = (init_count_r != INIT_COUNT_W'(INIT_SWEEP_CYCLES));
+
+  // Reset counts as part of the sweep, because the register unit writes table
+  // entry 0 in every reset cycle, also when reset comes after a finished sweep.
+  assign sweeping = !i_rst_n || sweep_running;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_count_r <= '0;
-    end else if (sweeping) begin
+    end else if (sweep_running) begin
       init_count_r <= init_count_r + 1'b1;
     end
   end
@@ -322,8 +329,12 @@ module gdb_power
   assign awake_credit = o_credit_enable;
   assign awake_estimate = o_monitor_enable || o_solver_enable;
   assign awake_work = o_solver_enable;
+
+  // The solver's window scan reads the active windows after every cutoff,
+  // also when the solve was dropped and the solver is disabled.
   assign awake_active_tables = sweeping || o_solver_enable || o_credit_enable || o_placer_enable
-                               || o_grant_enable || i_commit_active || engine_busy_r;
+                               || o_grant_enable || i_commit_active || engine_busy_r
+                               || i_window_scan;
   assign awake_shadow_tables = sweeping || i_shadow_access || i_commit_active;
   assign awake_lists = o_placer_enable || o_grant_enable || o_supervisor_enable;
   assign awake_supervisor = o_supervisor_enable;
@@ -442,10 +453,18 @@ module gdb_power
   else $error("gdb_power: wake without a report write");
 
   a_enables_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   sweeping |-> o_solver_enable && o_credit_enable && o_ingress_enable
-                   && o_monitor_enable && o_placer_enable && o_grant_enable && o_supervisor_enable)
-  else $error("gdb_power: a unit is disabled during the initialization sweep");
+  assert property (@(posedge i_clk)
+                   !i_rst_n || sweep_running |-> o_solver_enable && o_credit_enable
+                   && o_ingress_enable && o_monitor_enable && o_placer_enable && o_grant_enable
+                   && o_supervisor_enable)
+  else $error("gdb_power: a unit is disabled during reset or the initialization sweep");
+
+  a_groups_in_sweep :
+  assert property (@(posedge i_clk)
+                   !i_rst_n || sweep_running |-> !o_sleep_occupancy && !o_sleep_credit
+                   && !o_sleep_estimate && !o_sleep_work && !o_sleep_active_tables
+                   && !o_sleep_shadow_tables && !o_sleep_lists && !o_sleep_supervisor)
+  else $error("gdb_power: a RAM group sleeps during reset or the initialization sweep");
 
   a_groups_follow_units :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -453,7 +472,8 @@ module gdb_power
                    && (!o_sleep_estimate || !(o_monitor_enable || o_solver_enable))
                    && (!o_sleep_occupancy || !(o_ingress_enable || o_solver_enable))
                    && (!o_sleep_lists || !(o_placer_enable || o_grant_enable))
-                   && (!o_sleep_supervisor || !o_supervisor_enable))
+                   && (!o_sleep_supervisor || !o_supervisor_enable)
+                   && (!o_sleep_active_tables || !i_window_scan))
   else $error("gdb_power: a RAM group sleeps while one of its units is enabled");
 
   a_units_follow_activity :

@@ -4,8 +4,6 @@
 
 package gdb_power_pkg;
 
-  import gdb_pkg::*;
-
   // ===========================================================================
   // Activity counters
   // ===========================================================================
@@ -38,38 +36,12 @@ package gdb_power_pkg;
   localparam int unsigned ACTIVITY_INDEX_W = 5;
 
   // ===========================================================================
-  // Initialization sweep
-  // ===========================================================================
-
-  function automatic int unsigned init_sweep_cycles(int unsigned allocs_per_port,
-                                                    int unsigned grants_per_list);
-    return (allocs_per_port > 2 * grants_per_list) ? allocs_per_port : 2 * grants_per_list;
-  endfunction
-
-  // ===========================================================================
   // Eligibility
   // ===========================================================================
 
-  // Whole entries are passed, and each rule reads only its own fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // Frame n is a wake window of the ONU when n mod 2^wake_log2 equals
-  // wake_phase. A phase of 2^wake_log2 or more never matches.
-  function automatic logic wake_window(onu_entry_t entry, logic [SFC_W-1:0] frame);
-    logic [SFC_W-1:0] mask;
-    mask = (SFC_W'(1) << entry.wake_log2) - SFC_W'(1);
-    return (frame & mask) == SFC_W'(entry.wake_phase);
-  endfunction
-
-  // Every reader of the ONU entry and live state (solver, placer, grant
-  // output fallback) applies this rule to the values it reads.
-  function automatic logic onu_eligible(onu_entry_t entry, onu_live_t live,
-                                        logic [SFC_W-1:0] frame);
-    logic granted_always;
-    granted_always = (live.power == POWER_ACTIVE) || live.awake || wake_window(entry, frame);
-    return entry.enable && live.ranged && (live.power != POWER_OFF) && granted_always;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Shared eligibility rules
+  import gdb_pkg::wake_window;
+  import gdb_pkg::onu_eligible;
+  export gdb_pkg::wake_window, gdb_pkg::onu_eligible;
 
 endpackage
