@@ -7,8 +7,11 @@ table. The datapath reads only the active bank and the host writes only the
 shadow bank. A commit checks the port's shadow bank as a whole and, if it
 passes, makes it active at the port's next frame start. Each table bank is
 its own RAM instance, split into 32-bit columns, so host writes, the
-commit and datapath reads never contend for one RAM. The settings and
-profiles of both banks are held in flops.
+commit and datapath reads never contend for one RAM. The ONU table has
+three copies in each bank, one for each ONU read port and one for the
+power coordinator's wake sweep (section 5.8), and the window table has
+two, one for each window read port. A write goes to every copy. The
+settings and profiles of both banks are held in flops.
 
 6.1 Table entries
 -----------------
@@ -39,7 +42,7 @@ section 5.2.
 
 Bits 31:16 of word 4 hold the circuit-emulation size that the commit
 computes (section 6.2). They read as 0 from the host, and the datapath sees
-them in the ``reserved4`` field of ``sla_entry_t``. The walk writes them for
+them in the ``ce_words`` field of ``sla_entry_t``. The walk writes them for
 every allocation that owns an enabled window, as 0 unless the window is
 fixed and ``ce_circuits`` is above 0. For an allocation without a window
 they are undefined. The shadow bank holds the value of the last walk even
@@ -153,9 +156,10 @@ A commit of port p runs the following steps. ``COMMIT_STATUS`` (section
    frame start strobe of p is high or p is not in sync (section 4.4).
 5. From the cycle after that swap cycle the shadow bank is the active bank.
    ``o_bank_swap`` of p is high for that one cycle, and ``o_port_cfg``,
-   ``o_profiles`` and every table read port of p give the new bank.
-6. The unit copies the new active tables into the new shadow bank, and the
-   status reads copy.
+   ``o_profiles``, ``o_assured_allocs`` and every table read port of p
+   give the new bank.
+6. The status reads copy. The unit copies the new active tables into the
+   new shadow bank and sends the configuration copy words of section 6.8.
 7. When the copy ends, the status reads done.
 
 A commit whose shadow ``enable`` is 0 runs no check, passes and places no
@@ -167,9 +171,10 @@ window list three times for the placement and once for each frame phase of
 check 20. It ends within 10,000 cycles of its start. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
 port, and the ONU and window tables in cycles in which their read port 0
-does not, so it ends after ``ALLOCS_PER_PORT`` (512) such cycles of the SLA
-table plus 2 cycles. The settings, the profiles and the per-allocation
-enable and assured bits are moved in the swap cycle.
+does not. Copies of different ports run one at a time (section 6.8), and
+the timing of a copy is given there. The settings, the profiles, the
+per-allocation enable and assured bits and the count A of section 6.7 are
+moved in the swap cycle.
 
 Requests that meet the commit are handled as given in the following table.
 
@@ -185,6 +190,8 @@ Requests that meet the commit are handled as given in the following table.
    Commit request of q while p walks   Queued. Its walk follows when p's walk ends
    Solve of p at the frame start       The swap waits for the next frame start with no solve running
    Datapath read in the swap cycle     Returns the old bank. Reads from the next cycle return the new one
+   Wake sweep read of p                Served in its cycle from the active bank, like a datapath read
+   Swaps of several ports in a cycle   The copies run one after another, in turn (section 6.8)
    Live delay write while p busy       Checked against the smaller of the active and the shadow
                                        ``eqd_max`` (section 5.5)
    Reset during a commit               The commit is lost and the banks are swept (section 17)
@@ -193,6 +200,10 @@ Requests that meet the commit are handled as given in the following table.
 Because the walk runs over the shadow bank only, a commit during a solve
 has no effect on that solve. The solve that follows the swap is the first
 to use the new bank.
+
+The walk, the swap wait and the copy keep ``o_commit_active`` high, which
+holds both table groups awake (section 5.8). A commit that waits in the
+queue accesses no table and does not raise it.
 
 6.5 Commit checks
 -----------------
@@ -303,3 +314,74 @@ and A is the number of enabled allocations with ``assured_rate`` above 0.
 Check 21 compares ``E(n)`` with 256 for the same phases as check 20, with
 the discovery windows open. An open discovery window therefore counts once
 as a split point and once as a grant.
+
+The walk keeps the count A of a passed commit, and the swap makes it the
+port's ``o_assured_allocs``, the A that the solver uses (section 8.3.1).
+A commit whose shadow ``enable`` is 0 makes no count, so a disabled port
+gives A = 0.
+
+6.8 Configuration copy
+----------------------
+
+The report ingress and the traffic monitor keep some fields of the active
+SLA and window tables in their own flops and RAMs (sections 7.12 and
+12.1). After every bank swap of a port the register unit sends them the
+new bank on two streams, one word per cycle each. The streams have no
+ready, so a receiver takes every word in the cycle in which it is valid.
+The words are taken from the background copy of section 6.4 as it reads
+the new active bank:
+
+- the SLA stream carries one word for every SLA entry of the port, in
+  allocation order from 0 to 511. A disabled entry is sent too, with
+  ``enable`` 0, so a receiver also learns of an allocation that the commit
+  disabled.
+- the latency-critical stream carries one word for every enabled window of
+  kind latency-critical, in window order.
+
+The outputs of the register unit that carry the streams and the count A
+are given in the following table. P is ``NUM_PORTS``.
+
+.. table:: Configuration copy outputs
+
+   ==========================  ================  ===============================================
+   Output                      Width             Meaning
+   ==========================  ================  ===============================================
+   ``o_sla_copy_valid``        1                 One SLA entry of the new active bank
+   ``o_sla_copy_port``         2                 Its port
+   ``o_sla_copy_alloc``        9                 Its allocation
+   ``o_sla_copy_enable``       1                 ``enable``
+   ``o_sla_copy_onu``          7                 ``onu``
+   ``o_sla_copy_reporting``    1                 ``reporting``
+   ``o_lc_copy_valid``         1                 One enabled latency-critical window
+   ``o_lc_copy_port``          2                 Its port
+   ``o_lc_copy_alloc``         9                 The window's ``alloc``
+   ``o_assured_allocs``        [P-1:0][9:0]      A of the active bank (section 6.7)
+   ==========================  ================  ===============================================
+
+Let s be the swap cycle of a port whose copy starts at once. SLA entry a
+is then on the SLA stream in cycle ``s + 4 + a``, and window w, if it sends
+a word, is on the latency-critical stream in cycle ``s + 4 + w``. The last
+word leaves in cycle ``s + 515``, and the commit status reads done from
+cycle ``s + 516``. Each datapath read of the port's SLA table during the
+copy delays the SLA words that follow by one cycle, and each read of its
+window table on read port 0 delays the window words that follow in the
+same way. A copy ends with its last word, which is SLA entry 511 unless
+window reads have delayed the window words past it. Every word of a swap
+comes after the port's ``o_bank_swap`` pulse, so a receiver can clear the
+latency-critical bits of the port at the pulse.
+
+The copies of the ports share the two streams, so they run one at a time,
+each port's words together. A port whose swap finds another copy running
+waits, and the status reads copy meanwhile. When a copy ends, the waiting
+ports start in turn, beginning with the port after the one that copied
+last (after reset, port 0 comes first). The first words of a copy leave 3
+cycles after the last word of the copy before it. When all four ports swap
+in cycle s, SLA entry a of the k-th port in turn (k from 0 to 3) is sent in
+cycle ``s + 4 + 514 * k + a``. A port waits for at most one copy of each
+other port, so its streams end at most 2,057 cycles after its swap cycle,
+plus one cycle for each datapath read that delays one of these copies.
+
+No copy is sent after the initialization sweep. The sweep leaves every
+entry of both banks disabled, which is what the receivers hold after their
+own reset, and ``o_assured_allocs`` reads 0. A reset during a copy ends the
+streams, and the receivers are reset with the register unit.
