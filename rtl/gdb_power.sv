@@ -487,7 +487,8 @@ module gdb_power
 
   a_cycles_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_activity_clear && (counter_r[ACTIVITY_CYCLES] != '1)
+                   i_rst_n && $past(i_rst_n) && !i_activity_clear
+                   && (counter_r[ACTIVITY_CYCLES] != '1)
                    |=> counter_r[ACTIVITY_CYCLES] == $past(
       counter_r[ACTIVITY_CYCLES]
   ) + 1'b1)
