@@ -293,7 +293,7 @@ cases are given in the following table.
    Rotation                                       Effect on the next walk
    =============================================  ==================================================================
    Left-out flag set, allocation linked           Its ONU becomes the head ONU, and its ONU's list begins at it
-   Left-out flag clear, or allocation unlinked    The head advances by one ONU. The ONU lists are unchanged
+   Left-out flag clear, or allocation unlinked    The head advances by one ONU (section 8.2). The ONU lists are unchanged
    =============================================  ==================================================================
 
 The ONU of the rotation is the ONU the allocation was walked under. With one

@@ -95,8 +95,11 @@ start. That solve reports its rotation after its write-back (section 8.8).
 If an allocation was left out for want of a list entry (section 8.3.5),
 the first one left out in walk order names the next start: its ONU becomes
 the head ONU and that ONU's allocation list is rotated to begin at it.
-Otherwise the head advances by one ONU. Head and tail move together in both
-lists. An abandoned solve reports no rotation, so the next walk starts at
+Otherwise the head advances by one ONU: the next walk starts at the first
+ONU after the old head ONU, in walk order, that is still in the ring once
+the walk's unlinks are applied, or at the old head ONU when no other ONU
+remains. For ring A, B, C with A's only allocation unlinked, the next walk
+starts at B. Head and tail move together in both lists. An abandoned solve reports no rotation, so the next walk starts at
 the same place.
 
 8.3 Gather

@@ -1,0 +1,31 @@
+// =============================================================================
+// gdb_ref_build.sv : one solve of a port from cutoff to publication
+// =============================================================================
+
+class gdb_ref_build;
+
+  int unsigned     port;
+  int unsigned     frame_count;
+  longint unsigned cutoff_cycle;
+  bit              has_solve;
+  bit              deadline_seen;
+  bit              resolved;
+
+  gdb_ref_tables   tables;
+  gdb_ref_solve    solver;
+  gdb_ref_place    place;
+  gdb_ref_view     view;
+
+  // Discovery of the scheduled frame
+  bit              serial_open;
+  bit              ranging_taken;
+  int unsigned     ranging_onu;
+
+  // Candidate lists, decided by the publication
+  gdb_ref_list     complete_list;
+  gdb_ref_list     fallback_list;
+
+  // ONUs whose power state the host wrote after the cutoff
+  bit              power_written[int];
+
+endclass

@@ -1,0 +1,1143 @@
+// =============================================================================
+// gdb_ref_model.sv : transaction-level reference model of the scheduler
+// =============================================================================
+
+class gdb_ref_model;
+
+  localparam int unsigned SYNC_LOSS_FRAMES = 4;
+  localparam int unsigned COUNT_MASK = (1 << SFC_W) - 1;
+  localparam int unsigned TAG_MASK = (1 << TAG_W) - 1;
+
+  int unsigned     num_ports;
+  int unsigned     frame_words;
+  int unsigned     allocs;
+  int unsigned     onus;
+
+  // A passed commit of an in-sync port swaps at the first frame start this many
+  // cycles after its request, because the commit walk ends within that time
+  longint unsigned commit_walk_cycles;
+  bit              auto_publish;
+  bit              verbose;
+  bit              trace_solves;
+
+  gdb_ref_port     port               [];
+  gdb_ref_build    build              [];
+  gdb_ref_list     ready              [$ ];
+  list_entry_t     good_entries       []   [$];
+  bit              good_valid         [];
+  gdb_ref_tables   good_tables        [];
+  longint          last_sync          [];
+
+  longint          now;
+  gdb_ref_event_t  waiting            [$ ];
+  gdb_ref_event_t  hint_checks        [$ ];
+
+  // Configuration copy streams, one port at a time
+  int              copy_port;
+  longint          copy_first;
+  int unsigned     copy_queue         [$ ];
+  int              copy_last;
+
+  // Activation offers, one at a time over the ports
+  int              offer_last;
+  string           messages           [$ ];
+  int unsigned     warnings;
+
+  function new(int unsigned num_ports = NUM_PORTS, int unsigned frame_words = FRAME_WORDS,
+               int unsigned allocs = ALLOCS_PER_PORT, int unsigned onus = ONUS_PER_PORT);
+    this.num_ports = num_ports;
+    this.frame_words = frame_words;
+    this.allocs = allocs;
+    this.onus = onus;
+    commit_walk_cycles = 10000;
+    auto_publish = 1;
+    verbose = $test$plusargs("REF_VERBOSE");
+    trace_solves = $test$plusargs("REF_TRACE");
+    port = new[num_ports];
+    build = new[num_ports];
+    good_entries = new[num_ports];
+    good_valid = new[num_ports];
+    good_tables = new[num_ports];
+    last_sync = new[num_ports];
+    foreach (port[p]) port[p] = new(p, allocs, onus);
+    reset();
+  endfunction
+
+  function void note(string text);
+    messages.push_back(text);
+    if (verbose) $display("gdb_ref_model: %s", text);
+  endfunction
+
+  function void warn(string text);
+    warnings++;
+    note({"warning: ", text});
+  endfunction
+
+  // ===========================================================================
+  // Reset and configuration
+  // ===========================================================================
+
+  function void reset();
+    foreach (port[p]) begin
+      port[p].clear();
+      build[p] = null;
+      good_entries[p].delete();
+      good_valid[p]  = 0;
+      good_tables[p] = null;
+      last_sync[p]   = -2;
+    end
+    ready.delete();
+    waiting.delete();
+    hint_checks.delete();
+    copy_port  = -1;
+    copy_first = 0;
+    copy_queue.delete();
+    copy_last = -1;
+    offer_last = -1;
+    now = -1;
+  endfunction
+
+  // Tables that are already active and copied, for the start of a test
+  function void set_tables(int p, gdb_ref_tables tables);
+    port[p].tables  = tables.copy();
+    port[p].pending = null;
+    port[p].copy_all();
+  endfunction
+
+  function void commit(int p, gdb_ref_tables tables, longint unsigned cycle);
+    port[p].pending = tables.copy();
+    port[p].pending_cycle = cycle;
+  endfunction
+
+  function void bank_swapped(int p, longint unsigned cycle);
+    if (port[p].pending != null) begin
+      port[p].pending_cycle = cycle;
+      swap(p);
+    end
+  endfunction
+
+  function void swap(int p);
+    port[p].tables  = port[p].pending;
+    port[p].pending = null;
+    note($sformatf("port %0d bank swap", p));
+
+    // The swap pulse clears the latency-critical bits, then the copy follows
+    foreach (port[p].lc_bit[a]) port[p].lc_bit[a] = 0;
+    if (copy_port < 0) begin
+      copy_port  = p;
+      copy_first = now + 4;
+    end else begin
+      foreach (copy_queue[i]) if (copy_queue[i] == p) return;
+      copy_queue.push_back(p);
+    end
+  endfunction
+
+  // SLA entry a and window a of the port being copied leave in cycle first + a
+  function void copy_step(longint t);
+    longint index;
+    if (copy_port < 0 || t < copy_first) return;
+    index = t - copy_first;
+    if (index < allocs) port[copy_port].copy_entry(int'(index));
+    if (index < WINDOWS_PER_PORT) port[copy_port].copy_window(int'(index));
+    if (index < allocs - 1) return;
+
+    // The next port in turn starts three cycles after the last word
+    copy_last = copy_port;
+    copy_port = -1;
+    for (int k = 1; k <= num_ports && copy_queue.size() > 0; k++) begin
+      int candidate;
+      candidate = (copy_last + k) % num_ports;
+      foreach (copy_queue[i]) begin
+        if (copy_queue[i] == candidate) begin
+          copy_queue.delete(i);
+          copy_port  = candidate;
+          copy_first = t + 3;
+          break;
+        end
+      end
+      if (copy_port >= 0) break;
+    end
+  endfunction
+
+  function void set_onu_live(int p, int onu, onu_live_t live, longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    event_item = empty_event(REF_LIVE_STATE, p, cycle);
+    event_item.onu = onu;
+    event_item.live = live;
+    post(event_item);
+  endfunction
+
+  function void set_onu_live_word(int p, int onu, int word, logic [31:0] data,
+                                  longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    event_item = empty_event(REF_LIVE_WORD, p, cycle);
+    event_item.onu = onu;
+    event_item.word = word;
+    event_item.data = 64'(data);
+    post(event_item);
+  endfunction
+
+  function void ranging_command(int p, int onu, longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    event_item = empty_event(REF_COMMAND, p, cycle);
+    event_item.onu = onu;
+    post(event_item);
+  endfunction
+
+  // ===========================================================================
+  // Port events
+  // ===========================================================================
+
+  static function gdb_ref_event_t empty_event(gdb_ref_event_kind_e kind, int unsigned p,
+                                              longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    event_item.kind  = kind;
+    event_item.port  = p;
+    event_item.cycle = cycle;
+    event_item.count = 0;
+    event_item.data  = '0;
+    event_item.onu   = 0;
+    event_item.word  = 0;
+    event_item.live  = '0;
+    return event_item;
+  endfunction
+
+  function void post(gdb_ref_event_t event_item);
+    if (longint'(event_item.cycle) <= now) begin
+      warn($sformatf("event of cycle %0d posted after cycle %0d was advanced", event_item.cycle, now
+           ));
+      dispatch(event_item);
+      return;
+    end
+    waiting.push_back(event_item);
+  endfunction
+
+  function void frame_sync(int p, longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    event_item = empty_event(REF_SYNC, p, cycle);
+    post(event_item);
+  endfunction
+
+  function void report(int p, report_t word, longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    event_item = empty_event(REF_REPORT, p, cycle);
+    event_item.data = 64'(word);
+    post(event_item);
+  endfunction
+
+  function void hint(hint_t word, longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    event_item = empty_event(REF_HINT, word.port, cycle);
+    event_item.data = word;
+    post(event_item);
+  endfunction
+
+  function void burst_event(int p, burst_event_t word, longint unsigned cycle);
+    gdb_ref_event_t event_item;
+    if (word.kind == EVENT_USAGE) event_item = empty_event(REF_USAGE, p, cycle);
+    else if (word.kind == EVENT_RANGING) event_item = empty_event(REF_RANGING, p, cycle);
+    else return;
+    event_item.data = word;
+    post(event_item);
+  endfunction
+
+  // ===========================================================================
+  // Time
+  // ===========================================================================
+
+  function void advance(longint unsigned cycle);
+    while (now < longint'(cycle)) begin
+      now++;
+      step(longint'(now));
+    end
+  endfunction
+
+  function void step(longint t);
+    bit             frame_start[NUM_PORTS];
+    bit             cutoff     [NUM_PORTS];
+    bit             deadline   [NUM_PORTS];
+    gdb_ref_event_t later      [        $];
+
+    foreach (port[p]) timer_step(p, frame_start[p], cutoff[p], deadline[p]);
+
+    // Hints accepted in the previous cycle are checked against the bits of this one
+    foreach (hint_checks[i]) check_hint(hint_checks[i]);
+    hint_checks.delete();
+
+    // Strobes of the cycle come before the words accepted in it
+    foreach (port[p]) begin
+      if (port[p].pending != null && !port[p].in_sync && t >= longint'(port[p].pending_cycle)) begin
+        swap(p);
+      end
+    end
+    foreach (port[p]) if (frame_start[p]) on_frame_start(p, t);
+    foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
+    foreach (port[p]) if (deadline[p]) on_deadline(p, t);
+    copy_step(t);
+
+    if (waiting.size() != 0) begin
+      foreach (waiting[i]) begin
+        if (longint'(waiting[i].cycle) == t) dispatch(waiting[i]);
+        else later.push_back(waiting[i]);
+      end
+      waiting = later;
+    end
+
+    offer_activation(t);
+
+    foreach (port[p]) begin
+      if (port[p].ranging_timeout_due) begin
+        port[p].ranging_timeout_due = 0;
+        if (port[p].ranging_active && !port[p].ranging_received) begin
+          port[p].ranging_active = 0;
+          note($sformatf("port %0d ranging of ONU %0d timed out", p, port[p].ranging_onu));
+        end
+      end
+    end
+  endfunction
+
+  function void timer_step(int p, output bit frame_start, output bit cutoff, output bit deadline);
+    gdb_ref_port state;
+    state = port[p];
+    frame_start = 0;
+    cutoff = 0;
+    deadline = 0;
+    if (!state.tables.cfg.enable) begin
+      state.position = 0;
+      state.in_sync  = 0;
+      state.misses   = 0;
+    end else if (!state.in_sync) begin
+      if (state.pulse) begin
+        state.position = 0;
+        state.in_sync = 1;
+        state.misses = 0;
+        frame_start = 1;
+      end else begin
+        state.position = (state.position + 1) % frame_words;
+      end
+    end else if (state.position == frame_words - 1) begin
+      state.position = 0;
+      if (state.pulse) begin
+        state.misses = 0;
+        frame_start  = 1;
+      end else if (state.misses < SYNC_LOSS_FRAMES - 1) begin
+        state.misses++;
+        frame_start = 1;
+      end else begin
+        state.in_sync = 0;
+        state.misses  = 0;
+        note($sformatf("port %0d lost sync", p));
+      end
+    end else begin
+      state.position++;
+    end
+    state.pulse = 0;
+    if (frame_start) state.count = (state.count + 1) & COUNT_MASK;
+    if (state.in_sync) begin
+      cutoff   = (state.position == state.tables.cfg.cutoff);
+      deadline = (state.position == state.tables.cfg.deadline);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Dispatch, freeze and replay
+  // ===========================================================================
+
+  function void dispatch(gdb_ref_event_t event_item);
+    gdb_ref_port state;
+    state = port[event_item.port];
+    event_item.count = state.count;
+    case (event_item.kind)
+      REF_SYNC: begin
+        // A pulse longer than one cycle counts once
+        if (last_sync[event_item.port] != longint'(event_item.cycle) - 1) state.pulse = 1;
+        last_sync[event_item.port] = event_item.cycle;
+      end
+      REF_HINT: begin
+        event_item.count = state.cutoffs;
+        hint_checks.push_back(event_item);
+      end
+      REF_LIVE_WORD, REF_LIVE_STATE: apply_live(event_item);
+      REF_COMMAND: state.ranging_queue.push_back(event_item.onu);
+      REF_RANGING: match_ranging(event_item);
+      default: begin
+        if (state.frozen) hold(event_item);
+        else apply(event_item);
+      end
+    endcase
+  endfunction
+
+  function void hold(gdb_ref_event_t event_item);
+    gdb_ref_port state;
+    state = port[event_item.port];
+
+    // Only the later of two pending sweeps runs
+    if (event_item.kind == REF_SWEEP) begin
+      for (int i = state.held.size() - 1; i >= 0; i--) begin
+        if (state.held[i].kind == REF_SWEEP) state.held.delete(i);
+      end
+    end
+    state.held.push_back(event_item);
+  endfunction
+
+  function void release_freeze(int p);
+    gdb_ref_event_t held[$];
+    held = port[p].held;
+    port[p].held.delete();
+    port[p].frozen = 0;
+    apply_ranging(p);
+    foreach (held[i]) apply(held[i]);
+  endfunction
+
+  function void apply(gdb_ref_event_t event_item);
+    case (event_item.kind)
+      REF_REPORT: apply_report(event_item);
+      REF_USAGE:  apply_usage(event_item);
+      REF_SWEEP:  apply_sweep(event_item);
+      default:    ;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Ingress
+  // ===========================================================================
+
+  function void apply_report(gdb_ref_event_t event_item);
+    gdb_ref_port state;
+    report_t     word;
+    sla_entry_t  sla;
+    int unsigned alloc;
+    longint      occupancy;
+    int unsigned distance;
+
+    state = port[event_item.port];
+    word  = report_t'(event_item.data[REPORT_W-1:0]);
+    alloc = word.alloc;
+    if (word.reserved != 0 || alloc >= allocs) return;
+    sla = state.tables.sla[alloc];
+    if (!sla.enable) return;
+
+    // In-flight grant
+    occupancy = word.occupancy;
+    distance  = (state.inflight_tag[alloc] - word.rx_tag) & TAG_MASK;
+    if (distance >= 1 && distance <= 7) begin
+      state.demand[alloc] = (occupancy > state.inflight[alloc]) ?
+                            occupancy - state.inflight[alloc] : 0;
+    end else begin
+      state.demand[alloc]   = occupancy;
+      state.inflight[alloc] = 0;
+    end
+    state.stamp[alloc] = event_item.count;
+    if (state.demand[alloc] != 0) state.link(alloc, 0);
+
+    // Wake on backlog
+    if (state.copy_reporting[alloc] && occupancy > state.tables.cfg.wake_threshold) begin
+      wake(event_item.port, state.copy_onu[alloc]);
+    end
+  endfunction
+
+  function void wake(int p, int unsigned onu);
+    if (port[p].live[onu].power == POWER_DOZE || port[p].live[onu].power == POWER_SLEEP) begin
+      port[p].live[onu].awake = 1;
+    end
+  endfunction
+
+  function void apply_sweep(gdb_ref_event_t event_item);
+    gdb_ref_port state;
+    int unsigned period;
+    int unsigned assured_period;
+    int unsigned step_size;
+    state = port[event_item.port];
+    period = 1 << state.tables.cfg.poll_log2;
+    assured_period = 1 << state.tables.cfg.assured_poll_log2;
+    step_size = (period < assured_period) ? period : assured_period;
+    for (int unsigned a = event_item.count % step_size; a < allocs; a += step_size) begin
+      sla_entry_t sla;
+      bit         due;
+      sla = state.tables.sla[a];
+      due = (a % period) == (event_item.count % period) ||
+            (sla.assured_rate != 0 && (a % assured_period) == (event_item.count % assured_period));
+      if (due && sla.enable && !state.linked[a]) state.link(a, 1);
+    end
+
+  endfunction
+
+  function void apply_usage(gdb_ref_event_t event_item);
+    gdb_ref_port     state;
+    burst_event_t    word;
+    longint          granted;
+    longint          used;
+    longint          target;
+    longint          estimate;
+    longint unsigned leave;
+    bit              full;
+    int              shift;
+
+    state = port[event_item.port];
+    word  = burst_event_t'(event_item.data);
+    if (word.onu >= onus || word.alloc >= allocs) return;
+    granted = word.value_a;
+    used = word.value_b;
+    if (granted == 0 || used > granted) return;
+
+    // One event leaves the FIFO per cycle, the cycle after it was taken at the earliest
+    leave = (longint'(event_item.cycle) > now) ? event_item.cycle + 1 : now + 1;
+    if (leave <= state.usage_leave) leave = state.usage_leave + 1;
+    state.usage_leave = leave;
+    if (!state.copy_monitored[word.alloc]) return;
+
+    full = (used == granted);
+    target = full ? 32 * granted : 16 * used;
+    shift = full ? 1 : 2;
+    estimate = state.estimate[word.alloc];
+    if (target > estimate) estimate = estimate + ((target - estimate) >> shift);
+    else if (target < estimate && !full) estimate = estimate - ((estimate - target) >> shift);
+    state.estimate[word.alloc] = estimate;
+
+    // Written at the end of leave + 2, offered two cycles later. Events held by
+    // a freeze are all written before it ends, so their offers compete at once.
+    if (estimate / 16 > 0) begin
+      if (!state.marked[word.alloc]) begin
+        state.mark_ready[word.alloc] = (longint'(event_item.cycle) < now) ? now + 1 : leave + 4;
+        state.mark_count++;
+      end
+      state.marked[word.alloc] = 1;
+    end
+  endfunction
+
+  // One activation a cycle, ports in turn, lowest marked allocation first
+  function void offer_activation(longint t);
+    for (int k = 1; k <= num_ports; k++) begin
+      int          p;
+      gdb_ref_port state;
+      p = (offer_last + k) % num_ports;
+      state = port[p];
+      if (state.frozen || state.mark_count == 0) continue;
+      foreach (state.marked[a]) begin
+        if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
+          state.marked[a] = 0;
+          state.mark_count--;
+          offer_last = p;
+          if (!state.linked[a] && state.tables.sla[a].enable && !state.copy_reporting[a]) begin
+            state.link(a, 0);
+          end
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // A result is matched when it is accepted and written once live-state
+  // writes are accepted, so a solve in progress delays it
+  function void match_ranging(gdb_ref_event_t event_item);
+    gdb_ref_port  state;
+    burst_event_t word;
+    state = port[event_item.port];
+    word  = burst_event_t'(event_item.data);
+    if (word.onu >= onus) return;
+    if (!state.ranging_active || state.ranging_received || word.onu != state.ranging_onu) return;
+    state.ranging_received = 1;
+    state.ranging_delay = word.value_b;
+    if (!state.frozen) apply_ranging(event_item.port);
+  endfunction
+
+  function void apply_ranging(int p);
+    gdb_ref_port state;
+    longint      limit;
+    state = port[p];
+    if (!state.ranging_active || !state.ranging_received) return;
+    limit = state.tables.cfg.eqd_max;
+    if (state.pending != null && state.pending.cfg.eqd_max < limit)
+      limit = state.pending.cfg.eqd_max;
+    state.ranging_active   = 0;
+    state.ranging_received = 0;
+    if (state.ranging_delay <= limit) begin
+      state.live[state.ranging_onu].eqd = EQD_W'(state.ranging_delay);
+      state.live[state.ranging_onu].ranged = 1;
+      note($sformatf("port %0d ONU %0d ranged, eqd %0d", p, state.ranging_onu, state.ranging_delay
+           ));
+    end else begin
+      note($sformatf("port %0d ONU %0d ranging out of range", p, state.ranging_onu));
+    end
+  endfunction
+
+  // The hint belongs to the first cutoff after its acceptance cycle
+  function void check_hint(gdb_ref_event_t event_item);
+    hint_t       word;
+    gdb_ref_port state;
+    word = hint_t'(event_item.data);
+    if (word.reserved_high != 0 || word.reserved_low != 0) return;
+    if (word.port >= num_ports || word.alloc >= allocs) return;
+    state = port[word.port];
+    if (!state.lc_bit[word.alloc]) return;
+    if (state.cutoffs != event_item.count) return;
+    state.hint_stored[word.alloc] = 1;
+    state.hint_store[word.alloc]  = word.words;
+  endfunction
+
+  function void apply_live(gdb_ref_event_t event_item);
+    gdb_ref_port state;
+    onu_live_t   live;
+    bit          power_write;
+    state = port[event_item.port];
+    live = state.live[event_item.onu];
+    power_write = 0;
+    if (event_item.kind == REF_LIVE_STATE) begin
+      live = event_item.live;
+      power_write = 1;
+    end else if (event_item.word == 0) begin
+      if (event_item.data[16:0] > state.tables.cfg.eqd_max) begin
+        warn($sformatf("port %0d ONU %0d eqd write above eqd_max", event_item.port, event_item.onu
+             ));
+        return;
+      end
+      live.eqd = EQD_W'(event_item.data[16:0]);
+      live.ranged = event_item.data[24];
+    end else begin
+      live.power = event_item.data[1:0];
+      live.mgmt_req = event_item.data[4];
+      live.awake = (live.power == POWER_DOZE || live.power == POWER_SLEEP) && event_item.data[8];
+      power_write = 1;
+    end
+    state.live[event_item.onu] = live;
+    if (power_write && build[event_item.port] != null && !build[event_item.port].resolved) begin
+      build[event_item.port].power_written[event_item.onu] = 1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Frame start
+  // ===========================================================================
+
+  function void on_frame_start(int p, longint t);
+    gdb_ref_event_t event_item;
+    gdb_ref_port    state;
+    state = port[p];
+
+    // A frame without a cutoff leaves its hints unused
+    if (!state.cutoff_in_frame) begin
+      foreach (state.hint_stored[a]) state.hint_stored[a] = 0;
+    end
+    state.cutoff_in_frame = 0;
+
+    // The sweep sees the enable and assured bits of the new bank and links
+    // under the copied ONU, which the copy has not reached yet
+    if (state.pending != null && t >= longint'(state.pending_cycle + commit_walk_cycles)) swap(p);
+    event_item = empty_event(REF_SWEEP, p, t);
+    event_item.count = state.count;
+    if (state.frozen) hold(event_item);
+    else apply(event_item);
+
+    // Ranging time-out, decided after the results of this cycle
+    if (state.ranging_active && !state.ranging_received) begin
+      int unsigned limit;
+      limit = (state.tables.cfg.ranging_timeout == 0) ? 1 : state.tables.cfg.ranging_timeout;
+      state.ranging_frames++;
+      if (state.ranging_frames >= limit + 1) state.ranging_timeout_due = 1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cutoff: walk, solve and placement
+  // ===========================================================================
+
+  function longint free_capacity(gdb_ref_tables tables, int unsigned frame_count, bit serial_open,
+                                 bit ranging_open, output int unsigned window_count,
+                                 output int unsigned split_points);
+    longint reserved_words;
+    longint discovery_words;
+    longint largest_overhead;
+    longint run_end;
+    bit     in_run;
+
+    reserved_words = 0;
+    window_count = 0;
+    split_points = 0;
+    in_run = 0;
+    run_end = -1;
+    foreach (tables.window[w]) begin
+      window_entry_t window;
+      window = tables.window[w];
+      if (!window.enable) continue;
+      window_count++;
+      if (!gdb_ref_place::reserved_in(window, frame_count)) continue;
+      reserved_words += window.size;
+      if (!in_run || longint'(window.start) != run_end) split_points++;
+      in_run  = 1;
+      run_end = longint'(window.start) + longint'(window.size);
+    end
+
+    discovery_words = 0;
+    if (serial_open) begin
+      discovery_words += tables.cfg.serial_size;
+      split_points++;
+    end
+    if (ranging_open) begin
+      discovery_words += tables.cfg.ranging_size;
+      split_points++;
+    end
+
+    largest_overhead = 0;
+    foreach (tables.profile[k]) begin
+      if (profile_overhead(tables.profile[k]) > largest_overhead) begin
+        largest_overhead = profile_overhead(tables.profile[k]);
+      end
+    end
+    return longint'(frame_words) - reserved_words - discovery_words -
+           longint'(split_points) * (largest_overhead + longint'(tables.cfg.mgmt_words) +
+                                     longint'(tables.cfg.min_grant) - 1);
+  endfunction
+
+  function void credit_lookup(int p, int unsigned alloc, int unsigned frame_count,
+                              output longint assured, output longint peak);
+    gdb_ref_port state;
+    sla_entry_t  sla;
+    longint      elapsed;
+    state = port[p];
+    sla   = state.tables.sla[alloc];
+    if (state.credit_used[alloc]) begin
+      elapsed = (frame_count - state.credit_stamp[alloc]) & COUNT_MASK;
+      assured = state.assured_tokens[alloc] + longint'(sla.assured_rate) * elapsed;
+      peak = state.peak_tokens[alloc] + longint'(sla.peak_rate) * elapsed;
+      if (assured > sla.assured_depth) assured = sla.assured_depth;
+      if (peak > sla.peak_depth) peak = sla.peak_depth;
+    end else begin
+      assured = sla.assured_depth;
+      peak = sla.peak_depth;
+    end
+    if (sla.enable) begin
+      state.credit_used[alloc] = 1;
+      state.credit_stamp[alloc] = frame_count;
+      state.assured_tokens[alloc] = assured;
+      state.peak_tokens[alloc] = peak;
+    end else begin
+      state.credit_used[alloc] = 0;
+    end
+  endfunction
+
+  function void on_cutoff(int p, longint t);
+    gdb_ref_port   state;
+    gdb_ref_build  item;
+    gdb_ref_tables tables;
+    int unsigned   count;
+    int unsigned   frame_count;
+    int unsigned   window_count;
+    int unsigned   split_points;
+    int unsigned   discovery_windows;
+    int unsigned   assured_allocs;
+    longint        extra;
+    bit            discovery;
+
+    state = port[p];
+    if (build[p] != null && !build[p].resolved) infer_publication(p);
+    tables = state.tables;
+    count = state.count;
+    frame_count = (count + 1) & COUNT_MASK;
+    state.cutoff_in_frame = 1;
+    state.cutoffs++;
+
+    item = new();
+    item.port = p;
+    item.frame_count = frame_count;
+    item.cutoff_cycle = t;
+    item.has_solve = 1;
+    item.tables = tables;
+
+    // Hints
+    foreach (state.hint_latched[a]) begin
+      state.hint_latched[a] = state.hint_stored[a] ? state.hint_store[a] : 0;
+      state.hint_stored[a]  = 0;
+    end
+
+    // Discovery
+    discovery = (tables.cfg.discovery_period != 0) && (state.discovery_count == 0);
+    if (tables.cfg.discovery_period == 0) state.discovery_count = 0;
+    else if (state.discovery_count + 1 < tables.cfg.discovery_period) state.discovery_count++;
+    else state.discovery_count = 0;
+    item.serial_open = discovery;
+    item.ranging_taken = discovery && state.ranging_queue.size() > 0 && !state.ranging_active;
+    item.ranging_onu = item.ranging_taken ? state.ranging_queue[0] : 0;
+
+    // Walk with entitlements
+    item.solver = new();
+    item.solver.cfg = tables.cfg;
+    item.solver.frame_tag = frame_count & TAG_MASK;
+    foreach (state.onu_ring[i]) begin
+      int unsigned onu;
+      onu = state.onu_ring[i];
+      for (int j = 0; j < state.alloc_ring[onu].size(); j++) begin
+        gdb_ref_walk_t walk_item;
+        int unsigned   alloc;
+        alloc = state.alloc_ring[onu][j];
+        walk_item.alloc = alloc;
+        walk_item.onu = onu;
+        walk_item.poll = state.poll_mark[alloc];
+        walk_item.stale = ((count - state.stamp[alloc]) & COUNT_MASK) > tables.cfg.stale_frames;
+        walk_item.sla = tables.sla[alloc];
+        if (walk_item.sla.reporting) walk_item.demand = walk_item.stale ? 0 : state.demand[alloc];
+        else walk_item.demand = state.estimate[alloc] / 16;
+        credit_lookup(p, alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
+        walk_item.eligible = state.eligible(onu, frame_count);
+        walk_item.mgmt_req = state.live[onu].mgmt_req;
+        walk_item.charge = tables.overhead(onu) +
+            (walk_item.mgmt_req ? longint'(tables.cfg.mgmt_words) : 0);
+        item.solver.walk.push_back(walk_item);
+      end
+    end
+
+    // Capacity and slots
+    item.solver.free_capacity = free_capacity(tables, frame_count, item.serial_open,
+                                              item.ranging_taken, window_count, split_points);
+    discovery_windows = int'(item.serial_open) + int'(item.ranging_taken);
+    assured_allocs = 0;
+    foreach (tables.sla[a]) begin
+      if (tables.sla[a].enable && tables.sla[a].assured_rate != 0) assured_allocs++;
+    end
+    extra = longint'(GRANTS_PER_LIST) - window_count - split_points - discovery_windows -
+            assured_allocs - tables.cfg.poll_slots;
+    item.solver.extra_slots = (extra > 0) ? int'(extra) : 0;
+    item.solver.run();
+
+    // Decisions take effect whatever happens to the solve
+    foreach (item.solver.entry[i]) begin
+      gdb_ref_work_t work;
+      work = item.solver.entry[i];
+      if (work.unlink) begin
+        state.unlink(work.alloc);
+        state.demand[work.alloc] = 0;
+      end
+      if (work.clear) begin
+        state.demand[work.alloc]   = 0;
+        state.inflight[work.alloc] = 0;
+      end
+      if (work.stale) state.demand[work.alloc] = 0;
+    end
+
+    // Placement
+    item.place = new(frame_words);
+    item.place.tables = tables;
+    item.place.live = new[onus];
+    item.place.eligible = new[onus];
+    item.place.hint_words = new[allocs];
+    foreach (state.live[o]) begin
+      item.place.live[o] = state.live[o];
+      item.place.eligible[o] = state.eligible(o, frame_count);
+    end
+    foreach (state.hint_latched[a]) item.place.hint_words[a] = state.hint_latched[a];
+    item.place.frame_count = frame_count;
+    item.place.serial_open = item.serial_open;
+    item.place.ranging_open = item.ranging_taken;
+    item.place.ranging_onu = item.ranging_onu;
+    item.place.records = item.solver.records;
+    item.place.run();
+    if (item.place.truncated)
+      warn($sformatf("port %0d frame %0d placement truncated", p, frame_count));
+    if (item.place.overflow) warn($sformatf("port %0d frame %0d list overflow", p, frame_count));
+
+    item.view = complete_view(item);
+    item.complete_list = new();
+    item.complete_list.port = p;
+    item.complete_list.frame_count = frame_count;
+    item.complete_list.fallback = 0;
+    item.complete_list.view = item.view;
+    foreach (item.place.entries[i]) begin
+      if (!item.place.entries[i].placeholder) begin
+        item.complete_list.grants.push_back(item.place.entries[i].grant);
+      end
+    end
+
+    build[p] = item;
+    state.frozen = 1;
+    if (trace_solves) $display("gdb_ref_model: %s", solve_summary(item));
+  endfunction
+
+  function string solve_summary(gdb_ref_build item);
+    gdb_ref_solve solver;
+    string        text;
+    solver = item.solver;
+    text = $sformatf({"port %0d frame %0d: walk %0d, F %0d, X %0d, G %0d, C %0d, P %0d, K %0d,",
+                      " Dn %0d/%0d, Db %0d/%0d, stages %0d %0d %0d, Q %0d, b* %0d, L %0d, R0 %0d,",
+                      " records %0d, entries %0d"}, item.port, item.frame_count,
+                     solver.walk.size(), solver.free_capacity, solver.extra_slots,
+                     solver.guaranteed, solver.sharing_charge, solver.pool, solver.catch_up,
+                     solver.demand_na, solver.weight_na, solver.demand_be, solver.weight_be,
+                     solver.catch_up_whole, solver.tier_stage[TIER_NON_ASSURED],
+                     solver.tier_stage[TIER_BEST_EFFORT], solver.level_pool,
+                     solver.level_bucket, solver.level, solver.leftover, solver.records.size(),
+                     item.place.entries.size());
+    if (verbose) begin
+      foreach (solver.entry[i]) begin
+        gdb_ref_work_t work;
+        work = solver.entry[i];
+        text = {text, $sformatf({"\n  alloc %0d onu %0d d %0d a %0d c %0d x %0d w %0d pg %0d",
+                                 " s %0d f %0d gf %0d%s%s"}, work.alloc, work.onu, work.d,
+                                work.a, work.c, work.x, work.w, work.pg, work.s, work.f,
+                                work.gf, work.work ? "" : " (no entry)",
+                                work.left_out ? " left out" : "")};
+      end
+    end
+    return text;
+  endfunction
+
+  function gdb_ref_view complete_view(gdb_ref_build item);
+    gdb_ref_view view;
+    view = new(allocs, onus);
+    view.port = item.port;
+    view.frame_count = item.frame_count;
+    view.tables = item.tables;
+    view.eqd_max = item.tables.cfg.eqd_max;
+    foreach (view.live[o]) begin
+      view.live[o] = item.place.live[o];
+      view.onu_eligible[o] = item.place.eligible[o];
+    end
+    foreach (item.tables.window[w]) begin
+      window_entry_t window;
+      longint        room;
+      window = item.tables.window[w];
+      if (!window.enable || window.kind != WINDOW_LC) continue;
+      room = longint'(window.size) - item.tables.overhead(window.onu);
+      if (room < 0) room = 0;
+      if (item.place.hint_words[window.alloc] < room) room = item.place.hint_words[window.alloc];
+      view.lc_words[window.alloc] = int'(room);
+    end
+    foreach (item.solver.walk[i]) begin
+      gdb_ref_walk_t walk_item;
+      walk_item = item.solver.walk[i];
+      if (item.solver.entry[i].skip) continue;
+      if (walk_item.sla.assured_rate != 0 &&
+          walk_item.sla.assured_depth >= walk_item.sla.assured_rate &&
+          walk_item.eligible && item.solver.entry[i].d >= walk_item.sla.assured_rate) begin
+        view.backlogged[walk_item.alloc]  = 1;
+        view.assured_due[walk_item.alloc] = walk_item.sla.assured_rate;
+      end
+    end
+    view.serial_open = item.serial_open;
+    view.ranging_onu = item.ranging_taken ? int'(item.ranging_onu) : -1;
+    return view;
+  endfunction
+
+  // ===========================================================================
+  // Deadline and publication
+  // ===========================================================================
+
+  function void on_deadline(int p, longint t);
+    gdb_ref_build item;
+    int unsigned  frame_count;
+    frame_count = (port[p].count + 1) & COUNT_MASK;
+    item = build[p];
+    if (item == null || item.resolved || item.deadline_seen ||
+        item.frame_count != frame_count) begin
+      // No build of this frame, so the deadline can only publish a fallback
+      if (item != null && !item.resolved) infer_publication(p);
+      item = new();
+      item.port = p;
+      item.frame_count = frame_count;
+      item.has_solve = 0;
+      build[p] = item;
+    end
+    item.deadline_seen = 1;
+    item.fallback_list = fallback_list(p, frame_count);
+    if (auto_publish || !item.has_solve) begin
+      resolve(p, !item.has_solve);
+    end
+  endfunction
+
+  function gdb_ref_list fallback_list(int p, int unsigned frame_count);
+    gdb_ref_list list;
+    gdb_ref_view view;
+    gdb_ref_port state;
+    state = port[p];
+    list = new();
+    list.port = p;
+    list.frame_count = frame_count;
+    list.fallback = 1;
+    view = new(allocs, onus);
+    view.port = p;
+    view.frame_count = frame_count;
+    view.tables = good_valid[p] ? good_tables[p] : state.tables;
+    view.eqd_max = state.tables.cfg.eqd_max;
+    view.ranging_onu = -1;
+    foreach (view.live[o]) begin
+      view.live[o] = state.live[o];
+      view.onu_eligible[o] = state.eligible(o, frame_count);
+    end
+    list.view = view;
+    if (!good_valid[p]) return list;
+
+    for (int i = 0; i < good_entries[p].size(); i++) begin
+      list_entry_t entry;
+      grant_t      grant;
+      entry = good_entries[p][i];
+      grant = entry.grant;
+      if (grant.kind != GRANT_WINDOW) continue;
+      if (view.tables.window[entry.window].kind == WINDOW_LC) begin
+        view.lc_words[grant.alloc] = grant.size;
+      end
+      if ((frame_count & ((1 << entry.period_log2) - 1)) != entry.phase) continue;
+      if (!view.onu_eligible[grant.onu] || grant.size == 0) continue;
+      grant.start = START_W'(longint'(entry.rx_position) + longint'(view.eqd_max) -
+                             longint'(state.live[grant.onu].eqd));
+      grant.frame_tag = TAG_W'(frame_count);
+      grant.fallback = 1;
+      list.grants.push_back(grant);
+    end
+    return list;
+  endfunction
+
+  // The first grant word of a published list shows whether it is a fallback
+  function void list_started(int p, bit fallback, longint unsigned cycle);
+    if (build[p] == null || build[p].resolved || !build[p].deadline_seen) begin
+      warn($sformatf("port %0d list started with no publication pending", p));
+      return;
+    end
+    if (!fallback && !build[p].has_solve) begin
+      warn($sformatf("port %0d complete list started without a solve", p));
+      return;
+    end
+    resolve(p, fallback);
+  endfunction
+
+  // Called at the next cutoff when the environment did not say
+  function void infer_publication(int p);
+    gdb_ref_build item;
+    item = build[p];
+    if (!item.deadline_seen) begin
+      warn($sformatf("port %0d solve of frame %0d had no deadline, dropped", p, item.frame_count));
+      item.resolved = 1;
+      release_freeze(p);
+      return;
+    end
+    if (item.has_solve && item.complete_list.grants.size() != 0) begin
+      warn($sformatf(
+           "port %0d frame %0d list never started, taken as a fallback", p, item.frame_count));
+      resolve(p, 1);
+    end else begin
+      resolve(p, !item.has_solve);
+    end
+  endfunction
+
+  function void resolve(int p, bit fallback);
+    gdb_ref_build item;
+    gdb_ref_port  state;
+    item = build[p];
+    state = port[p];
+    item.resolved = 1;
+    if (!fallback) begin
+      writeback(p, item);
+      good_entries[p] = item.place.entries;
+      good_valid[p]   = 1;
+      good_tables[p]  = item.tables;
+      if (item.complete_list.grants.size() != 0) ready.push_back(item.complete_list);
+    end else begin
+      if (item.fallback_list.grants.size() != 0) ready.push_back(item.fallback_list);
+      note($sformatf("port %0d frame %0d fallback", p, item.frame_count));
+    end
+    release_freeze(p);
+  endfunction
+
+  function void writeback(int p, gdb_ref_build item);
+    gdb_ref_port state;
+    writeback_t  words [$];
+    debit_t      debits[$];
+    state = port[p];
+    item.solver.writeback(words, debits);
+
+    foreach (words[i]) begin
+      int unsigned alloc;
+      alloc = words[i].alloc;
+      state.demand[alloc] = (state.demand[alloc] > words[i].words) ?
+                            state.demand[alloc] - words[i].words : 0;
+      state.inflight[alloc] = words[i].words;
+      state.inflight_tag[alloc] = words[i].tag;
+      if (words[i].poll_done) state.poll_mark[alloc] = 0;
+    end
+    foreach (debits[i]) begin
+      int unsigned alloc;
+      alloc = debits[i].alloc;
+      if (!state.credit_used[alloc]) continue;
+      state.assured_tokens[alloc] = (state.assured_tokens[alloc] > debits[i].assured_words) ?
+                                    state.assured_tokens[alloc] - debits[i].assured_words : 0;
+      state.peak_tokens[alloc] = (state.peak_tokens[alloc] > debits[i].peak_words) ?
+                                 state.peak_tokens[alloc] - debits[i].peak_words : 0;
+    end
+
+    // Rotation
+    if (item.solver.left_out && state.linked[item.solver.left_out_alloc] &&
+        state.linked_onu[item.solver.left_out_alloc] == int'(item.solver.left_out_onu)) begin
+      state.rotate_to(item.solver.left_out_onu, item.solver.left_out_alloc);
+    end else begin
+      state.advance_head();
+    end
+
+    // A wake window ends the awake state
+    foreach (state.live[o]) begin
+      if (state.wake_window(o, item.frame_count) && !item.power_written.exists(o)) begin
+        state.live[o].awake = 0;
+      end
+    end
+
+    // Ranging starts with the publication
+    if (item.ranging_taken && state.ranging_queue.size() > 0) begin
+      state.ranging_onu = state.ranging_queue.pop_front();
+      state.ranging_active = 1;
+      state.ranging_frames = 0;
+      state.ranging_received = 0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Expected lists and queries
+  // ===========================================================================
+
+  function int lists_pending(int p);
+    int total;
+    total = 0;
+    foreach (ready[i]) if (ready[i].port == p) total++;
+    return total;
+  endfunction
+
+  function bit next_list(int p, output gdb_ref_list list);
+    foreach (ready[i]) begin
+      if (ready[i].port == p) begin
+        list = ready[i];
+        ready.delete(i);
+        return 1;
+      end
+    end
+    list = null;
+    return 0;
+  endfunction
+
+  function int unsigned superframe(int p);
+    return port[p].count;
+  endfunction
+
+  function bit eligible(int p, int onu, int unsigned frame_count);
+    return port[p].eligible(onu, frame_count);
+  endfunction
+
+  function longint demand(int p, int alloc);
+    return port[p].demand[alloc];
+  endfunction
+
+  function string dump_port(int p);
+    gdb_ref_port state;
+    string       text;
+    state = port[p];
+    text = $sformatf(
+        "port %0d count %0d position %0d sync %0d ring",
+        p,
+        state.count,
+        state.position,
+        state.in_sync
+    );
+    foreach (state.onu_ring[i]) begin
+      text = {text, $sformatf(" %0d:", state.onu_ring[i])};
+      for (int j = 0; j < state.alloc_ring[state.onu_ring[i]].size(); j++) begin
+        text = {text, $sformatf(" %0d", state.alloc_ring[state.onu_ring[i]][j])};
+      end
+    end
+    return text;
+  endfunction
+
+endclass

@@ -1,0 +1,263 @@
+// =============================================================================
+// gdb_ref_port.sv : state of one port in the reference model
+// =============================================================================
+
+class gdb_ref_port;
+
+  int unsigned     index;
+  int unsigned     allocs;
+  int unsigned     onus;
+
+  // Tables and ONU live state
+  gdb_ref_tables   tables;
+  gdb_ref_tables   pending;
+  longint unsigned pending_cycle;
+  onu_live_t       live                [];
+
+  // Frame timer
+  bit              in_sync;
+  int unsigned     position;
+  int unsigned     count;
+  int unsigned     misses;
+  bit              pulse;
+  bit              cutoff_in_frame;
+
+  // Occupancy
+  longint          demand              [];
+  int unsigned     stamp               [];
+  int unsigned     inflight            [];
+  int unsigned     inflight_tag        [];
+
+  // Active lists in walk order, head first
+  bit              linked              [];
+  int              linked_onu          [];
+  bit              poll_mark           [];
+  int              onu_ring            [$ ];
+  int              alloc_ring          []   [$];
+
+  // Credit
+  bit              credit_used         [];
+  int unsigned     credit_stamp        [];
+  longint          assured_tokens      [];
+  longint          peak_tokens         [];
+
+  // Estimate in sixteenths of a word, activation marks and the cycle from
+  // which each can be offered
+  longint          estimate            [];
+  bit              marked              [];
+  longint unsigned mark_ready          [];
+  longint unsigned usage_leave;
+  int unsigned     mark_count;
+
+  // Bits copied into the ingress and the monitor after a bank swap
+  int unsigned     copy_onu            [];
+  bit              copy_reporting      [];
+  bit              copy_monitored      [];
+  bit              lc_bit              [];
+
+  // Hints for the next cutoff, and those latched at the last one
+  bit              hint_stored         [];
+  int unsigned     hint_store          [];
+  int unsigned     hint_latched        [];
+  int unsigned     cutoffs;
+
+  // Discovery
+  int unsigned     discovery_count;
+  int unsigned     ranging_queue       [$ ];
+  bit              ranging_active;
+  int unsigned     ranging_onu;
+  int unsigned     ranging_frames;
+  bit              ranging_received;
+  bit              ranging_waiting;
+  int unsigned     ranging_delay;
+  bit              ranging_timeout_due;
+
+  // Freeze
+  bit              frozen;
+  gdb_ref_event_t  held                [$ ];
+
+  function new(int unsigned index, int unsigned allocs, int unsigned onus);
+    this.index = index;
+    this.allocs = allocs;
+    this.onus = onus;
+    live = new[onus];
+    demand = new[allocs];
+    stamp = new[allocs];
+    inflight = new[allocs];
+    inflight_tag = new[allocs];
+    linked = new[allocs];
+    linked_onu = new[allocs];
+    poll_mark = new[allocs];
+    alloc_ring = new[onus];
+    credit_used = new[allocs];
+    credit_stamp = new[allocs];
+    assured_tokens = new[allocs];
+    peak_tokens = new[allocs];
+    estimate = new[allocs];
+    marked = new[allocs];
+    mark_ready = new[allocs];
+    copy_onu = new[allocs];
+    copy_reporting = new[allocs];
+    copy_monitored = new[allocs];
+    lc_bit = new[allocs];
+    hint_stored = new[allocs];
+    hint_store = new[allocs];
+    hint_latched = new[allocs];
+    clear();
+  endfunction
+
+  function void clear();
+    tables = new(allocs, onus);
+    pending = null;
+    pending_cycle = 0;
+    in_sync = 0;
+    position = 0;
+    count = 0;
+    misses = 0;
+    pulse = 0;
+    cutoff_in_frame = 0;
+    foreach (live[o]) live[o] = '0;
+    foreach (demand[a]) begin
+      demand[a] = 0;
+      stamp[a] = 0;
+      inflight[a] = 0;
+      inflight_tag[a] = 0;
+      linked[a] = 0;
+      linked_onu[a] = 0;
+      poll_mark[a] = 0;
+      credit_used[a] = 0;
+      credit_stamp[a] = 0;
+      assured_tokens[a] = 0;
+      peak_tokens[a] = 0;
+      estimate[a] = 0;
+      marked[a] = 0;
+      mark_ready[a] = 0;
+      copy_onu[a] = 0;
+      copy_reporting[a] = 0;
+      copy_monitored[a] = 0;
+      lc_bit[a] = 0;
+      hint_stored[a] = 0;
+      hint_store[a] = 0;
+      hint_latched[a] = 0;
+    end
+    onu_ring.delete();
+    foreach (alloc_ring[o]) alloc_ring[o].delete();
+    usage_leave = 0;
+    mark_count = 0;
+    cutoffs = 0;
+    discovery_count = 0;
+    ranging_queue.delete();
+    ranging_active = 0;
+    ranging_onu = 0;
+    ranging_frames = 0;
+    ranging_received = 0;
+    ranging_waiting = 0;
+    ranging_delay = 0;
+    ranging_timeout_due = 0;
+    frozen = 0;
+    held.delete();
+  endfunction
+
+  // ===========================================================================
+  // Configuration copy
+  // ===========================================================================
+
+  function void copy_entry(int unsigned alloc);
+    copy_onu[alloc] = tables.sla[alloc].onu;
+    copy_reporting[alloc] = tables.sla[alloc].reporting;
+    copy_monitored[alloc] = tables.sla[alloc].enable && !tables.sla[alloc].reporting;
+  endfunction
+
+  function void copy_window(int unsigned index);
+    if (index < tables.window.size() && tables.window[index].enable &&
+        tables.window[index].kind == WINDOW_LC) begin
+      lc_bit[tables.window[index].alloc] = 1;
+    end
+  endfunction
+
+  function void copy_all();
+    foreach (lc_bit[a]) lc_bit[a] = 0;
+    foreach (copy_onu[a]) copy_entry(a);
+    foreach (tables.window[w]) copy_window(w);
+  endfunction
+
+  // ===========================================================================
+  // Active lists
+  // ===========================================================================
+
+  // Both levels insert at the tail
+  function void link(int unsigned alloc, bit mark);
+    int unsigned onu;
+    if (linked[alloc]) return;
+    onu = copy_onu[alloc];
+    linked[alloc] = 1;
+    linked_onu[alloc] = onu;
+    poll_mark[alloc] = mark;
+    if (alloc_ring[onu].size() == 0) onu_ring.push_back(onu);
+    alloc_ring[onu].push_back(alloc);
+  endfunction
+
+  function void unlink(int unsigned alloc);
+    int unsigned onu;
+    if (!linked[alloc]) return;
+    onu = linked_onu[alloc];
+    for (int i = 0; i < alloc_ring[onu].size(); i++) begin
+      if (alloc_ring[onu][i] == alloc) begin
+        alloc_ring[onu].delete(i);
+        break;
+      end
+    end
+    linked[alloc] = 0;
+    poll_mark[alloc] = 0;
+    if (alloc_ring[onu].size() == 0) begin
+      foreach (onu_ring[i]) begin
+        if (onu_ring[i] == onu) begin
+          onu_ring.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // The circular order never changes, only the head moves
+  function void rotate_to(int unsigned onu, int unsigned alloc);
+    int guard;
+    guard = 0;
+    while (onu_ring.size() > 0 && onu_ring[0] != onu && guard < onus) begin
+      onu_ring.push_back(onu_ring.pop_front());
+      guard++;
+    end
+    guard = 0;
+    while (alloc_ring[onu].size() > 0 && alloc_ring[onu][0] != alloc && guard < allocs) begin
+      alloc_ring[onu].push_back(alloc_ring[onu].pop_front());
+      guard++;
+    end
+  endfunction
+
+  function void advance_head();
+    if (onu_ring.size() > 1) onu_ring.push_back(onu_ring.pop_front());
+  endfunction
+
+  // ===========================================================================
+  // Eligibility
+  // ===========================================================================
+
+  function bit eligible(int unsigned onu, int unsigned frame_count);
+    onu_entry_t entry;
+    onu_live_t  state;
+    bit         wake;
+    entry = tables.onu[onu];
+    state = live[onu];
+    if (!entry.enable || !state.ranged || state.power == POWER_OFF) return 0;
+    wake = (entry.wake_log2 <= 16) &&
+           ((frame_count & ((1 << entry.wake_log2) - 1)) == entry.wake_phase);
+    return state.power == POWER_ACTIVE || state.awake || wake;
+  endfunction
+
+  function bit wake_window(int unsigned onu, int unsigned frame_count);
+    onu_entry_t entry;
+    entry = tables.onu[onu];
+    return (frame_count & ((1 << entry.wake_log2) - 1)) == entry.wake_phase;
+  endfunction
+
+endclass
