@@ -528,3 +528,18 @@ without a grant (h = 13) has room 30, and entry 80 of ONU 8 without a grant
 nothing. With R0 = 20 instead, entry 50 gets 8 (R = 12), ONU 6 is passed
 over because ``12 - 13 < 4``, and ONU 8 is charged and entry 80 gets
 f = 6.
+
+8.13 Assured service
+--------------------
+
+An allocation with a non-zero ``assured_rate`` is backlogged in frame n
+when, at the cutoff that schedules frame n, it is enabled, its ONU is
+eligible in frame n, its demand d is at least ``assured_rate`` and its
+refilled assured tokens are at least ``assured_rate``. A backlogged
+allocation receives its assured grant ``a = assured_rate`` in frame n,
+because the commit guarantees that the guaranteed load fits the free
+capacity of every frame (section 6.6). Over any 8 frames in which it is
+backlogged and the port's list is published complete, it therefore
+receives at least ``8 * assured_rate`` words. Note that the commit does
+not check ``assured_depth >= assured_rate``, and an allocation whose depth
+is below its rate is never backlogged.
