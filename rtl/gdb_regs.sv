@@ -82,18 +82,27 @@ module gdb_regs
     output logic [ALLOC_W-1:0] o_lc_copy_alloc,
 
     // Active table reads: SLA data two cycles later, ONU and window one
-    input  logic                                                   i_sla_read_valid,
-    input  logic                   [     PORT_W-1:0]               i_sla_read_port,
-    input  logic                   [    ALLOC_W-1:0]               i_sla_read_alloc,
-    output gdb_pkg::sla_entry_t                                    o_sla_read_data,
-    input  logic                   [TABLE_READS-1:0]               i_onu_read_valid,
-    input  logic                   [TABLE_READS-1:0][  PORT_W-1:0] i_onu_read_port,
-    input  logic                   [TABLE_READS-1:0][   ONU_W-1:0] i_onu_read_index,
-    output gdb_pkg::onu_entry_t    [TABLE_READS-1:0]               o_onu_read_data,
-    input  logic                   [TABLE_READS-1:0]               i_window_read_valid,
-    input  logic                   [TABLE_READS-1:0][  PORT_W-1:0] i_window_read_port,
-    input  logic                   [TABLE_READS-1:0][WINDOW_W-1:0] i_window_read_index,
-    output gdb_pkg::window_entry_t [TABLE_READS-1:0]               o_window_read_data,
+    input  logic                                                 i_sla_read_valid,
+    input  logic                   [     PORT_W-1:0]             i_sla_read_port,
+    input  logic                   [    ALLOC_W-1:0]             i_sla_read_alloc,
+    output gdb_pkg::sla_entry_t                                  o_sla_read_data,
+    input  logic                   [TABLE_READS-1:0]             i_onu_read_valid,
+    input  logic                   [TABLE_READS-1:0][PORT_W-1:0] i_onu_read_port,
+    input  logic                   [TABLE_READS-1:0][ ONU_W-1:0] i_onu_read_index,
+    output gdb_pkg::onu_entry_t    [TABLE_READS-1:0]             o_onu_read_data,
+    input  logic                                                 i_window_read_valid,
+    input  logic                   [     PORT_W-1:0]             i_window_read_port,
+    input  logic                   [   WINDOW_W-1:0]             i_window_read_index,
+    output gdb_pkg::window_entry_t                               o_window_read_data,
+
+    // Solver window scans and grant output fallback reads, one of each per
+    // port, data one cycle later
+    input  logic                   [NUM_PORTS-1:0]               i_scan_read_valid,
+    input  logic                   [NUM_PORTS-1:0][WINDOW_W-1:0] i_scan_read_index,
+    output gdb_pkg::window_entry_t [NUM_PORTS-1:0]               o_scan_read_data,
+    input  logic                   [NUM_PORTS-1:0]               i_fallback_read_valid,
+    input  logic                   [NUM_PORTS-1:0][   ONU_W-1:0] i_fallback_read_onu,
+    output gdb_pkg::onu_entry_t    [NUM_PORTS-1:0]               o_fallback_read_entry,
 
     // ONU live state
     input  logic               [LIVE_READ_PORTS-1:0]             i_live_read_valid,
@@ -203,10 +212,12 @@ module gdb_regs
   // Datapath reads
   gdb_pkg::sla_entry_t [NUM_PORTS-1:0] sla_data;
   logic [NUM_PORTS-1:0][TABLE_READS-1:0][31:0] onu_data;
-  logic [NUM_PORTS-1:0][TABLE_READS-1:0][63:0] window_data;
+  logic [NUM_PORTS-1:0][63:0] window_data;
+  logic [NUM_PORTS-1:0][63:0] scan_data;
 
   // Power coordinator reads
   logic power_read;
+  logic power_fallback_meet;
   logic [NUM_PORTS-1:0][31:0] power_onu_data;
   logic [LIVE_READ_PORTS:0] live_read_valid;
   logic [LIVE_READ_PORTS:0][PORT_W-1:0] live_read_port;
@@ -288,22 +299,19 @@ module gdb_regs
   // ===========================================================================
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic                                   sla_read;
-    logic [TABLE_READS-1:0]                 onu_read;
-    logic [TABLE_READS-1:0][   T_ONU_W-1:0] onu_index;
-    logic [TABLE_READS-1:0]                 window_read;
-    logic [TABLE_READS-1:0][T_WINDOW_W-1:0] window_index;
-    logic                                   walk_here;
+    logic                                sla_read;
+    logic [TABLE_READS-1:0]              onu_read;
+    logic [TABLE_READS-1:0][T_ONU_W-1:0] onu_index;
+    logic                                window_read;
+    logic                                walk_here;
 
     assign sla_read  = i_sla_read_valid && (32'(i_sla_read_port) == port);
     assign walk_here = walking[port];
     for (genvar read = 0; read < TABLE_READS; read++) begin : g_read
-      assign onu_read[read] = i_onu_read_valid[read] && (32'(i_onu_read_port[read]) == port);
+      assign onu_read[read]  = i_onu_read_valid[read] && (32'(i_onu_read_port[read]) == port);
       assign onu_index[read] = T_ONU_W'(i_onu_read_index[read]);
-      assign window_read[read]  = i_window_read_valid[read] &&
-                                  (32'(i_window_read_port[read]) == port);
-      assign window_index[read] = T_WINDOW_W'(i_window_read_index[read]);
     end
+    assign window_read = i_window_read_valid && (32'(i_window_read_port) == port);
 
     gdb_regs_config #(
         .ALLOCS_PER_PORT  (ALLOCS_PER_PORT),
@@ -380,10 +388,15 @@ module gdb_regs
         .i_onu_index         (onu_index),
         .o_onu_data          (onu_data[port]),
         .i_window_read       (window_read),
-        .i_window_index      (window_index),
+        .i_window_index      (T_WINDOW_W'(i_window_read_index)),
         .o_window_data       (window_data[port]),
+        .i_scan_read         (i_scan_read_valid[port]),
+        .i_scan_index        (T_WINDOW_W'(i_scan_read_index[port])),
+        .o_scan_data         (scan_data[port]),
         .i_power_read        (power_read && (32'(i_power_read_port) == port)),
         .i_power_index       (T_ONU_W'(i_power_read_onu)),
+        .i_fallback_read     (i_fallback_read_valid[port]),
+        .i_fallback_index    (T_ONU_W'(i_fallback_read_onu[port])),
         .o_power_data        (power_onu_data[port])
     );
   end
@@ -628,33 +641,45 @@ module gdb_regs
       .NUM_PORTS  (NUM_PORTS),
       .TABLE_READS(TABLE_READS)
   ) u_reads (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_sla_read   (i_sla_read_valid),
-      .i_sla_port   (i_sla_read_port),
-      .i_onu_read   (i_onu_read_valid),
-      .i_onu_port   (i_onu_read_port),
-      .i_window_read(i_window_read_valid),
-      .i_window_port(i_window_read_port),
-      .i_power_read (power_read),
-      .i_power_port (i_power_read_port),
-      .i_sla_data   (sla_data),
-      .i_onu_data   (onu_data),
-      .i_window_data(window_data),
-      .i_power_data (power_onu_data),
-      .o_sla_data   (o_sla_read_data),
-      .o_onu_data   (o_onu_read_data),
-      .o_window_data(o_window_read_data),
-      .o_power_data (o_power_read_entry)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sla_read     (i_sla_read_valid),
+      .i_sla_port     (i_sla_read_port),
+      .i_onu_read     (i_onu_read_valid),
+      .i_onu_port     (i_onu_read_port),
+      .i_window_read  (i_window_read_valid),
+      .i_window_port  (i_window_read_port),
+      .i_power_read   (power_read),
+      .i_power_port   (i_power_read_port),
+      .i_sla_data     (sla_data),
+      .i_onu_data     (onu_data),
+      .i_window_data  (window_data),
+      .i_scan_data    (scan_data),
+      .i_power_data   (power_onu_data),
+      .o_sla_data     (o_sla_read_data),
+      .o_onu_data     (o_onu_read_data),
+      .o_window_data  (o_window_read_data),
+      .o_scan_data    (o_scan_read_data),
+      .o_power_data   (o_power_read_entry),
+      .o_fallback_data(o_fallback_read_entry)
   );
 
   // ===========================================================================
   // Power coordinator reads and activity
   // ===========================================================================
 
-  // The wake sweep has its own ONU table copy and live read port, so every
-  // read is taken in its cycle once the initialization sweep has ended.
-  assign o_power_read_ready = !sweeping_r;
+  // The wake sweep shares its ONU copy with the fallback reads, which cannot
+  // wait. A sweep read waits in a cycle in which the fallback of its port reads.
+  always_comb begin
+    power_fallback_meet = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_fallback_read_valid[port] && (32'(i_power_read_port) == port)) begin
+        power_fallback_meet = 1'b1;
+      end
+    end
+  end
+
+  assign o_power_read_ready = !sweeping_r && !power_fallback_meet;
   assign power_read = i_power_read_valid && o_power_read_ready;
 
   // Live reads, the power coordinator's last
@@ -691,7 +716,8 @@ module gdb_regs
 
   a_no_reads_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweeping_r |-> !i_sla_read_valid && !(|i_onu_read_valid) && !(|i_window_read_valid))
+      sweeping_r |-> !i_sla_read_valid && !(|i_onu_read_valid) && !i_window_read_valid &&
+                     !(|i_scan_read_valid) && !(|i_fallback_read_valid))
   else $error("gdb_regs: table read during the initialization sweep");
 
   a_no_write_in_walk :
@@ -702,8 +728,9 @@ module gdb_regs
   // that met a sleeping group before the RAM wrapper fails.
   a_active_tables_awake :
   assert property (@(posedge i_clk) i_rst_n && (sweeping_r || o_commit_active ||
-                   i_sla_read_valid || (|i_onu_read_valid) || (|i_window_read_valid) ||
-                   power_read) |-> !i_active_tables_sleep)
+                   i_sla_read_valid || (|i_onu_read_valid) || i_window_read_valid ||
+                   (|i_scan_read_valid) || (|i_fallback_read_valid) || power_read)
+                   |-> !i_active_tables_sleep)
   else $error("gdb_regs: active table access while the active tables sleep");
 
   a_shadow_tables_awake :

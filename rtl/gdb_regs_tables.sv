@@ -15,7 +15,8 @@ module gdb_regs_tables
     localparam int unsigned SLA_COLUMNS      = gdb_pkg::SLA_COLUMNS,
     localparam int unsigned CE_W             = 16,
     localparam int unsigned READ_PORTS       = 2,
-    localparam int unsigned ONU_COPIES       = READ_PORTS + 1
+    localparam int unsigned ONU_COPIES       = READ_PORTS + 1,
+    localparam int unsigned WINDOW_COPIES    = 2
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -67,70 +68,78 @@ module gdb_regs_tables
     output logic [gdb_pkg::ALLOC_W-1:0] o_lc_copy_alloc,
 
     // Datapath reads of the active bank, data one cycle later
-    input  logic                                               i_sla_read,
-    input  logic                [   ALLOC_W-1:0]               i_sla_alloc,
-    output gdb_pkg::sla_entry_t                                o_sla_data,
-    input  logic                [READ_PORTS-1:0]               i_onu_read,
-    input  logic                [READ_PORTS-1:0][   ONU_W-1:0] i_onu_index,
-    output logic                [READ_PORTS-1:0][        31:0] o_onu_data,
-    input  logic                [READ_PORTS-1:0]               i_window_read,
-    input  logic                [READ_PORTS-1:0][WINDOW_W-1:0] i_window_index,
-    output logic                [READ_PORTS-1:0][        63:0] o_window_data,
+    input  logic                                            i_sla_read,
+    input  logic                [   ALLOC_W-1:0]            i_sla_alloc,
+    output gdb_pkg::sla_entry_t                             o_sla_data,
+    input  logic                [READ_PORTS-1:0]            i_onu_read,
+    input  logic                [READ_PORTS-1:0][ONU_W-1:0] i_onu_index,
+    output logic                [READ_PORTS-1:0][     31:0] o_onu_data,
+    input  logic                                            i_window_read,
+    input  logic                [  WINDOW_W-1:0]            i_window_index,
+    output logic                [          63:0]            o_window_data,
+    input  logic                                            i_scan_read,
+    input  logic                [  WINDOW_W-1:0]            i_scan_index,
+    output logic                [          63:0]            o_scan_data,
 
-    // Power coordinator read of the active ONU table, data one cycle later
+    // Wake sweep and fallback reads of the active ONU table, data one cycle
+    // later. They share one copy and never read in the same cycle.
     input  logic             i_power_read,
     input  logic [ONU_W-1:0] i_power_index,
+    input  logic             i_fallback_read,
+    input  logic [ONU_W-1:0] i_fallback_index,
     output logic [     31:0] o_power_data
 );
 
   localparam int unsigned BANKS = 2;
 
   // RAM data outputs
-  logic [          31:0]            sla_rdata                   [BANKS] [SLA_COLUMNS];
-  logic [      CE_W-1:0]            ce_rdata                    [BANKS];
-  logic [          31:0]            onu_rdata                   [BANKS] [ ONU_COPIES];
-  logic [          31:0]            window_rdata                [BANKS] [ READ_PORTS] [2];
+  logic [             31:0]               sla_rdata                   [BANKS] [  SLA_COLUMNS];
+  logic [         CE_W-1:0]               ce_rdata                    [BANKS];
+  logic [             31:0]               onu_rdata                   [BANKS] [   ONU_COPIES];
+  logic [             31:0]               window_rdata                [BANKS] [WINDOW_COPIES] [2];
 
   // Bank state
-  logic                             bank_r;
-  logic                             sla_bank_r;
-  logic [ONU_COPIES-1:0]            onu_bank_r;
-  logic [READ_PORTS-1:0]            window_bank_r;
-  logic                             host_bank_r;
+  logic                                   bank_r;
+  logic                                   sla_bank_r;
+  logic [   ONU_COPIES-1:0]               onu_bank_r;
+  logic [WINDOW_COPIES-1:0]               window_bank_r;
+  logic                                   host_bank_r;
 
   // Copy
-  logic                             copy_sla_pending_r;
-  logic                             copy_onu_pending_r;
-  logic                             copy_window_pending_r;
-  logic [   ALLOC_W-1:0]            copy_sla_address_r;
-  logic [     ONU_W-1:0]            copy_onu_address_r;
-  logic [  WINDOW_W-1:0]            copy_window_address_r;
-  logic                             copy_sla_write_r;
-  logic                             copy_onu_write_r;
-  logic                             copy_window_write_r;
-  logic [   ALLOC_W-1:0]            copy_sla_write_address_r;
-  logic [     ONU_W-1:0]            copy_onu_write_address_r;
-  logic [  WINDOW_W-1:0]            copy_window_write_address_r;
-  logic                             copy_sla_read;
-  logic                             copy_onu_read;
-  logic                             copy_window_read;
-  logic                             copy_queued_r;
-  logic                             copy_running;
-  logic                             copy_busy;
-  logic                             copy_busy_r;
+  logic                                   copy_sla_pending_r;
+  logic                                   copy_onu_pending_r;
+  logic                                   copy_window_pending_r;
+  logic [      ALLOC_W-1:0]               copy_sla_address_r;
+  logic [        ONU_W-1:0]               copy_onu_address_r;
+  logic [     WINDOW_W-1:0]               copy_window_address_r;
+  logic                                   copy_sla_write_r;
+  logic                                   copy_onu_write_r;
+  logic                                   copy_window_write_r;
+  logic [      ALLOC_W-1:0]               copy_sla_write_address_r;
+  logic [        ONU_W-1:0]               copy_onu_write_address_r;
+  logic [     WINDOW_W-1:0]               copy_window_write_address_r;
+  logic                                   copy_sla_read;
+  logic                                   copy_onu_read;
+  logic                                   copy_window_read;
+  logic                                   copy_queued_r;
+  logic                                   copy_running;
+  logic                                   copy_busy;
+  logic                                   copy_busy_r;
 
-  // ONU reads, the power coordinator's on the last copy
-  logic [ONU_COPIES-1:0]            onu_read;
-  logic [ONU_COPIES-1:0][ONU_W-1:0] onu_index;
+  // Reads of each ONU and window copy
+  logic [   ONU_COPIES-1:0]               onu_read;
+  logic [   ONU_COPIES-1:0][   ONU_W-1:0] onu_index;
+  logic [WINDOW_COPIES-1:0]               window_read;
+  logic [WINDOW_COPIES-1:0][WINDOW_W-1:0] window_index;
 
   // Host
-  logic                             host_table;
-  logic                             host_write;
-  logic                             host_read_issue;
-  logic                             host_read_pending_r;
-  logic                             host_refused;
-  logic [          31:0]            host_wdata;
-  logic [          31:0]            host_rdata;
+  logic                                   host_table;
+  logic                                   host_write;
+  logic                                   host_read_issue;
+  logic                                   host_read_pending_r;
+  logic                                   host_refused;
+  logic [             31:0]               host_wdata;
+  logic [             31:0]               host_rdata;
 
   // ===========================================================================
   // Bank select
@@ -146,8 +155,13 @@ module gdb_regs_tables
 
   assign o_active_bank = bank_r;
 
-  assign onu_read = {i_power_read, i_onu_read};
-  assign onu_index = {i_power_index, i_onu_index};
+  // ONU copies: solver, placer, then wake sweep and fallback
+  assign onu_read = {i_power_read || i_fallback_read, i_onu_read};
+  assign onu_index = {i_fallback_read ? i_fallback_index : i_power_index, i_onu_index};
+
+  // Window copies: placer, then the solver's scan
+  assign window_read = {i_scan_read, i_window_read};
+  assign window_index = {i_scan_index, i_window_index};
 
   // Each reader keeps the bank it read, so a read in the swap cycle returns
   // the old bank.
@@ -166,9 +180,9 @@ module gdb_regs_tables
           onu_bank_r[copy] <= bank_r;
         end
       end
-      for (int port = 0; port < READ_PORTS; port++) begin
-        if (i_window_read[port]) begin
-          window_bank_r[port] <= bank_r;
+      for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+        if (window_read[copy]) begin
+          window_bank_r[copy] <= bank_r;
         end
       end
       if (host_read_issue) begin
@@ -250,11 +264,11 @@ module gdb_regs_tables
   // Background copy of the new active bank into the new shadow bank
   // ===========================================================================
 
-  // Each table copies in cycles in which no datapath read uses read port 0
-  // of the port.
+  // Each table copies in cycles in which no datapath read uses copy 0 of
+  // the port.
   assign copy_sla_read = copy_sla_pending_r && !i_sla_read;
   assign copy_onu_read = copy_onu_pending_r && !i_onu_read[0];
-  assign copy_window_read = copy_window_pending_r && !i_window_read[0];
+  assign copy_window_read = copy_window_pending_r && !i_window_read;
   assign copy_running     = copy_sla_pending_r || copy_onu_pending_r || copy_window_pending_r ||
                             copy_sla_write_r || copy_onu_write_r || copy_window_write_r;
   assign copy_busy = copy_queued_r || copy_running;
@@ -490,7 +504,7 @@ module gdb_regs_tables
       );
     end
 
-    // ONU table, one copy per read port
+    // ONU table, one copy per reader
     for (genvar copy = 0; copy < ONU_COPIES; copy++) begin : g_onu
       logic             enable;
       logic             write;
@@ -545,8 +559,8 @@ module gdb_regs_tables
       );
     end
 
-    // Window table, one copy per read port, two word columns each
-    for (genvar copy = 0; copy < READ_PORTS; copy++) begin : g_window
+    // Window table, one copy per reader, two word columns each
+    for (genvar copy = 0; copy < WINDOW_COPIES; copy++) begin : g_window
       for (genvar column = 0; column < 2; column++) begin : g_column
         logic                enable;
         logic                write;
@@ -563,9 +577,9 @@ module gdb_regs_tables
             write   = 1'b1;
             address = WINDOW_W'(i_sweep_address);
           end else if (active) begin
-            if (i_window_read[copy]) begin
+            if (window_read[copy]) begin
               enable  = 1'b1;
-              address = i_window_index[copy];
+              address = window_index[copy];
             end else if ((copy == 0) && copy_window_read) begin
               enable  = 1'b1;
               address = copy_window_address_r;
@@ -620,10 +634,9 @@ module gdb_regs_tables
     o_power_data = onu_rdata[onu_bank_r[READ_PORTS]][READ_PORTS];
     for (int port = 0; port < READ_PORTS; port++) begin
       o_onu_data[port] = onu_rdata[onu_bank_r[port]][port];
-      o_window_data[port] = {
-        window_rdata[window_bank_r[port]][port][1], window_rdata[window_bank_r[port]][port][0]
-      };
     end
+    o_window_data = {window_rdata[window_bank_r[0]][0][1], window_rdata[window_bank_r[0]][0][0]};
+    o_scan_data   = {window_rdata[window_bank_r[1]][1][1], window_rdata[window_bank_r[1]][1][0]};
   end
 
   // The walk never spans a swap of its own port.
@@ -656,6 +669,10 @@ module gdb_regs_tables
   a_copy_start_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy_start |-> copy_queued_r)
   else $error("gdb_regs_tables: copy started without a swap");
+
+  a_one_read_on_power_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_power_read && i_fallback_read))
+  else $error("gdb_regs_tables: wake sweep and fallback read one ONU copy at once");
 
   a_host_write_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_write |-> !copy_busy)

@@ -75,7 +75,7 @@ module gdb_top
       ALLOCS_PER_PORT : 2 * GRANTS_PER_LIST;
   localparam int unsigned INIT_SWEEP_W = $clog2(INIT_SWEEP_CYCLES);
 
-  // Table read ports of the register unit
+  // Shared ONU read ports of the register unit
   localparam int unsigned TABLE_READS = 2;
   localparam int unsigned READ_SOLVER = 0;
   localparam int unsigned READ_PLACER = 1;
@@ -118,10 +118,7 @@ module gdb_top
   logic           [    TABLE_READS-1:0][           PORT_W-1:0] onu_read_port;
   logic           [    TABLE_READS-1:0][            ONU_W-1:0] onu_read_index;
   onu_entry_t     [    TABLE_READS-1:0]                        onu_read_data;
-  logic           [    TABLE_READS-1:0]                        window_read_valid;
-  logic           [    TABLE_READS-1:0][           PORT_W-1:0] window_read_port;
-  logic           [    TABLE_READS-1:0][         WINDOW_W-1:0] window_read_index;
-  window_entry_t  [    TABLE_READS-1:0]                        window_read_data;
+  window_entry_t                                               window_read_data;
   logic           [LIVE_READ_PORTS-1:0]                        live_read_valid;
   logic           [LIVE_READ_PORTS-1:0][           PORT_W-1:0] live_read_port;
   logic           [LIVE_READ_PORTS-1:0][            ONU_W-1:0] live_read_onu;
@@ -182,6 +179,9 @@ module gdb_top
   // Solver
   logic                                                        solver_active;
   logic           [              P-1:0][   WINDOW_INDEX_W-1:0] solver_window_index;
+  logic           [              P-1:0][         WINDOW_W-1:0] solver_scan_index;
+  logic           [              P-1:0][           SCAN_W-1:0] scan_left_r;
+  logic           [              P-1:0]                        scanning;
   window_entry_t  [              P-1:0]                        solver_window_entry;
   logic                                                        solver_onu_read;
   logic           [   PORT_INDEX_W-1:0]                        solver_onu_read_port;
@@ -460,10 +460,16 @@ module gdb_top
       .i_onu_read_port        (onu_read_port),
       .i_onu_read_index       (onu_read_index),
       .o_onu_read_data        (onu_read_data),
-      .i_window_read_valid    (window_read_valid),
-      .i_window_read_port     (window_read_port),
-      .i_window_read_index    (window_read_index),
+      .i_window_read_valid    (placer_window_read),
+      .i_window_read_port     (placer_window_port),
+      .i_window_read_index    (placer_window_index),
       .o_window_read_data     (window_read_data),
+      .i_scan_read_valid      (scanning),
+      .i_scan_read_index      (solver_scan_index),
+      .o_scan_read_data       (solver_window_entry),
+      .i_fallback_read_valid  (grant_onu_read),
+      .i_fallback_read_onu    (grant_onu_index),
+      .o_fallback_read_entry  (grant_onu_entry),
       .i_live_read_valid      (live_read_valid),
       .i_live_read_port       (live_read_port),
       .i_live_read_onu        (live_read_onu),
@@ -503,15 +509,10 @@ module gdb_top
   // Table read ports
   // ===========================================================================
 
-  // The register unit has two window and two ONU read ports for all ports.
-  // Window read 0 serves the placer. Window read 1 serves the solver's
-  // scans, which read one entry per cycle for WINDOWS_PER_PORT cycles from
-  // the cycle after a cutoff. Scans of two ports that overlap cannot both be
-  // served, and a_one_window_scan flags them.
-  logic [           P-1:0][SCAN_W-1:0] scan_left_r;
-  logic [           P-1:0]             scanning;
-  logic [PORT_INDEX_W-1:0]             scan_port;
-
+  // The solver gives a scan index but no read strobe. Its scan reads one
+  // window per cycle for WINDOWS_PER_PORT cycles from the cycle after the
+  // cutoff, and the count below marks those cycles. A cutoff that the solver
+  // drops still counts, which only adds reads that nobody takes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scan_left_r <= '0;
@@ -526,52 +527,18 @@ module gdb_top
     end
   end
 
-  always_comb begin
-    scan_port = '0;
-    for (int port = P - 1; port >= 0; port--) begin
-      scanning[port] = (scan_left_r[port] != '0);
-      if (scanning[port]) begin
-        scan_port = PORT_INDEX_W'(port);
-      end
-    end
+  for (genvar port = 0; port < P; port++) begin : g_scan
+    assign scanning[port] = (scan_left_r[port] != '0);
+    assign solver_scan_index[port] = WINDOW_W'(solver_window_index[port]);
   end
 
-  assign window_read_valid[0] = placer_window_read;
-  assign window_read_port[0]  = placer_window_port;
-  assign window_read_index[0] = placer_window_index;
-  assign window_read_valid[1] = |scanning;
-  assign window_read_port[1]  = PORT_W'(scan_port);
-  assign window_read_index[1] = WINDOW_W'(solver_window_index[scan_port]);
-
-  for (genvar port = 0; port < P; port++) begin : g_scan_entry
-    assign solver_window_entry[port] = window_read_data[1];
-  end
-
-  // ONU read 0 serves the solver. ONU read 1 serves the placer and the
-  // fallback reads of the grant output. These cannot wait, so a fallback
-  // read that meets another read gets the wrong entry, and a_one_onu_read
-  // flags it.
+  // Shared ONU reads, solver then placer
   assign onu_read_valid[0] = solver_onu_read;
   assign onu_read_port[0]  = PORT_W'(solver_onu_read_port);
   assign onu_read_index[0] = solver_onu_read_index;
-
-  always_comb begin
-    onu_read_valid[1] = placer_onu_read || (|grant_onu_read);
-    onu_read_port[1]  = placer_onu_port;
-    onu_read_index[1] = placer_onu_index;
-    if (!placer_onu_read) begin
-      for (int port = P - 1; port >= 0; port--) begin
-        if (grant_onu_read[port]) begin
-          onu_read_port[1]  = PORT_W'(port);
-          onu_read_index[1] = grant_onu_index[port];
-        end
-      end
-    end
-  end
-
-  for (genvar port = 0; port < P; port++) begin : g_grant_entry
-    assign grant_onu_entry[port] = onu_read_data[1];
-  end
+  assign onu_read_valid[1] = placer_onu_read;
+  assign onu_read_port[1]  = placer_onu_port;
+  assign onu_read_index[1] = placer_onu_index;
 
   // Live state reads, one per reader
   always_comb begin
@@ -813,7 +780,7 @@ module gdb_top
       .o_window_read      (placer_window_read),
       .o_window_read_port (placer_window_port),
       .o_window_read_index(placer_window_index),
-      .i_window_entry     (window_read_data[0]),
+      .i_window_entry     (window_read_data),
       .o_onu_read         (placer_onu_read),
       .o_onu_read_port    (placer_onu_port),
       .o_onu_read_index   (placer_onu_index),
@@ -1085,14 +1052,6 @@ module gdb_top
       (ingress_init_done == regs_init_done) && (credit_init_done == regs_init_done)
       && (supervisor_init_done == regs_init_done))
   else $error("gdb_top: initialization sweeps of different lengths");
-
-  a_one_window_scan :
-  assert property (@(posedge i_clk) i_rst_n && $onehot0($past(scanning)) |-> $onehot0(scanning))
-  else $error("gdb_top: window scans of two ports overlap on one read port");
-
-  a_one_onu_read :
-  assert property (@(posedge i_clk) i_rst_n |-> $onehot0({placer_onu_read, grant_onu_read}))
-  else $error("gdb_top: fallback ONU read meets another read on one read port");
 
   a_entitle_latency :
   assert property (@(posedge i_clk) i_rst_n && entitle_request && credit_init_done |->

@@ -331,7 +331,9 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_wake_write_onu``         in     [P-1:0][6:0]     ONU of the write
    ``i_wake_write_awake``       in     [P-1:0]          1 wake (doze and sleep only), 0 clear
    ``i_power_read_valid``       in     1                Wake sweep read of one ONU
-   ``o_power_read_ready``       out    1                Read taken, high in every cycle after the sweep
+   ``o_power_read_ready``       out    1                Read taken. Low during the initialization sweep
+                                                        and in a cycle in which the fallback of port
+                                                        ``i_power_read_port`` reads (section 6.9)
    ``i_power_read_port``        in     2                Port of the read
    ``i_power_read_onu``         in     7                ONU of the read
    ``o_power_read_entry``       out    ``onu_entry_t``  Active ONU entry, from the cycle after the read
@@ -344,12 +346,14 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_shadow_tables_sleep``    in     1                Sleep of the shadow table banks
    ===========================  =====  ===============  ====================================================
 
-The wake sweep read has an ONU table copy of its own in each bank and a
-live read port of its own, so it never waits for a datapath read and one
-ONU is read per cycle. Its data is valid in the cycle after the read and is
-held until the next read. A read in the swap cycle of its port returns the
-old bank, like the datapath reads (section 6.4). The live state returned is
-the one at the start of the read cycle, without a write of that cycle.
+The wake sweep reads ONU copy 2 of the active bank, which it shares with
+the fallback reads of the grant output, and has a live read port of its
+own (section 6.9). It never waits for a solver or placer read. A fallback
+read cannot wait, so a sweep read of port p is not taken in a cycle in
+which the fallback of p reads, and the sweep of p takes one cycle more for
+each such read. A read in the swap cycle of its port returns the old bank, like the
+datapath reads (section 6.4). The live state returned is the one at the
+start of the read cycle, without a write of that cycle.
 
 ``o_shadow_access`` is high in every cycle in which a host transfer is in
 its access phase before ``o_pready``, after the initialization sweep, and
@@ -377,11 +381,16 @@ that keeps the group awake.
    Commit walk               Shadow           Step walk                         ``o_commit_active``
    Background copy           Active, shadow   Step copy                         ``o_commit_active``
    SLA, ONU, window read     Active           The read cycle                    The reading unit's enable
+   Fallback ONU read         Active           The read cycle                    The grant output's enable
+   Window scan read          Active           ``i_scan_read_valid`` high        ``i_window_scan``
    Wake sweep read           Active           The read cycle                    The power coordinator's sweep
    ========================  ===============  ================================  ==============================
 
 The solver's window scan is the one read that the unit enables do not
-cover by themselves. The scan reads for ``WINDOWS_PER_PORT`` cycles from
-each cutoff, and a solve that is abandoned in that time can leave the
-solver disabled. The active tables must therefore also be awake while a
-window scan runs, or the scan must stop with an abandoned solve.
+cover. The solver scans the windows of port p for ``WINDOWS_PER_PORT``
+cycles from the cycle after each cutoff strobe of p, and the scan goes on
+when the solve is abandoned and the solver is disabled. The solver gives
+an index but no read strobe, so the top level counts these cycles from the
+cutoff strobe and drives ``i_scan_read_valid`` of p with the count. The OR
+of the scan reads of all ports is the power coordinator's
+``i_window_scan`` (section 14.4), which keeps the active tables awake.

@@ -8,10 +8,9 @@ shadow bank. A commit checks the port's shadow bank as a whole and, if it
 passes, makes it active at the port's next frame start. Each table bank is
 its own RAM instance, split into 32-bit columns, so host writes, the
 commit and datapath reads never contend for one RAM. The ONU table has
-three copies in each bank, one for each ONU read port and one for the
-power coordinator's wake sweep (section 5.8), and the window table has
-two, one for each window read port. A write goes to every copy. The
-settings and profiles of both banks are held in flops.
+three copies in each bank and the window table two, which serve the read
+ports of section 6.9. A write goes to every copy. The settings and
+profiles of both banks are held in flops.
 
 6.1 Table entries
 -----------------
@@ -170,8 +169,9 @@ The walk reads the 128 ONU entries, the 512 SLA entries and the 64 windows once 
 window list three times for the placement and once for each frame phase of
 check 20. It ends within 10,000 cycles of its start. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
-port, and the ONU and window tables in cycles in which their read port 0
-does not. Copies of different ports run one at a time (section 6.8), and
+port, the ONU table in cycles in which the solver's ONU read does not, and
+the window table in cycles in which the placer's window read does not
+(section 6.9). Copies of different ports run one at a time (section 6.8), and
 the timing of a copy is given there. The settings, the profiles, the
 per-allocation enable and assured bits and the count A of section 6.7 are
 moved in the swap cycle.
@@ -363,9 +363,8 @@ is then on the SLA stream in cycle ``s + 4 + a``, and window w, if it sends
 a word, is on the latency-critical stream in cycle ``s + 4 + w``. The last
 word leaves in cycle ``s + 515``, and the commit status reads done from
 cycle ``s + 516``. Each datapath read of the port's SLA table during the
-copy delays the SLA words that follow by one cycle, and each read of its
-window table on read port 0 delays the window words that follow in the
-same way. A copy ends with its last word, which is SLA entry 511 unless
+copy delays the SLA words that follow by one cycle, and each placer read
+of its window table delays the window words that follow in the same way. A copy ends with its last word, which is SLA entry 511 unless
 window reads have delayed the window words past it. Every word of a swap
 comes after the port's ``o_bank_swap`` pulse, so a receiver can clear the
 latency-critical bits of the port at the pulse.
@@ -385,3 +384,57 @@ No copy is sent after the initialization sweep. The sweep leaves every
 entry of both banks disabled, which is what the receivers hold after their
 own reset, and ``o_assured_allocs`` reads 0. A reset during a copy ends the
 streams, and the receivers are reset with the register unit.
+
+6.9 Active table reads
+----------------------
+
+The datapath reads the active bank through the read ports of the following
+table. A shared read port (count 1) takes one read per cycle, with a port
+number, and reads the RAM of that port. A per-port read port exists once
+for each port and reads only the RAM of its port. P is ``NUM_PORTS``, and
+the latency is given in cycles.
+
+.. table:: Active table read ports
+
+   =========================  =======  ==================  ======================  ========
+   Read port                  Count    Reader              RAM read                Latency
+   =========================  =======  ==================  ======================  ========
+   ``i_sla_read_*``           1        Credit engine       SLA columns             2
+   ``i_onu_read_*[0]``        1        Solver              ONU copy 0              1
+   ``i_onu_read_*[1]``        1        Placer              ONU copy 1              1
+   ``i_fallback_read_*[p]``   P        Grant output        ONU copy 2              1
+   ``i_power_read_*``         1        Wake sweep          ONU copy 2              1
+   ``i_window_read_*``        1        Placer              Window copy 0           1
+   ``i_scan_read_*[p]``       P        Solver window scan  Window copy 1           1
+   =========================  =======  ==================  ======================  ========
+
+The per-port read ports have the signals of the following table. The
+shared ports have the same signals with a port number, and the SLA port
+returns a whole ``sla_entry_t``.
+
+.. table:: Per-port read signals
+
+   ===========================  =====  ============================  ===========================================
+   Port                         Dir    Width                         Meaning
+   ===========================  =====  ============================  ===========================================
+   ``i_scan_read_valid``        in     [P-1:0]                       Window read of the solver's scan of the port
+   ``i_scan_read_index``        in     [P-1:0][5:0]                  Window of the read
+   ``o_scan_read_data``         out    [P-1:0] ``window_entry_t``    Entry of the read
+   ``i_fallback_read_valid``    in     [P-1:0]                       ONU read of the port's fallback
+   ``i_fallback_read_onu``      in     [P-1:0][6:0]                  ONU of the read
+   ``o_fallback_read_entry``    out    [P-1:0] ``onu_entry_t``       Entry of the read
+   ===========================  =====  ============================  ===========================================
+
+The data of a read is valid after the latency of its port and is held
+until the next read of the same RAM. A read in the swap cycle of its port returns
+the old bank (section 6.4). Every reader takes its data at the fixed
+latency and none of them waits, except the wake sweep.
+
+Reads of different RAMs never meet, so the solver's scans of all ports
+can run in the same cycles, beside the placer's reads. Two requests meet on
+one RAM in two cases. The background copy reads the SLA columns and copy 0
+of the ONU and window tables only in cycles in which the port's datapath
+read of that RAM is idle (section 6.4). The fallback and the wake sweep
+share ONU copy 2 of a port, and the fallback read is served. A wake sweep
+read of port p is not taken in a cycle in which the fallback of p reads
+(section 5.8).

@@ -365,12 +365,20 @@ module tb_regs;
   logic [PORT_W-1:0] sla_read_port;
   logic [ALLOC_W-1:0] sla_read_alloc;
   sla_entry_t sla_read_data;
-  logic [1:0] onu_read_valid, window_read_valid;
-  logic [1:0][PORT_W-1:0] onu_read_port, window_read_port;
+  logic [1:0] onu_read_valid;
+  logic [1:0][PORT_W-1:0] onu_read_port;
   logic [1:0][ONU_W-1:0] onu_read_index;
-  logic [1:0][WINDOW_W-1:0] window_read_index;
   onu_entry_t [1:0] onu_read_data;
-  window_entry_t [1:0] window_read_data;
+  logic window_read_valid;
+  logic [PORT_W-1:0] window_read_port;
+  logic [WINDOW_W-1:0] window_read_index;
+  window_entry_t window_read_data;
+  logic [P-1:0] scan_read_valid;
+  logic [P-1:0][WINDOW_W-1:0] scan_read_index;
+  window_entry_t [P-1:0] scan_read_data;
+  logic [P-1:0] fallback_read_valid;
+  logic [P-1:0][ONU_W-1:0] fallback_read_onu;
+  onu_entry_t [P-1:0] fallback_read_entry;
 
   logic [LIVE_READS-1:0] live_read_valid;
   logic [LIVE_READS-1:0][PORT_W-1:0] live_read_port;
@@ -459,6 +467,12 @@ module tb_regs;
       .i_window_read_port     (window_read_port),
       .i_window_read_index    (window_read_index),
       .o_window_read_data     (window_read_data),
+      .i_scan_read_valid      (scan_read_valid),
+      .i_scan_read_index      (scan_read_index),
+      .o_scan_read_data       (scan_read_data),
+      .i_fallback_read_valid  (fallback_read_valid),
+      .i_fallback_read_onu    (fallback_read_onu),
+      .o_fallback_read_entry  (fallback_read_entry),
       .i_live_read_valid      (live_read_valid),
       .i_live_read_port       (live_read_port),
       .i_live_read_onu        (live_read_onu),
@@ -595,8 +609,8 @@ module tb_regs;
   assign tb_sweeping = !rst_n || (sweep_left != 0);
 
   always_comb begin
-    readers_enabled = sla_read_valid || (|onu_read_valid) || (|window_read_valid) ||
-                      power_read_valid;
+    readers_enabled = sla_read_valid || (|onu_read_valid) || window_read_valid ||
+                      (|scan_read_valid) || (|fallback_read_valid) || power_read_valid;
     active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled);
     shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active);
   end
@@ -975,12 +989,12 @@ module tb_regs;
   endtask
 
   task automatic read_active_window(int port, int index, output window_entry_t data);
-    window_read_valid[0] = 1'b1;
-    window_read_port[0]  = PORT_W'(port);
-    window_read_index[0] = WINDOW_W'(index);
+    window_read_valid = 1'b1;
+    window_read_port  = PORT_W'(port);
+    window_read_index = WINDOW_W'(index);
     step();
-    window_read_valid[0] = 1'b0;
-    data                 = window_read_data[0];
+    window_read_valid = 1'b0;
+    data              = window_read_data;
   endtask
 
   task automatic read_active_sla(int port, int alloc, output sla_entry_t data);
@@ -1020,6 +1034,10 @@ module tb_regs;
     window_read_valid     = '0;
     window_read_port      = '0;
     window_read_index     = '0;
+    scan_read_valid       = '0;
+    scan_read_index       = '0;
+    fallback_read_valid   = '0;
+    fallback_read_onu     = '0;
     live_read_valid       = '0;
     live_read_port        = '0;
     live_read_onu         = '0;
@@ -1609,6 +1627,189 @@ module tb_regs;
     expect_equal(entry_errors, 0, "wake sweep entries around the swap");
   endtask
 
+  // Scan and fallback reads of every port beside the shared reads. The scans
+  // of the four ports overlap, and the fallback reads meet the wake sweep.
+  task automatic test_port_reads();
+    int scan_errors, window_errors, fallback_errors, onu_errors;
+    int power_errors, ready_errors, ready_lows, power_taken;
+    int scan_offset [P];
+    int scan_index  [P];
+    int fallback_onu[P];
+    int window_port, window_index;
+    int onu_port [2];
+    int onu_index[2];
+    int power_port, power_onu;
+    bit taken;
+    bit done;
+    bit swapped;
+    logic [63:0] old_window;
+    logic [31:0] old_onu;
+
+    do_reset(4);
+    for (int port = 0; port < P; port++) begin
+      for (int w = 0; w < WINDOWS_PER_PORT; w++) begin
+        set_window(port, w, 1'($urandom_range(0, 1)), $urandom_range(0, 65535), $urandom_range(
+                   0, 65535), $urandom_range(0, 511), $urandom_range(0, 1), $urandom_range(0, 7),
+                   $urandom_range(0, 127), $urandom_range(0, 127));
+      end
+      for (int o = 0; o < ONUS_PER_PORT; o++) begin
+        set_onu(port, o, 1'($urandom_range(0, 1)), $urandom_range(0, 3), $urandom_range(0, 15),
+                $urandom_range(0, 255));
+      end
+      commit_and_check(port, "tables of a disabled port for the per-port reads");
+    end
+
+    // Scans that start together, then staggered, then at random indices,
+    // beside placer reads of random ports
+    scan_errors   = 0;
+    window_errors = 0;
+    for (int round = 0; round < 3; round++) begin
+      for (int port = 0; port < P; port++) scan_offset[port] = (round == 0) ? 0 : 21 * port;
+      for (int t = 0; t < WINDOWS_PER_PORT + 21 * (P - 1); t++) begin
+        for (int port = 0; port < P; port++) begin
+          scan_index[port] = t - scan_offset[port];
+          if ((scan_index[port] >= WINDOWS_PER_PORT) || (scan_index[port] < 0)) begin
+            scan_index[port] = -1;
+          end else if (round == 2) begin
+            scan_index[port] = $urandom_range(0, WINDOWS_PER_PORT - 1);
+          end
+          scan_read_valid[port] = (scan_index[port] >= 0);
+          scan_read_index[port] = WINDOW_W'(scan_index[port]);
+        end
+        window_port       = $urandom_range(0, P - 1);
+        window_index      = $urandom_range(0, WINDOWS_PER_PORT - 1);
+        window_read_valid = ((t % 3) != 2);
+        window_read_port  = PORT_W'(window_port);
+        window_read_index = WINDOW_W'(window_index);
+        step();
+        for (int port = 0; port < P; port++) begin
+          if ((scan_index[port] >= 0) && (64'(scan_read_data[port]) !== {
+                  model[port].window[scan_index[port]][1], model[port].window[scan_index[port]][0]
+              })) begin
+            scan_errors++;
+          end
+        end
+        if (window_read_valid && (64'(window_read_data) !== {
+                model[window_port].window[window_index][1],
+                model[window_port].window[window_index][0]
+            })) begin
+          window_errors++;
+        end
+      end
+      scan_read_valid   = '0;
+      window_read_valid = 1'b0;
+    end
+    expect_equal(scan_errors, 0, "window scans of overlapping ports");
+    expect_equal(window_errors, 0, "placer window reads beside the scans");
+
+    // Fallback reads of random ports in every cycle, beside both shared ONU
+    // reads and a wake sweep over every port
+    fallback_errors = 0;
+    onu_errors      = 0;
+    power_errors    = 0;
+    ready_errors    = 0;
+    ready_lows      = 0;
+    power_taken     = 0;
+    power_port      = 0;
+    power_onu       = 0;
+    while (power_port < P) begin
+      for (int port = 0; port < P; port++) begin
+        fallback_onu[port] = $urandom_range(0, 2) ? $urandom_range(0, ONUS_PER_PORT - 1) : -1;
+        fallback_read_valid[port] = (fallback_onu[port] >= 0);
+        fallback_read_onu[port] = ONU_W'(fallback_onu[port]);
+      end
+      for (int read = 0; read < 2; read++) begin
+        onu_port[read]       = $urandom_range(0, P - 1);
+        onu_index[read]      = $urandom_range(0, ONUS_PER_PORT - 1);
+        onu_read_valid[read] = 1'b1;
+        onu_read_port[read]  = PORT_W'(onu_port[read]);
+        onu_read_index[read] = ONU_W'(onu_index[read]);
+      end
+      power_read_valid = 1'b1;
+      power_read_port  = PORT_W'(power_port);
+      power_read_onu   = ONU_W'(power_onu);
+
+      // The ready depends on the fallback reads driven just now.
+      #0.1;
+      if (power_read_ready !== (fallback_onu[power_port] < 0)) ready_errors++;
+      if (!power_read_ready) ready_lows++;
+      taken = power_read_ready;
+      step();
+      for (int port = 0; port < P; port++) begin
+        if ((fallback_onu[port] >= 0) &&
+            (32'(fallback_read_entry[port]) !== model[port].onu[fallback_onu[port]])) begin
+          fallback_errors++;
+        end
+      end
+      for (int read = 0; read < 2; read++) begin
+        if (32'(onu_read_data[read]) !== model[onu_port[read]].onu[onu_index[read]]) onu_errors++;
+      end
+      if (taken) begin
+        power_taken++;
+        if (32'(power_read_entry) !== model[power_port].onu[power_onu]) power_errors++;
+        power_onu++;
+        if (power_onu == ONUS_PER_PORT) begin
+          power_onu = 0;
+          power_port++;
+        end
+      end
+    end
+    fallback_read_valid = '0;
+    onu_read_valid      = '0;
+    power_read_valid    = 1'b0;
+    expect_equal(fallback_errors, 0, "fallback reads of every port");
+    expect_equal(onu_errors, 0, "solver and placer ONU reads beside the fallback reads");
+    expect_equal(power_errors, 0, "wake sweep entries beside the fallback reads");
+    expect_equal(ready_errors, 0, "wake sweep waits exactly for a fallback read of its port");
+    expect_true(ready_lows > 50, "wake sweep reads held by fallback reads");
+    expect_equal(power_taken, P * ONUS_PER_PORT, "wake sweep reads taken");
+
+    // Scan and fallback reads through a commit give the old bank up to the
+    // swap cycle and the new one from the bank swap pulse on
+    old_window = {model[1].window[5][1], model[1].window[5][0]};
+    old_onu    = model[1].onu[9];
+    set_window(1, 5, 1, 1234, 56, 78, 1, 2, 3, 4);
+    set_onu(1, 9, 1, 2, 5, 17);
+    model[1].check();
+    write_word(port_base(1) + OFF_COMMIT, 1);
+    done            = 0;
+    swapped         = 0;
+    scan_errors     = 0;
+    fallback_errors = 0;
+    fork
+      begin
+        while (!done) begin
+          bit new_bank;
+          scan_read_valid[1]     = 1'b1;
+          scan_read_index[1]     = 5;
+          fallback_read_valid[1] = 1'b1;
+          fallback_read_onu[1]   = 9;
+          swapped                = swapped || bank_swap[1];
+          new_bank               = swapped;
+          step();
+          if (64'(scan_read_data[1]) !== (new_bank ?
+              {model[1].window[5][1], model[1].window[5][0]} : old_window)) begin
+            scan_errors++;
+          end
+          if (32'(fallback_read_entry[1]) !== (new_bank ? model[1].onu[9] : old_onu)) begin
+            fallback_errors++;
+          end
+        end
+        scan_read_valid     = '0;
+        fallback_read_valid = '0;
+      end
+      begin
+        int state, error, entry;
+        wait_commit(1, state, error, entry);
+        expect_equal(state, 2, "per-port read commit done");
+        done = 1;
+      end
+    join
+    expect_true(swapped, "bank swap seen by the per-port reads");
+    expect_equal(scan_errors, 0, "scan reads around the swap");
+    expect_equal(fallback_errors, 0, "fallback reads around the swap");
+  endtask
+
   // Counters, interrupts and o_irq
   task automatic test_events();
     logic [31:0] data;
@@ -1971,6 +2172,7 @@ module tb_regs;
     test_copy_streams();
     test_random(200);
     test_reset_in_traffic();
+    test_port_reads();
 
     expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
     expect_true(shadow_cycles > 1000, "shadow accesses seen");
