@@ -92,7 +92,9 @@ module gdb_ingress_hints
   logic                   hint_store;
   logic  [   PORT_IW-1:0] held_port;
 
-  assign o_hint_ready = i_init_done;
+  // Gated by the reset itself so that the ready is low from the first cycle
+  // of a reset, before the sweep flops have been cleared
+  assign o_hint_ready = i_init_done && i_rst_n;
   assign hint_take    = i_hint_valid && o_hint_ready;
   assign take_port    = port_index(i_hint_data.port);
 

@@ -72,6 +72,7 @@ module gdb_ingress_lists
   logic        [ALLOC_W-1:0]              last_kept_alloc_r;
   logic                                   ring_kept_r;
   logic        [  ONU_W-1:0]              last_kept_onu_r;
+  logic                                   head_removed_r;
 
   // Rotation
   logic                                   rotate_r;
@@ -189,17 +190,24 @@ module gdb_ingress_lists
   assign decision_ring_kept  = ring_kept_r;
   assign decision_kept_after = decision_onu_kept || !i_decision_unlink;
 
+  // An ONU removed before any ONU was kept is the walk's first, so the head
+  // has already moved on to the next ONU that stays.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      onu_kept_r  <= 1'b0;
-      ring_kept_r <= 1'b0;
+      onu_kept_r     <= 1'b0;
+      ring_kept_r    <= 1'b0;
+      head_removed_r <= 1'b0;
     end else if (i_walk_begin) begin
-      onu_kept_r  <= 1'b0;
-      ring_kept_r <= 1'b0;
+      onu_kept_r     <= 1'b0;
+      ring_kept_r    <= 1'b0;
+      head_removed_r <= 1'b0;
     end else if (i_decision_valid) begin
       onu_kept_r <= decision_kept_after;
       if (decision.onu_last && decision_kept_after) begin
         ring_kept_r <= 1'b1;
+      end
+      if (decision.onu_last && !decision_kept_after && !decision_ring_kept) begin
+        head_removed_r <= 1'b1;
       end
     end
   end
@@ -228,8 +236,9 @@ module gdb_ingress_lists
   assign rotate_start = i_rotation_valid && i_rotation_left_out && linked_r[link_index(
       i_rotation_alloc
   )];
+  // The head advances past the old head ONU only when that ONU stayed
   assign advance      = i_rotation_valid && !rotate_start && !ring_empty_r
-                        && (ring_head_r != ring_tail_r);
+                        && (ring_head_r != ring_tail_r) && !head_removed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -246,8 +246,8 @@ module gdb_report_ingress
     end
   end
 
-  assign o_writeback_ready = !init_active;
-  assign o_rotation_ready  = !init_active && rotation_ready[PORT_IW'(i_rotation_port)];
+  assign o_writeback_ready = !init_active && i_rst_n;
+  assign o_rotation_ready  = !init_active && i_rst_n && rotation_ready[PORT_IW'(i_rotation_port)];
 
   always_comb begin
     o_host_read_done = 1'b0;

@@ -113,7 +113,7 @@ module gdb_solver_capacity
   // Reserved windows and split points
   // ===========================================================================
 
-  // Split reserve of one point, max profile overhead plus min grant less one
+  // Largest profile overhead
   always_comb begin
     max_overhead = '0;
     for (int unsigned profile = 0; profile < PROFILES; profile++) begin
@@ -147,6 +147,7 @@ module gdb_solver_capacity
       split_words_r <= '0;
       windows_r     <= '0;
       splits_r      <= '0;
+      // Split reserve of one point
       split_unit_r  <= max_overhead + WORD_W'(i_mgmt_words) + i_min_grant - 1'b1;
     end else if (entry_valid_r) begin
       if (i_window_entry.enable) begin

@@ -137,8 +137,10 @@ before the stamp could wrap, and an unlinked allocation always has demand 0.
 The ingress applies the words of a port in the order in which they were
 accepted. The poll sweep of a frame start (section 7.7) is applied after
 every word accepted before the frame start cycle, and before every word
-accepted in that cycle or later. The reference model therefore needs only
-the acceptance cycles and the frame start cycles to know the link order.
+accepted in that cycle or later. An activation is accepted in the cycle in
+which the ingress takes it from the monitor's offer (section 12.4). The
+link order therefore follows from the acceptance cycles of the reports and
+activations and from the frame start cycles.
 
 The cutoff strobe of port p freezes p's ingress. Words accepted before the
 cutoff cycle, and a sweep whose frame start came before it, are applied
@@ -154,6 +156,29 @@ The freeze holds the report words and activations only. Hints are not held
 (section 7.10), and the write-back and rotation are what the freeze waits
 for. Because nothing else writes a frozen port's lists or occupancy, a
 report never meets a walk, a decision or a write-back of its own port.
+
+Activations meet a freeze in two ways, as given in the following table. Let
+f be the first cycle in which the solver's ``busy`` of p is low after the
+cutoff.
+
+.. table:: Activations and the freeze
+
+   ==================================================  ==========================================================
+   Activation                                          Order of application
+   ==================================================  ==========================================================
+   Offered before the cutoff, taken in the freeze      Held in the FIFO in its place among the held reports, by
+                                                       the cycle in which it was taken
+   Marked during the freeze                            Not offered before cycle f. From f on, the marked
+                                                       allocations of p are offered one at a time, lowest index
+                                                       first (section 12.4), and each is taken in cycle f + 1 at
+                                                       the earliest. So they follow every held word, in that
+                                                       order, and come after a report of p accepted in the cycle
+                                                       in which they are taken
+   ==================================================  ==========================================================
+
+The place of such an activation among the reports accepted after the freeze
+therefore depends on cycle f, which is the end of the write-back (section
+8.8) and not the publication of the list.
 
 7.6 Active lists
 ----------------
@@ -203,6 +228,29 @@ allocation that is already linked is left as it is and gets no mark. The
 sweep takes ``ALLOCS_PER_PORT / 2^min(k, ka)`` cycles (none when
 ``c mod 2^min(k, ka)`` is ``ALLOCS_PER_PORT`` or above), during which the
 port's FIFO is not emptied.
+
+The sweep starts in the cycle after the frame start. When words accepted
+before the frame start are still in the FIFO, it starts in the cycle after
+the last of them leaves the FIFO, and when its frame start came during a
+freeze, in the cycle after the freeze ends. It visits the first index in the cycle after it
+starts and one index in each following cycle, except that it pauses in
+every cycle in which the port takes a write-back word. Each index is tested
+with the settings, the ``enable`` bit and the assured bit of the cycle in
+which it is visited, and a due allocation is linked under the ONU that the
+ingress copy holds in that cycle (section 7.12).
+
+At a frame start that is also a bank swap of the port (section 6.4) the
+settings and bits change in the cycle after the swap, before the first
+visit, so the sweep uses those of the new bank. The copied ONU of
+allocation a changes in the cycle after its copy word, which comes in cycle
+``s + 4 + a`` at the earliest for a swap in cycle s (section 6.8). When the
+sweep starts in the cycle after the frame start and pauses for at most two
+cycles, it visits each allocation no later than the cycle of its copy word,
+so every allocation it links is linked under its ONU of the old bank. When
+it starts later or pauses longer, an allocation whose copy word came before
+its visit is linked under its new ONU. In either case the walk's ONU check
+(section 8.3.3) unlinks an allocation that is walked under an ONU its
+active entry does not name.
 
 A poll mark stays set until one of the following happens:
 
@@ -296,9 +344,13 @@ cases are given in the following table.
    Left-out flag clear, or allocation unlinked    The head advances by one ONU (section 8.2). The ONU lists are unchanged
    =============================================  ==================================================================
 
-The ONU of the rotation is the ONU the allocation was walked under. With one
-ONU in the ring, advancing the head changes nothing. An abandoned solve
-sends no rotation, and the next walk starts where the last one did.
+The ONU of the rotation is the ONU the allocation was walked under. When
+the head advances, the new head ONU is the first ONU after the old head
+ONU, in walk order, that is still in the ring once the walk's unlinks are
+applied. If the walk removed the old head ONU, the ring's head has already
+moved to that ONU, and the rotation leaves it there. If the old head ONU is
+the only ONU left, the head stays. An abandoned solve sends no rotation, and
+the next walk starts at the head that the walk's unlinks left.
 
 7.10 Hints
 ----------
@@ -529,5 +581,6 @@ while asleep.
 Reset empties every FIFO, unlinks every allocation, clears every poll mark,
 copied bit and stored hint, and ends any walk, freeze and sweep. The
 initialization sweep (section 17.2) then writes 0 into every entry of the
-demand, flight and ONU copy RAMs. Until it ends every ready of the unit is low, and walk
-starts, write-back words and rotations are not taken.
+demand, flight and ONU copy RAMs. Every ready of the unit is low from the
+first cycle in which ``i_rst_n`` is low until the sweep ends, and walk
+starts, write-back words and rotations are not taken in that time.

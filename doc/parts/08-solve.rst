@@ -99,8 +99,10 @@ Otherwise the head advances by one ONU: the next walk starts at the first
 ONU after the old head ONU, in walk order, that is still in the ring once
 the walk's unlinks are applied, or at the old head ONU when no other ONU
 remains. For ring A, B, C with A's only allocation unlinked, the next walk
-starts at B. Head and tail move together in both lists. An abandoned solve reports no rotation, so the next walk starts at
-the same place.
+starts at B. Head and tail move together in both lists. An abandoned solve
+reports no rotation, so the next walk starts at the head ONU that the
+walk's unlinks left, which is the old head ONU unless the walk removed it
+(section 7.9).
 
 8.3 Gather
 ----------

@@ -125,6 +125,11 @@ it is held until the ingress takes it, even if the port is frozen in the
 meantime. When a report and an activation of one port reach the ingress
 FIFO in the same cycle, the report is written first (section 7.11).
 
+The marks of a frozen port wait. They compete from the first cycle in which
+the port's ``busy`` is low, so the allocations marked during a freeze are
+offered lowest index first after it, and the ingress applies them after
+every word it held (section 7.5).
+
 12.5 What the solver reads
 --------------------------
 

@@ -289,6 +289,7 @@ module tb_ingress;
   int       seen_unlinks;
   int       seen_rotations;
   int       seen_advances;
+  int       seen_head_removed;
   int       seen_stale;
   int       seen_subtract;
   int       seen_polls;
@@ -512,6 +513,7 @@ module tb_ingress;
   writeback_item_t done_items        [PORTS] [$];
   int              done_kept         [PORTS] [$];
   int              done_onu          [PORTS] [$];
+  int              done_head         [PORTS];
   bit              done_abandon      [PORTS];
   localparam int WRITE_IDLE = 0;
   localparam int WRITE_WORDS = 1;
@@ -892,6 +894,7 @@ module tb_ingress;
           done_items[walk_port].delete();
           done_kept[walk_port].delete();
           done_onu[walk_port].delete();
+          done_head[walk_port] = (ring[walk_port].size() != 0) ? ring[walk_port][0] : -1;
           for (int r = 0; r < ring[walk_port].size(); r++) begin
             int onu;
             onu = ring[walk_port][r];
@@ -940,9 +943,15 @@ module tb_ingress;
           while (onu_list[write_port][onu][0] != rotation_alloc) begin
             onu_list[write_port][onu].push_back(onu_list[write_port][onu].pop_front());
           end
-        end else if (ring[write_port].size() >= 2) begin
+        end else if ((ring[write_port].size() >= 2)
+                     && (ring[write_port][0] == done_head[write_port])) begin
+          // The old head ONU stayed, so the next one after it becomes the head
           seen_advances++;
           ring[write_port].push_back(ring[write_port].pop_front());
+        end else if ((ring[write_port].size() != 0)
+                     && (ring[write_port][0] != done_head[write_port])) begin
+          // The walk removed the old head ONU, and the first that stayed is the head
+          seen_head_removed++;
         end
         rotation_valid <= 1'b0;
       end
@@ -1216,10 +1225,10 @@ module tb_ingress;
         check(hint_malformed_seen == hint_malformed_expect, $sformatf(
               "malformed hints %0d, expected %0d", hint_malformed_seen, hint_malformed_expect));
         $display(
-            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints, %0d hints meeting a copy word and %0d a bank swap, %0d idle and %0d asleep cycles",
-            seen_entries, seen_unlinks, seen_rotations, seen_advances, seen_stale, seen_subtract,
-            seen_polls, seen_mismatch, seen_abandon, seen_empty, seen_hints, seen_hint_copy,
-            seen_hint_swap, seen_idle, seen_asleep);
+            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d advances after a removed head, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints, %0d hints meeting a copy word and %0d a bank swap, %0d idle and %0d asleep cycles",
+            seen_entries, seen_unlinks, seen_rotations, seen_advances, seen_head_removed,
+            seen_stale, seen_subtract, seen_polls, seen_mismatch, seen_abandon, seen_empty,
+            seen_hints, seen_hint_copy, seen_hint_swap, seen_idle, seen_asleep);
         $display("tb_ingress: %0d passed, %0d failed", passed, failed);
         if (failed != 0) begin
           $fatal(1, "tb_ingress: %0d checks failed", failed);
