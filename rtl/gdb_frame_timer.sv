@@ -200,7 +200,9 @@ module gdb_frame_timer #(
   else $error("gdb_frame_timer: deadline away from its setting");
 
   a_count_changes_at_frame_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (count_r != $past(
       count_r
   )) |-> frame_start_r && (count_r == $past(
       count_r
