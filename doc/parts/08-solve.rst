@@ -536,7 +536,8 @@ f = 6.
 
 An allocation with a non-zero ``assured_rate`` is backlogged in frame n
 when, at the cutoff that schedules frame n, it is enabled, its ONU is
-eligible in frame n, its demand d is at least ``assured_rate`` and its
+eligible in frame n, it is walked with a demand d (section 8.3.3) of at
+least ``assured_rate``, and its
 refilled assured tokens are at least ``assured_rate``. A backlogged
 allocation receives its assured grant ``a = assured_rate`` in frame n,
 because the commit guarantees that the guaranteed load fits the free

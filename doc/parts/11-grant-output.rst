@@ -56,8 +56,9 @@ cycle in which the burst supervisor reads the buffer being streamed
 When the build of port p is not complete at the deadline, the grant output
 pulses the port's abandon to the solver and the placer in the deadline
 cycle, closes the build and pulses the fallback published event of the
-port (section 5, event 14). The solver and the placer drop the solve at
-once, and nothing of it is written back (section 8).
+port (section 5, event 14). The event is pulsed at every such deadline,
+whether or not a fallback list can be published. The solver and the placer
+drop the solve at once, and nothing of it is written back (section 8).
 
 The fallback list is the last good list, stripped to its window entries
 and evaluated again for frame n as given in section 11.4. The last good
@@ -102,7 +103,9 @@ is that of the last good list.
 -------------------
 
 A published list governs the frame that starts at the next frame start of
-the port. A frame for which nothing was published has no governing list.
+the port. A frame for which nothing was published has no governing list,
+and neither has the frame in which the port acquires sync (section 15.4),
+so a list published before the port lost sync governs no frame.
 A list stays unchanged from its publication until the first build of the
 port that opens after the end of the frame it governs, so the burst
 supervisor can finish that frame after it ends (section 15.4).
