@@ -9,14 +9,12 @@ class gdb_check_invariants;
   int unsigned num_ports;
   int unsigned frame_words;
   int unsigned errors;
-  string       messages       [$];
+  string       messages           [$];
   bit          verbose;
 
-  // Assured history, one record per list and port
-  int unsigned granted_history[$] [];
-  int unsigned due_history    [$] [];
-  bit          backlog_history[$] [];
-  int unsigned history_port   [$];
+  // Lowest assured margins per port and allocation (key port * allocs + alloc)
+  longint      lowest_margins[int]    [$];
+  int unsigned margin_port[int];
 
   function new(int unsigned num_ports = NUM_PORTS, int unsigned frame_words = FRAME_WORDS);
     this.num_ports   = num_ports;
@@ -27,20 +25,18 @@ class gdb_check_invariants;
   function void reset();
     errors = 0;
     messages.delete();
-    granted_history.delete();
-    due_history.delete();
-    backlog_history.delete();
-    history_port.delete();
+    lowest_margins.delete();
+    margin_port.delete();
   endfunction
 
   // A commit changes rates and windows, so the assured history restarts
   function void reconfigured(int port);
-    for (int i = history_port.size() - 1; i >= 0; i--) begin
-      if (history_port[i] == port) begin
-        granted_history.delete(i);
-        due_history.delete(i);
-        backlog_history.delete(i);
-        history_port.delete(i);
+    int keys[$];
+    foreach (lowest_margins[key]) keys.push_back(key);
+    foreach (keys[i]) begin
+      if (margin_port[keys[i]] == port) begin
+        lowest_margins.delete(keys[i]);
+        margin_port.delete(keys[i]);
       end
     end
   endfunction
@@ -304,16 +300,14 @@ class gdb_check_invariants;
   // Assured rate over eight frames
   // ===========================================================================
 
+  // Every set of 8 frames in which an allocation is backlogged and the list is
+  // complete must carry 8 times its rate. The frames need not be consecutive,
+  // so the 8 lowest margins (granted less due) are kept and their sum checked.
   function void check_assured(grant_t grants[$], gdb_ref_view view);
-    int unsigned granted  [];
-    int unsigned due      [];
-    bit          backlog  [];
-    int          recent   [$ ];
-    bit          fallback;
+    longint granted  [];
+    bit     fallback;
 
     granted  = new[view.backlogged.size()];
-    due      = new[view.backlogged.size()];
-    backlog  = new[view.backlogged.size()];
     fallback = 0;
     foreach (grants[i]) begin
       if (grants[i].fallback) fallback = 1;
@@ -321,50 +315,37 @@ class gdb_check_invariants;
         granted[grants[i].alloc] += grants[i].size;
       end
     end
-    foreach (backlog[a]) begin
-      // A fallback frame carries no dynamic grants, so it ends every backlog run
-      backlog[a] = view.backlogged[a] && !fallback;
-      due[a] = view.assured_due[a];
-    end
-    granted_history.push_back(granted);
-    due_history.push_back(due);
-    backlog_history.push_back(backlog);
-    history_port.push_back(view.port);
+    if (fallback) return;
 
-    foreach (history_port[i]) begin
-      if (history_port[i] == view.port) recent.push_back(i);
-    end
-    if (recent.size() < ASSURED_FRAMES) return;
-    while (recent.size() > ASSURED_FRAMES) begin
-      granted_history.delete(recent[0]);
-      due_history.delete(recent[0]);
-      backlog_history.delete(recent[0]);
-      history_port.delete(recent[0]);
-      recent.delete();
-      foreach (history_port[i]) begin
-        if (history_port[i] == view.port) recent.push_back(i);
-      end
-    end
+    foreach (view.backlogged[a]) begin
+      int     key;
+      longint margin;
+      longint sum;
+      int     place;
+      longint lows   [$];
+      if (!view.backlogged[a]) continue;
+      key = int'(view.port) * view.backlogged.size() + a;
+      margin = granted[a] - longint'(view.assured_due[a]);
+      if (lowest_margins.exists(key)) lows = lowest_margins[key];
+      if (lows.size() == ASSURED_FRAMES && margin >= lows[ASSURED_FRAMES-1]) continue;
 
-    foreach (backlog[a]) begin
-      bit              all_backlogged;
-      longint unsigned sum_granted;
-      longint unsigned sum_due;
-      all_backlogged = 1;
-      sum_granted = 0;
-      sum_due = 0;
-      foreach (recent[k]) begin
-        all_backlogged &= backlog_history[recent[k]][a];
-        sum_granted += granted_history[recent[k]][a];
-        sum_due += due_history[recent[k]][a];
-      end
-      if (all_backlogged && sum_granted < sum_due) begin
+      // Sorted insert, ascending
+      place = lows.size();
+      while (place > 0 && lows[place-1] > margin) place--;
+      lows.insert(place, margin);
+      if (lows.size() > ASSURED_FRAMES) void'(lows.pop_back());
+      lowest_margins[key] = lows;
+      margin_port[key] = view.port;
+      if (lows.size() < ASSURED_FRAMES) continue;
+
+      sum = 0;
+      foreach (lows[k]) sum += lows[k];
+      if (sum < 0) begin
         fail(view, $sformatf(
-             "allocation %0d got %0d words in %0d backlogged frames, owed %0d",
+             "allocation %0d got %0d words less than owed over %0d backlogged frames",
              a,
-             sum_granted,
-             ASSURED_FRAMES,
-             sum_due
+             -sum,
+             ASSURED_FRAMES
              ));
       end
     end

@@ -16,6 +16,9 @@ class gdb_ref_build;
   gdb_ref_place    place;
   gdb_ref_view     view;
 
+  // ONUs of the walk in walk order, head first
+  int              walk_onus          [$];
+
   // Discovery of the scheduled frame
   bit              serial_open;
   bit              ranging_taken;

@@ -37,9 +37,15 @@ class gdb_ref_model;
   longint          copy_first;
   int unsigned     copy_queue         [$ ];
   int              copy_last;
+  bit              copy_waiting;
 
   // Activation offers, one at a time over the ports
   int              offer_last;
+
+  // Malformed hints since the last read and since reset, global interrupt
+  int unsigned     hint_errors;
+  longint unsigned hint_errors_total;
+  bit              global_irq;
   string           messages           [$ ];
   int unsigned     warnings;
 
@@ -93,7 +99,11 @@ class gdb_ref_model;
     copy_first = 0;
     copy_queue.delete();
     copy_last = -1;
+    copy_waiting = 0;
     offer_last = -1;
+    hint_errors = 0;
+    hint_errors_total = 0;
+    global_irq = 0;
     now = -1;
   endfunction
 
@@ -123,18 +133,38 @@ class gdb_ref_model;
 
     // The swap pulse clears the latency-critical bits, then the copy follows
     foreach (port[p].lc_bit[a]) port[p].lc_bit[a] = 0;
-    if (copy_port < 0) begin
-      copy_port  = p;
-      copy_first = now + 4;
-    end else begin
-      foreach (copy_queue[i]) if (copy_queue[i] == p) return;
-      copy_queue.push_back(p);
+    foreach (copy_queue[i]) if (copy_queue[i] == p) return;
+    copy_queue.push_back(p);
+    if (copy_port < 0 && !copy_waiting) begin
+      copy_waiting = 1;
+      copy_first   = now + 4;
+    end
+  endfunction
+
+  // Waiting copies start in turn from the port after the one copied last
+  function void next_copy(longint first);
+    copy_port = -1;
+    for (int k = 1; k <= num_ports && copy_port < 0; k++) begin
+      int candidate;
+      candidate = (copy_last + k) % num_ports;
+      foreach (copy_queue[i]) begin
+        if (copy_queue[i] == candidate) begin
+          copy_queue.delete(i);
+          copy_port  = candidate;
+          copy_first = first;
+          break;
+        end
+      end
     end
   endfunction
 
   // SLA entry a and window a of the port being copied leave in cycle first + a
   function void copy_step(longint t);
     longint index;
+    if (copy_port < 0 && copy_waiting) begin
+      copy_waiting = 0;
+      next_copy(copy_first);
+    end
     if (copy_port < 0 || t < copy_first) return;
     index = t - copy_first;
     if (index < allocs) port[copy_port].copy_entry(int'(index));
@@ -143,20 +173,7 @@ class gdb_ref_model;
 
     // The next port in turn starts three cycles after the last word
     copy_last = copy_port;
-    copy_port = -1;
-    for (int k = 1; k <= num_ports && copy_queue.size() > 0; k++) begin
-      int candidate;
-      candidate = (copy_last + k) % num_ports;
-      foreach (copy_queue[i]) begin
-        if (copy_queue[i] == candidate) begin
-          copy_queue.delete(i);
-          copy_port  = candidate;
-          copy_first = t + 3;
-          break;
-        end
-      end
-      if (copy_port >= 0) break;
-    end
+    next_copy(t + 3);
   endfunction
 
   function void set_onu_live(int p, int onu, onu_live_t live, longint unsigned cycle);
@@ -234,9 +251,7 @@ class gdb_ref_model;
 
   function void burst_event(int p, burst_event_t word, longint unsigned cycle);
     gdb_ref_event_t event_item;
-    if (word.kind == EVENT_USAGE) event_item = empty_event(REF_USAGE, p, cycle);
-    else if (word.kind == EVENT_RANGING) event_item = empty_event(REF_RANGING, p, cycle);
-    else return;
+    event_item = empty_event(REF_BURST, p, cycle);
     event_item.data = word;
     post(event_item);
   endfunction
@@ -290,6 +305,8 @@ class gdb_ref_model;
         port[p].ranging_timeout_due = 0;
         if (port[p].ranging_active && !port[p].ranging_received) begin
           port[p].ranging_active = 0;
+          port[p].ranging_result = ranging_word(0, port[p].ranging_onu, 3);
+          port[p].pulse_event(EVENT_RANGING_FAILED);
           note($sformatf("port %0d ranging of ONU %0d timed out", p, port[p].ranging_onu));
         end
       end
@@ -298,7 +315,9 @@ class gdb_ref_model;
 
   function void timer_step(int p, output bit frame_start, output bit cutoff, output bit deadline);
     gdb_ref_port state;
+    bit          acquiring;
     state = port[p];
+    acquiring = 0;
     frame_start = 0;
     cutoff = 0;
     deadline = 0;
@@ -306,12 +325,14 @@ class gdb_ref_model;
       state.position = 0;
       state.in_sync  = 0;
       state.misses   = 0;
+      state.supervisor.stop();
     end else if (!state.in_sync) begin
       if (state.pulse) begin
         state.position = 0;
         state.in_sync = 1;
         state.misses = 0;
         frame_start = 1;
+        acquiring = 1;
       end else begin
         state.position = (state.position + 1) % frame_words;
       end
@@ -326,13 +347,23 @@ class gdb_ref_model;
       end else begin
         state.in_sync = 0;
         state.misses  = 0;
+        state.pulse_event(EVENT_SYNC_LOSS);
+        state.supervisor.stop();
         note($sformatf("port %0d lost sync", p));
       end
+      if (!state.pulse) state.pulse_event(EVENT_SYNC_ERROR);
     end else begin
+      if (state.pulse) state.pulse_event(EVENT_SYNC_ERROR);
       state.position++;
     end
     state.pulse = 0;
     if (frame_start) state.count = (state.count + 1) & COUNT_MASK;
+
+    // The frame in which sync is acquired has no governing list
+    if (acquiring) begin
+      state.acquired = 1;
+      state.acquired_frame = state.count;
+    end
     if (state.in_sync) begin
       cutoff   = (state.position == state.tables.cfg.cutoff);
       deadline = (state.position == state.tables.cfg.deadline);
@@ -360,6 +391,7 @@ class gdb_ref_model;
       REF_LIVE_WORD, REF_LIVE_STATE: apply_live(event_item);
       REF_COMMAND: state.ranging_queue.push_back(event_item.onu);
       REF_RANGING: match_ranging(event_item);
+      REF_BURST: route_burst(event_item);
       default: begin
         if (state.frozen) hold(event_item);
         else apply(event_item);
@@ -413,7 +445,10 @@ class gdb_ref_model;
     state = port[event_item.port];
     word  = report_t'(event_item.data[REPORT_W-1:0]);
     alloc = word.alloc;
-    if (word.reserved != 0 || alloc >= allocs) return;
+    if (word.reserved != 0 || alloc >= allocs) begin
+      state.pulse_event(EVENT_MALFORMED_REPORT);
+      return;
+    end
     sla = state.tables.sla[alloc];
     if (!sla.enable) return;
 
@@ -475,7 +510,7 @@ class gdb_ref_model;
 
     state = port[event_item.port];
     word  = burst_event_t'(event_item.data);
-    if (word.onu >= onus || word.alloc >= allocs) return;
+    if (word.alloc >= allocs) return;
     granted = word.value_a;
     used = word.value_b;
     if (granted == 0 || used > granted) return;
@@ -534,11 +569,32 @@ class gdb_ref_model;
     burst_event_t word;
     state = port[event_item.port];
     word  = burst_event_t'(event_item.data);
-    if (word.onu >= onus) return;
-    if (!state.ranging_active || state.ranging_received || word.onu != state.ranging_onu) return;
+    if (!state.ranging_active || state.ranging_received || word.onu != state.ranging_onu) begin
+      state.pulse_event(EVENT_BURST_ERROR);
+      return;
+    end
     state.ranging_received = 1;
     state.ranging_delay = word.value_b;
     if (!state.frozen) apply_ranging(event_item.port);
+  endfunction
+
+  static function logic [31:0] ranging_word(longint delay, int unsigned onu, int unsigned outcome);
+    logic [31:0] word;
+    word = '0;
+    word[16:0] = (delay > 131071) ? 17'h1FFFF : 17'(delay);
+    word[23:17] = 7'(onu);
+    word[25:24] = 2'(outcome);
+    return word;
+  endfunction
+
+  // EQD_LIMIT, the smaller of the active and shadow eqd_max while a commit runs
+  function longint eqd_limit(int p);
+    longint limit;
+    limit = port[p].tables.cfg.eqd_max;
+    if (port[p].pending != null && port[p].pending.cfg.eqd_max < limit) begin
+      limit = port[p].pending.cfg.eqd_max;
+    end
+    return limit;
   endfunction
 
   function void apply_ranging(int p);
@@ -546,17 +602,19 @@ class gdb_ref_model;
     longint      limit;
     state = port[p];
     if (!state.ranging_active || !state.ranging_received) return;
-    limit = state.tables.cfg.eqd_max;
-    if (state.pending != null && state.pending.cfg.eqd_max < limit)
-      limit = state.pending.cfg.eqd_max;
-    state.ranging_active   = 0;
+    limit = eqd_limit(p);
+    state.ranging_active = 0;
     state.ranging_received = 0;
     if (state.ranging_delay <= limit) begin
       state.live[state.ranging_onu].eqd = EQD_W'(state.ranging_delay);
       state.live[state.ranging_onu].ranged = 1;
+      state.ranging_result = ranging_word(state.ranging_delay, state.ranging_onu, 1);
+      state.pulse_event(EVENT_RANGING_DONE);
       note($sformatf("port %0d ONU %0d ranged, eqd %0d", p, state.ranging_onu, state.ranging_delay
            ));
     end else begin
+      state.ranging_result = ranging_word(state.ranging_delay, state.ranging_onu, 2);
+      state.pulse_event(EVENT_RANGING_FAILED);
       note($sformatf("port %0d ONU %0d ranging out of range", p, state.ranging_onu));
     end
   endfunction
@@ -566,10 +624,18 @@ class gdb_ref_model;
     hint_t       word;
     gdb_ref_port state;
     word = hint_t'(event_item.data);
-    if (word.reserved_high != 0 || word.reserved_low != 0) return;
-    if (word.port >= num_ports || word.alloc >= allocs) return;
+    if (word.reserved_high != 0 || word.reserved_low != 0 || word.port >= num_ports ||
+        word.alloc >= allocs) begin
+      hint_errors = port[0].saturate(hint_errors);
+      hint_errors_total++;
+      global_irq = 1;
+      return;
+    end
     state = port[word.port];
-    if (!state.lc_bit[word.alloc]) return;
+    if (!state.lc_bit[word.alloc]) begin
+      state.pulse_event(EVENT_HINT_DROPPED);
+      return;
+    end
     if (state.cutoffs != event_item.count) return;
     state.hint_stored[word.alloc] = 1;
     state.hint_store[word.alloc]  = word.words;
@@ -586,7 +652,7 @@ class gdb_ref_model;
       live = event_item.live;
       power_write = 1;
     end else if (event_item.word == 0) begin
-      if (event_item.data[16:0] > state.tables.cfg.eqd_max) begin
+      if (event_item.data[16:0] > eqd_limit(event_item.port)) begin
         warn($sformatf("port %0d ONU %0d eqd write above eqd_max", event_item.port, event_item.onu
              ));
         return;
@@ -603,6 +669,134 @@ class gdb_ref_model;
     if (power_write && build[event_item.port] != null && !build[event_item.port].resolved) begin
       build[event_item.port].power_written[event_item.onu] = 1;
     end
+  endfunction
+
+  // ===========================================================================
+  // Burst events and the supervisor
+  // ===========================================================================
+
+  // Every word is routed by kind, and malformed words are counted here
+  function void route_burst(gdb_ref_event_t event_item);
+    gdb_ref_port  state;
+    burst_event_t word;
+    state = port[event_item.port];
+    word  = burst_event_t'(event_item.data);
+    case (word.kind)
+      EVENT_USAGE: begin
+        if (word.alloc >= allocs || word.value_a == 0 ||
+            longint'(word.value_b) > longint'(word.value_a)) begin
+          state.pulse_event(EVENT_BURST_ERROR);
+          return;
+        end
+        event_item.kind = REF_USAGE;
+        if (state.frozen) hold(event_item);
+        else apply(event_item);
+      end
+      EVENT_RANGING: begin
+        if (word.onu >= onus) state.pulse_event(EVENT_BURST_ERROR);
+        else match_ranging(event_item);
+      end
+      EVENT_START, EVENT_END, EVENT_LOSS: begin
+        if (word.onu >= onus) state.pulse_event(EVENT_BURST_ERROR);
+        else supervise(event_item.port, word);
+      end
+      EVENT_IDLE_ENERGY: supervise(event_item.port, word);
+      default: state.pulse_event(EVENT_BURST_ERROR);
+    endcase
+  endfunction
+
+  function void supervise(int p, burst_event_t word);
+    gdb_ref_port       state;
+    gdb_ref_supervisor supervisor;
+    longint            frame;
+    state = port[p];
+    supervisor = state.supervisor;
+    if (!state.tables.cfg.enable || !state.in_sync || !supervisor.started) return;
+    frame = supervisor.tagged_frame(word.rx_tag, state.count);
+    if (frame < 0) begin
+      state.pulse_event(EVENT_BURST_ERROR);
+      return;
+    end
+    supervise_to(p, int'(frame));
+    if (supervisor.list != null) supervisor.take(word, state.tables.cfg.burst_tolerance);
+    collect(p);
+  endfunction
+
+  // Closes the frames before the given one and loads its list
+  function void supervise_to(int p, int unsigned frame);
+    gdb_ref_supervisor supervisor;
+    int                guard;
+    supervisor = port[p].supervisor;
+    if (!supervisor.started) return;
+    guard = 0;
+    while (supervisor.check_frame != frame && guard < 4) begin
+      int unsigned next;
+      supervisor.close();
+      next = (supervisor.check_frame + 1) & COUNT_MASK;
+      supervisor.load(next, governing_list(p, next), port[p].tables);
+      guard++;
+    end
+    collect(p);
+  endfunction
+
+  function void collect(int p);
+    gdb_ref_port       state;
+    gdb_ref_supervisor supervisor;
+    state = port[p];
+    supervisor = state.supervisor;
+    foreach (supervisor.lost_onus[i]) begin
+      int unsigned onu;
+      onu = supervisor.lost_onus[i];
+      state.lost_count[onu] = state.saturate(state.lost_count[onu]);
+      state.lost_total[onu]++;
+      state.pulse_event(EVENT_LOST_BURST);
+    end
+    foreach (supervisor.late_onus[i]) begin
+      int unsigned onu;
+      onu = supervisor.late_onus[i];
+      state.late_count[onu] = state.saturate(state.late_count[onu]);
+      state.late_total[onu]++;
+      state.pulse_event(EVENT_LATE_BURST);
+    end
+    foreach (supervisor.rogue_onus[i]) begin
+      int onu;
+      onu = supervisor.rogue_onus[i];
+      if (onu >= 0) begin
+        state.rogue_count[onu] = state.saturate(state.rogue_count[onu]);
+        state.rogue_total[onu]++;
+      end
+      state.pulse_event(EVENT_ROGUE);
+    end
+    repeat (supervisor.errors) state.pulse_event(EVENT_BURST_ERROR);
+    supervisor.lost_onus.delete();
+    supervisor.late_onus.delete();
+    supervisor.rogue_onus.delete();
+    supervisor.errors = 0;
+  endfunction
+
+  // The list published for a frame, or the one the next cutoff will infer
+  function gdb_ref_list governing_list(int p, int unsigned frame);
+    gdb_ref_build item;
+    if (port[p].acquired && frame == port[p].acquired_frame) return null;
+    if (port[p].governing.exists(frame)) return port[p].governing[frame];
+    item = build[p];
+    if (item != null && !item.resolved && item.deadline_seen && item.frame_count == frame) begin
+      if (item.has_solve && item.complete_list.grants.size() == 0) return item.complete_list;
+      if (good_valid[p]) return item.fallback_list;
+    end
+    return null;
+  endfunction
+
+  function void govern(int p, gdb_ref_list list);
+    int unsigned old[$];
+    port[p].governing[list.frame_count] = list;
+    foreach (port[p].governing[frame]) begin
+      if (((list.frame_count - frame) & COUNT_MASK) > 4 &&
+          ((list.frame_count - frame) & COUNT_MASK) < (COUNT_MASK / 2)) begin
+        old.push_back(frame);
+      end
+    end
+    foreach (old[i]) port[p].governing.delete(old[i]);
   endfunction
 
   // ===========================================================================
@@ -627,6 +821,16 @@ class gdb_ref_model;
     event_item.count = state.count;
     if (state.frozen) hold(event_item);
     else apply(event_item);
+
+    // The first frame with a governing list starts the supervisor
+    if (!state.supervisor.started) begin
+      gdb_ref_list governing;
+      governing = governing_list(p, state.count);
+      if (governing != null) begin
+        state.supervisor.started = 1;
+        state.supervisor.load(state.count, governing, state.tables);
+      end
+    end
 
     // Ranging time-out, decided after the results of this cycle
     if (state.ranging_active && !state.ranging_received) begin
@@ -730,6 +934,7 @@ class gdb_ref_model;
 
     state = port[p];
     if (build[p] != null && !build[p].resolved) infer_publication(p);
+    supervise_to(p, state.count);
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;
@@ -762,6 +967,7 @@ class gdb_ref_model;
     item.solver = new();
     item.solver.cfg = tables.cfg;
     item.solver.frame_tag = frame_count & TAG_MASK;
+    item.walk_onus = state.onu_ring;
     foreach (state.onu_ring[i]) begin
       int unsigned onu;
       onu = state.onu_ring[i];
@@ -855,25 +1061,61 @@ class gdb_ref_model;
     gdb_ref_solve solver;
     string        text;
     solver = item.solver;
-    text = $sformatf({"port %0d frame %0d: walk %0d, F %0d, X %0d, G %0d, C %0d, P %0d, K %0d,",
-                      " Dn %0d/%0d, Db %0d/%0d, stages %0d %0d %0d, Q %0d, b* %0d, L %0d, R0 %0d,",
-                      " records %0d, entries %0d"}, item.port, item.frame_count,
-                     solver.walk.size(), solver.free_capacity, solver.extra_slots,
-                     solver.guaranteed, solver.sharing_charge, solver.pool, solver.catch_up,
-                     solver.demand_na, solver.weight_na, solver.demand_be, solver.weight_be,
-                     solver.catch_up_whole, solver.tier_stage[TIER_NON_ASSURED],
-                     solver.tier_stage[TIER_BEST_EFFORT], solver.level_pool,
-                     solver.level_bucket, solver.level, solver.leftover, solver.records.size(),
-                     item.place.entries.size());
+    text = $sformatf(
+        {
+          "port %0d frame %0d: walk %0d, F %0d, X %0d, G %0d, C %0d, P %0d, K %0d,",
+          " Dn %0d/%0d, Db %0d/%0d, stages %0d %0d %0d, Q %0d, b* %0d, L %0d, R0 %0d,",
+          " records %0d, entries %0d"
+        },
+        item.port,
+        item.frame_count,
+        solver.walk.size(),
+        solver.free_capacity,
+        solver.extra_slots,
+        solver.guaranteed,
+        solver.sharing_charge,
+        solver.pool,
+        solver.catch_up,
+        solver.demand_na,
+        solver.weight_na,
+        solver.demand_be,
+        solver.weight_be,
+        solver.catch_up_whole,
+        solver.tier_stage[TIER_NON_ASSURED],
+        solver.tier_stage[TIER_BEST_EFFORT],
+        solver.level_pool,
+        solver.level_bucket,
+        solver.level,
+        solver.leftover,
+        solver.records.size(),
+        item.place.entries.size()
+    );
     if (verbose) begin
       foreach (solver.entry[i]) begin
         gdb_ref_work_t work;
         work = solver.entry[i];
-        text = {text, $sformatf({"\n  alloc %0d onu %0d d %0d a %0d c %0d x %0d w %0d pg %0d",
-                                 " s %0d f %0d gf %0d%s%s"}, work.alloc, work.onu, work.d,
-                                work.a, work.c, work.x, work.w, work.pg, work.s, work.f,
-                                work.gf, work.work ? "" : " (no entry)",
-                                work.left_out ? " left out" : "")};
+        text = {
+          text,
+          $sformatf(
+              {
+                "\n  alloc %0d onu %0d d %0d a %0d c %0d x %0d w %0d pg %0d",
+                " s %0d f %0d gf %0d%s%s"
+              },
+              work.alloc,
+              work.onu,
+              work.d,
+              work.a,
+              work.c,
+              work.x,
+              work.w,
+              work.pg,
+              work.s,
+              work.f,
+              work.gf,
+              work.work ? "" : " (no entry)",
+              work.left_out ? " left out" : ""
+          )
+        };
       end
     end
     return text;
@@ -904,9 +1146,11 @@ class gdb_ref_model;
       gdb_ref_walk_t walk_item;
       walk_item = item.solver.walk[i];
       if (item.solver.entry[i].skip) continue;
-      if (walk_item.sla.assured_rate != 0 &&
-          walk_item.sla.assured_depth >= walk_item.sla.assured_rate &&
-          walk_item.eligible && item.solver.entry[i].d >= walk_item.sla.assured_rate) begin
+
+      // Backlogged: enabled, ONU eligible, demand and refilled tokens at the rate
+      if (walk_item.sla.assured_rate != 0 && walk_item.sla.enable && walk_item.eligible &&
+          item.solver.entry[i].d >= walk_item.sla.assured_rate &&
+          walk_item.assured_tokens >= walk_item.sla.assured_rate) begin
         view.backlogged[walk_item.alloc]  = 1;
         view.assured_due[walk_item.alloc] = walk_item.sla.assured_rate;
       end
@@ -1027,8 +1271,12 @@ class gdb_ref_model;
       good_entries[p] = item.place.entries;
       good_valid[p]   = 1;
       good_tables[p]  = item.tables;
+      govern(p, item.complete_list);
+      if (item.place.truncated || item.place.overflow) state.pulse_event(EVENT_PLACER_FAULT);
       if (item.complete_list.grants.size() != 0) ready.push_back(item.complete_list);
     end else begin
+      if (good_valid[p]) govern(p, item.fallback_list);
+      state.pulse_event(EVENT_FALLBACK);
       if (item.fallback_list.grants.size() != 0) ready.push_back(item.fallback_list);
       note($sformatf("port %0d frame %0d fallback", p, item.frame_count));
     end
@@ -1066,7 +1314,7 @@ class gdb_ref_model;
         state.linked_onu[item.solver.left_out_alloc] == int'(item.solver.left_out_onu)) begin
       state.rotate_to(item.solver.left_out_onu, item.solver.left_out_alloc);
     end else begin
-      state.advance_head();
+      state.advance_head(item.walk_onus);
     end
 
     // A wake window ends the awake state
@@ -1118,6 +1366,82 @@ class gdb_ref_model;
 
   function longint demand(int p, int alloc);
     return port[p].demand[alloc];
+  endfunction
+
+  // ===========================================================================
+  // Expected counters and interrupts
+  // ===========================================================================
+
+  // EVENT_COUNT[e] as a host read now would return it, the read clearing it
+  function int unsigned read_event_count(int p, int e);
+    int unsigned count;
+    count = port[p].event_count[e];
+    port[p].event_count[e] = 0;
+    return count;
+  endfunction
+
+  function int unsigned expected_event_count(int p, int e);
+    return port[p].event_count[e];
+  endfunction
+
+  function longint unsigned expected_event_total(int p, int e);
+    return port[p].event_total[e];
+  endfunction
+
+  function logic [15:0] expected_irq_status(int p);
+    return port[p].irq_status;
+  endfunction
+
+  // Host write of IRQ_STATUS, ones clear
+  function void irq_status_written(int p, logic [15:0] ones);
+    port[p].irq_status &= ~ones;
+  endfunction
+
+  // Supervisor window word of an ONU as a host read returns it, the read
+  // clearing the counters in it
+  function logic [31:0] read_supervisor_word(int p, int onu, int word);
+    logic [31:0] data;
+    data = '0;
+    if (word == 0) begin
+      data[15:0] = 16'(port[p].lost_count[onu]);
+      data[31:16] = 16'(port[p].late_count[onu]);
+      port[p].lost_count[onu] = 0;
+      port[p].late_count[onu] = 0;
+    end else begin
+      data[15:0] = 16'(port[p].rogue_count[onu]);
+      port[p].rogue_count[onu] = 0;
+    end
+    return data;
+  endfunction
+
+  function void expected_onu_totals(int p, int onu, output longint unsigned lost,
+                                    output longint unsigned late, output longint unsigned rogue);
+    lost  = port[p].lost_total[onu];
+    late  = port[p].late_total[onu];
+    rogue = port[p].rogue_total[onu];
+  endfunction
+
+  function int unsigned read_malformed_hints();
+    int unsigned count;
+    count = hint_errors;
+    hint_errors = 0;
+    return count;
+  endfunction
+
+  function longint unsigned expected_malformed_hints_total();
+    return hint_errors_total;
+  endfunction
+
+  function bit expected_global_irq();
+    return global_irq;
+  endfunction
+
+  function void global_irq_written(bit one);
+    if (one) global_irq = 0;
+  endfunction
+
+  function logic [31:0] expected_ranging_result(int p);
+    return port[p].ranging_result;
   endfunction
 
   function string dump_port(int p);

@@ -59,6 +59,25 @@ package gdb_ref_pkg;
     longint      gf;
   } gdb_ref_work_t;
 
+  // Port events of the register unit, by index
+  localparam int unsigned PORT_EVENTS = 16;
+  localparam int unsigned COUNTER_MAX = 65535;
+  localparam int unsigned EVENT_SYNC_ERROR = 4;
+  localparam int unsigned EVENT_SYNC_LOSS = 5;
+  localparam int unsigned EVENT_RANGING_DONE = 6;
+  localparam int unsigned EVENT_RANGING_FAILED = 7;
+  localparam int unsigned EVENT_LOST_BURST = 8;
+  localparam int unsigned EVENT_LATE_BURST = 9;
+  localparam int unsigned EVENT_ROGUE = 10;
+  localparam int unsigned EVENT_MALFORMED_REPORT = 11;
+  localparam int unsigned EVENT_BURST_ERROR = 12;
+  localparam int unsigned EVENT_HINT_DROPPED = 13;
+  localparam int unsigned EVENT_FALLBACK = 14;
+  localparam int unsigned EVENT_PLACER_FAULT = 15;
+
+  // Events whose counts the model predicts
+  localparam logic [PORT_EVENTS-1:0] PREDICTED_EVENTS = 16'hFFF0;
+
   // Port event held in acceptance order
   typedef enum int {
     REF_REPORT,
@@ -69,7 +88,8 @@ package gdb_ref_pkg;
     REF_LIVE_STATE,
     REF_HINT,
     REF_SYNC,
-    REF_COMMAND
+    REF_COMMAND,
+    REF_BURST
   } gdb_ref_event_kind_e;
 
   typedef struct {
@@ -119,6 +139,7 @@ package gdb_ref_pkg;
   `include "gdb_ref_list.sv"
   `include "gdb_ref_solve.sv"
   `include "gdb_ref_place.sv"
+  `include "gdb_ref_supervisor.sv"
   `include "gdb_ref_port.sv"
   `include "gdb_ref_build.sv"
   `include "gdb_ref_model.sv"

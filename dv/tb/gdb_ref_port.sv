@@ -4,77 +4,100 @@
 
 class gdb_ref_port;
 
-  int unsigned     index;
-  int unsigned     allocs;
-  int unsigned     onus;
+  int unsigned                         index;
+  int unsigned                         allocs;
+  int unsigned                         onus;
 
   // Tables and ONU live state
-  gdb_ref_tables   tables;
-  gdb_ref_tables   pending;
-  longint unsigned pending_cycle;
-  onu_live_t       live                [];
+  gdb_ref_tables                       tables;
+  gdb_ref_tables                       pending;
+  longint unsigned                     pending_cycle;
+  onu_live_t                           live                [];
 
   // Frame timer
-  bit              in_sync;
-  int unsigned     position;
-  int unsigned     count;
-  int unsigned     misses;
-  bit              pulse;
-  bit              cutoff_in_frame;
+  bit                                  in_sync;
+  int unsigned                         position;
+  int unsigned                         count;
+  int unsigned                         misses;
+  bit                                  pulse;
+  bit                                  cutoff_in_frame;
 
   // Occupancy
-  longint          demand              [];
-  int unsigned     stamp               [];
-  int unsigned     inflight            [];
-  int unsigned     inflight_tag        [];
+  longint                              demand              [];
+  int unsigned                         stamp               [];
+  int unsigned                         inflight            [];
+  int unsigned                         inflight_tag        [];
 
   // Active lists in walk order, head first
-  bit              linked              [];
-  int              linked_onu          [];
-  bit              poll_mark           [];
-  int              onu_ring            [$ ];
-  int              alloc_ring          []   [$];
+  bit                                  linked              [];
+  int                                  linked_onu          [];
+  bit                                  poll_mark           [];
+  int                                  onu_ring            [$          ];
+  int                                  alloc_ring          []            [$];
 
   // Credit
-  bit              credit_used         [];
-  int unsigned     credit_stamp        [];
-  longint          assured_tokens      [];
-  longint          peak_tokens         [];
+  bit                                  credit_used         [];
+  int unsigned                         credit_stamp        [];
+  longint                              assured_tokens      [];
+  longint                              peak_tokens         [];
 
   // Estimate in sixteenths of a word, activation marks and the cycle from
   // which each can be offered
-  longint          estimate            [];
-  bit              marked              [];
-  longint unsigned mark_ready          [];
-  longint unsigned usage_leave;
-  int unsigned     mark_count;
+  longint                              estimate            [];
+  bit                                  marked              [];
+  longint unsigned                     mark_ready          [];
+  longint unsigned                     usage_leave;
+  int unsigned                         mark_count;
 
   // Bits copied into the ingress and the monitor after a bank swap
-  int unsigned     copy_onu            [];
-  bit              copy_reporting      [];
-  bit              copy_monitored      [];
-  bit              lc_bit              [];
+  int unsigned                         copy_onu            [];
+  bit                                  copy_reporting      [];
+  bit                                  copy_monitored      [];
+  bit                                  lc_bit              [];
 
   // Hints for the next cutoff, and those latched at the last one
-  bit              hint_stored         [];
-  int unsigned     hint_store          [];
-  int unsigned     hint_latched        [];
-  int unsigned     cutoffs;
+  bit                                  hint_stored         [];
+  int unsigned                         hint_store          [];
+  int unsigned                         hint_latched        [];
+  int unsigned                         cutoffs;
 
   // Discovery
-  int unsigned     discovery_count;
-  int unsigned     ranging_queue       [$ ];
-  bit              ranging_active;
-  int unsigned     ranging_onu;
-  int unsigned     ranging_frames;
-  bit              ranging_received;
-  bit              ranging_waiting;
-  int unsigned     ranging_delay;
-  bit              ranging_timeout_due;
+  int unsigned                         discovery_count;
+  int unsigned                         ranging_queue       [$          ];
+  bit                                  ranging_active;
+  int unsigned                         ranging_onu;
+  int unsigned                         ranging_frames;
+  bit                                  ranging_received;
+  bit                                  ranging_waiting;
+  int unsigned                         ranging_delay;
+  bit                                  ranging_timeout_due;
 
   // Freeze
-  bit              frozen;
-  gdb_ref_event_t  held                [$ ];
+  bit                                  frozen;
+  gdb_ref_event_t                      held                [$          ];
+
+  // Lists that govern frames, by superframe count, and the frame in which
+  // sync was last acquired
+  gdb_ref_list                         governing[int];
+  bit                                  acquired;
+  int unsigned                         acquired_frame;
+  gdb_ref_supervisor                   supervisor;
+
+  // Expected port events since the last read, since reset, and interrupt status
+  int unsigned                         event_count         [PORT_EVENTS];
+  longint unsigned                     event_total         [PORT_EVENTS];
+  logic              [PORT_EVENTS-1:0] irq_status;
+
+  // Supervisor counters per ONU since the last read, and since reset
+  int unsigned                         lost_count          [];
+  int unsigned                         late_count          [];
+  int unsigned                         rogue_count         [];
+  longint unsigned                     lost_total          [];
+  longint unsigned                     late_total          [];
+  longint unsigned                     rogue_total         [];
+
+  // Ranging result register
+  logic              [           31:0] ranging_result;
 
   function new(int unsigned index, int unsigned allocs, int unsigned onus);
     this.index = index;
@@ -103,6 +126,13 @@ class gdb_ref_port;
     hint_stored = new[allocs];
     hint_store = new[allocs];
     hint_latched = new[allocs];
+    lost_count = new[onus];
+    late_count = new[onus];
+    rogue_count = new[onus];
+    lost_total = new[onus];
+    late_total = new[onus];
+    rogue_total = new[onus];
+    supervisor = new();
     clear();
   endfunction
 
@@ -156,6 +186,38 @@ class gdb_ref_port;
     ranging_timeout_due = 0;
     frozen = 0;
     held.delete();
+    governing.delete();
+    acquired = 0;
+    acquired_frame = 0;
+    supervisor = new();
+    foreach (event_count[e]) begin
+      event_count[e] = 0;
+      event_total[e] = 0;
+    end
+    irq_status = '0;
+    foreach (lost_count[o]) begin
+      lost_count[o]  = 0;
+      late_count[o]  = 0;
+      rogue_count[o] = 0;
+      lost_total[o]  = 0;
+      late_total[o]  = 0;
+      rogue_total[o] = 0;
+    end
+    ranging_result = '0;
+  endfunction
+
+  // ===========================================================================
+  // Events and counters
+  // ===========================================================================
+
+  static function int unsigned saturate(int unsigned count);
+    return (count < COUNTER_MAX) ? count + 1 : COUNTER_MAX;
+  endfunction
+
+  function void pulse_event(int unsigned event_index);
+    event_count[event_index] = saturate(event_count[event_index]);
+    event_total[event_index]++;
+    irq_status[event_index] = 1;
   endfunction
 
   // ===========================================================================
@@ -234,8 +296,30 @@ class gdb_ref_port;
     end
   endfunction
 
-  function void advance_head();
-    if (onu_ring.size() > 1) onu_ring.push_back(onu_ring.pop_front());
+  // The next walk starts at the first ONU after the old head, in the old walk
+  // order, that the walk's unlinks left in the ring, else at the old head
+  function void advance_head(int walk_onus[$]);
+    int unsigned next;
+    bit          found;
+    int          guard;
+    if (walk_onus.size() == 0 || onu_ring.size() == 0) return;
+    found = 0;
+    for (int k = 1; k < walk_onus.size() && !found; k++) begin
+      if (alloc_ring[walk_onus[k]].size() > 0) begin
+        next  = walk_onus[k];
+        found = 1;
+      end
+    end
+    if (!found && alloc_ring[walk_onus[0]].size() > 0) begin
+      next  = walk_onus[0];
+      found = 1;
+    end
+    if (!found) return;
+    guard = 0;
+    while (onu_ring[0] != int'(next) && guard < onus) begin
+      onu_ring.push_back(onu_ring.pop_front());
+      guard++;
+    end
   endfunction
 
   // ===========================================================================

@@ -190,6 +190,19 @@ module tb_ref_model;
     return word;
   endfunction
 
+  function automatic burst_event_t make_event(int kind, int onu, int tag, int value_a,
+                                              int alloc = 0, int value_b = 0);
+    burst_event_t word;
+    word = '0;
+    word.kind = 4'(kind);
+    word.onu = ONU_W'(onu);
+    word.alloc = ALLOC_W'(alloc);
+    word.rx_tag = TAG_W'(tag);
+    word.value_a = WORD_W'(value_a);
+    word.value_b = 24'(value_b);
+    return word;
+  endfunction
+
   // ===========================================================================
   // Bucket function and worked examples of the solve
   // ===========================================================================
@@ -556,6 +569,66 @@ module tb_ref_model;
     expected.push_back(dynamic_grant(103, 1, 80, 20, 1, 0, 1, 1, 3));
     expected.push_back(dynamic_grant(104, 2, 140, 20, 1, 0, 1, 1, 3));
     expect_list(model, expected, 0, 3, "rotation, frame 3");
+  endfunction
+
+  // Without a left-out entry the head moves to the first walked ONU after the
+  // old head that is still in the ring
+  function automatic void test_rotation_unlink();
+    gdb_ref_tables tables;
+    gdb_ref_model  model;
+    grant_t        expected[$];
+    tables = base_tables();
+    tables.sla[10] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[20] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[30] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+
+    // Ring 1, 2, 3. Allocation 10 is linked, then reports an empty buffer.
+    model.report(0, make_report(10, 20, 0), frame_cycle(1, 5));
+    model.report(0, make_report(10, 0, 0), frame_cycle(1, 6));
+    model.report(0, make_report(20, 20, 0), frame_cycle(1, 7));
+    model.report(0, make_report(30, 20, 0), frame_cycle(1, 8));
+    run_to(model, frame_cycle(1, DEADLINE));
+    // The walk unlinks 10 (d = 0, no mark), so ONU 1 leaves the ring.
+    // ONU 2 at r = 10, start 10 + 100 - 0 = 110. ONU 3 at r = 30 + 10 = 40,
+    // start 40 + 100 - 20 = 120.
+    expected.push_back(dynamic_grant(20, 2, 110, 20, 1, 0, 1, 1, 2));
+    expected.push_back(dynamic_grant(30, 3, 120, 20, 1, 0, 1, 1, 2));
+    expect_list(model, expected, 0, 2, "rotation after unlink, frame 2");
+    // Old head ONU 1, next in walk order still linked: ONU 2 (not ONU 3)
+    check_value(model.port[0].onu_ring.size(), 2, "rotation after unlink: ring size");
+    check_value(model.port[0].onu_ring[0], 2, "rotation after unlink: head is ONU 2");
+
+    // Both report again through their frame 2 grants (tag 2, written whole).
+    // The walk runs 2, 3, so the bursts keep their places: starts 110, 120.
+    model.report(0, make_report(20, 20, 2), frame_cycle(2, 5));
+    model.report(0, make_report(30, 20, 2), frame_cycle(2, 6));
+    run_to(model, frame_cycle(2, DEADLINE));
+    expected.delete();
+    expected.push_back(dynamic_grant(20, 2, 110, 20, 1, 0, 1, 1, 3));
+    expected.push_back(dynamic_grant(30, 3, 120, 20, 1, 0, 1, 1, 3));
+    expect_list(model, expected, 0, 3, "rotation after unlink, frame 3");
+    // Walk 2, 3: the head moves on to ONU 3
+    check_value(model.port[0].onu_ring[0], 3, "rotation: head advances to ONU 3");
+
+    // Walk 3, 2 with the old head ONU 3 unlinked: the next is ONU 2
+    model.report(0, make_report(30, 0, 3), frame_cycle(3, 5));
+    model.report(0, make_report(20, 20, 3), frame_cycle(3, 6));
+    run_to(model, frame_cycle(3, DEADLINE));
+    expected.delete();
+    expected.push_back(dynamic_grant(20, 2, 110, 20, 1, 0, 1, 1, 4));
+    expect_list(model, expected, 0, 4, "rotation after unlink, frame 4");
+    check_value(model.port[0].onu_ring.size(), 1, "rotation: ring of one");
+    check_value(model.port[0].onu_ring[0], 2, "rotation: head is ONU 2");
+
+    // Ring 2, 3 with head 2 and ONU 3 unlinked: no other ONU remains, so the
+    // old head ONU 2 starts the next walk
+    model.report(0, make_report(30, 20, 4), frame_cycle(4, 5));
+    model.report(0, make_report(30, 0, 4), frame_cycle(4, 6));
+    model.report(0, make_report(20, 20, 4), frame_cycle(4, 7));
+    run_to(model, frame_cycle(4, DEADLINE));
+    check_value(model.port[0].onu_ring.size(), 1, "rotation: ONU 3 unlinked again");
+    check_value(model.port[0].onu_ring[0], 2, "rotation: old head ONU 2 kept");
   endfunction
 
   // In-flight tag rule of a report
@@ -1158,11 +1231,47 @@ module tb_ref_model;
     run_to(model, frame_cycle(4, 10));
     check_value(model.port[0].live[5].ranged, ranged, {name, ": outcome"});
     check(!model.port[0].ranging_active, {name, ": ranging ended"});
+    // Done: delay 40, ONU 5, outcome 1. Time-out: delay 0, outcome 3, and the
+    // late result finds no ranging in progress, a burst-event error.
+    if (ranged) begin
+      check_value(model.expected_ranging_result(0), 40 | (5 << 17) | (1 << 24), {
+                  name, ": result register"});
+      check_value(model.expected_event_count(0, EVENT_RANGING_DONE), 1, {name, ": done event"});
+    end else begin
+      check_value(model.expected_ranging_result(0), (5 << 17) | (3 << 24), {
+                  name, ": result register"});
+      check_value(model.expected_event_count(0, EVENT_RANGING_FAILED), 1, {name, ": failed event"});
+      check_value(model.expected_event_count(0, EVENT_BURST_ERROR), 1, {name, ": late result"});
+    end
   endfunction
 
   function automatic void test_ranging_timing();
+    gdb_ref_tables tables;
+    gdb_ref_model  model;
     ranging_case(0, 1, "ranging, result in the time-out cycle");
     ranging_case(1, 0, "ranging, result after the time-out");
+
+    // A delay of 200,000 is above EQD_LIMIT (100) and does not fit 17 bits:
+    // out of range, the register shows 131,071 and outcome 2
+    tables = base_tables();
+    tables.cfg.discovery_period = 1;
+    tables.cfg.serial_offset = 1500;
+    tables.cfg.serial_size = 100;
+    tables.cfg.ranging_offset = 1500;
+    tables.cfg.ranging_size = 50;
+    tables.cfg.ranging_timeout = 2;
+    void'(tables.place_discovery(FRAME));
+    tables.onu[5].enable = 1;
+    model = new_model(tables);
+    model.ranging_command(0, 5, 1);
+    run_to(model, frame_cycle(2, 10));
+    model.burst_event(0, make_event(EVENT_RANGING, 5, 2, 0, 0, 200000), frame_cycle(2, 11));
+    run_to(model, frame_cycle(2, 20));
+    check(!model.port[0].live[5].ranged, "ranging out of range: not ranged");
+    check_value(model.expected_ranging_result(0), 131071 | (5 << 17) | (2 << 24),
+                "ranging out of range: result register");
+    check_value(model.expected_event_count(0, EVENT_RANGING_FAILED), 1,
+                "ranging out of range: failed event");
   endfunction
 
   // ===========================================================================
@@ -1204,6 +1313,7 @@ module tb_ref_model;
     run_to(model, frame_cycle(3, DEADLINE));
     model.list_started(0, 1, frame_cycle(3, DEADLINE + 2));
     expect_no_list(model, "fallback, ONU off");
+    check_value(model.expected_event_count(0, EVENT_FALLBACK), 2, "fallback: published twice");
   endfunction
 
   function automatic void test_timer();
@@ -1232,6 +1342,10 @@ module tb_ref_model;
     model.frame_sync(0, 11 + 4 * FRAME + 300);
     model.advance(11 + 4 * FRAME + 301);
     check_value(model.port[0].position, 200, "timer: misplaced pulse ignored");
+    // Sync errors: three carried wraps, the wrap that loses sync, the
+    // misplaced pulse. The acquisition counts none.
+    check_value(model.expected_event_count(0, EVENT_SYNC_ERROR), 5, "timer: sync errors");
+    check_value(model.expected_event_count(0, EVENT_SYNC_LOSS), 1, "timer: sync loss");
   endfunction
 
   // ===========================================================================
@@ -1306,6 +1420,235 @@ module tb_ref_model;
     found = 0;
     for (int k = 0; k < 8; k++) found += invariants.check_list(list.grants, view);
     check_value(found, 0, "checker: assured rate met over 8 frames");
+  endfunction
+
+  // Backlogged assured allocations, and the 8-frame check over frames that
+  // need not follow each other
+  function automatic void test_assured_backlog();
+    gdb_ref_tables       tables;
+    gdb_ref_model        model;
+    gdb_ref_list         list;
+    gdb_check_invariants invariants;
+    grant_t              short_list [$];
+    grant_t              fallback   [$];
+    gdb_ref_view         idle;
+    onu_live_t           live;
+    int                  found;
+    tables = base_tables();
+    // Rate 100 on every allocation. 130 (ONU 1): depth 150, demand 500.
+    // 131 (ONU 2): depth 50. 132 (ONU 3): demand 60. 133 (ONU 4): ONU off.
+    tables.sla[130] = make_sla(1, 0, 1, 1, 100, 150, 0, 0);
+    tables.sla[131] = make_sla(2, 0, 1, 1, 100, 50, 0, 0);
+    tables.sla[132] = make_sla(3, 0, 1, 1, 100, 300, 0, 0);
+    tables.sla[133] = make_sla(4, 0, 1, 1, 100, 300, 0, 0);
+    model = new_model(tables);
+    live = model.port[0].live[4];
+    live.power = POWER_OFF;
+    model.port[0].live[4] = live;
+    model.report(0, make_report(130, 500, 0), frame_cycle(1, 5));
+    model.report(0, make_report(131, 500, 0), frame_cycle(1, 6));
+    model.report(0, make_report(132, 60, 0), frame_cycle(1, 7));
+    model.report(0, make_report(133, 500, 0), frame_cycle(1, 8));
+    run_to(model, frame_cycle(1, DEADLINE));
+    void'(model.next_list(0, list));
+    // 130: d 500 >= 100, tokens 150 >= 100, ONU eligible
+    check(list.view.backlogged[130], "backlog: demand and tokens at the rate");
+    check_value(list.view.assured_due[130], 100, "backlog: due is the rate");
+    // 131: tokens 50 < 100 (depth below rate). 132: d 60 < 100. 133: ONU off.
+    check(!list.view.backlogged[131], "backlog: tokens below the rate");
+    check(!list.view.backlogged[132], "backlog: demand below the rate");
+    check(!list.view.backlogged[133], "backlog: ONU not eligible");
+    // 130 gets a = 100 plus catch-up min(500, 150) - 100 = 50
+    check_value(list.grants[0].alloc, 130, "backlog: first grant is 130");
+    check_value(list.grants[0].size, 150, "backlog: 130 granted a + c");
+
+    // 130 short by 10 words in backlogged frames that alternate with idle
+    // frames: 8 backlogged frames owe 800 and carry 8 * 140 = 1120. Shorten
+    // to 90: 8 * (90 - 100) = -80, caught once, at the 8th backlogged frame
+    // (the 15th list). Idle frames are not backlogged and count for nothing.
+    invariants = new(1, FRAME);
+    idle = new();
+    idle.port = 0;
+    idle.tables = list.view.tables;
+    idle.eqd_max = list.view.eqd_max;
+    idle.live = list.view.live;
+    idle.onu_eligible = list.view.onu_eligible;
+    idle.ranging_onu = -1;
+    short_list = list.grants;
+    short_list[0].size = 90;
+    found = 0;
+    for (int k = 0; k < 15; k++) begin
+      if (k % 2 == 0) found += invariants.check_list(short_list, list.view);
+      else found += invariants.check_list(short_list, idle);
+    end
+    check_value(found, 1, "assured: 8 backlogged frames apart, short by 80");
+
+    // Fallback lists are not published complete and never count
+    invariants.reconfigured(0);
+    fallback = short_list;
+    foreach (fallback[i]) fallback[i].fallback = 1;
+    found = 0;
+    for (int k = 0; k < 9; k++) found += invariants.check_list(fallback, list.view);
+    check_value(found, 0, "assured: fallback frames not counted");
+
+    // Any 8 frames: seven with 150 and one with 0 carry 1050 >= 800
+    invariants.reconfigured(0);
+    found = 0;
+    short_list[0].size = 0;
+    found += invariants.check_list(short_list, list.view);
+    for (int k = 0; k < 8; k++) found += invariants.check_list(list.grants, list.view);
+    check_value(found, 0, "assured: one empty frame among eight is made up");
+  endfunction
+
+  // Burst supervisor outcomes, malformed input and the port events they pulse
+  function automatic void test_supervisor();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    grant_t          expected[$];
+    hint_t           word;
+    report_t         bad;
+    longint unsigned lost;
+    longint unsigned late;
+    longint unsigned rogue;
+    tables = base_tables();
+    tables.cfg.burst_tolerance = 2;
+    tables.sla[20] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[30] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[40] = make_sla(4, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+
+    // Frame 1 has no governing list: its events are dropped uncounted
+    model.report(0, make_report(20, 20, 0), frame_cycle(1, 5));
+    model.report(0, make_report(30, 20, 0), frame_cycle(1, 6));
+    model.report(0, make_report(40, 20, 0), frame_cycle(1, 7));
+    model.burst_event(0, make_event(EVENT_START, 2, 1, 4), frame_cycle(1, 100));
+    run_to(model, frame_cycle(1, DEADLINE));
+    // Bursts at r = 10, 40, 70 (ONU 4: start 70 + 100 - 50 = 120), each
+    // expected to start E = r - preamble 4 - delimiter 2: 4, 34, 64
+    expected.push_back(dynamic_grant(20, 2, 110, 20, 1, 0, 1, 1, 2));
+    expected.push_back(dynamic_grant(30, 3, 120, 20, 1, 0, 1, 1, 2));
+    expected.push_back(dynamic_grant(40, 4, 120, 20, 1, 0, 1, 1, 2));
+    expect_list(model, expected, 0, 2, "supervisor, frame 2");
+
+    // Frame 2, T = 2
+    model.report(0, make_report(20, 20, 2), frame_cycle(2, 5));
+    // ONU 3 at 34: burst 0 (ONU 2) cannot be it and 4 + 2 < 34, so it is lost.
+    // Burst 1 is on time (|34 - 34| <= 2).
+    model.burst_event(0, make_event(EVENT_START, 3, 2, 34), frame_cycle(2, 100));
+    model.burst_event(0, make_event(EVENT_END, 3, 2, 59), frame_cycle(2, 101));
+    // ONU 4 at 68 > 64 + 2: late
+    model.burst_event(0, make_event(EVENT_START, 4, 2, 68), frame_cycle(2, 102));
+    model.burst_event(0, make_event(EVENT_END, 4, 2, 89), frame_cycle(2, 103));
+    // A second end of ONU 4 and idle energy: rogue
+    model.burst_event(0, make_event(EVENT_END, 4, 2, 95), frame_cycle(2, 104));
+    model.burst_event(0, make_event(EVENT_IDLE_ENERGY, 0, 2, 1990), frame_cycle(2, 105));
+    // Errors: stale tag 5, a loss that matches nothing, usage with 0 granted,
+    // kind 9, a ranging event with no ranging in progress
+    model.burst_event(0, make_event(EVENT_START, 2, 5, 4), frame_cycle(2, 106));
+    model.burst_event(0, make_event(EVENT_LOSS, 1, 2, 500), frame_cycle(2, 107));
+    model.burst_event(0, make_event(EVENT_USAGE, 2, 2, 0, 20, 0), frame_cycle(2, 108));
+    model.burst_event(0, make_event(9, 2, 2, 0), frame_cycle(2, 109));
+    model.burst_event(0, make_event(EVENT_RANGING, 2, 2, 0, 0, 40), frame_cycle(2, 110));
+    // Well formed but unused: usage of a reporting allocation
+    model.burst_event(0, make_event(EVENT_USAGE, 2, 2, 10, 20, 5), frame_cycle(2, 111));
+    // Malformed report and hint, and a hint without a latency-critical window
+    bad = make_report(20, 5, 2);
+    bad.reserved = 1;
+    model.report(0, bad, frame_cycle(2, 112));
+    word = '0;
+    word.alloc = 20;
+    word.words = 10;
+    model.hint(word, frame_cycle(2, 113));
+    word.reserved_low = 1;
+    model.hint(word, frame_cycle(2, 114));
+    run_to(model, frame_cycle(2, DEADLINE));
+    check_value(model.expected_event_count(0, EVENT_LOST_BURST), 1,
+                "supervisor: skipped burst lost");
+    check_value(model.expected_event_count(0, EVENT_LATE_BURST), 1, "supervisor: late start");
+    check_value(model.expected_event_count(0, EVENT_ROGUE), 2, "supervisor: rogue end and energy");
+    check_value(model.expected_event_count(0, EVENT_BURST_ERROR), 5, "supervisor: errors");
+    check_value(model.expected_event_count(0, EVENT_MALFORMED_REPORT), 1, "malformed report");
+    check_value(model.expected_event_count(0, EVENT_HINT_DROPPED), 1, "hint dropped");
+    check_value(model.expected_malformed_hints_total(), 1, "malformed hint");
+    check(model.expected_global_irq(), "malformed hint interrupt");
+
+    // Frame 3 governs one burst of ONU 2 at E = 4. A start at 1 is 3 words
+    // early: rogue, and the burst stays expected. The loss at 5 matches it.
+    model.report(0, make_report(30, 20, 3), frame_cycle(3, 5));
+    model.burst_event(0, make_event(EVENT_START, 2, 3, 1), frame_cycle(3, 100));
+    model.burst_event(0, make_event(EVENT_END, 2, 3, 30), frame_cycle(3, 101));
+    model.burst_event(0, make_event(EVENT_LOSS, 2, 3, 5), frame_cycle(3, 102));
+    run_to(model, frame_cycle(3, DEADLINE));
+
+    // Frame 4 governs one burst of ONU 3 at E = 4 that never comes. Idle
+    // energy tagged 5 closes frame 4 (lost) and is rogue in frame 5, whose
+    // complete list is empty.
+    run_to(model, frame_cycle(5, 10));
+    model.burst_event(0, make_event(EVENT_IDLE_ENERGY, 0, 5, 700), frame_cycle(5, 11));
+    run_to(model, frame_cycle(5, DEADLINE));
+    // Lost: ONU 2 twice, ONU 3 once. Late: ONU 4. Rogue: ends of ONU 4, the
+    // early start of ONU 2 and two idle energies.
+    check_value(model.expected_event_count(0, EVENT_LOST_BURST), 3, "supervisor: lost total");
+    check_value(model.expected_event_count(0, EVENT_ROGUE), 4, "supervisor: rogue total");
+    check_value(model.expected_event_count(0, EVENT_BURST_ERROR), 5, "supervisor: no new errors");
+    model.expected_onu_totals(0, 2, lost, late, rogue);
+    check(lost == 2 && late == 0 && rogue == 1, "supervisor: ONU 2 totals");
+    model.expected_onu_totals(0, 3, lost, late, rogue);
+    check(lost == 1 && late == 0 && rogue == 0, "supervisor: ONU 3 totals");
+    model.expected_onu_totals(0, 4, lost, late, rogue);
+    check(lost == 0 && late == 1 && rogue == 1, "supervisor: ONU 4 totals");
+
+    // Host view: window words read and clear, counters read and clear,
+    // interrupt status bits 8 to 13 set, write 1 to clear
+    check_value(model.read_supervisor_word(0, 2, 0), 2, "supervisor window: ONU 2 lost");
+    check_value(model.read_supervisor_word(0, 2, 0), 0, "supervisor window: cleared by the read");
+    check_value(model.read_supervisor_word(0, 4, 0), 32'h0001_0000,
+                "supervisor window: ONU 4 late");
+    check_value(model.read_supervisor_word(0, 4, 1), 1, "supervisor window: ONU 4 rogue");
+    check_value(model.read_event_count(0, EVENT_LOST_BURST), 3, "EVENT_COUNT[8] read");
+    check_value(model.read_event_count(0, EVENT_LOST_BURST), 0, "EVENT_COUNT[8] cleared");
+    check_value(model.expected_event_total(0, EVENT_LOST_BURST), 3, "lost since reset");
+    check_value(model.expected_irq_status(0), 16'h3F00, "IRQ_STATUS");
+    model.irq_status_written(0, 16'h0100);
+    check_value(model.expected_irq_status(0), 16'h3E00, "IRQ_STATUS bit 8 cleared");
+    check_value(model.read_malformed_hints(), 1, "MALFORMED_HINTS read");
+    check_value(model.read_malformed_hints(), 0, "MALFORMED_HINTS cleared");
+  endfunction
+
+  // Events inside an open discovery window are dropped uncounted
+  function automatic void test_supervisor_discovery();
+    gdb_ref_tables tables;
+    gdb_ref_model  model;
+    tables = base_tables();
+    tables.cfg.discovery_period = 2;
+    tables.cfg.serial_offset = 1500;
+    tables.cfg.serial_size = 100;
+    tables.cfg.ranging_offset = 1500;
+    tables.cfg.ranging_size = 50;
+    tables.cfg.ranging_timeout = 1;
+    void'(tables.place_discovery(FRAME));
+    tables.onu[5].enable = 1;
+    model = new_model(tables);
+    model.ranging_command(0, 5, 1);
+    run_to(model, frame_cycle(1, DEADLINE));
+    // Frame 2 opens serial [1500, 1599] and ranging [1600, 1649]
+    model.burst_event(0, make_event(EVENT_START, 3, 2, 1500), frame_cycle(2, 100));
+    model.burst_event(0, make_event(EVENT_START, 3, 2, 1649), frame_cycle(2, 101));
+    model.burst_event(0, make_event(EVENT_START, 3, 2, 1650), frame_cycle(2, 102));
+    model.burst_event(0, make_event(EVENT_LOSS, 3, 2, 1550), frame_cycle(2, 103));
+    run_to(model, frame_cycle(2, DEADLINE));
+    check_value(model.expected_event_count(0, EVENT_ROGUE), 1,
+                "discovery: start after the windows");
+    check_value(model.expected_event_count(0, EVENT_BURST_ERROR), 0, "discovery: loss dropped");
+    // Frame 3 has no discovery window: a start at 1500 is rogue
+    model.burst_event(0, make_event(EVENT_START, 3, 3, 1500), frame_cycle(3, 100));
+    run_to(model, frame_cycle(3, 200));
+    check_value(model.expected_event_count(0, EVENT_ROGUE), 2, "discovery: closed window");
+    // Ranging in progress since frame 2 and no result: time-out at the second
+    // frame start after publication, ranging failed with outcome 3
+    run_to(model, frame_cycle(4, 10));
+    check_value(model.expected_event_count(0, EVENT_RANGING_FAILED), 1, "ranging time-out event");
+    check_value(model.expected_ranging_result(0), 32'h0300_0000 | (5 << 17), "ranging result");
   endfunction
 
   // ===========================================================================
@@ -1451,6 +1794,36 @@ module tb_ref_model;
     return tables;
   endfunction
 
+  // Start and end of every burst of a list, on time, during the frame it governs
+  function automatic void send_bursts(gdb_ref_model model, gdb_ref_list list);
+    int unsigned slot;
+    int          onu;
+    longint      last_word;
+    slot = 1;
+    onu  = -1;
+    foreach (list.grants[i]) begin
+      grant_t         grant;
+      profile_entry_t profile;
+      longint         first_word;
+      grant = list.grants[i];
+      if (grant.kind != GRANT_DYNAMIC && grant.kind != GRANT_WINDOW) continue;
+      if (grant.first_of_burst) begin
+        profile = list.view.tables.profile[grant.profile];
+        first_word = list.view.rx_position(grant) - profile.preamble - profile.delimiter -
+            (grant.mgmt ? longint'(list.view.tables.cfg.mgmt_words) : 0);
+        model.burst_event(0, make_event(EVENT_START, grant.onu, list.frame_count, int'(first_word)),
+                          frame_cycle(list.frame_count, slot));
+        slot++;
+      end
+      if (grant.last_of_burst) begin
+        last_word = list.view.rx_position(grant) + grant.size - 1;
+        model.burst_event(0, make_event(EVENT_END, grant.onu, list.frame_count, int'(last_word)),
+                          frame_cycle(list.frame_count, slot));
+        slot++;
+      end
+    end
+  endfunction
+
   function automatic void test_random(int runs, int frames);
     gdb_ref_tables       tables;
     gdb_ref_model        model;
@@ -1518,12 +1891,19 @@ module tb_ref_model;
             violations += found;
             $display("random run %0d: %s", run, list.describe());
           end
+          send_bursts(model, list);
         end
       end
       foreach (invariants.messages[i]) $display("random run %0d: %s", run, invariants.messages[i]);
       check(lists > frames / 2, $sformatf("random run %0d: lists published (%0d)", run, lists));
       check_value(violations, 0, $sformatf("random run %0d: invariant violations", run));
       check_value(model.warnings, 0, $sformatf("random run %0d: model warnings", run));
+      // Every burst came on time from its own ONU
+      for (int e = EVENT_LOST_BURST; e <= EVENT_BURST_ERROR; e++) begin
+        if (e == EVENT_MALFORMED_REPORT) continue;
+        check_value(model.expected_event_total(0, e), 0, $sformatf(
+                    "random run %0d: supervisor event %0d", run, e));
+      end
       if (model.warnings != 0) foreach (model.messages[i]) $display("  %s", model.messages[i]);
     end
   endfunction
@@ -1545,6 +1925,7 @@ module tb_ref_model;
     test_onu_mismatch();
     test_sleep_polls();
     test_rotation();
+    test_rotation_unlink();
     test_inflight_tag();
     test_placement();
     test_discovery();
@@ -1560,6 +1941,9 @@ module tb_ref_model;
     test_fallback();
     test_timer();
     test_checkers(kept);
+    test_assured_backlog();
+    test_supervisor();
+    test_supervisor_discovery();
     test_random(20, 40);
     $display("tb_ref_model: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_ref_model: failures");
