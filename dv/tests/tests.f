@@ -1,0 +1,3 @@
+-f dv/models/gdb_macros.f
+-f rtl/gdb_top.f
+-f dv/tests/tests_tb.f
