@@ -71,7 +71,8 @@ field it receives.
    =========  ==============  ================================================================
    8:0        ``alloc``       Allocation index within the port
    11:9       reserved        Zero
-   15:12      ``rx_tag``      Frame tag of the grant whose burst carried the report
+   15:12      ``rx_tag``      Frame tag of the grant whose burst carried the report, or of the
+                              frame in which it was received when no grant carried it
    39:16      ``occupancy``   Words waiting, saturated by the ONU at 16,777,215
    =========  ==============  ================================================================
 

@@ -187,7 +187,9 @@ write with no strobe on byte 0, does nothing.
 
 Profiles are written at ``Port + 0x100 + 4 * k`` and are shadowed like the
 S registers. The ``serial_start`` and ``ranging_start`` fields of
-``port_cfg_t`` are written by the commit and shown in ``PLACED``.
+``port_cfg_t`` are written by the commit and shown in ``PLACED``. A commit
+whose shadow ``enable`` is 0 runs no check and places no discovery window,
+so ``PLACED`` reads 0 after it.
 
 5.5 ONU live state
 ------------------
