@@ -31,8 +31,7 @@ module gdb_ingress_occupancy
     input  logic                        i_clear_demand,
     input  logic                        i_clear_flight,
     input  logic          [  SFC_W-1:0] i_clear_stamp,
-    input  logic          [  TAG_W-1:0] i_clear_tag,
-    output logic                        o_active
+    input  logic          [  TAG_W-1:0] i_clear_tag
 );
 
   function automatic logic [INDEX_W-1:0] entry_index(logic [ALLOC_W-1:0] alloc);
@@ -83,7 +82,9 @@ module gdb_ingress_occupancy
   // ===========================================================================
 
   // A read in the cycle of a write to the same entry returns the old data,
-  // so an update takes the value written in the cycle before instead.
+  // so an update takes the value of the last write to its entry instead. The
+  // flags stay set after a write, because the held entry matches the RAM
+  // until the next write replaces it, so an idle cycle changes no flop.
   logic                        demand_bypass_r;
   logic          [ALLOC_W-1:0] demand_bypass_alloc_r;
   demand_entry_t               demand_bypass_data_r;
@@ -98,8 +99,8 @@ module gdb_ingress_occupancy
       demand_bypass_r <= 1'b0;
       flight_bypass_r <= 1'b0;
     end else begin
-      demand_bypass_r <= demand_write;
-      flight_bypass_r <= flight_write;
+      demand_bypass_r <= demand_bypass_r || demand_write;
+      flight_bypass_r <= flight_bypass_r || flight_write;
     end
   end
 
@@ -175,9 +176,6 @@ module gdb_ingress_occupancy
       flight_write_data.tag   = i_clear_tag;
     end
   end
-
-  // The bypass flags fall in the cycle after a write
-  assign o_active = demand_bypass_r || flight_bypass_r;
 
   // ===========================================================================
   // Assertions

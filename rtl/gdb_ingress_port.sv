@@ -134,7 +134,6 @@ module gdb_ingress_port
   logic               sweep_pre_cut_r;
   logic               sweep_running_r;
   logic               sweep_start;
-  logic               sweep_done;
   logic [COUNT_W-1:0] words_before;
 
   assign words_before = fifo_count - COUNT_W'(fifo_pop);
@@ -192,32 +191,59 @@ module gdb_ingress_port
   // Poll sweep
   // ===========================================================================
 
-  logic [        3:0] sweep_shift;
-  logic [SWEEP_W-1:0] sweep_step;
-  logic [SWEEP_W-1:0] sweep_first;
-  logic [SWEEP_W-1:0] sweep_index_r;
-  logic [SWEEP_W-1:0] sweep_next;
   logic [  SFC_W-1:0] normal_mask;
   logic [  SFC_W-1:0] assured_mask;
-  logic [  SFC_W-1:0] sweep_offset;
+  logic [ ALLOCS-1:0] sweep_candidate;
+  logic [ ALLOCS-1:0] sweep_ahead_mask;
+  logic [SWEEP_W-1:0] sweep_from;
+  logic               sweep_found;
+  logic [INDEX_W-1:0] sweep_first;
+  logic               sweep_step;
+  logic [INDEX_W-1:0] sweep_index_r;
   logic [INDEX_W-1:0] sweep_alloc;
   logic               sweep_due;
   logic               sweep_link;
   logic               sweep_blocked;
   logic [ ALLOCS-1:0] linked;
 
-  assign sweep_shift  = (i_port_cfg.assured_poll_log2 < i_port_cfg.poll_log2) ?
-                        i_port_cfg.assured_poll_log2 : i_port_cfg.poll_log2;
-  assign sweep_step = SWEEP_W'(1) << sweep_shift;
-  assign sweep_first = SWEEP_W'(sweep_count_r) & (sweep_step - 1'b1);
-  assign sweep_next = sweep_index_r + sweep_step;
-  assign normal_mask = (SFC_W'(1) << i_port_cfg.poll_log2) - 1'b1;
-  assign assured_mask = (SFC_W'(1) << i_port_cfg.assured_poll_log2) - 1'b1;
-  assign sweep_offset = SFC_W'(sweep_index_r) ^ sweep_count_r;
-  assign sweep_alloc = INDEX_W'(sweep_index_r);
+  function automatic logic due_at(logic [SFC_W-1:0] index, logic [SFC_W-1:0] count,
+                                  logic [SFC_W-1:0] normal, logic [SFC_W-1:0] short, logic assured);
+    return (((index ^ count) & normal) == '0) || (assured && (((index ^ count) & short) == '0));
+  endfunction
 
-  assign sweep_due = ((sweep_offset & normal_mask) == '0)
-                     || (i_alloc_assured[sweep_alloc] && ((sweep_offset & assured_mask) == '0));
+  assign normal_mask  = (SFC_W'(1) << i_port_cfg.poll_log2) - 1'b1;
+  assign assured_mask = (SFC_W'(1) << i_port_cfg.assured_poll_log2) - 1'b1;
+
+  // Next allocation to link
+  // The sweep skips every index that it would not link, so it spends one
+  // cycle per link rather than one per due index.
+  assign sweep_from   = sweep_start ? '0 : SWEEP_W'(sweep_index_r) + 1'b1;
+
+  always_comb begin
+    for (int index = 0; index < ALLOCS; index++) begin
+      sweep_ahead_mask[index] = (SWEEP_W'(index) >= sweep_from);
+      sweep_candidate[index] = sweep_ahead_mask[index] && i_alloc_enable[index] && !linked[index]
+          && due_at(SFC_W'(index), sweep_count_r, normal_mask, assured_mask,
+                    i_alloc_assured[index]);
+    end
+  end
+
+  always_comb begin
+    sweep_found = 1'b0;
+    sweep_first = '0;
+    for (int index = ALLOCS - 1; index >= 0; index--) begin
+      if (sweep_candidate[index]) begin
+        sweep_found = 1'b1;
+        sweep_first = INDEX_W'(index);
+      end
+    end
+  end
+
+  // The visit tests the allocation again with the bits of its own cycle
+  assign sweep_alloc = sweep_index_r;
+  assign sweep_due = due_at(
+      SFC_W'(sweep_index_r), sweep_count_r, normal_mask, assured_mask, i_alloc_assured[sweep_alloc]
+  );
   assign sweep_link = sweep_running_r && sweep_due && i_alloc_enable[sweep_alloc]
                       && !linked[sweep_alloc];
 
@@ -225,18 +251,15 @@ module gdb_ingress_port
   assign sweep_blocked = i_writeback_valid;
   assign sweep_start   = sweep_pending_r && (sweep_ahead_r == '0) && !sweep_running_r
                          && (!frozen_r || sweep_pre_cut_r) && !i_frame_status.frame_start;
-  assign sweep_done = sweep_running_r && !sweep_blocked && (sweep_next >= SWEEP_W'(ALLOCS));
+  assign sweep_step = sweep_start || (sweep_running_r && !sweep_blocked);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_running_r <= 1'b0;
       sweep_index_r   <= '0;
-    end else if (sweep_start) begin
-      sweep_running_r <= (sweep_first < SWEEP_W'(ALLOCS));
+    end else if (sweep_step) begin
+      sweep_running_r <= sweep_found;
       sweep_index_r   <= sweep_first;
-    end else if (sweep_running_r && !sweep_blocked) begin
-      sweep_running_r <= !sweep_done;
-      sweep_index_r   <= sweep_next;
     end
   end
 
@@ -375,7 +398,6 @@ module gdb_ingress_port
   end
 
   logic report_nonzero;
-  logic occupancy_active;
 
   logic b_report;
   logic b_writeback;
@@ -518,8 +540,7 @@ module gdb_ingress_port
       .i_clear_demand    (decision_demand),
       .i_clear_flight    (decision_flight),
       .i_clear_stamp     (decided.stamp),
-      .i_clear_tag       (decided.tag),
-      .o_active          (occupancy_active)
+      .i_clear_tag       (decided.tag)
   );
 
   // ===========================================================================
@@ -630,7 +651,7 @@ module gdb_ingress_port
   // changes a control flop. Words held by the freeze and a sweep waiting for
   // the freeze to end change nothing.
   assign o_active = i_push_valid || (fifo_valid && (!frozen_r || (cut_ahead_r != '0)))
-                    || b_valid_r || occupancy_active
+                    || b_valid_r
                     || (sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running_r
                     || i_frame_status.frame_start || i_frame_status.cutoff
                     || (frozen_r && (i_busy != busy_seen_r)) || i_sla_copy_valid

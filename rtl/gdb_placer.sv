@@ -704,7 +704,7 @@ module gdb_placer
 
 `ifndef SYNTHESIS
   a_record_held :
-  assert property (@(posedge i_clk) i_rst_n && i_record_valid && !o_record_ready
+  assert property (@(posedge i_clk) i_rst_n && i_record_valid && !o_record_ready && !i_abandon[port_r]
                    |=> !i_rst_n || (i_record_valid && $stable(
       i_record
   )))

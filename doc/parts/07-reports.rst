@@ -221,23 +221,25 @@ So every enabled allocation is due once in every ``2^k`` frames, and one
 with an assured rate once in every ``2^ka`` frames. The due indices are
 spread evenly over the period, ``ALLOCS_PER_PORT / 2^k`` in each frame.
 
-The sweep visits the indices that are congruent to c modulo
-``2^min(k, ka)`` in ascending order, one per cycle, and links every due
-allocation that is enabled and unlinked, with its poll mark set. An
-allocation that is already linked is left as it is and gets no mark. The
-sweep takes ``ALLOCS_PER_PORT / 2^min(k, ka)`` cycles (none when
-``c mod 2^min(k, ka)`` is ``ALLOCS_PER_PORT`` or above), during which the
-port's FIFO is not emptied.
+The sweep links every due allocation that is enabled and unlinked, with
+its poll mark set, in ascending index order. An allocation that is already
+linked is left as it is and gets no mark. The sweep visits only the
+allocations that it links, one per cycle, so it takes as many cycles as it
+makes links (none when it links nothing). The port's FIFO is not emptied
+while the sweep runs.
 
 The sweep starts in the cycle after the frame start. When words accepted
 before the frame start are still in the FIFO, it starts in the cycle after
 the last of them leaves the FIFO, and when its frame start came during a
-freeze, in the cycle after the freeze ends. It visits the first index in the cycle after it
-starts and one index in each following cycle, except that it pauses in
-every cycle in which the port takes a write-back word. Each index is tested
-with the settings, the ``enable`` bit and the assured bit of the cycle in
-which it is visited, and a due allocation is linked under the ONU that the
-ingress copy holds in that cycle (section 7.12).
+freeze, in the cycle after the freeze ends. In the cycle in which it starts
+it finds the lowest allocation to link, and it visits that allocation in
+the next cycle. In each cycle of a visit it finds the next allocation above
+the visited one and visits it in the following cycle, except that it pauses
+in every cycle in which the port takes a write-back word. An allocation is
+tested with the settings, the ``enable`` bit, the assured bit and the
+``linked`` flag of the cycle in which the sweep passes over it, and again
+when it is visited. A due allocation is linked under the ONU that the
+ingress copy holds in the cycle of its visit (section 7.12).
 
 At a frame start that is also a bank swap of the port (section 6.4) the
 settings and bits change in the cycle after the swap, before the first
@@ -245,8 +247,9 @@ visit, so the sweep uses those of the new bank. The copied ONU of
 allocation a changes in the cycle after its copy word, which comes in cycle
 ``s + 4 + a`` at the earliest for a swap in cycle s (section 6.8). When the
 sweep starts in the cycle after the frame start and pauses for at most two
-cycles, it visits each allocation no later than the cycle of its copy word,
-so every allocation it links is linked under its ONU of the old bank. When
+cycles, it visits allocation a no later than cycle ``s + 4 + a``, because
+every visit before it is to a lower index. Every allocation it links is
+then linked under its ONU of the old bank. When
 it starts later or pauses longer, an allocation whose copy word came before
 its visit is linked under its new ONU. In either case the walk's ONU check
 (section 8.3.3) unlinks an allocation that is walked under an ONU its
@@ -559,7 +562,7 @@ unit's flops and on its inputs in the same cycle.
    A frame start or cutoff strobe of any port                       Sweep, freeze and hint slot flops
    A bank swap, an SLA copy word or a window copy word              Copied bits, ONU copy RAM write
    A FIFO word that the freeze does not hold                        Report or activation applied
-   A word in its write stage, or the cycle after a RAM write        Occupancy and link RAM writes
+   A word in its write stage                                        Occupancy and link RAM writes
    A poll sweep that is free to start, or runs                      Poll links
    The solver's ``busy`` changes during a freeze                    End of the freeze
    A walk start, a walk, an empty-walk pulse or a decision pending  Link and occupancy RAM reads and writes
