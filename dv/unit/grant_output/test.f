@@ -7,3 +7,4 @@ rtl/gdb_fifo.sv
 rtl/gdb_grant_output_port.sv
 rtl/gdb_grant_output.sv
 dv/unit/grant_output/tb_grant_output.sv
+dv/formal/gdb_grant_output_port_sva.sv

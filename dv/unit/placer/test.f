@@ -4,3 +4,4 @@ rtl/gdb_fifo.sv
 rtl/gdb_placer_windows.sv
 rtl/gdb_placer.sv
 dv/unit/placer/tb_placer.sv
+dv/formal/gdb_placer_sva.sv

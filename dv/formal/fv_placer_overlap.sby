@@ -1,0 +1,24 @@
+[tasks]
+list
+order
+
+[options]
+mode bmc
+list: depth 17
+order: depth 13
+
+[engines]
+smtbmc --stbv yices
+
+[script]
+list: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_ORDER=0
+order: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0
+prep -top fv_placer_overlap
+
+[files]
+rtl/gdb_pkg.sv
+rtl/gdb_placement_pkg.sv
+rtl/gdb_fifo.sv
+rtl/gdb_placer_windows.sv
+rtl/gdb_placer.sv
+dv/formal/fv_placer_overlap.sv
