@@ -27,7 +27,8 @@ module gdb_ingress_hints
     output logic          [ WORD_W-1:0] o_read_words,
     output logic                        o_malformed,
     output logic          [  PORTS-1:0] o_dropped,
-    output logic                        o_active
+    output logic                        o_active,
+    output logic                        o_ram_active
 );
 
   // One RAM holds two slots per allocation and port. Slot c mod 2 takes the
@@ -272,6 +273,7 @@ module gdb_ingress_hints
 
   assign o_active = hint_take || held_r || i_read_valid || strobes || (clear_r != '0)
                     || (discard_r != '0);
+  assign o_ram_active = i_read_valid || hint_store;
 
   // ===========================================================================
   // Assertions

@@ -53,7 +53,8 @@ module gdb_ingress_port
     output logic           [  OCC_W-1:0] o_written_occupancy,
     output logic                         o_report_malformed,
     output logic                         o_walk_active,
-    output logic                         o_active
+    output logic                         o_active,
+    output logic                         o_ram_active
 );
 
   localparam int unsigned COUNT_W = $clog2(INGRESS_FIFO_DEPTH + 1);
@@ -659,6 +660,10 @@ module gdb_ingress_port
                     || i_writeback_valid || (i_rotation_valid && o_rotation_ready)
                     || rotation_pending_r || rotation_busy || i_host_read_valid || host_pending_r
                     || host_answer_r;
+
+  // RAM accesses, which wake the occupancy group
+  assign o_ram_active = i_init_write || i_sla_copy_valid || a_proceed || host_take || walk_read
+                        || b_valid_r || i_decision_valid || rotation_pending_r || rotation_busy;
 
   // ===========================================================================
   // Assertions

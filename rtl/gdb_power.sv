@@ -45,6 +45,7 @@ module gdb_power
     input  logic                                            i_solver_active,
     input  logic                                            i_credit_active,
     input  logic                                            i_ingress_active,
+    input  logic                                            i_ingress_ram_active,
     input  logic                                            i_monitor_active,
     input  logic                                            i_placer_active,
     input  logic                                            i_grant_active,
@@ -325,7 +326,8 @@ module gdb_power
   assign o_grant_enable = sweeping || i_grant_active;
   assign o_supervisor_enable = sweeping || i_supervisor_active;
 
-  assign awake_occupancy = o_ingress_enable || o_solver_enable;
+  // The ingress wakes the occupancy group only for its RAM accesses
+  assign awake_occupancy = sweeping || i_ingress_ram_active || o_solver_enable;
   assign awake_credit = o_credit_enable;
   assign awake_estimate = o_monitor_enable || o_solver_enable;
   assign awake_work = o_solver_enable;
@@ -470,7 +472,7 @@ module gdb_power
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (!o_sleep_work || !o_solver_enable) && (!o_sleep_credit || !o_credit_enable)
                    && (!o_sleep_estimate || !(o_monitor_enable || o_solver_enable))
-                   && (!o_sleep_occupancy || !(o_ingress_enable || o_solver_enable))
+                   && (!o_sleep_occupancy || !(i_ingress_ram_active || o_solver_enable))
                    && (!o_sleep_lists || !(o_placer_enable || o_grant_enable))
                    && (!o_sleep_supervisor || !o_supervisor_enable)
                    && (!o_sleep_active_tables || !i_window_scan))
@@ -486,10 +488,10 @@ module gdb_power
   else $error("gdb_power: an active unit is not enabled");
 
   a_cycles_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rst_n && $past(i_rst_n) && !i_activity_clear
-                   && (counter_r[ACTIVITY_CYCLES] != '1)
-                   |=> counter_r[ACTIVITY_CYCLES] == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n
+  ) && !i_activity_clear &&
+      (counter_r[ACTIVITY_CYCLES] != '1) |=> counter_r[ACTIVITY_CYCLES] == $past(
       counter_r[ACTIVITY_CYCLES]
   ) + 1'b1)
   else $error("gdb_power: cycles counter skipped a cycle");

@@ -73,6 +73,7 @@ module gdb_report_ingress
     output logic                                        o_hint_malformed,
     output logic           [     PORTS-1:0]             o_hint_dropped,
     output logic                                        o_active,
+    output logic                                        o_ram_active,
     output logic                                        o_init_done
 );
 
@@ -152,7 +153,9 @@ module gdb_report_ingress
   logic        [PORTS-1:0]       host_done;
   logic        [PORTS-1:0][31:0] host_data;
   logic        [PORTS-1:0]       port_active;
+  logic        [PORTS-1:0]       port_ram_active;
   logic                          hints_active;
+  logic                          hints_ram_active;
 
   assign o_activate_ready = !init_active && push_ready[PORT_IW'(i_activate_port)]
                             && !i_report_valid[PORT_IW'(i_activate_port)];
@@ -224,7 +227,8 @@ module gdb_report_ingress
         .o_written_occupancy(o_written_occupancy[port]),
         .o_report_malformed(o_report_malformed[port]),
         .o_walk_active(walk_active[port]),
-        .o_active(port_active[port])
+        .o_active(port_active[port]),
+        .o_ram_active(port_ram_active[port])
     );
   end
 
@@ -286,12 +290,17 @@ module gdb_report_ingress
       .o_read_words     (o_hint_read_words),
       .o_malformed      (o_hint_malformed),
       .o_dropped        (o_hint_dropped),
-      .o_active         (hints_active)
+      .o_active         (hints_active),
+      .o_ram_active     (hints_ram_active)
   );
 
   // The write-back and walk start terms cover the flops of this level
   assign o_active = init_active || (|port_active) || hints_active || i_walk_start
                     || i_writeback_valid || writeback_valid_r;
+
+  // The occupancy group sleeps through cycles that only move the FIFOs and
+  // control flops
+  assign o_ram_active = init_active || (|port_ram_active) || hints_ram_active;
 
   // ===========================================================================
   // Assertions
@@ -310,6 +319,10 @@ module gdb_report_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_walk_start |-> (32'(i_walk_start_port) < PORTS))
   else $error("gdb_report_ingress: walk start of a missing port");
+
+  a_ram_within_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_active |-> o_active)
+  else $error("gdb_report_ingress: RAM access in a cycle that is not active");
 
   a_report_held :
   assert property (@(posedge i_clk) i_rst_n && (i_report_valid[0] && !o_report_ready[0])

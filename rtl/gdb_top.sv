@@ -164,6 +164,7 @@ module gdb_top
   logic                                                        hint_malformed;
   logic           [              P-1:0]                        hint_dropped;
   logic                                                        ingress_active;
+  logic                                                        ingress_ram_active;
   logic                                                        ingress_init_done;
 
   // Credit engine
@@ -632,6 +633,7 @@ module gdb_top
       .o_hint_malformed    (hint_malformed),
       .o_hint_dropped      (hint_dropped),
       .o_active            (ingress_active),
+      .o_ram_active        (ingress_ram_active),
       .o_init_done         (ingress_init_done)
   );
 
@@ -920,6 +922,7 @@ module gdb_top
       .i_solver_active      (solver_active),
       .i_credit_active      (credit_active),
       .i_ingress_active     (ingress_active),
+      .i_ingress_ram_active (ingress_ram_active),
       .i_monitor_active     (monitor_active),
       .i_placer_active      (placer_busy),
       .i_grant_active       (grant_busy),

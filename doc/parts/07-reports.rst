@@ -534,6 +534,7 @@ streams are given in the following table. P is ``NUM_PORTS``.
    ``o_hint_dropped``           out    [P-1:0]                Pulse per hint without a latency-critical window
    ``i_sleep_occupancy``        in     1                      Sleep of every RAM of the unit (section 7.15)
    ``o_active``                 out    1                      The unit has work in this cycle (section 7.15)
+   ``o_ram_active``             out    1                      The unit accesses a RAM in this cycle (section 7.15)
    ``o_init_done``              out    1                      The initialization sweep has ended
    ===========================  =====  =====================  ============================================================
 
@@ -541,8 +542,9 @@ streams are given in the following table. P is ``NUM_PORTS``.
 ---------------------------
 
 The report ingress has no enable. It tells the power coordinator when it has
-work through ``o_active`` (section 14.3), and ``i_sleep_occupancy`` holds
-every RAM of the unit asleep. These are the demand, flight and ONU copy
+work through ``o_active`` (section 14.3) and when it accesses a RAM through
+``o_ram_active``, and ``i_sleep_occupancy`` holds every RAM of the unit
+asleep. These are the demand, flight and ONU copy
 RAMs and the active list links of each port, and the hint RAM. All of them
 belong to the occupancy group of section 14.4.
 
@@ -571,12 +573,37 @@ unit's flops and on its inputs in the same cycle.
    ===============================================================  ==============================================
 
 A frozen port that only holds words in its FIFO, or a frame start that
-waits for the freeze to end, gives no activity. Every RAM access of the
-unit falls in an active cycle, so ``i_sleep_occupancy`` may be high in any
-cycle in which ``o_active`` is low and the occupancy group has no other
-user. It must be low in every active cycle. An access while it is high is
-an assertion failure of the RAM wrappers, and the RAM contents are kept
-while asleep.
+waits for the freeze to end, gives no activity.
+
+``o_ram_active`` is high in every cycle in which the unit reads or writes
+one of its RAMs, as given in the following table, and low in every other
+cycle. Like ``o_active`` it depends on the flops and on the inputs of the
+same cycle, and it is high only in active cycles. A cycle that only takes
+a word into a FIFO, registers a hint or a write-back word, or changes the
+sweep, freeze, walk request or hint slot flops accesses no RAM.
+
+.. table:: Ingress RAM accesses
+
+   ===============================================================  ==============================================
+   Condition                                                        RAM access in the cycle
+   ===============================================================  ==============================================
+   The initialization sweep writes an entry                         Demand, flight and ONU copy RAM writes
+   An SLA copy word of any port                                     ONU copy RAM write
+   A report, activation, poll link or write-back word is applied    Demand, flight and ONU copy RAM reads
+   A word in its write stage                                        Demand, flight and link RAM writes
+   A walk step                                                      Link, demand and flight RAM reads
+   A decision                                                       Demand, flight and link RAM writes
+   A rotation taken from its register or being applied              Link RAM read and write
+   A host read is taken                                             Demand and flight RAM read
+   A hint is stored                                                 Hint RAM write
+   A placer hint read                                               Hint RAM read
+   ===============================================================  ==============================================
+
+``i_sleep_occupancy`` must be low in every cycle in which ``o_ram_active``
+is high, and may be high in any other cycle in which the occupancy group
+has no other user. An access while it is high is an assertion failure of
+the RAM wrappers. Read data stay at the outputs of the RAMs while asleep,
+and the RAM contents are kept.
 
 7.16 Reset
 ----------

@@ -155,9 +155,10 @@ conditions are given in the following table.
                         update or host read is in progress (section 15)
    ===================  ======================================================================
 
-The report ingress takes no enable input (section 7.15). Its enable wakes
-the occupancy group and is counted by its activity counter, and the ingress
-accesses its RAMs only in its active cycles.
+The report ingress takes no enable input (section 7.15). Its enable is
+counted by its activity counter. The occupancy group is woken by the
+ingress RAM activity output instead, which is high only in the active
+cycles in which the ingress accesses one of its RAMs.
 
 14.4 RAM sleep
 --------------
@@ -165,7 +166,9 @@ accesses its RAMs only in its active cycles.
 The RAMs form groups, each of which sleeps while none of its units is
 enabled and no access to it is waiting. A group's sleep input is low in
 every cycle in which one of its units is enabled, in the same cycle, so a
-group is awake in every cycle in which its units access it. The RAM wrapper
+group is awake in every cycle in which its units access it. The occupancy
+group is the exception for the report ingress, which wakes it only in the
+cycles in which it accesses one of the group's RAMs. The RAM wrapper
 asserts that no RAM is accessed while asleep. The ASAP7 macros need no
 wake-up time. Every group is awake during reset and the initialization
 sweep. The groups are listed in the following table.
@@ -175,8 +178,8 @@ sweep. The groups are listed in the following table.
    ==================  =================================  =============================================
    Group               RAMs                               Awake while
    ==================  =================================  =============================================
-   Occupancy           Occupancy, ONU copy, hint RAM,     Report ingress or solver enabled
-                       active list links
+   Occupancy           Occupancy, ONU copy, hint RAM,     Report ingress RAM access (section 7.15),
+                       active list links                  or solver enabled
    Credit              Credit RAMs                        Credit engine enabled
    Estimate            Estimate RAMs                      Traffic monitor or solver enabled
    Work                Solver work RAM                    Solver enabled
@@ -268,6 +271,7 @@ The ports of ``gdb_power`` are given in the following table. P is
    ``i_onu_read_live``          in     ``onu_live_t``      Live state, the cycle after the read
    ``i_<unit>_active``          in     1 each              Solver, credit, ingress, monitor, placer,
                                                            grant, supervisor (section 14.3)
+   ``i_ingress_ram_active``     in     1                   An ingress RAM access in this cycle (section 7.15)
    ``i_commit_active``          in     1                   A commit walk, swap or copy runs
    ``i_shadow_access``          in     1                   A host access to a shadow table waits or runs
    ``i_window_scan``            in     1                   A solver window scan of some port runs

@@ -141,6 +141,7 @@ module tb_ingress;
   logic                                     hint_malformed;
   logic           [  PORTS-1:0]             hint_dropped;
   logic                                     active;
+  logic                                     ram_active;
   logic                                     init_done;
   logic                                     sleep_occupancy;
 
@@ -211,6 +212,7 @@ module tb_ingress;
       .o_hint_malformed    (hint_malformed),
       .o_hint_dropped      (hint_dropped),
       .o_active            (active),
+      .o_ram_active        (ram_active),
       .o_init_done         (init_done)
   );
 
@@ -218,9 +220,10 @@ module tb_ingress;
   // Power coordinator and activity checks
   // ===========================================================================
 
-  // The occupancy group is kept awake by the ingress alone, which is stricter
-  // than the power coordinator, where a running solve also keeps it awake. An
-  // access while asleep fails in the RAM wrappers.
+  // The occupancy group is kept awake by the RAM activity of the ingress
+  // alone, which is stricter than the power coordinator, where a running
+  // solve also keeps it awake. An access while asleep fails in the RAM
+  // wrappers.
   localparam int unsigned IDLE_CYCLES = 200;
 
   int unsigned             sweep_count;
@@ -232,7 +235,7 @@ module tb_ingress;
   bit                      pause;
 
   always_comb begin
-    sleep_occupancy = !(!rst_n || (sweep_count < INIT_CYCLES) || active);
+    sleep_occupancy = !(!rst_n || (sweep_count < INIT_CYCLES) || ram_active);
   end
 
   always @(posedge clk) begin
@@ -259,6 +262,9 @@ module tb_ingress;
       end
       if (work || !init_done) begin
         check(active, "inactive in a cycle with work");
+      end
+      if (ram_active) begin
+        check(active, "RAM access in an inactive cycle");
       end
 
       // Long after the last work and the last solver busy change, the unit

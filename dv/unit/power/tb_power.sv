@@ -128,6 +128,7 @@ module tb_power;
   onu_entry_t                              read_entry;
   onu_live_t                               read_live;
   logic            [       8:0]            activity_in;
+  logic                                    ingress_ram_active;
   logic                                    window_scan;
   logic                                    scan_noise;
   logic            [       6:0]            enable_out;
@@ -217,6 +218,7 @@ module tb_power;
       .i_solver_active      (activity_in[0]),
       .i_credit_active      (activity_in[1]),
       .i_ingress_active     (activity_in[2]),
+      .i_ingress_ram_active (ingress_ram_active),
       .i_monitor_active     (activity_in[3]),
       .i_placer_active      (activity_in[4]),
       .i_grant_active       (activity_in[5]),
@@ -288,10 +290,11 @@ module tb_power;
     return enables;
   endfunction
 
-  function automatic logic [7:0] expected_awake(logic [6:0] enables, logic [8:0] activity,
+  // The occupancy group wakes for the RAM accesses of the ingress only
+  function automatic logic [7:0] expected_awake(logic [6:0] enables, logic [8:0] activity, bit ram,
                                                 bit sweep, bit reading, bit scan);
     logic [7:0] awake;
-    awake[0] = enables[2] || enables[0];
+    awake[0] = sweep || ram || enables[0];
     awake[1] = enables[1];
     awake[2] = enables[3] || enables[0];
     awake[3] = enables[0];
@@ -323,8 +326,9 @@ module tb_power;
     end else begin
       sweep = cycles_since_reset < SWEEP_CYCLES;
       enables = expected_enables(activity_in, sweep);
-      awake = expected_awake(enables, activity_in, sweep, read_valid, window_scan);
-      unscanned = expected_awake(enables, activity_in, sweep, read_valid, 1'b0);
+      awake =
+          expected_awake(enables, activity_in, ingress_ram_active, sweep, read_valid, window_scan);
+      unscanned = expected_awake(enables, activity_in, ingress_ram_active, sweep, read_valid, 1'b0);
       if (window_scan && !unscanned[4]) begin
         scan_only_cycles++;
       end
@@ -386,16 +390,18 @@ module tb_power;
 
   // Random unit activity
   initial begin
-    activity_in    = '0;
-    activity_clear = 1'b0;
-    scan_noise     = 1'b0;
+    activity_in        = '0;
+    ingress_ram_active = 1'b0;
+    activity_clear     = 1'b0;
+    scan_noise         = 1'b0;
     forever begin
       @(negedge clk);
       for (int unit = 0; unit < 9; unit++) begin
         activity_in[unit] = ($urandom_range(0, 99) < activity_rate);
       end
-      scan_noise     = ($urandom_range(0, 299) < activity_rate);
-      activity_clear = ($urandom_range(0, 999) == 0);
+      ingress_ram_active = activity_in[2] && ($urandom_range(0, 1) == 0);
+      scan_noise         = ($urandom_range(0, 299) < activity_rate);
+      activity_clear     = ($urandom_range(0, 999) == 0);
     end
   end
 
