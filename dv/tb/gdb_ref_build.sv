@@ -24,6 +24,13 @@ class gdb_ref_build;
   bit              ranging_taken;
   int unsigned     ranging_onu;
 
+  // Estimated ends of the Gather phase and of the write-back, and whether
+  // the write-back was applied or the solve abandoned
+  longint          gather_end;
+  longint          writeback_end;
+  bit              written_back;
+  bit              abandoned;
+
   // Candidate lists, decided by the publication
   gdb_ref_list     complete_list;
   gdb_ref_list     fallback_list;

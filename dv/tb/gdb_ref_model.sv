@@ -8,6 +8,13 @@ class gdb_ref_model;
   localparam int unsigned COUNT_MASK = (1 << SFC_W) - 1;
   localparam int unsigned TAG_MASK = (1 << TAG_W) - 1;
 
+  // Solve timing, used to place the fall of busy and gather_busy
+  localparam int unsigned SCAN_CYCLES = WINDOWS_PER_PORT + 1;
+  localparam int unsigned WALK_LEAD = 3;
+  localparam int unsigned DECISION_LATENCY = 5;
+  localparam int unsigned LEVEL_CYCLES = 90;
+  localparam int unsigned ROTATION_CYCLES = 2;
+
   int unsigned     num_ports;
   int unsigned     frame_words;
   int unsigned     allocs;
@@ -17,6 +24,11 @@ class gdb_ref_model;
   // cycles after its request, because the commit walk ends within that time
   longint unsigned commit_walk_cycles;
   bit              auto_publish;
+
+  // A solve is taken as complete at the estimated end of its write-back.
+  // Clear it in a test that forces missed deadlines, so that the write-back
+  // and the end of the freeze wait for the publication.
+  bit              estimate_writeback;
   bit              verbose;
   bit              trace_solves;
 
@@ -42,6 +54,12 @@ class gdb_ref_model;
   // Activation offers, one at a time over the ports
   int              offer_last;
 
+  // Last cycle of the write-back of the latest queued solve, and the cycles
+  // in which the testbench held the solver's grant records
+  longint          solver_free;
+  longint          hold_start;
+  longint          hold_end;
+
   // Malformed hints since the last read and since reset, global interrupt
   int unsigned     hint_errors;
   longint unsigned hint_errors_total;
@@ -57,6 +75,7 @@ class gdb_ref_model;
     this.onus = onus;
     commit_walk_cycles = 10000;
     auto_publish = 1;
+    estimate_writeback = 1;
     verbose = $test$plusargs("REF_VERBOSE");
     trace_solves = $test$plusargs("REF_TRACE");
     port = new[num_ports];
@@ -101,6 +120,9 @@ class gdb_ref_model;
     copy_last = -1;
     copy_waiting = 0;
     offer_last = -1;
+    solver_free = -1;
+    hold_start = -1;
+    hold_end = -1;
     hint_errors = 0;
     hint_errors_total = 0;
     global_irq = 0;
@@ -275,6 +297,24 @@ class gdb_ref_model;
 
     foreach (port[p]) timer_step(p, frame_start[p], cutoff[p], deadline[p]);
 
+    // Ends of the usage hold and of the freeze come before the strobes and
+    // words of the cycle
+    foreach (port[p]) begin
+      if (port[p].usage_hold_end >= 0 && t >= port[p].usage_hold_end) release_usage(p);
+
+      // A port that leaves sync drops its solve without write-back
+      if (!port[p].in_sync && build[p] != null && build[p].has_solve &&
+          !build[p].deadline_seen && !build[p].written_back && !build[p].abandoned) begin
+        build[p].abandoned = 1;
+        release_usage(p);
+        release_freeze(p);
+      end
+      if (estimate_writeback && build[p] != null && build[p].has_solve &&
+          !build[p].written_back && !build[p].abandoned && t >= build[p].writeback_end) begin
+        end_writeback(p);
+      end
+    end
+
     // Hints accepted in the previous cycle are checked against the bits of this one
     foreach (hint_checks[i]) check_hint(hint_checks[i]);
     hint_checks.delete();
@@ -418,6 +458,21 @@ class gdb_ref_model;
     port[p].held.delete();
     port[p].frozen = 0;
     apply_ranging(p);
+    foreach (held[i]) apply(held[i]);
+
+    // Marks set during the freeze are offered from the next cycle on
+    foreach (port[p].marked[a]) begin
+      if (port[p].marked[a] && port[p].mark_ready[a] <= now) port[p].mark_ready[a] = now + 1;
+    end
+  endfunction
+
+  // Usage events taken from the cutoff on wait until the Gather phase has
+  // read every estimate
+  function void release_usage(int p);
+    gdb_ref_event_t held[$];
+    held = port[p].usage_held;
+    port[p].usage_held.delete();
+    port[p].usage_hold_end = -1;
     foreach (held[i]) apply(held[i]);
   endfunction
 
@@ -689,7 +744,7 @@ class gdb_ref_model;
           return;
         end
         event_item.kind = REF_USAGE;
-        if (state.frozen) hold(event_item);
+        if (state.usage_hold_end >= 0) state.usage_held.push_back(event_item);
         else apply(event_item);
       end
       EVENT_RANGING: begin
@@ -1052,8 +1107,31 @@ class gdb_ref_model;
       end
     end
 
+    // The solver serves the queued ports one after another, and busy falls
+    // once the write-back and the rotation are done
+    begin
+      longint      start;
+      int unsigned work_entries;
+      bit          at_level;
+      start = t + SCAN_CYCLES;
+      if (solver_free + 1 > start) start = solver_free + 1;
+      work_entries = 0;
+      foreach (item.solver.entry[i]) if (item.solver.entry[i].work) work_entries++;
+      at_level = item.solver.tier_stage[TIER_NON_ASSURED] == gdb_ref_solve::STAGE_LEVEL ||
+          item.solver.tier_stage[TIER_BEST_EFFORT] == gdb_ref_solve::STAGE_LEVEL;
+      item.gather_end = start + WALK_LEAD;
+      if (item.solver.walk.size() != 0) begin
+        item.gather_end += item.solver.walk.size() + DECISION_LATENCY;
+      end
+      item.writeback_end = item.gather_end + (at_level ? LEVEL_CYCLES : 0) + 3 * work_entries +
+          ROTATION_CYCLES;
+      item.writeback_end += held_cycles(start, item.writeback_end);
+      solver_free = item.writeback_end - 1;
+    end
+
     build[p] = item;
     state.frozen = 1;
+    state.usage_hold_end = item.gather_end;
     if (trace_solves) $display("gdb_ref_model: %s", solve_summary(item));
   endfunction
 
@@ -1246,9 +1324,17 @@ class gdb_ref_model;
     gdb_ref_build item;
     item = build[p];
     if (!item.deadline_seen) begin
-      warn($sformatf("port %0d solve of frame %0d had no deadline, dropped", p, item.frame_count));
+      if (item.written_back) begin
+        note($sformatf("port %0d solve of frame %0d had no deadline", p, item.frame_count));
+      end else begin
+        warn($sformatf("port %0d solve of frame %0d had no deadline, dropped", p, item.frame_count
+             ));
+      end
       item.resolved = 1;
-      release_freeze(p);
+      if (!item.written_back && !item.abandoned) begin
+        item.abandoned = 1;
+        release_freeze(p);
+      end
       return;
     end
     if (item.has_solve && item.complete_list.grants.size() != 0) begin
@@ -1260,6 +1346,45 @@ class gdb_ref_model;
     end
   endfunction
 
+  // Cycles of the record hold that fall in a solve running from start
+  function longint held_cycles(longint start, longint finish);
+    longint first;
+    first = (hold_start > start) ? hold_start : start;
+    return (hold_end > first && finish > hold_start) ? hold_end - first : 0;
+  endfunction
+
+  // The testbench held the solver's grant records from cycle on, so every
+  // solve running then or queued ends its write-back that much later
+  function void records_held(longint unsigned cycle, longint unsigned cycles);
+    hold_start = longint'(cycle);
+    hold_end   = longint'(cycle + cycles);
+    foreach (build[p]) begin
+      gdb_ref_build item;
+      item = build[p];
+      if (item == null || !item.has_solve || item.written_back || item.abandoned) continue;
+      item.writeback_end += held_cycles(longint'(item.cutoff_cycle), item.writeback_end);
+    end
+    if (solver_free >= hold_start) solver_free += hold_end - hold_start;
+  endfunction
+
+  // At the estimated end of the write-back the solve is taken as complete,
+  // unless its deadline has passed and the stream has not yet told
+  function void end_writeback(int p);
+    gdb_ref_build item;
+    item = build[p];
+    if (!auto_publish && item.deadline_seen && !item.resolved) return;
+    finish_solve(p);
+  endfunction
+
+  function void finish_solve(int p);
+    gdb_ref_build item;
+    item = build[p];
+    item.written_back = 1;
+    writeback(p, item);
+    note($sformatf("port %0d frame %0d write-back ends in cycle %0d", p, item.frame_count, now));
+    release_freeze(p);
+  endfunction
+
   function void resolve(int p, bit fallback);
     gdb_ref_build item;
     gdb_ref_port  state;
@@ -1267,7 +1392,15 @@ class gdb_ref_model;
     state = port[p];
     item.resolved = 1;
     if (!fallback) begin
-      writeback(p, item);
+      if (!item.written_back) finish_solve(p);
+
+      // Ranging starts with the publication
+      if (item.ranging_taken && state.ranging_queue.size() > 0) begin
+        state.ranging_onu = state.ranging_queue.pop_front();
+        state.ranging_active = 1;
+        state.ranging_frames = 0;
+        state.ranging_received = 0;
+      end
       good_entries[p] = item.place.entries;
       good_valid[p]   = 1;
       good_tables[p]  = item.tables;
@@ -1275,12 +1408,18 @@ class gdb_ref_model;
       if (item.place.truncated || item.place.overflow) state.pulse_event(EVENT_PLACER_FAULT);
       if (item.complete_list.grants.size() != 0) ready.push_back(item.complete_list);
     end else begin
+      if (item.written_back) begin
+        warn($sformatf("port %0d frame %0d fallback after the write-back ended", p, item.frame_count
+             ));
+      end else if (item.has_solve && !item.abandoned) begin
+        item.abandoned = 1;
+        release_freeze(p);
+      end
       if (good_valid[p]) govern(p, item.fallback_list);
       state.pulse_event(EVENT_FALLBACK);
       if (item.fallback_list.grants.size() != 0) ready.push_back(item.fallback_list);
       note($sformatf("port %0d frame %0d fallback", p, item.frame_count));
     end
-    release_freeze(p);
   endfunction
 
   function void writeback(int p, gdb_ref_build item);
@@ -1324,13 +1463,6 @@ class gdb_ref_model;
       end
     end
 
-    // Ranging starts with the publication
-    if (item.ranging_taken && state.ranging_queue.size() > 0) begin
-      state.ranging_onu = state.ranging_queue.pop_front();
-      state.ranging_active = 1;
-      state.ranging_frames = 0;
-      state.ranging_received = 0;
-    end
   endfunction
 
   // ===========================================================================

@@ -72,9 +72,12 @@ class gdb_ref_port;
   int unsigned                         ranging_delay;
   bit                                  ranging_timeout_due;
 
-  // Freeze
+  // Freeze of the ingress, and the usage events held while the Gather
+  // phase reads the estimates
   bit                                  frozen;
   gdb_ref_event_t                      held                [$          ];
+  longint                              usage_hold_end;
+  gdb_ref_event_t                      usage_held          [$          ];
 
   // Lists that govern frames, by superframe count, and the frame in which
   // sync was last acquired
@@ -186,6 +189,8 @@ class gdb_ref_port;
     ranging_timeout_due = 0;
     frozen = 0;
     held.delete();
+    usage_hold_end = -1;
+    usage_held.delete();
     governing.delete();
     acquired = 0;
     acquired_frame = 0;

@@ -63,7 +63,8 @@ class gdb_ref_tables;
     longint ranging;
     cfg.serial_start  = '0;
     cfg.ranging_start = '0;
-    if (cfg.discovery_period == 0) return 1;
+    // A commit with enable clear places nothing
+    if (!cfg.enable || cfg.discovery_period == 0) return 1;
     foreach (window[w]) begin
       if (window[w].enable) begin
         taken_start.push_back(window[w].start);

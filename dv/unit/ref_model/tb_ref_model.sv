@@ -1201,6 +1201,95 @@ module tb_ref_model;
     expect_list(model, expected, 0, 3, "activation order");
   endfunction
 
+  // Index of an ONU in the ring, -1 when it is not in it
+  function automatic int ring_index(gdb_ref_model model, int onu);
+    foreach (model.port[0].onu_ring[i]) if (model.port[0].onu_ring[i] == onu) return i;
+    return -1;
+  endfunction
+
+  // The freeze ends with the write-back, not with the publication. A usage
+  // event waits only for the Gather phase, and its activation waits for the
+  // end of the freeze.
+  function automatic void freeze_case(bit estimate_writeback, string name);
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    burst_event_t    usage;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[225] = make_sla(1, 2, 1, 0, 0, 0, 0, 10000);
+    tables.sla[226] = make_sla(3, 2, 1, 0, 0, 0, 0, 10000);
+    tables.sla[231] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[232] = make_sla(4, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    model.estimate_writeback = estimate_writeback;
+    usage = '0;
+    usage.kind = EVENT_USAGE;
+    usage.value_a = 8;
+    usage.value_b = 8;
+
+    // Frame 1, empty walk. A report in the cutoff cycle is held, and a usage
+    // event in the Gather phase waits for its end.
+    cutoff = frame_cycle(1, CUTOFF);
+    model.report(0, make_report(231, 40, 0), cutoff);
+    usage.alloc = 225;
+    model.burst_event(0, usage, cutoff + 2);
+    run_to(model, cutoff + 20);
+    check_value(model.demand(0, 231), 0, {name, ": report held"});
+    check_value(model.port[0].estimate[225], 0, {name, ": usage held in Gather"});
+    run_to(model, cutoff + 200);
+    check_value(model.port[0].estimate[225], 128, {name, ": usage applied after Gather"});
+    check_value(model.demand(0, 231), estimate_writeback ? 40 : 0, {
+                name, ": report applied at the end of the write-back"});
+    run_to(model, frame_cycle(1, DEADLINE + 10));
+    check(ring_index(model, 2) == 0 && ring_index(model, 1) == 1, {
+          name, ": activation after the held report"});
+
+    // Frame 2: the usage event of 226 comes after the write-back and before
+    // the publication, the report of 232 after it
+    cutoff = frame_cycle(2, CUTOFF);
+    usage.alloc = 226;
+    model.burst_event(0, usage, cutoff + 500);
+    model.report(0, make_report(232, 40, 1), cutoff + 520);
+    run_to(model, frame_cycle(2, DEADLINE + 10));
+    if (estimate_writeback) begin
+      check(ring_index(model, 3) >= 0 && ring_index(model, 3) < ring_index(model, 4), {
+            name, ": activation in acceptance order"});
+    end else begin
+      check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 3), {
+            name, ": activation after the publication"});
+    end
+  endfunction
+
+  // Records held past the deadline: the freeze waits for the publication,
+  // which is a fallback, and nothing is written back
+  function automatic void records_held_case();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[231] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[232] = make_sla(4, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    model.auto_publish = 0;
+    cutoff = frame_cycle(1, CUTOFF);
+    model.report(0, make_report(231, 40, 0), cutoff - 20);
+    model.report(0, make_report(232, 30, 0), cutoff + 200);
+    run_to(model, cutoff - 1);
+    model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+    run_to(model, frame_cycle(1, DEADLINE + 1));
+    check_value(model.demand(0, 232), 0, "records held: report still held at the deadline");
+    model.list_started(0, 1, frame_cycle(1, DEADLINE + 2));
+    check_value(model.demand(0, 231), 40, "records held: no write-back");
+    check_value(model.demand(0, 232), 30, "records held: report applied after the fallback");
+    check_value(model.warnings, 0, "records held: model warnings");
+  endfunction
+
+  function automatic void test_freeze_end();
+    freeze_case(1, "freeze end");
+    freeze_case(0, "freeze to publication");
+    records_held_case();
+  endfunction
+
   // A result taken in the cycle of the (T + 1)-th frame start still counts
   function automatic void ranging_case(int offset, bit ranged, string name);
     gdb_ref_tables tables;
@@ -1286,6 +1375,7 @@ module tb_ref_model;
     tables = fill_tables();
     model = new_model(tables);
     model.auto_publish = 0;
+    model.estimate_writeback = 0;
 
     // Frame 2 list: only the window (no reports)
     run_to(model, frame_cycle(1, DEADLINE));
@@ -1835,6 +1925,7 @@ module tb_ref_model;
       tables = random_tables();
       model = new_model(tables);
       model.auto_publish = 0;
+      model.estimate_writeback = (run % 2) == 1;
       invariants = new(1, FRAME);
       for (int o = 5; o <= 12; o++) begin
         onu_live_t live;
@@ -1877,9 +1968,10 @@ module tb_ref_model;
           word.words = 16'(pick(0, 80));
           if (pick(0, 1) == 1) model.hint(word, frame_cycle(frame, pick(1, FRAME - 2)));
         end
-        // One deadline in eight is missed
+        // One deadline in eight is missed, in the runs that wait for the publication
         run_to(model, frame_cycle(frame, DEADLINE));
-        model.list_started(0, pick(0, 7) == 0, frame_cycle(frame, DEADLINE + 1));
+        model.list_started(0, !model.estimate_writeback && pick(0, 7) == 0, frame_cycle(
+                           frame, DEADLINE + 1));
         run_to(model, frame_cycle(frame + 1, 0) - 1);
         while (model.next_list(
             0, list
@@ -1936,6 +2028,7 @@ module tb_ref_model;
     test_copy();
     test_hint_edges();
     test_activation_order();
+    test_freeze_end();
     test_ranging_timing();
     test_wake();
     test_fallback();
