@@ -9,6 +9,7 @@ interface gdb_sys_if (
   logic   rst_n;
   longint edges_since_reset;
   longint edges_total;
+  logic   record_hold;
 
   // Edge 0 is the first edge at which rst_n is sampled high, so a value read
   // at an edge names that edge in the reference model's time base.
@@ -16,6 +17,7 @@ interface gdb_sys_if (
     rst_n             = 1'b0;
     edges_since_reset = -1;
     edges_total       = 0;
+    record_hold       = 1'b0;
   end
 
   always @(posedge i_clk) begin

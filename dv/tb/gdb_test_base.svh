@@ -103,6 +103,16 @@ virtual class gdb_test_base extends gdb_list_observer;
     env.wait_frames(port, frames);
   endtask
 
+  // Stalls the solve of the port's next cutoff through the testbench hook
+  // on the solver's record ready (sys.record_hold in tb_top)
+  task stall_solve(int unsigned port, int unsigned cycles);
+    env.wait_position(port, env.setups[port].active.cfg.cutoff);
+    env.sys.record_hold = 1'b1;
+    env.model.records_held(env.sys.edge_now(), cycles);
+    env.wait_cycles(cycles);
+    env.sys.record_hold = 1'b0;
+  endtask
+
   // Every armed port published and matched a list in the frames run
   function void check_lists(int unsigned port, longint least);
     check(env.scoreboard.lists_seen[port] >= least, $sformatf(

@@ -113,6 +113,23 @@ module tb_top;
   );
 
   // ===========================================================================
+  // Fault injection
+  // ===========================================================================
+
+  // Tests that need a missed deadline set sys.record_hold. The solver's record
+  // ready is then forced low, which stalls the running solve's grant records.
+  // This hook is for the testbench only and is not a feature of the block.
+  always @(sys.record_hold) begin
+    if (sys.record_hold) begin
+      force dut.u_solver.i_record_ready = '0;
+      force dut.u_placer.i_record_valid = '0;
+    end else begin
+      release dut.u_solver.i_record_ready;
+      release dut.u_placer.i_record_valid;
+    end
+  end
+
+  // ===========================================================================
   // Test selection and run
   // ===========================================================================
 

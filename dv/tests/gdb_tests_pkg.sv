@@ -34,6 +34,22 @@ package gdb_tests_pkg;
   `include "test_sync_loss.svh"
   `include "test_malformed_inputs.svh"
   `include "test_burst_supervisor.svh"
+  `include "test_commit_moves_allocation.svh"
+  `include "test_fallback_repeated.svh"
+  `include "test_fallback_reevaluates_windows.svh"
+  `include "test_receive_offset_reach.svh"
+  `include "test_fixed_period_windows.svh"
+  `include "test_assured_late_in_walk.svh"
+  `include "test_list_slots_full_load.svh"
+  `include "test_split_reserve_frame_end.svh"
+  `include "test_poll_drained_allocation.svh"
+  `include "test_polls_while_asleep.svh"
+  `include "test_rotation_left_out_allocation.svh"
+  `include "test_rotation_unlink_head.svh"
+  `include "test_monitor_activation_freeze.svh"
+  `include "test_leftover_fill_overhead.svh"
+  `include "test_deadline_in_grant_phase.svh"
+  `include "test_circuit_emulation_sizes.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -59,6 +75,22 @@ package gdb_tests_pkg;
     test_sync_loss                    sync_loss;
     test_malformed_inputs             malformed_inputs;
     test_burst_supervisor             burst_supervisor;
+    test_commit_moves_allocation      commit_moves_allocation;
+    test_fallback_repeated            fallback_repeated;
+    test_fallback_reevaluates_windows fallback_reevaluates_windows;
+    test_receive_offset_reach         receive_offset_reach;
+    test_fixed_period_windows         fixed_period_windows;
+    test_assured_late_in_walk         assured_late_in_walk;
+    test_list_slots_full_load         list_slots_full_load;
+    test_split_reserve_frame_end      split_reserve_frame_end;
+    test_poll_drained_allocation      poll_drained_allocation;
+    test_polls_while_asleep           polls_while_asleep;
+    test_rotation_left_out_allocation rotation_left_out_allocation;
+    test_rotation_unlink_head         rotation_unlink_head;
+    test_monitor_activation_freeze    monitor_activation_freeze;
+    test_leftover_fill_overhead       leftover_fill_overhead;
+    test_deadline_in_grant_phase      deadline_in_grant_phase;
+    test_circuit_emulation_sizes      circuit_emulation_sizes;
 
     case (name)
       "test_end_to_end": begin
@@ -148,6 +180,70 @@ package gdb_tests_pkg;
       "test_burst_supervisor": begin
         burst_supervisor = new();
         return burst_supervisor;
+      end
+      "test_commit_moves_allocation": begin
+        commit_moves_allocation = new();
+        return commit_moves_allocation;
+      end
+      "test_fallback_repeated": begin
+        fallback_repeated = new();
+        return fallback_repeated;
+      end
+      "test_fallback_reevaluates_windows": begin
+        fallback_reevaluates_windows = new();
+        return fallback_reevaluates_windows;
+      end
+      "test_receive_offset_reach": begin
+        receive_offset_reach = new();
+        return receive_offset_reach;
+      end
+      "test_fixed_period_windows": begin
+        fixed_period_windows = new();
+        return fixed_period_windows;
+      end
+      "test_assured_late_in_walk": begin
+        assured_late_in_walk = new();
+        return assured_late_in_walk;
+      end
+      "test_list_slots_full_load": begin
+        list_slots_full_load = new();
+        return list_slots_full_load;
+      end
+      "test_split_reserve_frame_end": begin
+        split_reserve_frame_end = new();
+        return split_reserve_frame_end;
+      end
+      "test_poll_drained_allocation": begin
+        poll_drained_allocation = new();
+        return poll_drained_allocation;
+      end
+      "test_polls_while_asleep": begin
+        polls_while_asleep = new();
+        return polls_while_asleep;
+      end
+      "test_rotation_left_out_allocation": begin
+        rotation_left_out_allocation = new();
+        return rotation_left_out_allocation;
+      end
+      "test_rotation_unlink_head": begin
+        rotation_unlink_head = new();
+        return rotation_unlink_head;
+      end
+      "test_monitor_activation_freeze": begin
+        monitor_activation_freeze = new();
+        return monitor_activation_freeze;
+      end
+      "test_leftover_fill_overhead": begin
+        leftover_fill_overhead = new();
+        return leftover_fill_overhead;
+      end
+      "test_deadline_in_grant_phase": begin
+        deadline_in_grant_phase = new();
+        return deadline_in_grant_phase;
+      end
+      "test_circuit_emulation_sizes": begin
+        circuit_emulation_sizes = new();
+        return circuit_emulation_sizes;
       end
       default: return null;
     endcase
