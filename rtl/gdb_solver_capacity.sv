@@ -178,8 +178,10 @@ module gdb_solver_capacity
 
   assign free_nxt = POOL_W'(FRAME) - reserved_r - split_words_r - discovery_words;
 
+  // An open discovery window is a split point (S) and a grant (D)
   assign entries_left = (WORK_COUNT_W + 3)'(LIST_SIZE) - (WORK_COUNT_W + 3)'(windows_r)
       - (WORK_COUNT_W + 3)'(splits_r) - (WORK_COUNT_W + 3)'(open_count)
+      - (WORK_COUNT_W + 3)'(open_count)
       - (WORK_COUNT_W + 3)'(i_assured_allocs) - (WORK_COUNT_W + 3)'(i_poll_slots);
 
   always_ff @(posedge i_clk) begin

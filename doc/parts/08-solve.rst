@@ -115,7 +115,11 @@ for the commit check, with the windows reserved in frame n and the
 discovery windows that section 13 opens in frame n. In the same scan the
 solver counts W, the enabled windows of the port (each has a list entry in
 every frame, placeholders included), S, the split points of frame n, and
-D, the open discovery windows. F is signed.
+D, the open discovery windows. F is signed. As in section 6.6, S includes
+every open discovery window, so an open discovery window is counted once
+in S and once in D, as in the slot rule of section 6.7. A ranging window
+is open only in a discovery frame whose cutoff took a ranging command
+(section 13.3).
 
 Extra-only allocations (section 8.3.5) may take at most
 
@@ -123,7 +127,10 @@ Extra-only allocations (section 8.3.5) may take at most
 
 work entries, where A is the number of enabled allocations of the port
 whose active SLA entry has a non-zero ``assured_rate``, counted by the
-commit (section 6).
+commit (section 6). For example, with W = 40, four runs of reserved
+windows, the serial-number window open and no ranging command taken,
+A = 120 and ``poll_slots`` = 1, S = 5 and D = 1, so
+``X = 256 - 40 - 5 - 1 - 120 - 1 = 89``.
 
 8.3.2 Eligibility and ONU charge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -244,7 +244,8 @@ class solver_model;
     result.free_words = free_words;
     begin
       longint limit;
-      limit = longint'(gdb_pkg::GRANTS_PER_LIST) - windows - splits - opened
+      // S counts each open discovery window as a split point, D once more
+      limit = longint'(gdb_pkg::GRANTS_PER_LIST) - windows - (splits + opened) - opened
           - s.assured_allocs - s.cfg.poll_slots;
       extra_limit = (limit < 0) ? 0 : int'(limit);
     end
