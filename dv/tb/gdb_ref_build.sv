@@ -24,8 +24,9 @@ class gdb_ref_build;
   bit              ranging_taken;
   int unsigned     ranging_onu;
 
-  // Estimated ends of the Gather phase and of the write-back, and whether
-  // the write-back was applied or the solve abandoned
+  // Estimated walk start, ends of the Gather phase and of the write-back,
+  // and whether the write-back was applied or the solve abandoned
+  longint          walk_start;
   longint          gather_end;
   longint          writeback_end;
   bit              written_back;

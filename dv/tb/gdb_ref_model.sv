@@ -305,9 +305,7 @@ class gdb_ref_model;
       // A port that leaves sync drops its solve without write-back
       if (!port[p].in_sync && build[p] != null && build[p].has_solve &&
           !build[p].deadline_seen && !build[p].written_back && !build[p].abandoned) begin
-        build[p].abandoned = 1;
-        release_usage(p);
-        release_freeze(p);
+        drop_solve(p);
       end
       if (estimate_writeback && build[p] != null && build[p].has_solve &&
           !build[p].written_back && !build[p].abandoned && t >= build[p].writeback_end) begin
@@ -1014,11 +1012,12 @@ class gdb_ref_model;
     if (tables.cfg.discovery_period == 0) state.discovery_count = 0;
     else if (state.discovery_count + 1 < tables.cfg.discovery_period) state.discovery_count++;
     else state.discovery_count = 0;
-    item.serial_open = discovery;
+    item.serial_open   = discovery;
     item.ranging_taken = discovery && state.ranging_queue.size() > 0 && !state.ranging_active;
-    item.ranging_onu = item.ranging_taken ? state.ranging_queue[0] : 0;
+    item.ranging_onu   = item.ranging_taken ? state.ranging_queue[0] : 0;
 
     // Walk with entitlements
+    state.save_walk_state();
     item.solver = new();
     item.solver.cfg = tables.cfg;
     item.solver.frame_tag = frame_count & TAG_MASK;
@@ -1119,6 +1118,7 @@ class gdb_ref_model;
       foreach (item.solver.entry[i]) if (item.solver.entry[i].work) work_entries++;
       at_level = item.solver.tier_stage[TIER_NON_ASSURED] == gdb_ref_solve::STAGE_LEVEL ||
           item.solver.tier_stage[TIER_BEST_EFFORT] == gdb_ref_solve::STAGE_LEVEL;
+      item.walk_start = start;
       item.gather_end = start + WALK_LEAD;
       if (item.solver.walk.size() != 0) begin
         item.gather_end += item.solver.walk.size() + DECISION_LATENCY;
@@ -1331,10 +1331,7 @@ class gdb_ref_model;
              ));
       end
       item.resolved = 1;
-      if (!item.written_back && !item.abandoned) begin
-        item.abandoned = 1;
-        release_freeze(p);
-      end
+      if (!item.written_back && !item.abandoned) drop_solve(p);
       return;
     end
     if (item.has_solve && item.complete_list.grants.size() != 0) begin
@@ -1362,6 +1359,7 @@ class gdb_ref_model;
       gdb_ref_build item;
       item = build[p];
       if (item == null || !item.has_solve || item.written_back || item.abandoned) continue;
+      if (item.walk_start >= hold_start) item.walk_start += hold_end - hold_start;
       item.writeback_end += held_cycles(longint'(item.cutoff_cycle), item.writeback_end);
     end
     if (solver_free >= hold_start) solver_free += hold_end - hold_start;
@@ -1374,6 +1372,26 @@ class gdb_ref_model;
     item = build[p];
     if (!auto_publish && item.deadline_seen && !item.resolved) return;
     finish_solve(p);
+  endfunction
+
+  // An abandoned solve writes nothing back and reports no rotation. The
+  // decisions of its walk stand, since the ingress applied them as they came,
+  // but a solve dropped while still queued never walked.
+  function void drop_solve(int p);
+    gdb_ref_build item;
+    item = build[p];
+    item.abandoned = 1;
+    if (solver_free == item.writeback_end - 1) begin
+      if (now < item.walk_start) solver_free = item.walk_start - 1;
+      else if (now < item.gather_end) solver_free = item.gather_end;
+      else solver_free = now;
+    end
+    if (now < item.walk_start) begin
+      port[p].restore_walk_state();
+      release_usage(p);
+      note($sformatf("port %0d frame %0d solve dropped before its walk", p, item.frame_count));
+    end
+    release_freeze(p);
   endfunction
 
   function void finish_solve(int p);
@@ -1412,8 +1430,7 @@ class gdb_ref_model;
         warn($sformatf("port %0d frame %0d fallback after the write-back ended", p, item.frame_count
              ));
       end else if (item.has_solve && !item.abandoned) begin
-        item.abandoned = 1;
-        release_freeze(p);
+        drop_solve(p);
       end
       if (good_valid[p]) govern(p, item.fallback_list);
       state.pulse_event(EVENT_FALLBACK);

@@ -102,6 +102,19 @@ class gdb_ref_port;
   // Ranging result register
   logic              [           31:0] ranging_result;
 
+  // Lists, occupancy and credit before the walk of a queued solve
+  bit                                  saved_linked        [];
+  int                                  saved_linked_onu    [];
+  bit                                  saved_poll_mark     [];
+  int                                  saved_onu_ring      [$          ];
+  int                                  saved_alloc_ring    []            [$];
+  longint                              saved_demand        [];
+  int unsigned                         saved_inflight      [];
+  bit                                  saved_credit_used   [];
+  int unsigned                         saved_credit_stamp  [];
+  longint                              saved_assured_tokens[];
+  longint                              saved_peak_tokens   [];
+
   function new(int unsigned index, int unsigned allocs, int unsigned onus);
     this.index = index;
     this.allocs = allocs;
@@ -284,6 +297,36 @@ class gdb_ref_port;
         end
       end
     end
+  endfunction
+
+  // A solve dropped while queued never walks, so its decisions and credit
+  // reads are taken back
+  function void save_walk_state();
+    saved_linked         = linked;
+    saved_linked_onu     = linked_onu;
+    saved_poll_mark      = poll_mark;
+    saved_onu_ring       = onu_ring;
+    saved_alloc_ring     = alloc_ring;
+    saved_demand         = demand;
+    saved_inflight       = inflight;
+    saved_credit_used    = credit_used;
+    saved_credit_stamp   = credit_stamp;
+    saved_assured_tokens = assured_tokens;
+    saved_peak_tokens    = peak_tokens;
+  endfunction
+
+  function void restore_walk_state();
+    linked         = saved_linked;
+    linked_onu     = saved_linked_onu;
+    poll_mark      = saved_poll_mark;
+    onu_ring       = saved_onu_ring;
+    alloc_ring     = saved_alloc_ring;
+    demand         = saved_demand;
+    inflight       = saved_inflight;
+    credit_used    = saved_credit_used;
+    credit_stamp   = saved_credit_stamp;
+    assured_tokens = saved_assured_tokens;
+    peak_tokens    = saved_peak_tokens;
   endfunction
 
   // The circular order never changes, only the head moves

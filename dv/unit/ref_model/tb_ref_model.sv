@@ -1284,10 +1284,91 @@ module tb_ref_model;
     check_value(model.warnings, 0, "records held: model warnings");
   endfunction
 
+  // Abandoned in the Grant phase: the walk's unlinks stand and no rotation is
+  // made, so the head stays at ONU 1 where a completed solve would move it on
+  function automatic void abandon_grant_case();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[10] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[20] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[30] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    model.auto_publish = 0;
+    cutoff = frame_cycle(1, CUTOFF);
+    model.report(0, make_report(10, 20, 0), frame_cycle(1, 5));
+    model.report(0, make_report(20, 20, 0), frame_cycle(1, 6));
+    model.report(0, make_report(30, 20, 0), frame_cycle(1, 7));
+    model.report(0, make_report(30, 0, 0), frame_cycle(1, 8));
+    run_to(model, cutoff - 1);
+    model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+    run_to(model, frame_cycle(1, DEADLINE + 1));
+    model.list_started(0, 1, frame_cycle(1, DEADLINE + 2));
+    check(!model.port[0].linked[30], "abandon in Grant: unlink of 30 stands");
+    check_value(model.port[0].onu_ring.size(), 2, "abandon in Grant: ring size");
+    check_value(model.port[0].onu_ring[0], 1, "abandon in Grant: head stays at ONU 1");
+    check_value(model.demand(0, 10), 20, "abandon in Grant: no write-back");
+
+    // The next walk starts at ONU 1 and its solve completes: head to ONU 2
+    run_to(model, frame_cycle(2, DEADLINE + 1));
+    model.list_started(0, 0, frame_cycle(2, DEADLINE + 2));
+    check_value(model.port[0].onu_ring[0], 2, "abandon in Grant: next rotation");
+  endfunction
+
+  // Port 1 is queued behind port 0, whose records are held, and its deadline
+  // passes before its walk starts. The dropped solve never walked, so the
+  // unlink and the clear of its walk are not made.
+  function automatic void abandon_queued_case();
+    gdb_ref_tables   tables [2];
+    gdb_ref_model    model;
+    onu_live_t       live;
+    longint unsigned cutoff;
+    model = new(2, FRAME);
+    model.commit_walk_cycles = 0;
+    model.auto_publish = 0;
+    for (int p = 0; p < 2; p++) begin
+      tables[p] = base_tables();
+      tables[p].sla[10] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+      tables[p].sla[20] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+      model.set_tables(p, tables[p]);
+      for (int o = 1; o <= 4; o++) begin
+        live = '0;
+        live.ranged = 1;
+        live.power = POWER_ACTIVE;
+        model.port[p].live[o] = live;
+      end
+    end
+    tables[1].cfg.deadline = WORD_W'(CUTOFF + 100);
+    model.set_tables(1, tables[1]);
+    cutoff = frame_cycle(1, CUTOFF);
+    for (int p = 0; p < 2; p++) begin
+      model.report(p, make_report(10, 20, 0), frame_cycle(1, 5));
+      model.report(p, make_report(10, 0, 0), frame_cycle(1, 6));
+      model.report(p, make_report(20, 20, 0), frame_cycle(1, 7));
+    end
+    for (longint t = model.now + 1; t <= longint'(frame_cycle(1, DEADLINE + 1)); t++) begin
+      if (t >= 10 && (t - 10) % FRAME == 0) begin
+        model.frame_sync(0, t);
+        model.frame_sync(1, t);
+      end
+      if (t == longint'(cutoff)) model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+      model.advance(t);
+      if (t == longint'(frame_cycle(1, CUTOFF + 101))) model.list_started(1, 1, t);
+    end
+    model.list_started(0, 1, frame_cycle(1, DEADLINE + 2));
+    check(model.port[1].linked[10], "abandon queued: 10 still linked");
+    check_value(model.port[1].onu_ring[0], 1, "abandon queued: head stays at ONU 1");
+    check(!model.port[0].linked[10], "abandon queued: port 0 walked and unlinked 10");
+    check_value(model.port[0].onu_ring[0], 2, "abandon queued: port 0 head left at ONU 2");
+  endfunction
+
   function automatic void test_freeze_end();
     freeze_case(1, "freeze end");
     freeze_case(0, "freeze to publication");
     records_held_case();
+    abandon_grant_case();
+    abandon_queued_case();
   endfunction
 
   // A result taken in the cycle of the (T + 1)-th frame start still counts
