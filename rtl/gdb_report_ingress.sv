@@ -196,6 +196,7 @@ module gdb_report_ingress
         .i_busy(i_busy[port]),
         .i_alloc_enable(i_alloc_enable[port]),
         .i_alloc_assured(i_alloc_assured[port]),
+        .i_bank_swap(i_bank_swap[port]),
         .i_push_valid(report_push || activate_push),
         .i_push_word(push_word),
         .o_push_ready(push_ready[port]),

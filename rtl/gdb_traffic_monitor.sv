@@ -443,31 +443,85 @@ module gdb_traffic_monitor
 
   // A pending bit per allocation never blocks the estimate pipeline, and a
   // second activation of a waiting allocation merges with the first.
-  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] pending_r;
-  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] pending_nxt;
-  logic [NUM_PORTS-1:0]                      candidate;
-  logic                                      offer_valid_r;
-  logic [   PORT_W-1:0]                      offer_port_r;
-  logic [  ALLOC_W-1:0]                      offer_alloc_r;
-  logic [   PORT_W-1:0]                      turn_r;
-  logic                                      offer_load;
-  logic                                      choice_found;
-  logic [   PORT_W-1:0]                      choice_port;
-  logic [  ALLOC_W-1:0]                      choice_alloc;
+  localparam int unsigned GROUP_SIZE = 32;
+  localparam int unsigned GROUPS = (ALLOCS_PER_PORT + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
+  localparam int unsigned PADDED = GROUPS * GROUP_SIZE;
 
-  function automatic logic [ALLOC_W-1:0] lowest_set(logic [ALLOCS_PER_PORT-1:0] bits);
-    logic [ALLOC_W-1:0] index;
-    index = '0;
-    for (int position = ALLOCS_PER_PORT - 1; position >= 0; position--) begin
-      if (bits[position]) begin
-        index = ALLOC_W'(position);
-      end
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0]                 pending_r;
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0]                 pending_nxt;
+  logic [NUM_PORTS-1:0][         GROUPS-1:0]                 summary_r;
+  logic [NUM_PORTS-1:0][         GROUPS-1:0]                 summary_nxt;
+  logic [NUM_PORTS-1:0][         GROUPS-1:0][GROUP_SIZE-1:0] pending_groups;
+  logic [NUM_PORTS-1:0][         GROUPS-1:0][GROUP_SIZE-1:0] set_groups;
+  logic [NUM_PORTS-1:0][         GROUPS-1:0]                 first_group;
+  logic [NUM_PORTS-1:0][     GROUP_SIZE-1:0]                 first_member;
+  logic [NUM_PORTS-1:0]                                      more_in_group;
+  logic [NUM_PORTS-1:0][        ALLOC_W-1:0]                 first_alloc;
+  logic [NUM_PORTS-1:0]                                      candidate;
+  logic [NUM_PORTS-1:0]                                      choice_one_hot;
+  logic                                                      offer_valid_r;
+  logic [   PORT_W-1:0]                                      offer_port_r;
+  logic [  ALLOC_W-1:0]                                      offer_alloc_r;
+  logic [   PORT_W-1:0]                                      turn_r;
+  logic                                                      offer_load;
+  logic                                                      choice_found;
+  logic [   PORT_W-1:0]                                      choice_port;
+  logic [  ALLOC_W-1:0]                                      choice_alloc;
+
+  // Bit i of the result is set when any of bits 0..i is set
+  function automatic logic [GROUPS-1:0] group_prefix(logic [GROUPS-1:0] bits);
+    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
+      bits = bits | (bits << shift);
     end
-    return index;
+    return bits;
   endfunction
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_candidate
-    assign candidate[port] = (pending_r[port] != '0) && !i_busy[port];
+  function automatic logic [GROUP_SIZE-1:0] member_prefix(logic [GROUP_SIZE-1:0] bits);
+    for (int shift = 1; shift < GROUP_SIZE; shift = shift * 2) begin
+      bits = bits | (bits << shift);
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [ALLOC_W-1:0] alloc_number(logic [GROUPS-1:0] group_one_hot,
+                                                      logic [GROUP_SIZE-1:0] member_one_hot);
+    logic [ GROUP_W-1:0] group_number;
+    logic [MEMBER_W-1:0] member_number;
+    group_number  = '0;
+    member_number = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_number = group_number | (group_one_hot[group] ? GROUP_W'(group) : '0);
+    end
+    for (int member = 0; member < GROUP_SIZE; member++) begin
+      member_number = member_number | (member_one_hot[member] ? MEMBER_W'(member) : '0);
+    end
+    return ALLOC_W'(32'(group_number) * GROUP_SIZE + 32'(member_number));
+  endfunction
+
+  // Lowest marked allocation of every port
+  // The summary holds one bit per group of marks, so the port's first group
+  // comes from the flops and only one group of marks is searched.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic [    GROUPS-1:0] group_bits;
+      logic [GROUP_SIZE-1:0] member_bits;
+      logic [GROUP_SIZE-1:0] member_seen;
+
+      pending_groups[port] = PADDED'(pending_r[port]);
+      group_bits = summary_r[port];
+      first_group[port] = group_bits & ~(group_prefix(group_bits) << 1);
+      member_bits = '0;
+      for (int group = 0; group < GROUPS; group++) begin
+        member_bits = member_bits | (first_group[port][group] ? pending_groups[port][group] : '0);
+      end
+      member_seen = member_prefix(member_bits);
+      first_member[port] = member_bits & ~(member_seen << 1);
+      more_in_group[port] = (member_bits & (member_seen << 1)) != '0;
+      first_alloc[port] = alloc_number(first_group[port], first_member[port]);
+      candidate[port] = (summary_r[port] != '0) && !i_busy[port];
+    end
   end
 
   // Ports take turns from the one after the last offered
@@ -480,28 +534,48 @@ module gdb_traffic_monitor
         choice_port  = PORT_W'((32'(turn_r) + offset) % NUM_PORTS);
       end
     end
-    choice_alloc = lowest_set(pending_r[choice_port]);
+    choice_alloc = first_alloc[choice_port];
+    choice_one_hot = '0;
+    choice_one_hot[choice_port] = choice_found;
   end
 
   assign offer_load = (!offer_valid_r || i_activate_ready) && choice_found;
 
+  // Marks and summary after the offer and the new marks
+  // The offered mark is the lowest of its group, so the group keeps a mark
+  // only when it held more than that one.
   always_comb begin
-    pending_nxt = pending_r;
-    if (offer_load) begin
-      pending_nxt[choice_port][choice_alloc] = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic                              taken;
+      logic [GROUPS-1:0][GROUP_SIZE-1:0] kept;
+
+      taken = offer_load && choice_one_hot[port];
+      set_groups[port] = PADDED'(activate_set[port]);
+      for (int group = 0; group < GROUPS; group++) begin
+        if (taken && first_group[port][group]) begin
+          kept[group] = pending_groups[port][group] & ~first_member[port];
+          summary_nxt[port][group] = more_in_group[port];
+        end else begin
+          kept[group] = pending_groups[port][group];
+          summary_nxt[port][group] = summary_r[port][group];
+        end
+        summary_nxt[port][group] = summary_nxt[port][group] || (set_groups[port][group] != '0);
+      end
+      pending_nxt[port] = ALLOCS_PER_PORT'(kept | set_groups[port]);
     end
-    pending_nxt = pending_nxt | activate_set;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r     <= '0;
+      summary_r     <= '0;
       offer_valid_r <= 1'b0;
       offer_port_r  <= '0;
       offer_alloc_r <= '0;
       turn_r        <= PORT_W'(NUM_PORTS - 1);
     end else if (i_enable) begin
       pending_r <= pending_nxt;
+      summary_r <= summary_nxt;
       if (offer_load) begin
         offer_valid_r <= 1'b1;
         offer_port_r  <= choice_port;
@@ -552,6 +626,20 @@ module gdb_traffic_monitor
                    i_lookup_valid |-> (32'(i_lookup_alloc) < ALLOCS_PER_PORT)
                    && (32'(i_lookup_port) < NUM_PORTS))
   else $error("gdb_traffic_monitor: lookup names no allocation");
+
+  logic [NUM_PORTS-1:0][GROUPS-1:0] summary_now;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        summary_now[port][group] = pending_groups[port][group] != '0;
+      end
+    end
+  end
+
+  a_summary_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> (summary_r == summary_now))
+  else $error("gdb_traffic_monitor: mark summary %h, marks %h", summary_r, summary_now);
 
   a_one_host_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_issue))

@@ -231,27 +231,40 @@ while the sweep runs.
 The sweep starts in the cycle after the frame start. When words accepted
 before the frame start are still in the FIFO, it starts in the cycle after
 the last of them leaves the FIFO, and when its frame start came during a
-freeze, in the cycle after the freeze ends. In the cycle in which it starts
-it finds the lowest allocation to link, and it visits that allocation in
-the next cycle. In each cycle of a visit it finds the next allocation above
-the visited one and visits it in the following cycle, except that it pauses
-in every cycle in which the port takes a write-back word. An allocation is
-tested with the settings, the ``enable`` bit, the assured bit and the
-``linked`` flag of the cycle in which the sweep passes over it, and again
-when it is visited. A due allocation is linked under the ONU that the
-ingress copy holds in the cycle of its visit (section 7.12).
+freeze, in the cycle after the freeze ends. A start that falls in a cycle
+in which the port's ``o_bank_swap`` pulse (section 6.4) is high moves to
+the next cycle. In the cycle in which it starts it finds the lowest
+allocation to link, and it visits that allocation in the next cycle. In
+each cycle of a visit it finds the next allocation above the visited one
+and visits it in the following cycle. It pauses in every cycle in which the
+port takes a write-back word or its bank swap pulse is high, and a visit
+that falls in such a cycle moves to the next one. A sweep that starts in
+cycle t therefore visits allocation a no later than cycle ``t + 1 + a + n``,
+where n is the number of pauses before the visit.
+
+The find works on groups of 32 allocations. A summary register holds one
+bit per group, set when the group holds an allocation to link, and the
+masks of k and ka are registered as well. Both are loaded in the cycle
+before their use. The summary takes the count and the ``linked`` flags that
+will hold in the cycle of use, and both take the settings, the ``enable``
+bits and the assured bits of the cycle of loading. These differ from those
+of the cycle of use only at a bank swap pulse, in which the sweep pauses.
+An allocation is tested with the settings, the ``enable`` bit, the assured
+bit and the ``linked`` flag of the cycle in which the sweep passes over it,
+and again when it is visited. A due allocation is linked under the ONU that
+the ingress copy holds in the cycle of its visit (section 7.12).
 
 At a frame start that is also a bank swap of the port (section 6.4) the
-settings and bits change in the cycle after the swap, before the first
-visit, so the sweep uses those of the new bank. The copied ONU of
-allocation a changes in the cycle after its copy word, which comes in cycle
-``s + 4 + a`` at the earliest for a swap in cycle s (section 6.8). When the
-sweep starts in the cycle after the frame start and pauses for at most two
-cycles, it visits allocation a no later than cycle ``s + 4 + a``, because
-every visit before it is to a lower index. Every allocation it links is
-then linked under its ONU of the old bank. When
-it starts later or pauses longer, an allocation whose copy word came before
-its visit is linked under its new ONU. In either case the walk's ONU check
+settings and bits change in the cycle after the swap, which is the cycle of
+the swap pulse. The sweep starts in cycle ``s + 2`` at the earliest for a
+swap in cycle s and uses the settings and bits of the new bank. The copied
+ONU of allocation a changes in the cycle after its copy word, which comes
+in cycle ``s + 4 + a`` at the earliest (section 6.8). When the sweep starts
+in cycle ``s + 2`` and pauses for at most one cycle, it visits allocation a
+no later than cycle ``s + 4 + a``. Every allocation it links is then linked
+under its ONU of the old bank. When it starts later or pauses longer, an
+allocation whose copy word came before its visit is linked under its new
+ONU. In either case the walk's ONU check
 (section 8.3.3) unlinks an allocation that is walked under an ONU its
 active entry does not name.
 
@@ -573,7 +586,9 @@ unit's flops and on its inputs in the same cycle.
    ===============================================================  ==============================================
 
 A frozen port that only holds words in its FIFO, or a frame start that
-waits for the freeze to end, gives no activity.
+waits for the freeze to end, gives no activity. The sweep's summary and mask
+registers (section 7.7) are loaded in every cycle, and their contents change
+only in cycles that the table counts as active.
 
 ``o_ram_active`` is high in every cycle in which the unit reads or writes
 one of its RAMs, as given in the following table, and low in every other
