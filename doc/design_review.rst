@@ -6,8 +6,9 @@ reviewers who had no part in it and worked from the requirements and the
 architecture alone. Each review worked concrete cases through the design
 and recomputed its budgets, and reported only faults it could show with a
 failing case. Every fault was fixed in the architecture, and the fixes are
-part of the specification. The tests named below are listed in the test
-plan, where their status is kept.
+part of the specification. The column "Covered by" names the top-level
+tests, unit tests and formal proofs that exist and check each fix. The
+test plan describes each of them.
 
 1. First review
 ---------------
@@ -19,39 +20,44 @@ The findings of the first review are listed in the following table.
    ====  ========  ============================================================  ============================================================  ======================================
    Row   Severity  Failing case                                                  Fix                                                           Covered by
    ====  ========  ============================================================  ============================================================  ======================================
-   R1    High      A drained allocation is unlinked with zero demand and, as     Every enabled allocation is linked with a poll mark once per  ``test_poll_drained_allocation``
-                   its reports ride only in its own grants, is never seen        poll period (shorter for assured ones) and gets a poll or
+   R1    High      A drained allocation is unlinked with zero demand and, as     Every enabled allocation is linked with a poll mark once per  ``test_poll_drained_allocation``,
+                   its reports ride only in its own grants, is never seen        poll period (shorter for assured ones) and gets a poll or     ``tb_ingress`` (poll marks)
                    again. A non-reporting allocation whose estimate falls to     probe grant. The commit and Gather budget the polls
                    zero is stranded alike, and an assured one misses its rate
-   R2    High      At full load, window splits and the two discovery grants      One list entry is reserved per window, split point,           ``test_list_slots_full_load``
-                   take list entries that no rule counted. The 256-entry list    discovery grant, assured allocation and poll, in the commit
-                   overflows and windows near the frame end are lost             check and in Gather
-   R3    High      The commit ignored lead-in, split reserves and management     One free-capacity formula serves commit and Gather. Assured   ``test_assured_late_in_walk``
-                   words, and Gather charged overheads of extra-only ONUs in     grants are capped by rate and guaranteed. Extra-only
-                   walk order, so assured allocations late in the walk were      overheads come from the sharing pool and return to the
+   R2    High      At full load, window splits and the two discovery grants      One list entry is reserved per window, split point,           ``test_list_slots_full_load``,
+                   take list entries that no rule counted. The 256-entry list    discovery grant, assured allocation and poll, in the commit   ``test_commit_rejects``,
+                   overflows and windows near the frame end are lost             check and in Gather                                           ``tb_regs`` (capacity and slots)
+   R3    High      The commit ignored lead-in, split reserves and management     One free-capacity formula serves commit and Gather. Assured   ``test_assured_late_in_walk``,
+                   words, and Gather charged overheads of extra-only ONUs in     grants are capped by rate and guaranteed. Extra-only          ``tb_solver`` worked example 2,
+                   walk order, so assured allocations late in the walk were      overheads come from the sharing pool and return to the        invariant ``check_assured``
                    cut every frame                                               leftover when the ONU ends with nothing
-   R4    High      The walk began at the rotation ONU, which it could not        The ONU list is circular with head and tail, the walk runs    ``test_rotation_unlink_head``
-                   unlink without its predecessor. A later tail insert closed    head to tail, and rotation moves both together
+   R4    High      The walk began at the rotation ONU, which it could not        The ONU list is circular with head and tail, the walk runs    ``test_rotation_unlink_head``,
+                   unlink without its predecessor. A later tail insert closed    head to tail, and rotation moves both together                ``tb_ingress`` (rotation)
                    a loop, Gather never ended and every frame fell back
    R5    High      Token and demand write-backs ran in the Grant phase, so a     A Write-back phase runs only after the list is complete,      ``test_deadline_in_grant_phase``,
-                   deadline inside it debited grants that were never issued.     and a complete list is always published. A held report is     ``test_report_after_cutoff``
-                   A report held over the freeze restored demand already         written less the in-flight grant
-                   granted, so late ONUs were granted twice
-   R6    High      The fallback reissued frame k's window grants for frame       Every window keeps an entry, placeholders included. The       ``test_fallback_reevaluates_windows``
-                   k+1. A period-2 circuit missed its phase, a deactivated ONU   fallback re-evaluates phase, eligibility and start from the
-                   kept its grant and a re-ranged ONU hit a neighbouring         live equalization delay
-                   latency-critical window
-   R7    High      After a commit passed its walk, the host wrote an             Shadow writes are refused from the commit request until the   ``test_shadow_write_during_commit``
-                   overlapping window into the shadow before the swap, and the   background copy ends. The status reads done only after it
-                   unchecked entry went live
-   R8    High      The placer could run past the frame end, because discovery    The split reserve is one maximum overhead plus one minimum    ``test_split_reserve_frame_end``
-                   windows had no split reserve and a split costs up to one      grant less one word per split point, and open discovery
-                   overhead plus one minimum grant less one word                 windows are split points
+                   deadline inside it debited grants that were never issued.     and a complete list is always published. A held report is     ``test_report_after_cutoff``,
+                   A report held over the freeze restored demand already         written less the in-flight grant                              ``test_report_tag_rule``. Partly,
+                   granted, so late ONUs were granted twice                                                                                    the missed deadline is forced
+                                                                                                                                               through a testbench hook
+   R6    High      The fallback reissued frame k's window grants for frame       Every window keeps an entry, placeholders included. The       ``test_fallback_reevaluates_windows``,
+                   k+1. A period-2 circuit missed its phase, a deactivated ONU   fallback re-evaluates phase, eligibility and start from the   ``tb_grant_output``. Partly, the
+                   kept its grant and a re-ranged ONU hit a neighbouring         live equalization delay                                       missed deadline is forced through a
+                   latency-critical window                                                                                                     testbench hook
+   R7    High      After a commit passed its walk, the host wrote an             Shadow writes are refused from the commit request until the   ``test_shadow_write_during_commit``,
+                   overlapping window into the shadow before the swap, and the   background copy ends. The status reads done only after it     ``test_commit_during_solve``,
+                   unchecked entry went live                                                                                                   ``tb_regs``
+   R8    High      The placer could run past the frame end, because discovery    The split reserve is one maximum overhead plus the            ``test_split_reserve_frame_end``,
+                   windows had no split reserve and a split costs up to one      management words plus one minimum grant less one word per     ``tb_placer``, proof
+                   overhead plus one minimum grant less one word                 split point, and open discovery windows are split points      ``fv_placer_overlap.order``
+                                                                                                                                               (bounded, depth 13). Partly, the
+                                                                                                                                               non-truncation under the free
+                                                                                                                                               capacity is not proved
    R9    Medium    Period-8 fixed windows were reserved every frame but used     Windows with a longer period are reserved only in frames of   ``test_fixed_period_windows``,
                    in one of eight, and each window was its own split point.     their phase, and a run of adjacent windows is one split       ``test_target_efficiency``
                    Granted payload can fall below 95 percent                     point
    R10   Low       Monitor activations bypassed the ingress freeze, and the      Activations pass through the frozen ingress FIFO. The commit  ``test_monitor_activation_freeze``,
-                   deadline check ignored four queued solves                     requires a deadline late enough for four queued solves        ``test_deadline_four_queued_solves``
+                   deadline check ignored four queued solves                     requires a deadline late enough for four queued solves        ``test_deadline_four_queued_solves``,
+                                                                                                                                               ``tb_traffic_monitor``
    ====  ========  ============================================================  ============================================================  ======================================
 
 2. Second review
@@ -66,23 +72,23 @@ are listed in the following table.
    Row   Severity  Failing case                                                  Fix                                                           Covered by
    ====  ========  ============================================================  ============================================================  ======================================
    S1    High      The leftover fill gave words to an ONU whose overhead had     Before the fill serves an ONU with no grant in the frame,     ``test_leftover_fill_overhead``
-                   been handed back, so its burst carried an overhead that no    its overhead and management words are taken from the
-                   budget held and the frame overran                             leftover, and the ONU is skipped if less than one minimum
-                                                                                 grant would remain. The pool is signed
+                   been handed back, so its burst carried an overhead that no    its overhead and management words are taken from the          (weak), ``tb_solver`` random solves,
+                   budget held and the frame overran                             leftover, and the ONU is skipped if less than one minimum     ``tb_ref_model`` example 3 (model
+                                                                                 grant would remain. The pool is signed                        only). Partly covered
    S2    High      The lead-in of ``EQD_MAX`` at the frame start cost about 8    Each port has a receive offset ``eqd_max``. A burst received  ``test_receive_offset_reach``,
                    percent of the frame at 1 km and left no frame at all for     at r carries the start ``r + eqd_max - eqd``, so every        ``test_target_efficiency``
                    20 km                                                         receive position is usable and there is no lead-in
-   S3    High      A commit moved a linked allocation to another ONU, and the    In Gather an allocation whose SLA entry names another ONU,    ``test_commit_moves_allocation``
-                   walk still served it inside the old ONU's burst               or that is disabled, gets nothing, is unlinked and loses its
-                                                                                 demand, so a report or poll relinks it under the right ONU
+   S3    High      A commit moved a linked allocation to another ONU, and the    In Gather an allocation whose SLA entry names another ONU,    ``test_commit_moves_allocation``,
+                   walk still served it inside the old ONU's burst               or that is disabled, gets nothing, is unlinked and loses its  ``tb_ingress`` and ``tb_solver``
+                                                                                 demand, so a report or poll relinks it under the right ONU    (ONU mismatch)
    S4    High      Polls that fell due while an ONU slept were lost, or all      A poll mark stays until its poll grant is published. At most  ``test_polls_while_asleep``
                    came at its wake window together and overflowed the list      ``poll_slots`` polls are served per frame in walk order, and
                                                                                  the others, and polls of ineligible ONUs, stay marked
-   S5    Medium    The rotation skipped the ONU that ran out of list entries,    The next walk starts at the first allocation left without     ``test_rotation_left_out_allocation``
-                   so its later allocations never reached an entry               an entry, rotating its ONU's circular allocation list to
+   S5    Medium    The rotation skipped the ONU that ran out of list entries,    The next walk starts at the first allocation left without     ``test_rotation_left_out_allocation``,
+                   so its later allocations never reached an entry               an entry, rotating its ONU's circular allocation list to      ``tb_ingress`` (rotation)
                                                                                  begin there. With none left out the head advances one ONU
-   S6    High      Reports that arrived after the freeze but before the next     Every grant carries the frame tag of its frame and every      ``test_report_tag_rule``
-                   frame were written whole, and their data was granted again    report the tag of the grant that carried it. A report is
+   S6    High      Reports that arrived after the freeze but before the next     Every grant carries the frame tag of its frame and every      ``test_report_tag_rule``,
+                   frame were written whole, and their data was granted again    report the tag of the grant that carried it. A report is      ``test_report_after_cutoff``
                                                                                  written less the in-flight grant when its tag is earlier
                                                                                  than the grant's
    ====  ========  ============================================================  ============================================================  ======================================
@@ -96,6 +102,12 @@ with it, against 16,000), the activity at full load (about 25 percent
 against 35), one subtract and a sign mux per
 loop-carried sum, one stage for the weight-times-level multiply, 16-bit
 weight sums under the 256-entry limit, 24-bit demand sums and a 16.8 level.
-All of them hold. The activity with a tenth of the allocations active
+All of them held in the review's figures. The activity with a tenth of the allocations active
 (about 4.8 to 5 percent against 6) has the least margin and is measured by
 ``test_target_activity``.
+
+The latest ``make test`` run measured 4,728 cycles from the cutoff to the
+last of four lists against 16,000, and an activity of 22.08 percent with
+all allocations active against 35. With a tenth of the allocations active
+it measured 6.58 percent against 6, so that budget is not met on this tree
+and ``test_target_activity`` is listed as a known issue.

@@ -17,196 +17,384 @@ planned. It records no result.
 1. Invariant checkers
 ---------------------
 
-The checkers below run in every top-level test, on every published list
-and every grant stream.
+The checkers below run in every top-level test on every published list
+for which the reference model has computed the expected list. They are the
+functions of ``dv/tb/gdb_check_invariants.sv``.
 
 .. table:: Invariant checkers
 
    ====  ===================================  ===========================================================  ========
    No.   Checker                              Fails when                                                   Status
    ====  ===================================  ===========================================================  ========
-   1.1   ``check_no_overlap``                 Two bursts of a port overlap on the receive timeline once    planned
-                                              overhead and equalization delay are applied
-   1.2   ``check_frame_capacity``             Grants plus overhead of a list exceed the frame              planned
-   1.3   ``check_eligible_only``              A sleeping, deactivated or unranged ONU is granted outside   planned
+   1.1   ``check_bursts``                     Two bursts of a port overlap on the receive timeline once    exists
+                                              overhead and equalization delay are applied, a burst leaves
+                                              the frame or meets a reserved window, or the grants plus
+                                              overhead of a list exceed the frame
+   1.2   ``check_eligibility``                A sleeping, deactivated or unranged ONU is granted outside   exists
                                               its windows
-   1.4   ``check_assured_rate``               A backlogged assured allocation receives less than its rate  planned
-                                              over any 8-frame window
+   1.3   ``check_windows``                    A fixed window in its phase, or a latency-critical window    exists
+                                              that the model grants, is missing or moved
+   1.4   ``check_assured``                    A backlogged assured allocation receives less than its rate  exists
+                                              over any 8 frames in which it is backlogged and the list is
+                                              complete
    ====  ===================================  ===========================================================  ========
 
 2. Unit tests
 -------------
 
 Unit tests run from the repository root with the simulator's own file list
-``dv/unit/<unit>/test.f``, and also compile under Verilator.
+``dv/unit/<unit>/test.f``, and also compile under Verilator. Each compares
+its unit with an independent model in the testbench. The unit tests are
+listed in the following table.
 
 .. table:: Unit tests
 
-   ====  ======================  ===========================================================  ========
-   No.   Testbench               Checks                                                       Status
-   ====  ======================  ===========================================================  ========
-   2.1   ``tb_frame_timer``      Every output of three timers (frames of 100, 4 and 38,880    exists
-                                 words) against an independent model in every cycle:
-                                 acquisition, pulses in place, misplaced and long pulses,
-                                 flywheel frames, sync loss, a moved frame, disable in
-                                 mid-frame, cutoff and deadline settings, a wrap of the
-                                 superframe count, random pulse patterns, reset in traffic
-                                 and a pulse in the first cycle after reset
-   ====  ======================  ===========================================================  ========
+   ====  ============================  ===========================================================  ========
+   No.   Testbench                     Checks                                                       Status
+   ====  ============================  ===========================================================  ========
+   2.1   ``tb_frame_timer``            Every output of three timers (frames of 100, 4 and 38,880    exists
+                                       words) against an independent model in every cycle, with
+                                       acquisition, pulses in place, misplaced and long pulses,
+                                       flywheel frames, sync loss, a moved frame, disable in
+                                       mid-frame, cutoff and deadline settings, a wrap of the
+                                       superframe count, random pulse patterns, reset in traffic
+                                       and a pulse in the first cycle after reset
+   2.2   ``tb_regs``                   Register and table accesses against a model of the shadow    exists
+                                       bank, reset values and the initialization sweep, decoder
+                                       outcomes and byte strobes, every commit rejection and
+                                       random faulty configurations, refused shadow writes during
+                                       a commit, live-state hold-off and writer order, the read
+                                       ports of the solver, placer, fallback and power unit
+                                       through a commit, configuration copies, counters and
+                                       interrupts, and reset in mid-commit
+   2.3   ``tb_ingress``                Report ingress against a list and occupancy model, with      exists
+                                       reports, activations and hints on every port, the freeze
+                                       and held words, walk decisions, unlinks, polls, ONU
+                                       mismatch, write-back and rotation, configuration copies,
+                                       RAM sleep and activity, and reset in mid-traffic
+   2.4   ``tb_credit``                 Credit engine against a token bucket model, with lookups,    exists
+                                       debits of allocations in flight, long elapsed frame counts,
+                                       table changes, host reads, the enable and RAM sleep
+   2.5   ``tb_solver``                 Solver against a reference model of the solve, with worked   exists
+                                       examples 1 and 2 of section 8.12, empty walks, queued
+                                       ports, random and full-load solves, a level sweep over the
+                                       bucket histogram, a cutoff while busy, abandons in every
+                                       solver state and reset in mid-traffic. The model counts the
+                                       fill charge, fill pass-over and hand-back paths it takes
+   2.6   ``tb_placer``                 Timeline placer against a placement model of section 10.5,   exists
+                                       with directed cuts, moves, raises to the minimum grant,
+                                       off-phase windows, discovery windows, truncation and
+                                       overflow, one record per cycle, an abandoned solve and
+                                       reset in mid-solve. The placer's bound assertions run
+                                       through ``dv/formal/gdb_placer_sva.sv``
+   2.7   ``tb_grant_output``           Grant output against a publish model, with the offer bound   exists
+                                       of e + 8 cycles, a framer stalled past the next deadline,
+                                       missed deadlines and fallback lists, a build that stops an
+                                       open stream, sync loss with a build open and the unit
+                                       enable. Its assertions run through
+                                       ``dv/formal/gdb_grant_output_port_sva.sv``
+   2.8   ``tb_burst_supervisor``       Burst supervisor against a reference model of one port,      exists
+                                       with on-time, late, rogue, lost, early and closed bursts,
+                                       discovery entries, placeholders, noise for other units,
+                                       the initialization sweep and reset in traffic
+   2.9   ``tb_discovery``              Discovery unit against a reference model, with the           exists
+                                       discovery schedule, a full command queue, a fallback that
+                                       keeps the command, ranging done, time-out and out of range,
+                                       random frames with reconfiguration, sync loss and reset
+   2.10  ``tb_traffic_monitor``        Traffic monitor against a model of section 12.2, with the    exists
+                                       worked example, usage events, activations that wait through
+                                       a freeze, a cutoff that finds the FIFO full, host reads,
+                                       configuration copies and reset in mid-traffic
+   2.11  ``tb_power``                  Power coordinator against a reference model, with            exists
+                                       eligibility, wake on backlog and host request, the end of
+                                       the awake state, queued wake sweeps, unit enables, RAM
+                                       sleep, counters and reset in mid-solve
+   2.12  ``tb_top_smoke``              The whole block with one port and one grant, from the        exists
+                                       initialization sweep through a commit to the streamed grant
+   2.13  ``tb_ref_model``              Directed self-test of the reference model with hand-worked   exists
+                                       cases, among them example 3 of section 8.12 (fill with an
+                                       ONU charge), the second-review cases end to end, placement,
+                                       fallback and the invariant checkers
+   2.14  ``tb_gdb_ram_sp``             Single-port RAM wrapper in flop and macro shapes, random     exists
+                                       reads and writes with spells of sleep
+   2.15  ``tb_gdb_ram_1r1w``           Two-port RAM wrapper in flop and macro shapes, random        exists
+                                       traffic with reads of the address being written
+   2.16  ``tb_gdb_fifo``               Four FIFO shapes under random traffic, backpressure and      exists
+                                       reset, each run full and empty
+   2.17  ``tb_gdb_divider``            Divider quotients, saturation, latency, busy and reset in    exists
+                                       five shapes
+   2.18  ``tb_gdb_clock_gate``         Gated pulses and the absence of glitches when enables        exists
+                                       change in either clock phase
+   ====  ============================  ===========================================================  ========
 
 3. Top-level tests
 ------------------
 
-The top-level tests are listed in the following table. The last column
-names the row of the design review or the requirement that the test
-covers.
+The top-level tests share one testbench and are selected by
+``+TEST=<name>``. They are listed in the following table. The column
+"Covers" names the row of the design review or the requirement that the
+test covers.
 
 .. table:: Top-level tests
 
    ====  ======================================  ==============================================================  ======================  ========
    No.   Test                                    Checks                                                          Covers                  Status
    ====  ======================================  ==============================================================  ======================  ========
-   3.1   ``test_end_to_end``                     Four ports, reports in and lists out, against the model         Main path               planned
-   3.2   ``test_commit_rejects``                 Every commit check of section 6 rejects its case and reports    Commit checks           planned
-                                                 the first failing entry, and both banks stay as they were
-   3.3   ``test_commit_during_solve``            A commit requested in every solve phase swaps only at the       Corner case             planned
-                                                 next frame start, and the running solve uses the old bank
-   3.4   ``test_shadow_write_during_commit``     Shadow writes between commit request and copy end get PSLVERR   R7                      planned
-   3.5   ``test_commit_moves_allocation``        A linked allocation moved to another ONU gets nothing, is       S3                      planned
+   3.1   ``test_end_to_end``                     Four ports with mixed populations, reports in and lists out,    Main path               exists
+                                                 compared with the model
+   3.2   ``test_commit_rejects``                 Every commit check of section 6 rejects its case with its       Commit checks           exists
+                                                 code and first failing entry, requests that meet a busy
+                                                 commit, and the active bank stays as it was
+   3.3   ``test_commit_during_solve``            Commits requested one cycle before the cutoff, at it, and 40    Corner case             exists
+                                                 and 3,000 cycles after it pass, refuse shadow writes, and
+                                                 the lists stay equal to the model
+   3.4   ``test_shadow_write_during_commit``     Shadow writes between commit request and copy end get PSLVERR   R7                      exists
+   3.5   ``test_commit_moves_allocation``        A linked allocation moved to another ONU gets nothing, is       S3                      exists
                                                  unlinked and relinks under its new ONU
-   3.6   ``test_report_after_cutoff``            A report after the cutoff reaches the following solve only,     Corner case, R5         planned
-                                                 less the in-flight grant
-   3.7   ``test_report_tag_rule``                Reports with every tag distance 0 to 15 against the in-flight   S6                      planned
-                                                 grant
-   3.8   ``test_hint_cutoff``                    A hint before the cutoff sizes the next frame's window, one     Hints                   planned
-                                                 after it the frame after
-   3.9   ``test_poll_drained_allocation``        Drained reporting and non-reporting allocations are polled      R1                      planned
+   3.6   ``test_report_after_cutoff``            Reports from eight cycles before the cutoff to seven after it   Corner case, R5         exists
+                                                 reach the right solve, less the in-flight grant
+   3.7   ``test_report_tag_rule``                Reports with every tag distance 0 to 15 against the in-flight   S6                      exists
+                                                 grant, before and after the cutoff
+   3.8   ``test_hint_cutoff``                    Hints within three cycles of the cutoff on either side size     Hints                   exists
+                                                 the latency-critical windows of the right frame
+   3.9   ``test_poll_drained_allocation``        Drained reporting and non-reporting allocations are polled      R1                      exists
                                                  and seen again within one poll period
-   3.10  ``test_polls_while_asleep``             Polls due while an ONU sleeps stay marked, at most              S4                      planned
-                                                 ``poll_slots`` are served per frame
-   3.11  ``test_list_slots_full_load``           64 windows, splits and discovery grants at full load never      R2                      planned
-                                                 overflow the list
-   3.12  ``test_assured_late_in_walk``           Assured allocations at the end of the walk receive their rate   R3                      planned
-   3.13  ``test_rotation_unlink_head``           Unlinking the head ONU and inserting at the tail keep the ring  R4                      planned
-                                                 acyclic and Gather bounded
-   3.14  ``test_rotation_left_out_allocation``   The walk after a list-entry shortage starts at the first        S5                      planned
+   3.10  ``test_polls_while_asleep``             Five polls fall due per frame with ``poll_slots`` of four, and  S4                      exists
+                                                 the polls of a dozing ONU stay marked for its wake frames
+   3.11  ``test_list_slots_full_load``           64 windows, split points, discovery grants in every frame,      R2                      exists
+                                                 polls and assured allocations at overload never overflow the
+                                                 list
+   3.12  ``test_assured_late_in_walk``           Assured allocations at the end of the walk receive their rate   R3                      exists
+   3.13  ``test_rotation_unlink_head``           Unlinking ONUs at the head and inserting at the tail keep the   R4                      exists
+                                                 ring acyclic and every solve inside its deadline
+   3.14  ``test_rotation_left_out_allocation``   The walk after a list-entry shortage starts at the first        S5                      exists
                                                  allocation left out
-   3.15  ``test_leftover_fill_overhead``         The fill charges overhead and management words to an ONU with   S1                      planned
+   3.15  ``test_leftover_fill_overhead``         The fill charges overhead and management words to an ONU with   S1, in part             exists
                                                  no grant and skips it below one minimum grant
-   3.16  ``test_deadline_in_grant_phase``        A deadline inside the Grant phase leaves occupancy and credits  R5                      planned
+   3.16  ``test_deadline_in_grant_phase``        A deadline inside the Grant phase leaves occupancy and credits  R5                      exists
                                                  untouched
-   3.17  ``test_fallback_missed_deadline``       A missed deadline publishes the fallback list with its marker   Corner case             planned
-   3.18  ``test_fallback_repeated``              Two, three and ten missed deadlines in a row, then recovery     Corner case             planned
-   3.19  ``test_fallback_reevaluates_windows``   Fallback window entries follow phase, eligibility and the live  R6                      planned
+   3.17  ``test_fallback_missed_deadline``       A missed deadline publishes the fallback list with its marker   Corner case             exists
+   3.18  ``test_fallback_repeated``              Two, three and ten missed deadlines in a row, then recovery     Corner case             exists
+   3.19  ``test_fallback_reevaluates_windows``   Fallback window entries follow phase, eligibility and the live  R6                      exists
                                                  equalization delay
-   3.20  ``test_split_reserve_frame_end``        Splits around windows and open discovery windows never run      R8                      planned
-                                                 past the frame end
-   3.21  ``test_fixed_period_windows``           Fixed windows of period 2 to 128 are reserved only in their     R9                      planned
-                                                 phase, and adjacent windows split once
-   3.22  ``test_monitor_activation_freeze``      Activations during a freeze wait in the ingress FIFO            R10                     planned
-   3.23  ``test_deadline_four_queued_solves``    Four coincident cutoffs all complete before the deadline that   R10                     planned
+   3.20  ``test_split_reserve_frame_end``        Splits around windows and open discovery windows packed into    R8                      exists
+                                                 the last 2,000 words never run past the frame end
+   3.21  ``test_fixed_period_windows``           Fixed windows of period 1 to 128 are granted only in their      R9                      exists
+                                                 phase, and adjacent pairs of windows split a burst once
+   3.22  ``test_monitor_activation_freeze``      Activations during a freeze wait in the ingress FIFO            R10                     exists
+   3.23  ``test_deadline_four_queued_solves``    Four coincident cutoffs all complete before the deadline that   R10                     exists
                                                  the commit accepts
-   3.24  ``test_receive_offset_reach``           ONUs from equalization delay 0 to ``eqd_max``, including the    S2                      planned
+   3.24  ``test_receive_offset_reach``           ONUs from equalization delay 0 to ``eqd_max``, including the    S2                      exists
                                                  20 km case, with no lead-in
-   3.25  ``test_wake_in_discovery_frame``        An ONU waking with a full buffer in the frame a quiet window    Corner case             planned
+   3.25  ``test_wake_in_discovery_frame``        An ONU waking with a full buffer in the frame a quiet window    Corner case             exists
                                                  opens is granted around the window
-   3.26  ``test_eqd_change_against_lc_window``   An equalization-delay change pushes an ONU group against a      Corner case             planned
-                                                 latency-critical window, which keeps its position
-   3.27  ``test_report_fifo_full``               Full report FIFOs on every port hold ready low and lose no      Backpressure            planned
+   3.26  ``test_eqd_change_against_lc_window``   Equalization-delay changes next to latency-critical windows,    Corner case             exists
+                                                 which keep their positions, and a refused delay above the
+                                                 limit
+   3.27  ``test_report_fifo_full``               Full report FIFOs on every port hold ready low and lose no      Backpressure            exists
                                                  report
-   3.28  ``test_grant_backpressure``             Random ready on every grant stream, lists complete and in       Backpressure            planned
-                                                 order
-   3.29  ``test_reset_mid_traffic``              Reset in mid-traffic on every stream, and an APB access and a   Reset                   planned
+   3.28  ``test_grant_backpressure``             Random ready and long stalls on every grant stream, lists       Backpressure            exists
+                                                 complete and in order
+   3.29  ``test_reset_mid_traffic``              Reset in mid-traffic on every stream, and an APB access and a   Reset                   exists
                                                  stream word in the first cycle after reset
-   3.30  ``test_random_initial_state``           The block started from random flop values leaves reset with     Reset                   planned
-                                                 every control output known and runs the end-to-end test
-   3.31  ``test_sync_loss``                      Sync loss and acquisition on one port while the others run,     Section 4               planned
-                                                 with the abandoned solve and the ungoverned frame
-   3.32  ``test_malformed_inputs``               Every row of the malformed-input table, counters and            Section 16              planned
-                                                 interrupts
-   3.33  ``test_burst_supervisor``               On-time, late, lost and rogue bursts, stale events and frame    Section 15              planned
-                                                 close
+   3.30  ``test_random_initial_state``           The block started from random flop values leaves reset with     Reset                   exists
+                                                 known registers and produces lists equal to the model
+   3.31  ``test_sync_loss``                      Sync loss on one port while another runs, its counts and        Section 4               exists
+                                                 interrupts, and acquisition of a moved frame
+   3.32  ``test_malformed_inputs``               Reports and hints with reserved bits, burst events of           Section 16              exists
+                                                 reserved kinds and malformed usage events are dropped and
+                                                 counted, with their interrupts
+   3.33  ``test_burst_supervisor``               Bursts as granted, lost bursts, late starts and energy after    Section 15              exists
+                                                 the last burst, counted per ONU, and frame close
    3.34  ``test_ranging``                        Discovery schedule, ranging done, out of range, time-out, full  Section 13              planned
                                                  queue and a fallback in a discovery frame
    3.35  ``test_traffic_monitor``                Estimate arithmetic, the held events and activation             Section 12              planned
    3.36  ``test_power_wake``                     Wake windows, wake on backlog and host request, clearing of     Section 14              planned
                                                  the awake flag, unit enables and RAM sleep
-   3.37  ``test_circuit_emulation_sizes``        Fixed sizes of E1 circuits for periods 1 to 128 and several     Requirements            planned
-                                                 encapsulation overheads
+   3.37  ``test_circuit_emulation_sizes``        E1 circuit windows of period 1 to 128 are granted at their      Requirements            exists
+                                                 exact size, and a window one word short is rejected
    ====  ======================================  ==============================================================  ======================  ========
+
+The checks of the ranging, traffic monitor and power units named by rows
+3.34 to 3.36 are made today only by their unit tests ``tb_discovery``,
+``tb_traffic_monitor`` and ``tb_power``.
+
+The commit accepts no deadline that four queued solves can miss, so tests
+3.16 to 3.19 force each missed deadline through a testbench hook. The hook
+holds the solver's record ready and the placer's record valid low for the
+chosen frames, and the reference model is told of each hold.
+
+Test 3.15 could not be shown to reach an ONU that had no grant of its own,
+so it covers the fill charge of design review row S1 only weakly. The fill
+charge is checked directly on the reference model by example 3 of section
+8.12 in ``tb_ref_model``, and on the solver by the random solves of
+``tb_solver`` against its model.
 
 4. Measured targets
 -------------------
 
-Each measured target has its own test, run by ``make test``, which prints
-the figure with its configuration and fails when the target is missed.
+Each measured target has its own test, which prints the figure with its
+configuration and fails when the target is missed. The tests are listed in
+the following table with the make target that runs them.
 
 .. table:: Measured targets
 
-   ====  ============================  =======================================================================  ========
-   No.   Test                          Target                                                                   Status
-   ====  ============================  =======================================================================  ========
-   4.1   ``test_target_latency``       All four lists complete within 16,000 cycles of the cutoff, with all     planned
-                                       2,048 allocations active and reporting
-   4.2   ``test_target_efficiency``    Granted payload at least 95 percent of the free words under overload     planned
-                                       with 64 active ONUs per port
-   4.3   ``test_target_activity``      Solver, credit engine and state RAMs enabled in at most 35 percent of    planned
-                                       cycles with all allocations active, and 6 percent with a tenth
-   4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or                planned
+   ====  ============================  ===============================================================  ==================  ========
+   No.   Test                          Target                                                           Make target         Status
+   ====  ============================  ===============================================================  ==================  ========
+   4.1   ``test_target_latency``       All four lists complete within 16,000 cycles of the cutoff,      ``make test``       exists
+                                       with all 2,048 allocations active and reporting
+   4.2   ``test_target_efficiency``    Granted payload at least 95 percent of the free words under      ``make test``       exists
+                                       overload with 64 active ONUs per port
+   4.3   ``test_target_activity``      Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
+                                       percent of cycles with all allocations active, and 6 percent
+                                       with a tenth
+   4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
                                        latency-critical allocation missed or moved
-   ====  ============================  =======================================================================  ========
+   ====  ============================  ===============================================================  ==================  ========
 
-5. Formal and other runs
-------------------------
+The figures of the latest ``make test`` run on this tree are given in the
+following table. ``make test`` runs test 4.4 for 12 frames only, and the
+10,000-frame run of ``make stability`` has not been made.
 
-The runs below complete the plan.
+.. table:: Measured figures
+
+   ====  ============================  =======================================================================
+   No.   Test                          Figure measured by ``make test``
+   ====  ============================  =======================================================================
+   4.1   ``test_target_latency``       4,728 cycles from the cutoff to the last of four lists, against 16,000
+   4.2   ``test_target_efficiency``    Worst list 99.48 percent and mean 99.65 percent, against 95 percent
+   4.3   ``test_target_activity``      22.08 percent with all allocations active, against 35 percent (met),
+                                       and 6.58 percent with a tenth active, against 6 percent (missed)
+   ====  ============================  =======================================================================
+
+Test 4.3 fails its check with a tenth of the allocations active. It is
+listed as a known issue, and ``make test`` reports it apart from the other
+results. The run took 18 unit tests and 38 top-level tests, and all the
+others passed.
+
+5. Formal proofs, coverage and mutants
+--------------------------------------
+
+The runs below complete the plan. Each has its own make target.
 
 .. table:: Other runs
 
    ====  ===================  ===============================================================  ========
    No.   Make target          Content                                                          Status
    ====  ===================  ===============================================================  ========
-   5.1   ``make formal``      Non-overlap on the placer and grant output, fallback progress    planned
-                              on the grant output and solver abort, two ports and eight
-                              allocations, each bounded proof with its depth
-   5.2   ``make coverage``    90 percent of lines and branches and every cover point below     planned
-   5.3   ``make mutants``     30 one-line faults, each against the test that catches it        planned
+   5.1   ``make formal``      Five proofs on the placer and the grant output at two ports      exists
+                              and eight list entries, each task of ``dv/formal/*.sby`` one
+                              proof
+   5.2   ``make coverage``    Line and branch coverage of ``rtl/*.sv`` over the unit and       exists
+                              top-level tests merged, target 90 percent, and the cover
+                              points of section 6
+   5.3   ``make mutants``     30 one-line faults of ``dv/mutants/mutants.csv``, each run       exists
+                              against the unit test named for it
    ====  ===================  ===============================================================  ========
+
+5.1 Formal proofs
+~~~~~~~~~~~~~~~~~
+
+The proofs of the latest ``make formal`` run are listed in the following
+table. All five passed. The placer proofs use a frame of 64 words, two
+windows and four ONUs per port.
+
+.. table:: Formal proofs
+
+   ====================================  ==========  =====  ==============================================================  ========
+   Proof                                 Kind        Depth  Property                                                        Run time
+   ====================================  ==========  =====  ==============================================================  ========
+   ``fv_placer_overlap.order``           Bounded     13     Every occupied span of a list starts at or after the end of     65 s
+                                                            the one before it and ends inside the frame
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          98 s
+                                                            written at consecutive indices, an abandon stops the placer
+                                                            at once, and a complete list holds every window and open
+                                                            discovery window once
+   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   12 s
+                                         (PDR)              of an incomplete build, and writes never reach the last good
+                                                            list
+   ``fv_grant_output_progress.stream``   Unbounded   NA     A published list streams to its end within a bound, with the    516 s
+                                         (PDR)              list's fallback mark on every word and last on the final one
+   ``fv_grant_output_progress.offer``    Bounded     30     With the framer always ready, a list of e entries is offered    119 s
+                                                            in full within e + 8 cycles of its deadline
+   ====================================  ==========  =====  ==============================================================  ========
+
+Two properties are not proved. The placer's non-truncation under the free
+capacity of the solve was run bounded and did not pass depth 12 in ten
+minutes, and the solver's abort has no proof. The same placer and
+grant-output properties also run as concurrent assertions in the unit tests
+``tb_placer`` and ``tb_grant_output``, bound in through
+``dv/formal/gdb_placer_sva.sv`` and ``dv/formal/gdb_grant_output_port_sva.sv``.
+
+5.2 Coverage
+~~~~~~~~~~~~
+
+The figures of the latest ``make coverage`` run are given in the following
+table. The run merges the unit tests and the top-level tests over
+``rtl/*.sv`` and leaves out test 4.3, which fails on its known issue.
+
+.. table:: Coverage
+
+   ========================  ====================  ==========
+   Measure                   Measured              Target
+   ========================  ====================  ==========
+   Lines                     99.8 % (3996/4005)    90 %
+   Branches                  99.4 % (1322/1330)    90 %
+   Covergroup bins           51 of 64              All
+   ========================  ====================  ==========
+
+The bins missed are the fallback run lengths, backpressure on the
+burst-event and hint streams, and reset before the cutoff and while
+solving. Cover points 6.1, 6.2, 6.4 and 6.6 to 6.10 have no covergroup
+yet.
+
+5.3 Mutants
+~~~~~~~~~~~
+
+The latest ``make mutants`` run applied 30 deliberate one-line faults, each
+to its own copy of the tree, and ran the unit test named for it. 29 were
+killed. Mutant M02 survived and is waived with its reason, which is that
+the solver uses the guaranteed and the sharing ONU charges only as their
+sum, so moving a charge from one to the other changes no output. No
+equivalence proof has been run for it.
 
 6. Cover points
 ---------------
 
-The cover points below are counted from the coverage data of the top-level
-tests, and the unit tests count those of their own unit.
+The cover points below are counted by the covergroups of the top-level
+testbench in ``dv/tb/gdb_tb_coverage.svh``. A row marked exists has a
+covergroup that counts part of its bins, and a row marked planned has no
+covergroup yet.
 
 .. table:: Cover points
 
-   ====  ======================  ====================================================================
-   No.   Area                    Bins
-   ====  ======================  ====================================================================
-   6.1   Frame timing            Acquisition, pulse in place, misplaced pulse, long pulse, flywheel
+   ====  ======================  ======================================================================  ========
+   No.   Area                    Bins                                                                    Status
+   ====  ======================  ======================================================================  ========
+   6.1   Frame timing            Acquisition, pulse in place, misplaced pulse, long pulse, flywheel      planned
                                  frames 1 to 3, sync loss, disable in mid-frame, cutoff equal to
                                  deadline, superframe count wrap
-   6.2   Commit                  Each rejection reason, commit request in each solve phase, shadow
+   6.2   Commit                  Each rejection reason, commit request in each solve phase, shadow       planned
                                  write refused, swap on a port without frame start
-   6.3   Reports and hints       Report in each phase of the freeze, tag distance 0 to 15, FIFO full
+   6.3   Reports and hints       Report in each phase of the freeze, tag distance 0 to 15, FIFO full     exists
                                  with valid held, hint before and after the cutoff
-   6.4   Solve                   Tier served whole and partly, leftover fill, ONU skipped by the fill,
+   6.4   Solve                   Tier served whole and partly, leftover fill, ONU skipped by the fill,   planned
                                  list entries exhausted, rotation from a left-out allocation, ONU
                                  mismatch in Gather, polls beyond ``poll_slots``
-   6.5   Fallback                One, two and three or more in a row, placeholder, window dropped by
+   6.5   Fallback                One, two and three or more in a row, placeholder, window dropped by     exists
                                  phase, by eligibility, and moved by an equalization-delay change
-   6.6   Power                   Each power state in and out of its wake window, awake set by report
+   6.6   Power                   Each power state in and out of its wake window, awake set by report     planned
                                  and by host, awake cleared by write-back, wake in a discovery frame
-   6.7   Discovery               Discovery frame with and without ranging, each ranging outcome,
+   6.7   Discovery               Discovery frame with and without ranging, each ranging outcome,         planned
                                  full ranging queue, command kept over a fallback
-   6.8   Burst supervisor        On time, late, lost by skip, by ``LOSS`` and by close, rogue start,
+   6.8   Burst supervisor        On time, late, lost by skip, by ``LOSS`` and by close, rogue start,     planned
                                  end and idle energy, stale event, event inside a discovery window
-   6.9   Traffic monitor         Raise, lower, no change on a fully used grant, activation, FIFO full,
+   6.9   Traffic monitor         Raise, lower, no change on a fully used grant, activation, FIFO full,   planned
                                  events held during Gather
-   6.10  Malformed input         Every row of the malformed-input table
-   6.11  Streams                 Backpressure on every stream, ready low during the initialization
+   6.10  Malformed input         Every row of the malformed-input table                                  planned
+   6.11  Streams                 Backpressure on every stream, ready low during the initialization       exists
                                  sweep
-   6.12  Reset                   Reset in each solve phase, APB access and stream word in the first
+   6.12  Reset                   Reset in each solve phase, APB access and stream word in the first      exists
                                  cycle after reset
-   ====  ======================  ====================================================================
+   ====  ======================  ======================================================================  ========
