@@ -1,0 +1,4156 @@
+=========================================
+Gatineau-DBA interface specification
+=========================================
+
+1. Overview
+===========
+
+Gatineau-DBA (``gdb_top``) is the upstream bandwidth scheduler of four
+10-Gb/s TDM-PON ports. For every port and every 125 us frame it decides which
+allocation transmits upstream, when, and for how long, and it hands the
+result to the port's framer as a grant list. Fixed, assured, non-assured,
+best-effort and latency-critical services are scheduled together.
+
+The block runs on one clock of 311.04 MHz. One upstream word is 32 bits, so
+one cycle is one word of the upstream timeline and a frame is 38,880 cycles.
+Every position and size at the ports is given in words.
+
+The schedule of one port follows its frame. Reports and hints arrive during
+frame k. At the port's report cutoff in frame k the solver computes the
+grants of upstream frame k+1, the placer lays them on the frame's receive
+timeline, and the list is published at the port's list deadline, still in
+frame k. During frame k+1 the burst supervisor compares the bursts that
+arrive with the same list.
+
+The block contains the following units.
+
+.. table:: Units
+
+   ======================  ==========================  ==============================================
+   Unit                    Module                      Function
+   ======================  ==========================  ==============================================
+   Register and tables     ``gdb_regs``                APB4 host port, shadow and active tables, commit
+   Frame timer             ``gdb_frame_timer``         Word position, cutoff and deadline, frame count
+   Report ingress          ``gdb_report_ingress``      Reports, hints, occupancy, active lists, polls
+   Traffic monitor         ``gdb_traffic_monitor``     Demand estimate of non-reporting allocations
+   Credit engine           ``gdb_credit_engine``       Assured and peak token buckets
+   Allocation solver       ``gdb_solver``              Tiered passes with weighted max-min sharing
+   Timeline placer         ``gdb_placer``              Windows, ONU bursts and grant positions
+   Discovery and ranging   ``gdb_discovery``           Quiet windows, ranging, equalization delay
+   Power coordinator       ``gdb_power``               ONU power states, unit enables, RAM sleep
+   Burst supervisor        ``gdb_burst_supervisor``    Lost, late and rogue bursts
+   Grant output            ``gdb_grant_output``        List buffers, publish, fallback, framer streams
+   ======================  ==========================  ==============================================
+
+2. Conventions
+==============
+
+2.1 Sizes
+---------
+
+The sizes below are parameters of ``gdb_pkg``. Every unit is written for
+any value of them, and a reduced build with two ports and eight allocations
+per port is used for formal proofs. Field widths at the ports and in the
+tables do not change with the parameters.
+
+.. table:: Size parameters
+
+   =====================  ========  ==================================================
+   Parameter              Default   Meaning
+   =====================  ========  ==================================================
+   ``NUM_PORTS``          4         PON ports
+   ``FRAME_WORDS``        38,880    Words in one upstream frame
+   ``ALLOCS_PER_PORT``    512       Allocations per port (2,048 in all)
+   ``ONUS_PER_PORT``      128       ONUs per port (512 in all)
+   ``GRANTS_PER_LIST``    256       Entries in one port's grant list
+   ``PROFILES_PER_PORT``  4         Burst profiles per port
+   ``WINDOWS_PER_PORT``   64        Fixed and latency-critical windows per port
+   =====================  ========  ==================================================
+
+2.2 Names and numbers
+---------------------
+
+An allocation is named by its port and a 9-bit index, and an ONU by its
+port and a 7-bit index. Every stream word carries the index within the
+port. A frame of port p is numbered by the port's 16-bit superframe count
+(section 4), and the frame tag is the low four bits of that count. A tag f
+is earlier than a tag g when ``(g - f) mod 16`` lies in 1 to 7.
+
+Positions on the receive timeline run from 0 to ``FRAME_WORDS - 1``. Word
+counts are unsigned. Where a rule says ``ceil`` or ``floor`` it is exact
+integer arithmetic. Reserved fields must be written as zero and read as
+zero.
+
+2.3 Clock and reset
+-------------------
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. The effect of reset, and the initialization sweep that
+follows it, are given in section 17.
+
+3. Ports and stream words
+=========================
+
+3.1 Port list
+-------------
+
+The ports of ``gdb_top`` are listed below. Per-port signals are packed
+arrays indexed by the port number, with ``P`` for ``NUM_PORTS``.
+
+.. table:: Top-level ports
+
+   =========================  =====  ================  ============================================
+   Port                       Dir    Width             Function
+   =========================  =====  ================  ============================================
+   ``i_clk``                  in     1                 Clock, 311.04 MHz
+   ``i_rst_n``                in     1                 Synchronous reset, active low
+   ``i_psel``                 in     1                 APB4 select
+   ``i_penable``              in     1                 APB4 enable
+   ``i_pwrite``               in     1                 APB4 write
+   ``i_paddr``                in     20                APB4 byte address
+   ``i_pwdata``               in     32                APB4 write data
+   ``i_pstrb``                in     4                 APB4 write strobes
+   ``i_pprot``                in     3                 APB4 protection
+   ``o_prdata``               out    32                APB4 read data
+   ``o_pready``               out    1                 APB4 ready
+   ``o_pslverr``              out    1                 APB4 error
+   ``o_irq``                  out    1                 Interrupt, level, active high
+   ``i_frame_sync``           in     [P-1:0]           Framer pulse at word 0 of the upstream frame
+   ``i_report_valid``         in     [P-1:0]           Report stream valid
+   ``o_report_ready``         out    [P-1:0]           Report stream ready
+   ``i_report_data``          in     [P-1:0][39:0]     Report word (section 3.3)
+   ``i_burst_event_valid``    in     [P-1:0]           Burst-event stream valid
+   ``o_burst_event_ready``    out    [P-1:0]           Burst-event stream ready
+   ``i_burst_event_data``     in     [P-1:0][63:0]     Burst-event word (section 3.5)
+   ``o_grant_valid``          out    [P-1:0]           Grant stream valid
+   ``i_grant_ready``          in     [P-1:0]           Grant stream ready
+   ``o_grant_data``           out    [P-1:0][63:0]     Grant word (section 3.6)
+   ``o_grant_last``           out    [P-1:0]           Last entry of a list
+   ``o_grant_fallback``       out    [P-1:0]           The list being streamed is a fallback list
+   ``i_hint_valid``           in     1                 Hint stream valid
+   ``o_hint_ready``           out    1                 Hint stream ready
+   ``i_hint_data``            in     [63:0]            Hint word (section 3.4)
+   =========================  =====  ================  ============================================
+
+3.2 Stream handshake
+--------------------
+
+The report, hint, burst-event and grant streams use one valid and ready
+pair each. A word is transferred on a rising clock edge at which both
+valid and ready are high. Once the source raises valid it must hold valid
+and the data unchanged until the transfer. The block never makes a ready
+depend combinationally on the valid of the same stream, and it drives every
+ready low while ``i_rst_n`` is low and during the initialization sweep.
+``o_grant_last`` and ``o_grant_fallback`` are qualified by
+``o_grant_valid`` and are stable with the data.
+
+``i_frame_sync`` is a single-cycle pulse. A pulse that lasts longer counts
+once, at its first cycle.
+
+3.3 Report word
+---------------
+
+A report gives the buffer occupancy of one allocation, left after the
+burst that carried it. The framer forwards one report for every report
+field it receives.
+
+.. table:: Report word
+
+   =========  ==============  ================================================================
+   Bits       Field           Meaning
+   =========  ==============  ================================================================
+   8:0        ``alloc``       Allocation index within the port
+   11:9       reserved        Zero
+   15:12      ``rx_tag``      Frame tag of the grant whose burst carried the report, or of the
+                              frame in which it was received when no grant carried it
+   39:16      ``occupancy``   Words waiting, saturated by the ONU at 16,777,215
+   =========  ==============  ================================================================
+
+3.4 Hint word
+-------------
+
+A hint announces the latency-critical demand of one allocation for the
+next frame of its port.
+
+.. table:: Hint word
+
+   =========  ==============  ================================================================
+   Bits       Field           Meaning
+   =========  ==============  ================================================================
+   8:0        ``alloc``       Allocation index within the port
+   10:9       ``port``        Port
+   15:11      reserved        Zero
+   31:16      ``words``       Payload words wanted in the next frame
+   63:32      reserved        Zero
+   =========  ==============  ================================================================
+
+3.5 Burst-event word
+--------------------
+
+The burst receiver of each port reports what it sees on the receive
+timeline. ``value_a`` and ``value_b`` depend on the kind.
+
+.. table:: Burst-event word
+
+   =========  ==============  ================================================================
+   Bits       Field           Meaning
+   =========  ==============  ================================================================
+   3:0        ``kind``        Event kind, table below
+   7:4        ``rx_tag``      Frame tag of the frame in which the event was received
+   14:8       ``onu``         ONU index within the port
+   23:15      ``alloc``       Allocation index within the port
+   39:24      ``value_a``     First value
+   63:40      ``value_b``     Second value
+   =========  ==============  ================================================================
+
+The event kinds are the following.
+
+.. table:: Burst-event kinds
+
+   ======  ===================  ===============================================================
+   Kind    Name                 Values
+   ======  ===================  ===============================================================
+   1       ``START``            ``value_a``: receive position of the burst's first word
+   2       ``END``              ``value_a``: receive position of the burst's last word
+   3       ``LOSS``             ``value_a``: expected receive position of the lost burst
+   4       ``IDLE_ENERGY``      ``value_a``: receive position of energy where no burst was due
+   5       ``USAGE``            ``value_a``: granted words, ``value_b``: used words
+   6       ``RANGING``          ``value_b``: measured equalization delay in words
+   other   reserved             Malformed (section 16)
+   ======  ===================  ===============================================================
+
+3.6 Grant word
+--------------
+
+Each entry of a published list is one 64-bit grant word. The start is the
+ONU's transmit position of its first payload word (section 10).
+
+.. table:: Grant word
+
+   =========  ===================  ============================================================
+   Bits       Field                Meaning
+   =========  ===================  ============================================================
+   8:0        ``alloc``            Allocation index, zero for a serial-number window
+   15:9       ``onu``              ONU index, zero for a serial-number window
+   33:16      ``start``            Transmit start of the first payload word
+   49:34      ``size``             Payload words
+   51:50      ``profile``          Burst-profile index of the ONU
+   52         ``report``           The ONU must send a report in this grant
+   53         ``mgmt``             The grant carries a management slot
+   54         ``first_of_burst``   First grant of its burst
+   55         ``last_of_burst``    Last grant of its burst
+   56         ``fallback``         Entry of a fallback list
+   58:57      ``kind``             0 dynamic, 1 window, 2 serial-number, 3 ranging
+   62:59      ``frame_tag``        Frame tag of the frame the list governs
+   63         reserved             Zero
+   =========  ===================  ============================================================
+
+4. Frame timing
+===============
+
+Every port has its own frame timer (``gdb_frame_timer``). The timer follows
+the framer's frame sync, counts the word position and the superframe count
+of the port's upstream frame, and strobes the frame start, the report cutoff
+and the list deadline. The other units take the port's timing from the
+timer's status outputs and never look at ``i_frame_sync`` themselves.
+
+4.1 Word position and frame start
+---------------------------------
+
+A frame is ``FRAME_WORDS`` (38,880) words long, one word per clock cycle.
+The framer raises ``i_frame_sync[p]`` for one cycle at word 0 of port p's
+upstream frame. Only the first cycle of a high period is taken as a pulse
+(section 3.2). The timer registers the pulse, so its outputs lag the framer
+by one cycle: in the cycle after a pulse that is accepted, the position
+reads 0 and the frame start strobe is asserted.
+
+The position then advances by one every cycle and wraps from 38,879 to 0.
+It keeps running between pulses, so the timer carries the frame on its own
+when a pulse is missing.
+
+The superframe count is a 16-bit counter. It is incremented modulo 2^16 in
+the cycle in which the frame start strobe is asserted, and it reads the new
+value from that cycle on. Frame n of a port is the frame that starts when
+the count becomes n, and the frame tag of frame n is ``n mod 16``. Reset
+clears the count, so the first frame after reset is frame 1. The count is
+held while the port is disabled or out of sync, and acquiring sync does not
+clear it.
+
+4.2 Sync check
+--------------
+
+A port that is enabled and in sync expects the next pulse in the cycle in
+which its own position reads ``FRAME_WORDS - 1``, because that pulse puts
+word 0 in the cycle where the position wraps anyway. Such a pulse is in
+place. A pulse in any other cycle is misplaced. The timer never moves its
+position on a misplaced pulse, to avoid shifting a frame whose list is
+already published because of one glitch on the sync line. A framer whose
+frame has really moved is followed through a loss of sync and a new
+acquisition instead.
+
+The timer keeps a count of consecutive wraps without a pulse, the miss
+count. ``SYNC_LOSS_FRAMES`` is 4. The cases are listed in the following
+table.
+
+.. table:: Sync check
+
+   ====================================  =====================================================  ==================  ==========
+   Case                                  Action                                                 Sync error counted  Sync loss
+   ====================================  =====================================================  ==================  ==========
+   Pulse in place                        Frame start, count + 1, miss count cleared             no                  no
+   Wrap without a pulse, miss count < 3  Frame start, count + 1, miss count + 1                 yes                 no
+   Wrap without a pulse, miss count = 3  Port leaves sync, no frame start, miss count cleared   yes                 yes
+   Pulse at any other position           Pulse ignored                                          yes                 no
+   Out of sync, any pulse                Position 0, frame start, count + 1, port in sync       no                  no
+   Port disabled, any pulse              Pulse ignored                                          no                  no
+   ====================================  =====================================================  ==================  ==========
+
+So a port leaves sync at the fourth wrap in a row that has no pulse, and the
+three frames before it run on the timer alone. Every counted sync error
+increments the port's sync error counter and sets the port's sync error
+interrupt. Leaving sync sets the port's sync loss interrupt. A framer whose
+frame has moved by d words, with d not a multiple of the frame, gives one
+misplaced pulse and one missed wrap per frame until the loss, and the port
+is back in sync at the first pulse after it, at most five frames after the
+move.
+
+An out-of-sync port takes the first pulse it sees, wherever its position
+stands. While it waits the position keeps running and wrapping, and the
+other units ignore it.
+
+4.3 Cutoff and deadline
+-----------------------
+
+The cutoff strobe is asserted for one cycle when the port is in sync and
+the position equals ``port_cfg_t.cutoff``. The deadline strobe is asserted
+in the same way at ``port_cfg_t.deadline``. Both strobes also run in frames
+that the timer carries without a pulse.
+
+The cutoff of frame k starts the solve that schedules frame k+1, and the
+deadline of frame k publishes the list that governs frame k+1. The frame
+being scheduled therefore has the superframe count n = c + 1 (modulo 2^16),
+where c is the count in the cutoff cycle, and its grants carry the tag
+``n mod 16``. During frame k+1 the burst supervisor checks the arriving
+bursts against that list (section 15).
+
+The commit (section 6) keeps the settings in the range
+``1 <= cutoff < deadline <= FRAME_WORDS - 1``. The timer itself does not
+check them. A setting outside the frame gives no strobe, and equal settings
+give both strobes in one cycle. The settings come from the active bank,
+which changes only at a frame start, so the strobes of one frame always
+use one setting.
+
+4.4 Port disabled or out of sync
+--------------------------------
+
+A port whose ``port_cfg_t.enable`` is low is disabled. Its timer holds the
+position at 0, is out of sync, ignores pulses without counting them, clears
+its miss count and holds its superframe count. When the port is enabled it
+is out of sync until its first pulse.
+
+A port that is disabled or out of sync has no frame start, cutoff or
+deadline strobe. The other units react as listed below.
+
+.. table:: Effect of a port without frame timing
+
+   ====================  ==========================================================================
+   Unit                  Behaviour
+   ====================  ==========================================================================
+   Solver                Queues no solve. A solve that is queued or running when the port leaves
+                         sync is abandoned without write-back (section 8)
+   Grant output          Publishes no list, not even a fallback list. A stream that has begun
+                         finishes (section 11)
+   Burst supervisor      Stops checking in the cycle the port leaves sync and drops start, end,
+                         loss and idle-energy events uncounted until the first governed frame
+                         (section 15)
+   Ingress and monitor   Take reports, hints and usage events as usual. Nothing is frozen, because
+                         no cutoff occurs
+   Discovery             The discovery schedule and the ranging time-out hold, because they advance
+                         on cutoffs and frame starts (section 13)
+   ====================  ==========================================================================
+
+The frame that starts when sync is acquired has no governing list. The
+first governed frame is the one after it, whose list is published at the
+first deadline after the acquisition. A passed commit of a port that is
+disabled or out of sync cannot wait for a frame start, so section 6 swaps
+that port's banks without one.
+
+4.5 Status outputs
+------------------
+
+Each timer drives one ``frame_status_t`` to the other units, and a sync
+error pulse (``o_sync_error``) and a sync loss pulse (``o_sync_loss``) to
+the register unit. All of them are
+registered outputs. Their meaning in each cycle is given in the following
+table.
+
+.. table:: Frame timer outputs
+
+   ===============  ======  ==================================================================
+   Field            Width   Meaning in the cycle
+   ===============  ======  ==================================================================
+   ``frame_start``  1       Word 0 of a frame. The position reads 0 and the count is new
+   ``cutoff``       1       The position equals the cutoff setting, port in sync
+   ``deadline``     1       The position equals the deadline setting, port in sync
+   ``in_sync``      1       The port is enabled and in sync
+   ``position``     16      Word position, one cycle behind the framer. 0 while disabled
+   ``count``        16      Superframe count, changes only in a frame start cycle
+   sync error       1       One counted sync error (section 4.2)
+   sync loss        1       The port left sync in this cycle
+   ===============  ======  ==================================================================
+
+``in_sync`` falls in the cycle in which the frame start would have been
+asserted at a loss, and in the cycle after ``enable`` falls. It rises with
+the frame start of an acquisition. When sync is lost the sync loss pulse
+and the sync error pulse of the fourth missed wrap are asserted in the same
+cycle. The strobes are never asserted while ``in_sync`` is low.
+
+4.6 Reset
+---------
+
+Reset clears the position, the superframe count and the miss count, and
+leaves every port out of sync. The active bank is cleared by the
+initialization sweep (section 17), so every port is disabled until its
+first commit.
+
+4.7 Host view
+-------------
+
+The host can read the following per-port items (section 5).
+
+.. table:: Frame timing items seen by the host
+
+   =====================  ======  ===============================================================
+   Item                   Width   Meaning
+   =====================  ======  ===============================================================
+   In-sync status         1       ``in_sync`` of the port
+   Superframe count       16      ``count`` of the port
+   Sync error counter     16      Counted sync errors, saturating at 65,535
+   Sync error interrupt   1       Set on every counted sync error
+   Sync loss interrupt    1       Set when the port leaves sync
+   =====================  ======  ===============================================================
+
+5. Registers
+============
+
+The register unit (``gdb_regs``) is the APB4 slave of the block. It holds
+the global registers, one register block per port, the shadow and active
+banks of the configuration tables (section 6), the ONU live state and the
+per-port event counters and interrupts. Reads of the state RAMs of other
+units pass through it to the unit that owns the RAM.
+
+5.1 Host port
+-------------
+
+The host port is a 32-bit APB4 slave with a 20-bit byte address. Every
+transfer has its setup phase, as APB4 requires. A register access, a table
+write and a live-state access end in the second cycle of the access phase,
+so they have one wait state. A read of the SLA, ONU or window table has
+two, because the table RAMs answer one cycle after their address. A read of
+a live RAM window has at least two. The accesses of the following table
+wait longer.
+
+.. table:: Extra wait states
+
+   ====================  ==========================================================================
+   Case                  Access and release
+   ====================  ==========================================================================
+   Sweep                 Any access during the initialization sweep waits until the sweep ends
+                         (section 17)
+   Shadow read           A read of the SLA, ONU or window table of port p waits while p's
+                         commit walk or background copy runs (section 6.4)
+   Live write            A write of the ONU live state of port p waits while ``i_solve_busy``
+                         of p is high, which ends at p's deadline at the latest (section 8),
+                         and while ``i_live_hold`` of p is high after p's list completion
+                         (section 14.2)
+   Live RAM read         A read of an occupancy, credit, estimate, supervisor or activity window
+                         waits for the owning unit's answer or its time-out (section 5.6)
+   ====================  ==========================================================================
+
+``PPROT`` is ignored, so every access is served whatever its protection
+type. ``PSTRB`` is honoured byte by byte on register writes. A write with
+no strobe set is a completed write that changes nothing. Table and
+live-state words must be written whole.
+
+A transfer ends with ``PSLVERR`` high, and then has no effect and reads 0,
+in the cases of the following table. Reads of write-only registers and of
+reserved bits return 0 without an error, and writes to reserved bits are
+ignored.
+
+.. table:: Error responses
+
+   ====================  ==================================================  ====================
+   Case                  Condition                                           Event counted
+   ====================  ==================================================  ====================
+   Unmapped              An address not in the map of section 5.2, also a    None
+                         port number of ``NUM_PORTS`` or more and SLA
+                         words 5 to 7
+   Read-only             A write to a read-only register or window           None
+   Commit busy           A write to a shadow register, profile or table      Refused write (2)
+                         word of port p, or a commit request of p, while
+                         p's commit status reads busy (section 6.4)
+   Partial table write   A write of a table or live-state word with          None
+                         ``PSTRB`` other than 4'hF
+   Live out of range     A write of ONU live word 0 with an ``eqd`` above    None
+                         the port's ``EQD_LIMIT`` (section 5.5)
+   Ranging queue full    A ranging command write while the port's queue is   None
+                         full (section 13.3)
+   Live read time-out    A live RAM window read that is not answered in      Live read
+                         time (section 5.6)                                  time-out (3) of the
+                                                                             port, none for the
+                                                                             activity window
+   ====================  ==================================================  ====================
+
+5.2 Address map
+---------------
+
+The 1 MiB address space holds a global block and one block per port, as
+given in the following table. Port p's block starts at
+``0x40000 + p * 0x10000``. Addresses that the table and sections 5.3 to
+5.5 do not name are unmapped.
+
+.. table:: Address map
+
+   ===================  ===================  ===========  ============================================
+   Offset               Region               Access       Contents
+   ===================  ===================  ===========  ============================================
+   0x00000 to 0x000FF   Global registers     mixed        Section 5.3
+   0x00100 to 0x00147   Activity window      RO           18 activity counters (section 14.5)
+   Port + 0x0000        Port registers       mixed        Section 5.4, up to 0x00BF
+   Port + 0x0100        Profiles             RW, shadow   4 words, one per profile
+   Port + 0x0400        ONU table            RW, shadow   128 words, one per ONU
+   Port + 0x0600        Window table         RW, shadow   64 entries of 2 words, at 8 bytes apart
+   Port + 0x0800        ONU live state       RW, live     128 entries of 2 words (section 5.5)
+   Port + 0x0C00        Supervisor window    RO, live     128 entries of 2 words (section 15.5)
+   Port + 0x1000        Occupancy window     RO, live     512 entries of 2 words (section 7)
+   Port + 0x2000        Credit window        RO, live     512 entries of 2 words (section 9)
+   Port + 0x3000        Estimate window      RO, live     512 entries of 2 words (section 12)
+   Port + 0x4000        SLA table            RW, shadow   512 entries of 5 words, at 32 bytes apart
+   ===================  ===================  ===========  ============================================
+
+Entry i of a window of two-word entries has word w at
+``base + 8 * i + 4 * w``. SLA entry a has word w (0 to 4) at
+``Port + 0x4000 + 32 * a + 4 * w``. The layouts of the table words are
+given in section 6.1. Reads of a shadow table return the shadow bank,
+which equals the active bank whenever the port's commit status is done.
+
+5.3 Global registers
+--------------------
+
+The global registers are listed in the following table. Reset values are
+taken at reset and again at no other time.
+
+.. table:: Global registers
+
+   =======  ====================  ======  ============  =========================================================
+   Offset   Name                  Type    Reset         Fields
+   =======  ====================  ======  ============  =========================================================
+   0x000    ``BLOCK_ID``          RO      0x4744_4241   Block identifier ("GDBA")
+   0x004    ``VERSION``           RO      0x0001_0000   [31:16] major, [15:0] minor
+   0x008    ``SIZES0``            RO      parameters    [7:0] ``NUM_PORTS``, [15:8] ``PROFILES_PER_PORT``,
+                                                        [23:16] ``WINDOWS_PER_PORT``
+   0x00C    ``SIZES1``            RO      parameters    [15:0] ``ALLOCS_PER_PORT``, [31:16] ``ONUS_PER_PORT``
+   0x010    ``SIZES2``            RO      parameters    [15:0] ``FRAME_WORDS``, [31:16] ``GRANTS_PER_LIST``
+   0x014    ``STATUS``            RO      0             [0] ready (sweep ended), [11:8] commit busy of each
+                                                        port, [19:16] interrupt pending of each port,
+                                                        [20] global interrupt pending
+   0x020    ``GLOBAL_IRQ``        W1C     0             [0] malformed hint (section 16)
+   0x024    ``GLOBAL_IRQ_MASK``   RW      0             [0] enable of ``GLOBAL_IRQ`` bit 0
+   0x028    ``MALFORMED_HINTS``   RO, RC  0             [15:0] malformed hints counted (section 5.7)
+   0x030    ``ACTIVITY_CLEAR``    WO      0             [0] write 1 to clear every activity counter
+   =======  ====================  ======  ============  =========================================================
+
+A write of 1 to ``ACTIVITY_CLEAR`` bit 0 clears all activity counters in
+one cycle, so they always cover the same cycles. The activity window holds
+the counters in the order of the table of section 14.5, from the cycles
+counter at 0x00100 to the supervisor group at 0x00144.
+
+5.4 Port registers
+------------------
+
+Each port has the registers of the following table. Registers marked S are
+shadowed: the host writes the shadow copy, reads return the shadow copy,
+and the commit moves it to the active copy that the datapath uses
+(section 6). Every shadow field is a field of ``port_cfg_t``, and the
+active copy of the port is the ``o_port_cfg`` value seen by the other
+units.
+
+.. table:: Port registers
+
+   =======  =====================  ======  =======  =========================================================
+   Offset   Name                   Type    Reset    Fields
+   =======  =====================  ======  =======  =========================================================
+   0x000    ``PORT_ENABLE``        RW S    0        [0] ``enable``
+   0x004    ``TIMING``             RW S    0        [15:0] ``cutoff``, [31:16] ``deadline``
+   0x008    ``EQD_MAX``            RW S    0        [16:0] ``eqd_max``
+   0x00C    ``GRANT_SIZES``        RW S    0        [15:0] ``min_grant``, [23:16] ``report_words``,
+                                                    [31:24] ``mgmt_words``
+   0x010    ``POLL``               RW S    0        [3:0] ``poll_log2``, [7:4] ``assured_poll_log2``,
+                                                    [15:8] ``poll_slots``, [23:16] ``stale_frames``
+   0x014    ``PROBE``              RW S    0        [15:0] ``probe_words``
+   0x018    ``DISCOVERY``          RW S    0        [7:0] ``discovery_period``, [15:8] ``ranging_timeout``
+   0x01C    ``SERIAL_WINDOW``      RW S    0        [15:0] ``serial_offset``, [31:16] ``serial_size``
+   0x020    ``RANGING_WINDOW``     RW S    0        [15:0] ``ranging_offset``, [31:16] ``ranging_size``
+   0x024    ``WAKE_THRESHOLD``     RW S    0        [23:0] ``wake_threshold``
+   0x028    ``SUPERVISION``        RW S    0        [7:0] ``burst_tolerance``
+   0x030    ``PLACED``             RO      0        [15:0] ``serial_start``, [31:16] ``ranging_start``,
+                                                    active copy (section 6.3)
+   0x034    ``EQD_LIMIT``          RO      0        [16:0] limit for live ``eqd`` writes (section 5.5)
+   0x038    ``PORT_STATUS``        RO      0        [15:0] superframe count, [16] in sync, [17] solve
+                                                    busy, [18] active bank
+   0x03C    ``RANGING_RESULT``     RO      0        [16:0] delay, [23:17] ONU, [25:24] outcome: 0 none,
+                                                    1 done, 2 out of range, 3 time-out (section 13.4)
+   0x040    ``COMMIT``             WO      0        [0] write 1 to request a commit (section 6.4)
+   0x044    ``COMMIT_STATUS``      RO      0        [1:0] state: 0 idle, 1 busy, 2 done, 3 rejected;
+                                                    [3:2] step while busy: 0 queued, 1 walk, 2 swap
+                                                    wait, 3 copy; [12:8] error code; [24:16] entry
+   0x048    ``RANGING_COMMAND``    WO      0        [6:0] ONU to range (section 13.3)
+   0x050    ``IRQ_STATUS``         W1C     0        [15:0] one bit per event (section 5.7)
+   0x054    ``IRQ_MASK``           RW      0        [15:0] enable of each ``IRQ_STATUS`` bit
+   0x080    ``EVENT_COUNT[e]``     RO, RC  0        [15:0] events counted, at 0x080 + 4e for e = 0 to 15
+   =======  =====================  ======  =======  =========================================================
+
+``PORT_STATUS`` shows the frame timer status of section 4.5 and the
+``i_solve_busy`` input of the port. ``RANGING_RESULT`` shows the last
+ranging outcome held by the discovery unit. The error code and entry of
+``COMMIT_STATUS`` are valid while the state reads rejected and read 0
+otherwise. A ``COMMIT`` write with bit 0 clear, or a ``RANGING_COMMAND``
+write with no strobe on byte 0, does nothing.
+
+Profiles are written at ``Port + 0x100 + 4 * k`` and are shadowed like the
+S registers. The ``serial_start`` and ``ranging_start`` fields of
+``port_cfg_t`` are written by the commit and shown in ``PLACED``. A commit
+whose shadow ``enable`` is 0 runs no check and places no discovery window,
+so ``PLACED`` reads 0 after it.
+
+5.5 ONU live state
+------------------
+
+The live state of an ONU is outside the banks and takes effect at once. The
+unit holds it in flops and gives it to the solver, placer, grant output,
+power coordinator and discovery unit as ``onu_live_t``. Entry o of port p
+is written and read as the two words of the following table.
+
+.. table:: ONU live-state words
+
+   =====  ======  ===============  ======  =======================================================
+   Word   Bits    Field            Type    Meaning
+   =====  ======  ===============  ======  =======================================================
+   0      16:0    ``eqd``          RW      Equalization delay in words
+   0      24      ``ranged``       RW      The ONU is ranged
+   1      1:0     ``power``        RW      Power state (section 14.1)
+   1      4       ``mgmt_req``     RW      Management slot requested
+   1      8       wake request     WO      Write 1 to wake the ONU (section 14.2)
+   1      12      ``awake``        RO      The ONU is awake
+   =====  ======  ===============  ======  =======================================================
+
+A write of word 1 writes ``power`` and ``mgmt_req`` and sets ``awake`` to
+the wake request bit when the new power state is doze or sleep, and to 0
+otherwise. Every live field resets to 0.
+
+``EQD_LIMIT`` is the active ``eqd_max`` of the port. While the port's
+commit status reads busy it is the smaller of the active and the shadow
+``eqd_max``, so no delay written during a commit can exceed either. A host write of word
+0 with an ``eqd`` above ``EQD_LIMIT`` is refused. The discovery unit checks
+ranging results against the same limit, and the unit asserts that no
+ranging write exceeds it.
+
+Three writers meet on the live state: the host, the discovery unit with
+ranging results (``eqd`` and ``ranged``) and the power coordinator with
+``awake``. Host and ranging writes of port p are held from the cutoff of p
+until p's list is complete or abandoned (``i_solve_busy`` high), and while
+the power coordinator clears the awake flags of p after the list completion
+(``i_live_hold`` high, section 14.2). A held host write gets wait states
+and the ranging write port of p is not ready. Host reads of the live state
+are never held.
+
+The power coordinator's awake writes are never held. Its write port is
+ready in every cycle after the initialization sweep, also while the
+port's solve runs. The solver, the placer and the fallback still read one
+value of an ONU's live state throughout a solve. A wake that a solve must
+see comes from a report accepted before the cutoff, which is written
+before the walk starts (section 7.5), and the clears of a solve are written
+after its list completion (section 14.2).
+
+Writes to different ONUs never interfere. When writes to one ONU meet in
+one cycle they are applied in the order host, power coordinator, discovery
+unit, so the discovery unit's fields win. The power coordinator's set of
+``awake`` takes effect only while the power state is doze or sleep, after
+any host write of the same cycle. A host write never meets an awake clear
+of its port, because the clears are written while ``i_live_hold`` of the
+port is high.
+
+5.6 Live RAM windows
+--------------------
+
+The occupancy, credit, estimate and supervisor windows, and the activity
+window, are answered by the unit that owns the state. The register unit
+passes one read request at a time and holds it until the owner answers.
+The owner serves the host at the lowest priority, in a cycle in which its
+RAM is otherwise idle, so a host read never delays the datapath. An owner
+must answer within 8,000 cycles. A solve of all four ports with its
+write-back holds the state RAMs for about 7,100 cycles of a 38,880-cycle
+frame, which leaves a margin.
+
+A read that is not answered within 8,192 cycles of its request ends with
+``PSLVERR`` and is counted as a live read time-out of its port. The
+request is withdrawn in the same cycle, and an answer in that cycle still
+completes the read. A read of the supervisor window clears the counters in
+the word it returns, so each event is read exactly once. The word layouts
+of the windows are given in the sections of their owners.
+
+5.7 Events, counters and interrupts
+-----------------------------------
+
+Each port has 16 events. Every event has a 16-bit counter
+(``EVENT_COUNT[e]``) and an interrupt status bit (``IRQ_STATUS`` bit e).
+The events are listed in the following table.
+
+.. table:: Port events
+
+   ====  ========================  ==================  ============================================
+   e     Event                     Source              Condition
+   ====  ========================  ==================  ============================================
+   0     Commit done               Register unit       The commit status becomes done
+   1     Commit rejected           Register unit       The commit status becomes rejected
+   2     Refused write             Register unit       A write refused while the commit is busy
+   3     Live read time-out        Register unit       Section 5.6
+   4     Sync error                Frame timer         Section 4.2
+   5     Sync loss                 Frame timer         Section 4.5
+   6     Ranging done              Discovery           Section 13.4
+   7     Ranging failed            Discovery           Section 13.4
+   8     Lost burst                Burst supervisor    Section 15.5
+   9     Late burst                Burst supervisor    Section 15.5
+   10    Rogue event               Burst supervisor    Section 15.5
+   11    Malformed report          Report ingress      Section 16.1
+   12    Burst-event error         Supervisor          Section 16.1
+   13    Hint dropped              Report ingress      Section 7
+   14    Fallback published        Grant output        Section 11
+   15    Placer fault              Placer              Section 10
+   ====  ========================  ==================  ============================================
+
+The malformed input interrupt of section 16 is bit 11 for malformed
+reports and bit 12 for burst-event errors. Each source gives at most one
+pulse per event and cycle.
+
+A counter adds one for every pulse and saturates at 65,535. Counters are
+read-to-clear: a read returns the count and clears it. When a read and a
+pulse meet in one cycle, the read returns the count without that pulse and
+the counter restarts at 1, so no event is lost or counted twice.
+
+An interrupt status bit is set by every pulse of its event, whatever the
+mask. A write of 1 clears it. When a pulse and a clear of the same bit meet
+in one cycle, the bit stays set. ``o_irq`` is high in the cycle after one
+or more bits are set in both a status register and its mask, and low in the
+cycle after none are, so it rises two cycles after the pulse that sets an
+unmasked bit.
+
+5.8 Power coordinator interface
+-------------------------------
+
+The power coordinator (section 14) reads the ONU entries and live state of
+its wake sweep from the register unit, holds live writes after a list
+completion and puts the table RAMs to sleep. The ports of the register
+unit that serve it are given in the following table. P is ``NUM_PORTS``.
+
+.. table:: Ports toward the power coordinator
+
+   ===========================  =====  ===============  ====================================================
+   Port                         Dir    Width            Meaning
+   ===========================  =====  ===============  ====================================================
+   ``i_live_hold``              in     [P-1:0]          Hold host and ranging writes of the port's live
+                                                        state (section 5.5)
+   ``i_wake_write_valid``       in     [P-1:0]          Awake write of one ONU
+   ``o_wake_write_ready``       out    [P-1:0]          High in every cycle after the initialization sweep
+   ``i_wake_write_onu``         in     [P-1:0][6:0]     ONU of the write
+   ``i_wake_write_awake``       in     [P-1:0]          1 wake (doze and sleep only), 0 clear
+   ``i_power_read_valid``       in     1                Wake sweep read of one ONU
+   ``o_power_read_ready``       out    1                Read taken. Low during the initialization sweep
+                                                        and in a cycle in which the fallback of port
+                                                        ``i_power_read_port`` reads (section 6.9)
+   ``i_power_read_port``        in     2                Port of the read
+   ``i_power_read_onu``         in     7                ONU of the read
+   ``o_power_read_entry``       out    ``onu_entry_t``  Active ONU entry, from the cycle after the read
+   ``o_power_read_live``        out    ``onu_live_t``   Live state, from the cycle after the read
+   ``o_commit_active``          out    1                A commit of some port is at step walk, swap wait or
+                                                        copy
+   ``o_shadow_access``          out    1                A host access to a shadow register, profile or
+                                                        shadow table word is in its access phase
+   ``i_active_tables_sleep``    in     1                Sleep of the active table banks
+   ``i_shadow_tables_sleep``    in     1                Sleep of the shadow table banks
+   ===========================  =====  ===============  ====================================================
+
+The wake sweep reads ONU copy 2 of the active bank, which it shares with
+the fallback reads of the grant output, and has a live read port of its
+own (section 6.9). It never waits for a solver or placer read. A fallback
+read cannot wait, so a sweep read of port p is not taken in a cycle in
+which the fallback of p reads, and the sweep of p takes one cycle more for
+each such read. A read in the swap cycle of its port returns the old bank, like the
+datapath reads (section 6.4). The live state returned is the one at the
+start of the read cycle, without a write of that cycle.
+
+``o_shadow_access`` is high in every cycle in which a host transfer is in
+its access phase before ``o_pready``, after the initialization sweep, and
+addresses an S register of section 5.4, a profile, or a word of the SLA,
+ONU or window table. A transfer that the decoder answers with an error of
+section 5.1 (unmapped, read-only or partial table write) does not count.
+A shadow write refused while the commit is busy does count.
+
+Every RAM of a table bank takes the sleep input of its group. The active
+banks of all ports take ``i_active_tables_sleep`` and the shadow banks take
+``i_shadow_tables_sleep``, and a bank changes group at its swap. The
+register unit accesses the table RAMs in the cases of the following
+table, and the group's sleep input must be low in each of their cycles.
+The unit asserts this for every case, and the RAM wrapper fails any access
+to a sleeping RAM. The last column gives the condition of section 14.4
+that keeps the group awake.
+
+.. table:: Table RAM accesses
+
+   ========================  ===============  ================================  ==============================
+   Access                    Group            Cycles                            Awake through
+   ========================  ===============  ================================  ==============================
+   Initialization sweep      Active, shadow   Reset and the sweep (section 17)  The power coordinator's sweep
+   Host shadow access        Shadow           ``o_shadow_access`` high          ``o_shadow_access``
+   Commit walk               Shadow           Step walk                         ``o_commit_active``
+   Background copy           Active, shadow   Step copy                         ``o_commit_active``
+   SLA, ONU, window read     Active           The read cycle                    The reading unit's enable
+   Fallback ONU read         Active           The read cycle                    The grant output's enable
+   Window scan read          Active           ``i_scan_read_valid`` high        ``i_window_scan``
+   Wake sweep read           Active           The read cycle                    The power coordinator's sweep
+   ========================  ===============  ================================  ==============================
+
+The solver's window scan is the one read that the unit enables do not
+cover. The solver scans the windows of port p for ``WINDOWS_PER_PORT``
+cycles from the cycle after each cutoff strobe of p, and the scan goes on
+when the solve is abandoned and the solver is disabled. The solver gives
+an index but no read strobe, so the top level counts these cycles from the
+cutoff strobe and drives ``i_scan_read_valid`` of p with the count. The OR
+of the scan reads of all ports is the power coordinator's
+``i_window_scan`` (section 14.4), which keeps the active tables awake.
+
+6. Tables and commit
+====================
+
+Each port has an active and a shadow bank of its configuration: the port
+settings, four burst profiles, the ONU table, the window table and the SLA
+table. The datapath reads only the active bank and the host writes only the
+shadow bank. A commit checks the port's shadow bank as a whole and, if it
+passes, makes it active at the port's next frame start. Each table bank is
+its own RAM instance, split into 32-bit columns, so host writes, the
+commit and datapath reads never contend for one RAM. The ONU table has
+three copies in each bank and the window table two, which serve the read
+ports of section 6.9. A write goes to every copy. The settings and
+profiles of both banks are held in flops.
+
+6.1 Table entries
+-----------------
+
+Sizes and positions are in words. The SLA entry of an allocation has five
+words, given in the following table. Word w is written at the address of
+section 5.2.
+
+.. table:: SLA entry
+
+   =====  ======  =====================  ================================================================
+   Word   Bits    Field                  Meaning
+   =====  ======  =====================  ================================================================
+   0      7:0     ``ce_circuits``        E1 circuits carried, 0 for none (section 6.2)
+   0      15:8    ``ce_overhead``        Encapsulation overhead in bytes per packet
+   0      22:16   ``onu``                ONU that owns the allocation
+   0      29:28   ``tier``               Sharing tier: 0 none, 1 non-assured, 2 best-effort
+   0      30      ``reporting``          The allocation sends occupancy reports
+   0      31      ``enable``             The allocation exists
+   1      19:0    ``assured_depth``      Assured bucket depth
+   2      15:0    ``assured_rate``       Assured rate per frame, 0 for none
+   2      31:16   ``peak_rate``          Peak rate per frame
+   3      19:0    ``peak_depth``         Peak bucket depth
+   3      31:24   ``weight``             Sharing weight, 1 to 255 when ``tier`` is not 0
+   4      15:0    ``fixed_words``        Payload of a fixed window, or the payload that a
+                                         latency-critical window must hold
+   =====  ======  =====================  ================================================================
+
+Bits 31:16 of word 4 hold the circuit-emulation size that the commit
+computes (section 6.2). They read as 0 from the host, and the datapath sees
+them in the ``ce_words`` field of ``sla_entry_t``. The walk writes them for
+every allocation that owns an enabled window, as 0 unless the window is
+fixed and ``ce_circuits`` is above 0. For an allocation without a window
+they are undefined. The shadow bank holds the value of the last walk even
+when that walk rejected the commit, which changes nothing the host can
+read.
+
+The ONU entry, the profile entry and the two words of a window entry are
+given in the following table.
+
+.. table:: ONU, profile and window entries
+
+   ===============  ======  =================  ==========================================================
+   Entry            Bits    Field              Meaning
+   ===============  ======  =================  ==========================================================
+   ONU              1:0     ``profile``        Burst profile of the ONU
+   ONU              15:8    ``wake_phase``     Wake window phase (section 14.1)
+   ONU              19:16   ``wake_log2``      Wake window period, log2 of frames, 0 to 8
+   ONU              31      ``enable``         The ONU exists
+   Profile          7:0     ``guard``          Guard time in words
+   Profile          15:8    ``preamble``       Preamble in words
+   Profile          23:16   ``delimiter``      Delimiter in words
+   Window word 0    15:0    ``start``          First receive position, overhead included
+   Window word 0    31:16   ``size``           Receive words, the owning ONU's overhead included
+   Window word 1    8:0     ``alloc``          Allocation granted in the window
+   Window word 1    15:9    ``onu``            ONU of that allocation
+   Window word 1    22:16   ``phase``          Frame phase, below ``2^period_log2``
+   Window word 1    26:24   ``period_log2``    Period, log2 of frames, 0 to 7
+   Window word 1    30      ``kind``           0 fixed, 1 latency-critical
+   Window word 1    31      ``enable``         The window exists
+   ===============  ======  =================  ==========================================================
+
+The overhead of an ONU is ``guard + preamble + delimiter`` of its profile.
+A profile whose overhead is 0 is missing. ``H_max`` is the largest overhead
+of the port's four profiles.
+
+The port settings are the fields of ``port_cfg_t``. Their register
+positions are given in section 5.4 and their ranges in section 6.5. The
+settings used by the commit itself are listed in the following table.
+
+.. table:: Settings used by the commit
+
+   =======================  ======  ==============================================================
+   Field                    Bits    Use
+   =======================  ======  ==============================================================
+   ``enable``               1       A commit with ``enable`` clear runs no check (section 6.4)
+   ``cutoff``               16      Report cutoff position (section 4.3)
+   ``deadline``             16      List deadline position (section 4.3)
+   ``eqd_max``              17      Receive offset and the limit of every live delay
+   ``min_grant``            16      Smallest grant piece
+   ``report_words``         8       Poll size of a reporting allocation
+   ``mgmt_words``           8       Management words of an ONU burst
+   ``poll_slots``           8       Polls served in one frame at most
+   ``probe_words``          16      Poll size of a non-reporting allocation
+   ``discovery_period``     8       Frames between discovery frames, 0 for no discovery
+   ``serial_offset``        16      Preferred start of the serial-number window
+   ``serial_size``          16      Size of the serial-number window
+   ``ranging_offset``       16      Preferred start of the ranging window
+   ``ranging_size``         16      Size of the ranging window
+   =======================  ======  ==============================================================
+
+6.2 Circuit-emulation size
+--------------------------
+
+An allocation with ``ce_circuits`` n above 0 carries n emulated E1 circuits
+as backhaul pseudowires. An E1 circuit carries one frame of 256 bits every
+125 us ("Frame Structure Specification at 2048 kbit/s", section 4.0). A
+window granted every P frames, with ``P = 2^period_log2``, therefore
+carries 32 * P bytes per circuit, plus ``ce_overhead`` H bytes of
+encapsulation per packet. The commit sizes the allocation's fixed grant as
+
+``ce_words = n * ceil((32 * P + H) / 4) = n * (8 * P + ceil(H / 4))``
+
+with P taken from the allocation's window. The value is held in the SLA
+entry (section 6.1), so the datapath never multiplies. A value above
+65,535 fails check 18, because no window can hold it.
+
+6.3 Discovery window placement
+------------------------------
+
+When ``discovery_period`` is not 0, the commit places the two discovery
+windows of the port in gaps of the window list, so they never overlap a
+fixed or latency-critical window. The serial-number window is placed first,
+at the smallest position p at or after ``serial_offset`` for which
+positions p to ``p + serial_size - 1`` overlap no enabled window. This is
+the first gap at or after the preferred offset that holds the window. The
+ranging window is then placed the same way from ``ranging_offset``, with
+the placed serial-number window counted as one more window. A window that
+would end past ``FRAME_WORDS`` fails check 19. The results are the
+``serial_start`` and ``ranging_start`` settings, which become active with
+the rest of the bank. With ``discovery_period`` 0 both are 0.
+
+Every enabled window counts, whatever its period and phase, so the
+discovery windows keep their place in every frame.
+
+6.4 Commit sequence
+-------------------
+
+A commit of port p runs the following steps. ``COMMIT_STATUS`` (section
+5.4) shows the state and the step.
+
+1. The host writes 1 to ``COMMIT`` bit 0. The status reads busy and
+   queued from the next cycle.
+2. The walk runs over p's shadow bank and makes the checks of section 6.5
+   in the order of that table. One walk runs at a time. Queued ports are
+   served in port order, lowest first, when the walk of another port ends.
+3. At the first failing check the walk stops, and the status reads
+   rejected with the check's error code and its entry. Both banks are left
+   as they were.
+4. If every check passes, the status reads swap wait. The banks swap in
+   the first cycle in which ``i_solve_busy`` of p is low and either the
+   frame start strobe of p is high or p is not in sync (section 4.4).
+5. From the cycle after that swap cycle the shadow bank is the active bank.
+   ``o_bank_swap`` of p is high for that one cycle, and ``o_port_cfg``,
+   ``o_profiles``, ``o_assured_allocs`` and every table read port of p
+   give the new bank.
+6. The status reads copy. The unit copies the new active tables into the
+   new shadow bank and sends the configuration copy words of section 6.8.
+7. When the copy ends, the status reads done.
+
+A commit whose shadow ``enable`` is 0 runs no check, passes and places no
+discovery window. A commit of a port that is disabled or out of sync swaps
+as soon as its walk passes.
+
+The walk reads the 128 ONU entries, the 512 SLA entries and the 64 windows once each, then the
+window list three times for the placement and once for each frame phase of
+check 20. It ends within 10,000 cycles of its start. The copy reads the
+active SLA table in cycles in which the SLA read port does not read the
+port, the ONU table in cycles in which the solver's ONU read does not, and
+the window table in cycles in which the placer's window read does not
+(section 6.9). Copies of different ports run one at a time (section 6.8), and
+the timing of a copy is given there. The settings, the profiles, the
+per-allocation enable and assured bits and the count A of section 6.7 are
+moved in the swap cycle.
+
+Requests that meet the commit are handled as given in the following table.
+
+.. table:: Requests that meet a commit
+
+   ==================================  ==================================================================
+   Request                             Outcome
+   ==================================  ==================================================================
+   Commit request of p, p busy         Refused with PSLVERR and counted as a refused write (section 5.1)
+   Shadow write of p, p busy           Refused with PSLVERR and counted, from the request cycle until
+                                       the copy ends, so nothing unchecked can reach the active bank
+   Shadow read of p                    Served, except during the walk and copy of p, when it waits
+   Commit request of q while p walks   Queued. Its walk follows when p's walk ends
+   Solve of p at the frame start       The swap waits for the next frame start with no solve running
+   Datapath read in the swap cycle     Returns the old bank. Reads from the next cycle return the new one
+   Wake sweep read of p                Served in its cycle from the active bank, like a datapath read
+   Swaps of several ports in a cycle   The copies run one after another, in turn (section 6.8)
+   Live delay write while p busy       Checked against the smaller of the active and the shadow
+                                       ``eqd_max`` (section 5.5)
+   Reset during a commit               The commit is lost and the banks are swept (section 17)
+   ==================================  ==================================================================
+
+Because the walk runs over the shadow bank only, a commit during a solve
+has no effect on that solve. The solve that follows the swap is the first
+to use the new bank.
+
+The walk, the swap wait and the copy keep ``o_commit_active`` high, which
+holds both table groups awake (section 5.8). A commit that waits in the
+queue accesses no table and does not raise it.
+
+6.5 Commit checks
+-----------------
+
+The walk makes the checks of the following table, in the order of its
+rows. Settings checks give entry 0. ONU, SLA and window checks are made
+entry by entry, in index order, for enabled entries only, and give the
+index. Where several checks fail on one entry the first row wins. The
+discovery check gives entry 0 for the serial-number window and 1 for the
+ranging window. The capacity checks give the frame phase.
+
+.. table:: Commit checks and error codes
+
+   ====  ==================  ==============================================================================
+   Code  Check               Fails when
+   ====  ==================  ==============================================================================
+   1     Cutoff              ``cutoff`` is 0, or ``deadline < cutoff + 6,000``
+   2     Deadline            ``deadline > FRAME_WORDS - GRANTS_PER_LIST`` (38,624)
+   3     Poll periods        ``assured_poll_log2 > poll_log2``
+   4     Minimum grant       ``min_grant`` is 0
+   5     Discovery sizes     ``discovery_period`` is not 0 and ``serial_size`` or ``ranging_size`` is 0
+   6     Live delay          A ranged ONU of the port, enabled or not, has a live ``eqd`` above ``eqd_max``
+   7     ONU profile         The ONU's profile is ``PROFILES_PER_PORT`` or above, or missing
+   8     ONU wake            ``wake_log2 > 8``, or ``wake_phase >= 2^wake_log2``
+   9     Allocation ONU      The allocation's ``onu`` is ``ONUS_PER_PORT`` or above, or its ONU is disabled
+   10    Allocation tier     ``tier`` is 3, or ``tier`` is not 0 and ``weight`` is 0
+   11    Window allocation   The window's ``alloc`` is ``ALLOCS_PER_PORT`` or above, or disabled
+   12    Window ONU          The window's ``onu`` is not the ``onu`` of its allocation
+   13    Window shared       An earlier enabled window names the same allocation
+   14    Window phase        ``phase >= 2^period_log2``
+   15    Window order        ``start`` is below the previous enabled window's ``start``
+   16    Window overlap      ``start`` is below the previous enabled window's ``start + size``
+   17    Window frame        ``start + size > FRAME_WORDS``
+   18    Window size         ``size`` is below the ONU's overhead plus the payload
+   19    Discovery place     A discovery window finds no gap before the frame end (section 6.3)
+   20    Guarantee           ``G > F(n)`` for frame phase n (section 6.6)
+   21    Slots               ``E(n) > GRANTS_PER_LIST`` for frame phase n (section 6.7)
+   ====  ==================  ==============================================================================
+
+The payload of check 18 is ``ce_words`` for a fixed window whose
+allocation has ``ce_circuits`` above 0, and ``fixed_words`` otherwise. A
+window's ``onu`` field names the ONU of its allocation (check 12), which
+check 9 has already found enabled with an existing profile, so the
+datapath takes the overhead from it without an SLA read.
+
+The cutoff rule leaves 6,000 cycles between the cutoff and the deadline,
+the solve budget of four queued solves (section 8). The deadline rule
+leaves at least 256 cycles after the deadline, so a full list streams
+before the frame ends when the framer takes one entry per cycle. Together
+they give ``1 <= cutoff < deadline <= FRAME_WORDS - 1``, as section 4.3
+requires.
+
+``eqd_max`` has no range check of its own. A start field of 18 bits holds
+``r + eqd_max - eqd`` for every receive position r below ``FRAME_WORDS``
+and every 17-bit ``eqd_max``. Check 6 keeps every live delay within it.
+
+6.6 Free capacity and guarantees
+--------------------------------
+
+The free capacity of frame n of a port is
+
+``F(n) = FRAME_WORDS - R(n) - D(n) - S(n) * (H_max + mgmt_words + min_grant - 1)``
+
+where:
+
+- ``R(n)`` is the sum of ``size`` over the enabled windows reserved in
+  frame n. A window is reserved in frame n when
+  ``(n mod 2^period_log2) == phase``.
+- ``D(n)`` is the sum of the sizes of the discovery windows open in
+  frame n.
+- ``S(n)`` is the number of split points in frame n. A split point is a run
+  of reserved windows, or an open discovery window. A run is a largest set
+  of windows reserved in frame n that follow one another in the window list
+  with each starting exactly where the one before it ends.
+
+The last term is the split reserve. A burst split at a split point can
+lose one overhead, the management words of a first burst that is moved
+past the split point, and up to one minimum grant less one word. The solver
+uses the same formula with the discovery windows that are open in the
+frame it schedules (section 8).
+
+The guaranteed load G of a port is the sum of three terms:
+
+- ``assured_rate`` over every enabled allocation,
+- ``overhead + mgmt_words`` over every enabled ONU that has an enabled
+  allocation with ``assured_rate`` above 0,
+- ``poll_slots * (max(report_words, probe_words) + H_max + mgmt_words)``,
+  the largest poll load of a frame.
+
+Check 20 compares G with ``F(n)`` for each frame phase n from 0 to
+``2^L - 1``, where L is the largest ``period_log2`` of the enabled windows,
+with both discovery windows open when ``discovery_period`` is not 0. The
+reservations repeat every ``2^L`` frames, so this covers every frame.
+Sums are exact, with no saturation.
+
+6.7 Slot rule
+-------------
+
+A list has ``GRANTS_PER_LIST`` (256) entries. In frame phase n a port needs
+at most
+
+``E(n) = W + S(n) + Dg + A + poll_slots``
+
+entries, where W is the number of enabled windows (each has an entry in
+every frame, placeholders included), ``S(n)`` is the split point count of
+section 6.6, Dg is 2 when ``discovery_period`` is not 0 and 0 otherwise,
+and A is the number of enabled allocations with ``assured_rate`` above 0.
+Check 21 compares ``E(n)`` with 256 for the same phases as check 20, with
+the discovery windows open. An open discovery window therefore counts once
+as a split point and once as a grant.
+
+The walk keeps the count A of a passed commit, and the swap makes it the
+port's ``o_assured_allocs``, the A that the solver uses (section 8.3.1).
+A commit whose shadow ``enable`` is 0 makes no count, so a disabled port
+gives A = 0.
+
+6.8 Configuration copy
+----------------------
+
+The report ingress and the traffic monitor keep some fields of the active
+SLA and window tables in their own flops and RAMs (sections 7.12 and
+12.1). After every bank swap of a port the register unit sends them the
+new bank on two streams, one word per cycle each. The streams have no
+ready, so a receiver takes every word in the cycle in which it is valid.
+The words are taken from the background copy of section 6.4 as it reads
+the new active bank:
+
+- the SLA stream carries one word for every SLA entry of the port, in
+  allocation order from 0 to 511. A disabled entry is sent too, with
+  ``enable`` 0, so a receiver also learns of an allocation that the commit
+  disabled.
+- the latency-critical stream carries one word for every enabled window of
+  kind latency-critical, in window order.
+
+The outputs of the register unit that carry the streams and the count A
+are given in the following table. P is ``NUM_PORTS``.
+
+.. table:: Configuration copy outputs
+
+   ==========================  ================  ===============================================
+   Output                      Width             Meaning
+   ==========================  ================  ===============================================
+   ``o_sla_copy_valid``        1                 One SLA entry of the new active bank
+   ``o_sla_copy_port``         2                 Its port
+   ``o_sla_copy_alloc``        9                 Its allocation
+   ``o_sla_copy_enable``       1                 ``enable``
+   ``o_sla_copy_onu``          7                 ``onu``
+   ``o_sla_copy_reporting``    1                 ``reporting``
+   ``o_lc_copy_valid``         1                 One enabled latency-critical window
+   ``o_lc_copy_port``          2                 Its port
+   ``o_lc_copy_alloc``         9                 The window's ``alloc``
+   ``o_assured_allocs``        [P-1:0][9:0]      A of the active bank (section 6.7)
+   ==========================  ================  ===============================================
+
+Let s be the swap cycle of a port whose copy starts at once. SLA entry a
+is then on the SLA stream in cycle ``s + 4 + a``, and window w, if it sends
+a word, is on the latency-critical stream in cycle ``s + 4 + w``. The last
+word leaves in cycle ``s + 515``, and the commit status reads done from
+cycle ``s + 516``. Each datapath read of the port's SLA table during the
+copy delays the SLA words that follow by one cycle, and each placer read
+of its window table delays the window words that follow in the same way. A copy ends with its last word, which is SLA entry 511 unless
+window reads have delayed the window words past it. Every word of a swap
+comes after the port's ``o_bank_swap`` pulse, so a receiver can clear the
+latency-critical bits of the port at the pulse.
+
+The copies of the ports share the two streams, so they run one at a time,
+each port's words together. A port whose swap finds another copy running
+waits, and the status reads copy meanwhile. When a copy ends, the waiting
+ports start in turn, beginning with the port after the one that copied
+last (after reset, port 0 comes first). The first words of a copy leave 3
+cycles after the last word of the copy before it. When all four ports swap
+in cycle s, SLA entry a of the k-th port in turn (k from 0 to 3) is sent in
+cycle ``s + 4 + 514 * k + a``. A port waits for at most one copy of each
+other port, so its streams end at most 2,057 cycles after its swap cycle,
+plus one cycle for each datapath read that delays one of these copies.
+
+No copy is sent after the initialization sweep. The sweep leaves every
+entry of both banks disabled, which is what the receivers hold after their
+own reset, and ``o_assured_allocs`` reads 0. A reset during a copy ends the
+streams, and the receivers are reset with the register unit.
+
+6.9 Active table reads
+----------------------
+
+The datapath reads the active bank through the read ports of the following
+table. A shared read port (count 1) takes one read per cycle, with a port
+number, and reads the RAM of that port. A per-port read port exists once
+for each port and reads only the RAM of its port. P is ``NUM_PORTS``, and
+the latency is given in cycles.
+
+.. table:: Active table read ports
+
+   =========================  =======  ==================  ======================  ========
+   Read port                  Count    Reader              RAM read                Latency
+   =========================  =======  ==================  ======================  ========
+   ``i_sla_read_*``           1        Credit engine       SLA columns             2
+   ``i_onu_read_*[0]``        1        Solver              ONU copy 0              1
+   ``i_onu_read_*[1]``        1        Placer              ONU copy 1              1
+   ``i_fallback_read_*[p]``   P        Grant output        ONU copy 2              1
+   ``i_power_read_*``         1        Wake sweep          ONU copy 2              1
+   ``i_window_read_*``        1        Placer              Window copy 0           1
+   ``i_scan_read_*[p]``       P        Solver window scan  Window copy 1           1
+   =========================  =======  ==================  ======================  ========
+
+The per-port read ports have the signals of the following table. The
+shared ports have the same signals with a port number, and the SLA port
+returns a whole ``sla_entry_t``.
+
+.. table:: Per-port read signals
+
+   ===========================  =====  ============================  ===========================================
+   Port                         Dir    Width                         Meaning
+   ===========================  =====  ============================  ===========================================
+   ``i_scan_read_valid``        in     [P-1:0]                       Window read of the solver's scan of the port
+   ``i_scan_read_index``        in     [P-1:0][5:0]                  Window of the read
+   ``o_scan_read_data``         out    [P-1:0] ``window_entry_t``    Entry of the read
+   ``i_fallback_read_valid``    in     [P-1:0]                       ONU read of the port's fallback
+   ``i_fallback_read_onu``      in     [P-1:0][6:0]                  ONU of the read
+   ``o_fallback_read_entry``    out    [P-1:0] ``onu_entry_t``       Entry of the read
+   ===========================  =====  ============================  ===========================================
+
+The data of a read is valid after the latency of its port and is held
+until the next read of the same RAM. A read in the swap cycle of its port returns
+the old bank (section 6.4). Every reader takes its data at the fixed
+latency and none of them waits, except the wake sweep.
+
+Reads of different RAMs never meet, so the solver's scans of all ports
+can run in the same cycles, beside the placer's reads. Two requests meet on
+one RAM in two cases. The background copy reads the SLA columns and copy 0
+of the ONU and window tables only in cycles in which the port's datapath
+read of that RAM is idle (section 6.4). The fallback and the wake sweep
+share ONU copy 2 of a port, and the fallback read is served. A wake sweep
+read of port p is not taken in a cycle in which the fallback of p reads
+(section 5.8).
+
+7. Reports, hints and active lists
+==================================
+
+The report ingress (``gdb_report_ingress``) keeps, for every allocation, the
+demand that the solver sees. Each port has its own ingress FIFO, occupancy
+RAMs and two-level active list, so the four report streams are independent.
+Reports and traffic-monitor activations enter the port's FIFO and are
+applied one per cycle: a report writes the allocation's occupancy entry and
+links the allocation if it has demand. At each frame start the port's poll
+sweep links the enabled allocations that are due for a poll. At the cutoff
+the solver walks the linked allocations (section 8.2), and after the list
+is complete it writes the granted words back. One hint store, shared by the
+ports, holds the latency-critical demand announced by the radio unit.
+
+The sizes of this section are given in the following table.
+
+.. table:: Ingress sizes
+
+   ========================  =======  ==================================================
+   Name                      Value    Meaning
+   ========================  =======  ==================================================
+   ``INGRESS_FIFO_DEPTH``    16       Words held per port (reports and activations)
+   ``DECISION_LATENCY``      5        Cycles from a walk entry to its decision
+   ========================  =======  ==================================================
+
+7.1 Report stream
+-----------------
+
+Each port has a report stream of ``report_t`` words with the handshake of
+section 3.2. One word can be accepted per port and cycle. The word's fields
+are used as given in the following table.
+
+.. table:: Report fields
+
+   ==============  ===================================================================
+   Field           Use
+   ==============  ===================================================================
+   ``alloc``       Allocation index within the port
+   reserved        Must be zero (section 16.1)
+   ``rx_tag``      Frame tag of the grant whose burst carried the report (section 7.3)
+   ``occupancy``   Words left in the ONU's buffer after that burst
+   ==============  ===================================================================
+
+Every accepted word enters the port's ingress FIFO, which holds
+``INGRESS_FIFO_DEPTH`` words. ``o_report_ready[p]`` is high while the FIFO
+has room and falls when it is full. It is a registered output and never
+depends on ``i_report_valid``. The FIFO is emptied at one word per cycle
+except while the port is frozen (section 7.5) or its poll sweep runs
+(section 7.7), so at full report load the ready falls only in those times.
+
+The traffic monitor's activations (section 12.4) enter the same FIFO. When
+a report and an activation of one port arrive in the same cycle, the report
+is taken and the activation waits.
+
+A word is checked when it leaves the FIFO, in the order of the following
+table. The first row that applies decides.
+
+.. table:: Report checks
+
+   =====================================  =================================  ==================================
+   Condition                              Action                             Count
+   =====================================  =================================  ==================================
+   Reserved bits 11:9 not zero            Dropped                            Malformed reports (section 16.1)
+   ``alloc >= ALLOCS_PER_PORT``           Dropped                            Malformed reports (section 16.1)
+   Allocation disabled                    Dropped                            None
+   Otherwise                              Written (section 7.3)              None
+   =====================================  =================================  ==================================
+
+7.2 Occupancy entry
+-------------------
+
+Each allocation has the state of the following table. The demand and its
+stamp are held in one RAM, the in-flight grant in a second RAM, and the
+per-allocation bits in flops. Reset clears the flops and the initialization
+sweep clears the RAMs.
+
+.. table:: Allocation state in the ingress
+
+   ================  =====  ============  ================================================================
+   Item              Bits   Held in       Meaning
+   ================  =====  ============  ================================================================
+   demand            24     Demand RAM    Outstanding demand: occupancy not yet covered by an issued grant
+   stamp             16     Demand RAM    Superframe count of the port when the last report was accepted
+   in-flight words   16     Flight RAM    Last grant written back for the allocation
+   in-flight tag     4      Flight RAM    Frame tag of the frame that grant governs
+   linked            1      Flops         The allocation is in its ONU's list
+   poll              1      Flops         Poll mark (section 7.7)
+   ================  =====  ============  ================================================================
+
+7.3 Writing a report
+--------------------
+
+Let f be the report's ``rx_tag``, R its occupancy, and G and g the
+allocation's in-flight words and tag. The report was sent before the
+in-flight grant was used exactly when f is earlier than g, that is when
+``d = (g - f) mod 16`` lies in 1 to 7. A report is written as given in the
+following table, whether or not it was held over a freeze.
+
+.. table:: Report write
+
+   ===============  ==================================  =============================================
+   Case             demand                              in-flight words
+   ===============  ==================================  =============================================
+   d in 1 to 7      ``max(R - G, 0)``                   Unchanged
+   d = 0 or 8-15    R                                   0, because the grant has been used
+   ===============  ==================================  =============================================
+
+In both cases the stamp is set to the superframe count that the port's
+frame timer showed in the cycle the report was accepted, and the in-flight
+tag is unchanged. When the written demand is not 0 and the allocation is
+not linked, it is linked at the tail of its ONU's list (section 7.6)
+without a poll mark.
+
+Every written report of an allocation whose copied ``reporting`` bit is set
+(section 7.12) also gives one pulse on ``o_written_valid[p]`` with the
+allocation's ONU and the report's occupancy R. The power coordinator uses
+it to wake the ONU (section 14.2).
+
+7.4 Staleness
+-------------
+
+The walk of the solve started by the cutoff in frame c (c is the count in
+the cutoff cycle) takes an entry with stamp s as stale when
+
+``(c - s) mod 65536 > stale_frames``.
+
+A stale entry is walked with demand 0, and its stored demand is set to 0 at
+its decision (section 7.8). With ``stale_frames`` = 1, a report accepted in
+frame c or c - 1 counts in the solve of frame c, and one accepted in frame
+c - 2 or earlier does not. The age is exact up to 65,535 frames. A linked
+allocation is walked in every solve, so its stale demand is cleared long
+before the stamp could wrap, and an unlinked allocation always has demand 0.
+
+7.5 Order of application and freeze
+-----------------------------------
+
+The ingress applies the words of a port in the order in which they were
+accepted. The poll sweep of a frame start (section 7.7) is applied after
+every word accepted before the frame start cycle, and before every word
+accepted in that cycle or later. An activation is accepted in the cycle in
+which the ingress takes it from the monitor's offer (section 12.4). The
+link order therefore follows from the acceptance cycles of the reports and
+activations and from the frame start cycles.
+
+The cutoff strobe of port p freezes p's ingress. Words accepted before the
+cutoff cycle, and a sweep whose frame start came before it, are applied
+before the walk starts. Words accepted in the cutoff cycle or later are
+held in the FIFO, and the stream's ready falls once the FIFO is full. The
+freeze ends when the solver's ``busy`` for p falls (section 8.1), after the
+write-back and the rotation of a completed solve, or when an abandoned solve
+is dropped. The held words are then applied in order, each with the rule of
+section 7.3. A frame start during the freeze puts its sweep in its place in
+that order.
+
+The freeze holds the report words and activations only. Hints are not held
+(section 7.10), and the write-back and rotation are what the freeze waits
+for. Because nothing else writes a frozen port's lists or occupancy, a
+report never meets a walk, a decision or a write-back of its own port.
+
+Activations meet a freeze in two ways, as given in the following table. Let
+f be the first cycle in which the solver's ``busy`` of p is low after the
+cutoff.
+
+.. table:: Activations and the freeze
+
+   ==================================================  ==========================================================
+   Activation                                          Order of application
+   ==================================================  ==========================================================
+   Offered before the cutoff, taken in the freeze      Held in the FIFO in its place among the held reports, by
+                                                       the cycle in which it was taken
+   Marked during the freeze                            Not offered before cycle f. From f on, the marked
+                                                       allocations of p are offered one at a time, lowest index
+                                                       first (section 12.4), and each is taken in cycle f + 1 at
+                                                       the earliest. So they follow every held word, in that
+                                                       order, and come after a report of p accepted in the cycle
+                                                       in which they are taken
+   ==================================================  ==========================================================
+
+The place of such an activation among the reports accepted after the freeze
+therefore depends on cycle f, which is the end of the write-back (section
+8.8) and not the publication of the list.
+
+7.6 Active lists
+----------------
+
+Each port has a ring of ONUs and, for every ONU in the ring, a list of its
+linked allocations. The ring has a head ONU and a tail ONU. Every ONU list
+has a head and a tail allocation. Both levels are circular: the entry after
+a tail is its head. An ONU is in the ring exactly when at least one of its
+allocations is linked.
+
+An allocation is linked in three cases:
+
+- a report written with non-zero demand finds it unlinked (section 7.3),
+- an activation of the traffic monitor finds it unlinked, enabled and not
+  reporting (section 12.4),
+- the poll sweep finds it unlinked and enabled and due (section 7.7).
+
+It is linked at the tail of its ONU's list, under the ONU of its copied SLA
+entry (section 7.12). An ONU that enters the ring is linked at the tail of
+the ring. The walk order is therefore the order of activation, from the
+rotation point.
+
+Only the walk unlinks. A decision with ``unlink`` removes the allocation
+from its list, and an ONU whose last allocation leaves is removed from the
+ring in the same walk. The walk runs from head to tail, so the predecessor
+of every removed entry is known. The removed head of a list is followed by
+its successor, and the predecessor of a removed tail becomes the tail.
+
+7.7 Polling
+-----------
+
+At each frame start of port p the poll sweep links the allocations that are
+due in the frame. Let c be the new superframe count (section 4.1),
+``k = poll_log2`` and ``ka = assured_poll_log2``. Allocation a is due when
+
+- ``(a mod 2^k) == (c mod 2^k)``, or
+- its assured bit (section 7.12) is set and ``(a mod 2^ka) == (c mod 2^ka)``.
+
+So every enabled allocation is due once in every ``2^k`` frames, and one
+with an assured rate once in every ``2^ka`` frames. The due indices are
+spread evenly over the period, ``ALLOCS_PER_PORT / 2^k`` in each frame.
+
+The sweep links every due allocation that is enabled and unlinked, with
+its poll mark set, in ascending index order. An allocation that is already
+linked is left as it is and gets no mark. The sweep visits only the
+allocations that it links, one per cycle, so it takes as many cycles as it
+makes links (none when it links nothing). The port's FIFO is not emptied
+while the sweep runs.
+
+The sweep starts in the cycle after the frame start. When words accepted
+before the frame start are still in the FIFO, it starts in the cycle after
+the last of them leaves the FIFO, and when its frame start came during a
+freeze, in the cycle after the freeze ends. A start that falls in a cycle
+in which the port's ``o_bank_swap`` pulse (section 6.4) is high moves to
+the next cycle. In the cycle in which it starts it finds the lowest
+allocation to link, and it visits that allocation in the next cycle. In
+each cycle of a visit it finds the next allocation above the visited one
+and visits it in the following cycle. It pauses in every cycle in which the
+port takes a write-back word or its bank swap pulse is high, and a visit
+that falls in such a cycle moves to the next one. A sweep that starts in
+cycle t therefore visits allocation a no later than cycle ``t + 1 + a + n``,
+where n is the number of pauses before the visit.
+
+The find works on groups of 32 allocations. A summary register holds one
+bit per group, set when the group holds an allocation to link, and the
+masks of k and ka are registered as well. Both are loaded in the cycle
+before their use. The summary takes the count and the ``linked`` flags that
+will hold in the cycle of use, and both take the settings, the ``enable``
+bits and the assured bits of the cycle of loading. These differ from those
+of the cycle of use only at a bank swap pulse, in which the sweep pauses.
+An allocation is tested with the settings, the ``enable`` bit, the assured
+bit and the ``linked`` flag of the cycle in which the sweep passes over it,
+and again when it is visited. A due allocation is linked under the ONU that
+the ingress copy holds in the cycle of its visit (section 7.12).
+
+At a frame start that is also a bank swap of the port (section 6.4) the
+settings and bits change in the cycle after the swap, which is the cycle of
+the swap pulse. The sweep starts in cycle ``s + 2`` at the earliest for a
+swap in cycle s and uses the settings and bits of the new bank. The copied
+ONU of allocation a changes in the cycle after its copy word, which comes
+in cycle ``s + 4 + a`` at the earliest (section 6.8). When the sweep starts
+in cycle ``s + 2`` and pauses for at most one cycle, it visits allocation a
+no later than cycle ``s + 4 + a``. Every allocation it links is then linked
+under its ONU of the old bank. When it starts later or pauses longer, an
+allocation whose copy word came before its visit is linked under its new
+ONU. In either case the walk's ONU check
+(section 8.3.3) unlinks an allocation that is walked under an ONU its
+active entry does not name.
+
+A poll mark stays set until one of the following happens:
+
+- a write-back word with ``poll_done`` set (section 7.9), which means the
+  poll grant was published,
+- a decision with ``unlink`` (section 7.8).
+
+A marked allocation whose poll is not served keeps its mark and stays
+linked, so it is offered again in the next solve (section 8.3.3). A frame
+start during the freeze is swept when the freeze ends (section 7.5). If a
+second frame start of the port comes before a pending sweep has run, only
+the later sweep runs.
+
+7.8 Walk
+--------
+
+The solver starts the walk of port p with a one-cycle pulse on
+``i_walk_start`` and ``i_walk_start_port``. The ingress first applies the
+words and the sweep that come before p's cutoff (section 7.5). It then sends
+one ``walk_entry_t`` per cycle, with no gaps, from the head ONU to the tail
+ONU and, within each ONU, from the head to the tail of its list. The first
+entry leaves 3 cycles after the start pulse at the earliest. A port with no
+linked allocation gives one pulse on ``o_walk_empty`` instead, at the same
+point. A walk ends with the decision of its last entry, and the next walk
+start must not come before that, because decisions are taken for the port
+of the last start. The fields of an entry are given in the following table.
+
+.. table:: Walk entry
+
+   ==============  ====================================================================
+   Field           Value
+   ==============  ====================================================================
+   ``alloc``       Allocation index
+   ``onu``         ONU whose list holds the allocation
+   ``onu_first``   First entry of the ONU
+   ``onu_last``    Last entry of the ONU
+   ``last``        Last entry of the walk
+   ``demand``      The entry's demand, or 0 when it is stale (section 7.4)
+   ``poll``        The poll mark
+   ==============  ====================================================================
+
+The solver returns one ``walk_decision_t`` on ``i_decision_valid`` exactly
+``DECISION_LATENCY`` (5) cycles after each entry, with the entry's
+``alloc``. The ingress applies each decision in the cycle it arrives, as
+given in the following table.
+
+.. table:: Decision effects
+
+   ==================  ==================================================================
+   Item                Effect
+   ==================  ==================================================================
+   ``unlink``          Removed from the lists (section 7.6), poll mark cleared, demand 0
+   ``clear``           Demand and in-flight words 0
+   Stale entry         Demand 0
+   None of these       Nothing
+   ==================  ==================================================================
+
+The decisions take effect during the walk, whatever happens to the solve
+afterwards. The entries that the walk still has to send are never touched
+by a decision, so the walk is not disturbed by its own unlinks.
+
+7.9 Write-back and rotation
+---------------------------
+
+After the list is complete the solver sends the ``writeback_t`` words of the
+port (section 8.8) on a valid and ready stream with ``i_writeback_port``.
+``o_writeback_ready`` is high after the initialization sweep, so one word is
+taken per cycle. A word for allocation a sets
+
+- demand to ``max(demand - words, 0)``,
+- in-flight words to ``words`` and in-flight tag to ``tag``,
+- the poll mark to 0 when ``poll_done`` is set.
+
+The stamp and the linked bit are unchanged.
+
+After the last word the solver sends the rotation on a valid and ready
+handshake with ``i_rotation_port``, ``i_rotation_left_out``,
+``i_rotation_onu`` and ``i_rotation_alloc``. The rotation is applied in
+the cycle after it is taken, or in the second cycle for a rotation to a
+left-out allocation, and ``o_rotation_ready`` is low until then. The
+rotation moves the head and the
+tail of a circular list together, so the circular order never changes. The
+cases are given in the following table.
+
+.. table:: Rotation
+
+   =============================================  ==================================================================
+   Rotation                                       Effect on the next walk
+   =============================================  ==================================================================
+   Left-out flag set, allocation linked           Its ONU becomes the head ONU, and its ONU's list begins at it
+   Left-out flag clear, or allocation unlinked    The head advances by one ONU (section 8.2). The ONU lists are unchanged
+   =============================================  ==================================================================
+
+The ONU of the rotation is the ONU the allocation was walked under. When
+the head advances, the new head ONU is the first ONU after the old head
+ONU, in walk order, that is still in the ring once the walk's unlinks are
+applied. If the walk removed the old head ONU, the ring's head has already
+moved to that ONU, and the rotation leaves it there. If the old head ONU is
+the only ONU left, the head stays. An abandoned solve sends no rotation, and
+the next walk starts at the head that the walk's unlinks left.
+
+7.10 Hints
+----------
+
+The hint stream carries ``hint_t`` words with the handshake of section 3.2.
+``o_hint_ready`` is high after the initialization sweep, so one hint is
+taken per cycle, and hints are not held by a freeze. A hint is checked in
+the cycle after it is accepted, against the latency-critical bits of that
+cycle, in the order of the following table. Its count pulse comes in the
+same cycle.
+
+.. table:: Hint checks
+
+   ==============================================  =========  =============================================
+   Condition                                       Action     Count
+   ==============================================  =========  =============================================
+   Reserved bits 15:11 or 63:32 not zero           Dropped    Malformed hints (section 16.1)
+   ``port >= NUM_PORTS``                           Dropped    Malformed hints (section 16.1)
+   ``alloc >= ALLOCS_PER_PORT``                    Dropped    Malformed hints (section 16.1)
+   No latency-critical window (section 7.12)       Dropped    Hint dropped of the port (section 5)
+   Otherwise                                       Stored     None
+   ==============================================  =========  =============================================
+
+A stored hint belongs to the next cutoff of its port: a hint accepted
+before the cutoff cycle of the current frame belongs to this frame's
+cutoff, and one accepted in the cutoff cycle or later to the next frame's
+cutoff. A later hint of the same allocation for the same cutoff replaces the
+earlier one.
+
+At the cutoff the hints that belong to it are latched for the solve. The
+placer reads them through ``i_hint_read_valid``, ``i_hint_read_port`` and
+``i_hint_read_alloc``, and ``o_hint_read_words`` gives the words in the next
+cycle, or 0 when no hint belongs to that cutoff. The latched hints stay
+readable until the port's next cutoff. Each latched hint sizes one frame
+only. A frame start that follows a frame without a cutoff discards every
+stored hint of the port, because no solve took them, and so does a hint of
+that frame whose check falls in the frame start cycle.
+
+7.11 Collisions
+---------------
+
+Requests that can meet on one allocation or resource are resolved as given
+in the following table.
+
+.. table:: Ingress collisions
+
+   ===================================================  ====================================================================
+   Requests                                             Outcome
+   ===================================================  ====================================================================
+   Report and activation of one port in one cycle       The report is accepted first, the activation waits a cycle
+   Two reports of one allocation back to back           Applied in order. The second sees the first's demand and in-flight
+                                                        words, through a bypass of the RAM
+   Report and write-back of one allocation              Cannot meet, because the report is held by the freeze
+   Report and poll link of one allocation               Ordered by section 7.5. If the report links first, the sweep
+                                                        finds the allocation linked and sets no mark. If the sweep links
+                                                        first, the report writes the demand and the mark stays
+   Report and decision of one allocation                Cannot meet, because the report is held by the freeze
+   Hint and cutoff of its port in one cycle             The hint belongs to the next frame's cutoff
+   Hint and placer read of one allocation in one cycle  The read returns the latched hint. The new hint is stored for a
+                                                        later cutoff
+   Copy word (7.12) and report of one allocation        The report uses the bits as they were before the cycle
+   Window copy word or bank swap and hint               The hint is checked in the next cycle, so it sees the new bits
+   Write-back words of one allocation back to back      Applied in order, through the same bypass
+   Host read and datapath use of a RAM                  The host waits for an idle cycle of the read port
+   ===================================================  ====================================================================
+
+7.12 Configuration copy
+-----------------------
+
+The ingress reads no table. It takes the enable and assured bits of every
+allocation from the register unit's active bank as flop vectors, which
+change in the cycle after a bank swap (section 6.4). The ONU, the
+``reporting`` bit and the latency-critical bit are copied into the ingress
+after every swap of a port, one word per cycle, through the inputs of the
+following table.
+
+.. table:: Configuration inputs
+
+   =========================  ======================  ======================================================
+   Input                      Width                   Meaning
+   =========================  ======================  ======================================================
+   ``i_alloc_enable``         [P-1:0][511:0]          ``enable`` of every allocation, active bank
+   ``i_alloc_assured``        [P-1:0][511:0]          ``assured_rate`` is not 0, active bank
+   ``i_bank_swap``            [P-1:0]                 Bank swap of p. Clears every latency-critical bit of p
+   ``i_sla_copy_valid``       1                       One SLA entry of the new active bank
+   ``i_sla_copy_port``        2                       Its port
+   ``i_sla_copy_alloc``       9                       Its allocation
+   ``i_sla_copy_onu``         7                       ``onu``
+   ``i_sla_copy_reporting``   1                       ``reporting``
+   ``i_lc_copy_valid``        1                       One enabled latency-critical window of the new bank
+   ``i_lc_copy_port``         2                       Its port
+   ``i_lc_copy_alloc``        9                       Its allocation, whose latency-critical bit is set
+   =========================  ======================  ======================================================
+
+Every SLA entry of the port is sent after each swap, in allocation order,
+and a disabled one with ``enable`` 0 (section 6.8). Until its copy word
+arrives an allocation keeps its old ONU and ``reporting`` bit, so for up
+to the length of the copy a report or a poll may link an allocation under
+the old ONU, and a hint may be dropped. The walk's ONU check (section
+8.3.3) unlinks an allocation walked under the wrong ONU, after which it is
+linked again under the right one.
+
+7.13 Host view
+--------------
+
+The host reads the occupancy window of a port (section 5.2), two words per
+allocation, with the fields of the following table. The register unit
+names the port, the allocation and the word (``i_host_read_word``) and
+holds the request until ``o_host_read_done``. A read is taken in a cycle in
+which the port's demand and flight RAMs have no other read, and
+``o_host_read_done`` is high with the 32-bit word 2 cycles after that
+cycle.
+
+.. table:: Occupancy window entry
+
+   ======  ======  ================================
+   Word    Bits    Field
+   ======  ======  ================================
+   0       23:0    demand
+   0       27:24   in-flight tag
+   0       29      poll mark
+   0       30      linked
+   1       15:0    in-flight words
+   1       31:16   stamp
+   ======  ======  ================================
+
+7.14 Unit ports
+---------------
+
+The ports of ``gdb_report_ingress`` besides the top-level report and hint
+streams are given in the following table. P is ``NUM_PORTS``.
+
+.. table:: Report ingress ports
+
+   ===========================  =====  =====================  ============================================================
+   Port                         Dir    Width                  Meaning
+   ===========================  =====  =====================  ============================================================
+   ``i_frame_status``           in     [P-1:0]                ``frame_status_t`` of each port (section 4.5)
+   ``i_port_cfg``               in     [P-1:0]                Active ``port_cfg_t`` of each port
+   ``i_busy``                   in     [P-1:0]                Solver ``busy`` of each port (section 8.1)
+   ``i_activate_valid``         in     1                      Monitor activation (section 12.4)
+   ``o_activate_ready``         out    1                      Activation taken
+   ``i_activate_port``          in     2                      Its port
+   ``i_activate_alloc``         in     9                      Its allocation
+   ``i_walk_start``             in     1                      Walk start pulse
+   ``i_walk_start_port``        in     2                      Port to walk
+   ``o_walk_valid``             out    1                      Walk entry valid
+   ``o_walk_entry``             out    ``walk_entry_t``       Walk entry
+   ``o_walk_empty``             out    1                      The port has no linked allocation
+   ``i_decision_valid``         in     1                      Decision valid
+   ``i_decision``               in     ``walk_decision_t``     Decision
+   ``i_writeback_valid``        in     1                      Write-back word valid
+   ``o_writeback_ready``        out    1                      Write-back word taken
+   ``i_writeback_port``         in     2                      Its port
+   ``i_writeback``              in     ``writeback_t``        Write-back word
+   ``i_rotation_valid``         in     1                      Rotation valid
+   ``o_rotation_ready``         out    1                      Rotation taken
+   ``i_rotation_port``          in     2                      Its port
+   ``i_rotation_left_out``      in     1                      An allocation was left out
+   ``i_rotation_onu``           in     7                      ONU of the first allocation left out
+   ``i_rotation_alloc``         in     9                      First allocation left out
+   ``i_hint_read_valid``        in     1                      Placer hint read
+   ``i_hint_read_port``         in     2                      Its port
+   ``i_hint_read_alloc``        in     9                      Its allocation
+   ``o_hint_read_words``        out    16                     Latched hint, the cycle after the read
+   Copy inputs                  in                            Section 7.12
+   ``i_host_read_valid``        in     1                      Occupancy window read, held until answered
+   ``i_host_read_port``         in     2                      Its port
+   ``i_host_read_alloc``        in     9                      Its allocation
+   ``i_host_read_word``         in     1                      Word of the entry
+   ``o_host_read_done``         out    1                      Answer pulse
+   ``o_host_read_data``         out    32                     Window word (section 7.13)
+   ``o_written_valid``          out    [P-1:0]                A report of a reporting allocation was written
+   ``o_written_onu``            out    [P-1:0][6:0]           Its ONU
+   ``o_written_occupancy``      out    [P-1:0][23:0]          Its occupancy
+   ``o_report_malformed``       out    [P-1:0]                Pulse per malformed report
+   ``o_hint_malformed``         out    1                      Pulse per malformed hint
+   ``o_hint_dropped``           out    [P-1:0]                Pulse per hint without a latency-critical window
+   ``i_sleep_occupancy``        in     1                      Sleep of every RAM of the unit (section 7.15)
+   ``o_active``                 out    1                      The unit has work in this cycle (section 7.15)
+   ``o_ram_active``             out    1                      The unit accesses a RAM in this cycle (section 7.15)
+   ``o_init_done``              out    1                      The initialization sweep has ended
+   ===========================  =====  =====================  ============================================================
+
+7.15 Activity and RAM sleep
+---------------------------
+
+The report ingress has no enable. It tells the power coordinator when it has
+work through ``o_active`` (section 14.3) and when it accesses a RAM through
+``o_ram_active``, and ``i_sleep_occupancy`` holds every RAM of the unit
+asleep. These are the demand, flight and ONU copy
+RAMs and the active list links of each port, and the hint RAM. All of them
+belong to the occupancy group of section 14.4.
+
+``o_active`` is high in every cycle in which one of the conditions of the
+following table holds, and low in every other cycle. It depends on the
+unit's flops and on its inputs in the same cycle.
+
+.. table:: Ingress activity
+
+   ===============================================================  ==============================================
+   Condition                                                        Work done in the cycle
+   ===============================================================  ==============================================
+   The initialization sweep runs                                    RAM clears
+   A report, activation or hint is taken                            FIFO write, hint register
+   A hint is checked, in the cycle after it was taken               Hint RAM write
+   A placer hint read                                               Hint RAM read
+   A frame start or cutoff strobe of any port                       Sweep, freeze and hint slot flops
+   A bank swap, an SLA copy word or a window copy word              Copied bits, ONU copy RAM write
+   A FIFO word that the freeze does not hold                        Report or activation applied
+   A word in its write stage                                        Occupancy and link RAM writes
+   A poll sweep that is free to start, or runs                      Poll links
+   The solver's ``busy`` changes during a freeze                    End of the freeze
+   A walk start, a walk, an empty-walk pulse or a decision pending  Link and occupancy RAM reads and writes
+   A write-back word or rotation taken or being applied             Occupancy and link RAM writes
+   A host read waits or is answered                                 Demand and flight RAM read
+   ===============================================================  ==============================================
+
+A frozen port that only holds words in its FIFO, or a frame start that
+waits for the freeze to end, gives no activity. The sweep's summary and mask
+registers (section 7.7) are loaded in every cycle, and their contents change
+only in cycles that the table counts as active.
+
+``o_ram_active`` is high in every cycle in which the unit reads or writes
+one of its RAMs, as given in the following table, and low in every other
+cycle. Like ``o_active`` it depends on the flops and on the inputs of the
+same cycle, and it is high only in active cycles. A cycle that only takes
+a word into a FIFO, registers a hint or a write-back word, or changes the
+sweep, freeze, walk request or hint slot flops accesses no RAM.
+
+.. table:: Ingress RAM accesses
+
+   ===============================================================  ==============================================
+   Condition                                                        RAM access in the cycle
+   ===============================================================  ==============================================
+   The initialization sweep writes an entry                         Demand, flight and ONU copy RAM writes
+   An SLA copy word of any port                                     ONU copy RAM write
+   A report, activation, poll link or write-back word is applied    Demand, flight and ONU copy RAM reads
+   A word in its write stage                                        Demand, flight and link RAM writes
+   A walk step                                                      Link, demand and flight RAM reads
+   A decision                                                       Demand, flight and link RAM writes
+   A rotation taken from its register or being applied              Link RAM read and write
+   A host read is taken                                             Demand and flight RAM read
+   A hint is stored                                                 Hint RAM write
+   A placer hint read                                               Hint RAM read
+   ===============================================================  ==============================================
+
+``i_sleep_occupancy`` must be low in every cycle in which ``o_ram_active``
+is high, and may be high in any other cycle in which the occupancy group
+has no other user. An access while it is high is an assertion failure of
+the RAM wrappers. Read data stay at the outputs of the RAMs while asleep,
+and the RAM contents are kept.
+
+7.16 Reset
+----------
+
+Reset empties every FIFO, unlinks every allocation, clears every poll mark,
+copied bit and stored hint, and ends any walk, freeze and sweep. The
+initialization sweep (section 17.2) then writes 0 into every entry of the
+demand, flight and ONU copy RAMs. Every ready of the unit is low from the
+first cycle in which ``i_rst_n`` is low until the sweep ends, and walk
+starts, write-back words and rotations are not taken in that time.
+
+8. Solve
+========
+
+The solver (``gdb_solver``) computes the dynamic grants of one port's next
+frame. It walks the port's active list once, sizes every grant from the
+allocation's demand and tokens, shares the rest of the frame by weighted
+max-min, fills what rounding leaves, and sends the grants, grouped by ONU,
+to the placer (section 10). Once the list is complete it writes the grants
+back to the occupancy, the in-flight grants and the token buckets.
+
+One pipeline serves the four ports, one port after another, and handles one
+allocation or work entry per cycle. A solve runs the phases of the
+following table.
+
+.. table:: Solve phases
+
+   ============  ===============================  ==================================================
+   Phase         Visits                           Result
+   ============  ===============================  ==================================================
+   Gather        Every walk entry, in walk order  Grants and demands per allocation, walk decisions,
+                                                  work entries, histograms, sharing pool
+   Level         Histogram buckets                Treatment of each tier, water level L
+   Count         Work entries                     Leftover
+   Grant         Work entries                     Final grants, grant records to the placer
+   Write-back    Work entries                     In-flight grants, poll marks, token debits, rotation
+   ============  ===============================  ==================================================
+
+Every quantity in this section is an unsigned integer number of words
+unless it is called signed. ``min(a, b)`` and ``max(a, b)`` are taken on
+the integer values.
+
+8.1 Solve queue
+---------------
+
+The cutoff strobe of port p (section 4.3) puts p into the solve queue. The
+queue serves ports in the order of their cutoffs, and cutoffs in the same
+cycle in ascending port order. A port is solved only after the previous
+solve has ended its write-back or has been dropped, because the ports share
+the work RAM. A cutoff of a port whose previous solve has not ended is
+ignored.
+
+At the cutoff the solver takes the values of the following table. Nothing
+else is latched. The tables of the active bank cannot change until the
+port's next frame start (section 6), and the ONU live state is held from
+the cutoff (section 5.5), so every read made during the solve returns the
+value of the cutoff cycle.
+
+.. table:: Values taken at the cutoff
+
+   =====================  ==================================================================
+   Value                  Source
+   =====================  ==================================================================
+   n                      Superframe count of the frame being scheduled, count + 1 (4.3)
+   g                      Frame tag, ``n mod 16``
+   Window scan            Free capacity F, window count, split points (section 8.3.1)
+   Discovery windows      Serial-number and ranging window open in frame n (section 13)
+   =====================  ==================================================================
+
+A solve starts with the walk start pulse (section 8.2), which also opens the
+port's build in the placer and the grant output (sections 10 and 11). The
+solver keeps the status bits of the following table for every port. Each
+is high from the cutoff cycle on.
+
+.. table:: Solve status per port
+
+   ================  ========================================================  ==========================
+   Bit               Falls                                                     Used by
+   ================  ========================================================  ==========================
+   ``busy``          When the write-back has ended or the solve is dropped     Ingress freeze (7.5),
+                                                                               unit enable (14.3)
+   ``solve_busy``    In the cycle after the placer reports the list complete,  Live-state hold (5.5)
+                     or after the abandon
+   ``gather_busy``   When the Gather phase has read its last estimate, or      Monitor hold (12.3)
+                     when a queued solve is abandoned
+   ================  ========================================================  ==========================
+
+A one-cycle ``done`` pulse marks the end of the write-back of a completed
+solve (section 14.2).
+
+8.2 Walk
+--------
+
+The Gather phase asks the report ingress to walk the port's active list
+(section 7). The walk runs from the head ONU to the tail ONU and, within an
+ONU, from the head to the tail of its allocation list. Each ONU appears
+once, and its allocations are contiguous. The ingress sends one
+``walk_entry_t`` per linked allocation, with ``demand`` as section 7.4
+gives it and ``poll`` the allocation's poll mark. The solver returns one
+``walk_decision_t`` per entry, in the same order. The ingress applies the
+decisions during the walk, whatever happens to the solve afterwards, with
+the effects of section 7.8.
+
+The walk starts where the previous completed solve of the port told it to
+start. That solve reports its rotation after its write-back (section 8.8).
+If an allocation was left out for want of a list entry (section 8.3.5),
+the first one left out in walk order names the next start: its ONU becomes
+the head ONU and that ONU's allocation list is rotated to begin at it.
+Otherwise the head advances by one ONU: the next walk starts at the first
+ONU after the old head ONU, in walk order, that is still in the ring once
+the walk's unlinks are applied, or at the old head ONU when no other ONU
+remains. For ring A, B, C with A's only allocation unlinked, the next walk
+starts at B. Head and tail move together in both lists. An abandoned solve
+reports no rotation, so the next walk starts at the head ONU that the
+walk's unlinks left, which is the old head ONU unless the walk removed it
+(section 7.9).
+
+8.3 Gather
+----------
+
+8.3.1 Free capacity and reserved entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The free capacity F of frame n is computed exactly as section 6 gives it
+for the commit check, with the windows reserved in frame n and the
+discovery windows that section 13 opens in frame n. In the same scan the
+solver counts W, the enabled windows of the port (each has a list entry in
+every frame, placeholders included), S, the split points of frame n, and
+D, the open discovery windows. F is signed. As in section 6.6, S includes
+every open discovery window, so an open discovery window is counted once
+in S and once in D, as in the slot rule of section 6.7. A ranging window
+is open only in a discovery frame whose cutoff took a ranging command
+(section 13.3).
+
+Extra-only allocations (section 8.3.5) may take at most
+
+``X = max(0, GRANTS_PER_LIST - W - S - D - A - poll_slots)``
+
+work entries, where A is the number of enabled allocations of the port
+whose active SLA entry has a non-zero ``assured_rate``, counted by the
+commit (section 6). For example, with W = 40, four runs of reserved
+windows, the serial-number window open and no ranging command taken,
+A = 120 and ``poll_slots`` = 1, S = 5 and D = 1, so
+``X = 256 - 40 - 5 - 1 - 120 - 1 = 89``.
+
+8.3.2 Eligibility and ONU charge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eligibility of an ONU in frame n is that of section 14.1. The charge of
+ONU o is
+
+``h(o) = overhead(profile(o)) + (mgmt_req(o) ? mgmt_words : 0)``
+
+where ``overhead`` is guard plus preamble plus delimiter of the ONU's
+profile, and ``mgmt_req`` is the live flag. An ONU whose request is set
+has it served in every list in which the ONU has at least one dynamic
+grant. The solver does not clear the request.
+
+8.3.3 Allocation values
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For each walk entry the solver reads the allocation's entitlement from the
+credit engine (section 9): the active SLA entry and the assured tokens
+``at`` and peak tokens ``pt``, refilled to frame n. An entry is skipped, and
+gets the decision ``unlink`` and ``clear``, when its SLA entry is disabled
+or names another ONU than the one it is walked under. A skipped entry
+takes no part in anything below.
+
+Otherwise the values of the following table are formed in this order. The
+demand of a reporting allocation is the walk's ``demand``. The demand of a
+non-reporting one is its estimate ``floor(E / 16)`` (section 12.5). When
+the ONU is not eligible, d and dm are formed as usual and every other value
+is 0.
+
+.. table:: Allocation values in Gather
+
+   ======  ============================================================  ==============================
+   Value   Formula                                                       Meaning
+   ======  ============================================================  ==============================
+   d       ``min(demand, 65535)``                                        Demand
+   dm      ``min_grant`` when ``0 < d < min_grant``, else d              Demand with the minimum grant
+   ta      ``at`` when ``assured_rate > 0``, else 0                      Assured tokens in use
+   a       ``min(dm, ta, assured_rate)``                                 Assured grant
+   c       ``min(dm, ta) - a``                                           Catch-up demand
+   x       ``max(0, min(dm, pt) - min(dm, ta))`` for tier non-assured    Extra demand
+           or best-effort, else 0
+   w       ``max(weight, 1)``                                            Weight
+   pg      ``report_words`` (reporting) or ``probe_words`` (not          Poll grant, when a poll is
+           reporting)                                                    served
+   ======  ============================================================  ==============================
+
+A poll is served for an entry when its ONU is eligible, its ``poll`` mark
+is set, dm is 0, pg is not 0 and fewer than ``poll_slots`` polls have been
+served in this solve. Polls are served in walk order. An entry whose poll
+is not served keeps its mark.
+
+8.3.4 Walk decisions
+~~~~~~~~~~~~~~~~~~~~
+
+The decision of an entry is given by the following table. The first row
+that applies decides.
+
+.. table:: Walk decisions
+
+   ================================================  ==========  =========
+   Entry                                             ``unlink``  ``clear``
+   ================================================  ==========  =========
+   SLA entry disabled or names another ONU           1           1
+   d = 0 and ``poll`` mark clear                     1           0
+   Any other                                         0           0
+   ================================================  ==========  =========
+
+Note that an entry of an ineligible ONU with demand stays linked, and so
+does a marked entry whose poll was not served.
+
+8.3.5 Work entries and slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry needs a work entry when a poll is served for it or
+``a + c + x > 0``. It is an extra-only entry when it needs one, has
+``assured_rate = 0`` and no poll grant. The entries that need one are
+taken in walk order as follows:
+
+- an entry that is not extra-only always gets a work entry,
+- an extra-only entry gets one while fewer than X extra-only entries have
+  one, and is left out otherwise.
+
+A left-out entry keeps its demand, takes no part in the sums below and gets
+no grant. The first entry left out names the rotation (section 8.2). The
+commit guarantees that the work entries never exceed ``GRANTS_PER_LIST``.
+Should a configuration break that guarantee, an entry that finds all
+``GRANTS_PER_LIST`` work entries taken is left out as well.
+
+8.3.6 Sums and sharing pool
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An ONU with at least one work entry is charged once. It is a guaranteed
+ONU when one of its entries has ``a > 0`` or a poll grant, and a sharing
+ONU otherwise. After the last entry of the walk the solver forms the sums
+of the following table over the work entries.
+
+.. table:: Gather sums
+
+   ======  =================================================================  ===========================
+   Sum     Formula                                                            Meaning
+   ======  =================================================================  ===========================
+   G       sum of a, plus sum of pg, plus sum of h(o) over guaranteed ONUs    Guaranteed part
+   C       sum of h(o) over sharing ONUs                                      Sharing ONU charges
+   P       ``F - G - C``, signed                                              Sharing pool
+   K       sum of c                                                           Catch-up demand
+   Dn, Wn  sums of x and w over non-assured entries with ``x > 0``            Non-assured tier
+   Db, Wb  sums of x and w over best-effort entries with ``x > 0``            Best-effort tier
+   ======  =================================================================  ===========================
+
+The pool therefore does not depend on the walk order.
+
+8.4 Histogram buckets
+---------------------
+
+Each work entry with ``x > 0`` adds x and w to bucket ``b(x, w)`` of its
+tier's histogram. Each tier has 47 buckets, 0 to 46, holding the sum of
+demand ``Dh[b]`` and the sum of weight ``Wh[b]``. The bucket function uses
+the leading-one position and the next bit of x and of w:
+
+- ``px`` is the position of the highest set bit of x (0 to 15), and ``ax``
+  is bit ``px - 1`` of x, or 0 when ``px = 0``,
+- ``pw`` is the position of the highest set bit of w (0 to 7), and ``aw``
+  is bit ``pw - 1`` of w, or 0 when ``pw = 0``,
+- ``b(x, w) = 2 * (px - pw) + ax - aw + 15``.
+
+Every entry of bucket b has ``x / w >= B(b)``. The representative value
+B(b) is held in the 16.8 format of the level, as the integer
+``Bfx(b) = 256 * B(b)`` given in the following table.
+
+.. table:: Bucket representative values
+
+   ================  =============================  ==============================
+   Bucket b          ``Bfx(b)``                     First values
+   ================  =============================  ==============================
+   0                 0
+   1, 3              1, 2
+   even, 2 to 46     ``2^(b/2)``                    b = 2: 2, 4: 4, 6: 8, 32: 65536
+   odd, 5 to 45      ``5 * 2^((b-5)/2)``            b = 5: 5, 7: 10, 9: 20, 29: 20480
+   ================  =============================  ==============================
+
+8.5 Level
+---------
+
+The Level phase decides how each sharing stage is served, in the order
+catch-up, non-assured, best-effort, as given in the following table. A
+stage is served whole when its demand fits, and every entry then gets its
+full demand of that stage.
+
+.. table:: Sharing stages
+
+   ============================  ======================================================================
+   Condition                     Treatment
+   ============================  ======================================================================
+   ``K <= P``                    Catch-up whole. ``Q1 = P - K``
+   ``K > P``                     Catch-up in walk order from ``max(P, 0)`` (section 8.6). Both tiers get
+                                 nothing
+   ``Dn <= Q1``                  Non-assured whole. ``Q2 = Q1 - Dn``
+   ``Dn > Q1``                   Non-assured at level, pool ``Q = Q1``. Best-effort gets nothing
+   ``Db <= Q2``                  Best-effort whole
+   ``Db > Q2``                   Best-effort at level, pool ``Q = Q2``
+   ============================  ======================================================================
+
+At most one tier is served at level, with its pool Q (``0 <= Q``). Its
+buckets are scanned from 0 to 46 with
+
+- ``Dbelow(b)``, the sum of ``Dh[j]`` for ``j < b``,
+- ``Wfrom(b)``, the sum of ``Wh[j]`` for ``j >= b``,
+
+and bucket b fits when ``256 * Dbelow(b) + Bfx(b) * Wfrom(b) <= 256 * Q``.
+Bucket 0 always fits. The chosen bucket b* is the highest that fits, and
+the level is
+
+``L = floor(256 * (Q - Dbelow(b*)) / Wfrom(b*))``
+
+an unsigned 24-bit value in 16.8 format. Each entry of the tier then gets
+
+``t = min(x, floor(w * L / 256))``.
+
+The sum of t over the tier never exceeds Q. When no tier is served at level
+the scan and the division are skipped.
+
+8.6 Count
+---------
+
+The Count phase visits the work entries in walk order and forms each
+entry's share s, the words it gets from the sharing pool. The catch-up part
+is c when catch-up is whole. Otherwise it is ``min(c, R)``, where R starts
+at ``max(P, 0)`` and is reduced by every catch-up part in walk order. The
+tier part is x for a tier served whole, t for the tier at level, and 0
+otherwise. The share s is the sum of the two parts, and the base grant is
+
+``gb = a + pg + s``
+
+where pg is 0 for an entry without a poll grant. An ONU has a grant when
+one of its entries has ``gb > 0``. Every guaranteed ONU has one. A sharing
+ONU without a grant hands its charge back, and the leftover is
+
+``R0 = P - (sum of s) + (sum of h(o) over sharing ONUs without a grant)``
+
+which is signed.
+
+8.7 Grant
+---------
+
+The Grant phase visits the work entries in walk order again, recomputes gb
+as in the Count phase and fills it from the leftover R, which starts at R0.
+The room of an entry is ``c + x - s``, or 0 for an entry with a poll grant.
+The fill f of an entry is worked out as follows:
+
+- f is 0 when R is 0 or less, or when the room is 0,
+- when the entry's ONU has a grant, or has already been charged by the
+  fill, ``f = min(R, room)``, and R is reduced by f,
+- otherwise, when ``R - h(o) >= max(min_grant, 1)``, R is first reduced by
+  ``h(o)``, the ONU counts as charged, and then ``f = min(R, room)`` and R
+  is reduced by f,
+- otherwise f is 0 and the ONU is passed over for this entry.
+
+The final grant is ``gf = gb + f``. Because the walk already starts at the
+rotation, the fill order is the walk order. No further rounding is made,
+so a grant limited by tokens, by the level or by the leftover can be
+smaller than ``min_grant``.
+
+Every work entry with ``gf > 0`` gives one ``grant_record_t`` to the placer,
+in walk order, so the records of one ONU are contiguous. Its fields are
+set as given in the following table.
+
+.. table:: Grant record fields
+
+   ==============  ====================================================================
+   Field           Value
+   ==============  ====================================================================
+   ``alloc``       Allocation index
+   ``onu``         ONU index
+   ``words``       gf
+   ``report``      1 when the allocation's SLA entry has ``reporting`` set
+   ``mgmt``        1 on the first record of an ONU whose ``mgmt_req`` is set
+   ``onu_first``   1 on the first record of an ONU
+   ``onu_last``    1 on the last record of an ONU
+   ``last``        1 on the last record of the list
+   ==============  ====================================================================
+
+A list without a dynamic grant is sent as one record with ``words``,
+``onu_first`` and ``onu_last`` at 0 and ``last`` at 1. The placer places
+no grant for it.
+
+8.8 Write-back
+--------------
+
+When the placer reports the port's list complete, the solver visits the
+work entries in walk order once more. For each it sends a ``writeback_t``
+to the report ingress and a ``debit_t`` to the credit engine, with the
+fields of the following table.
+
+.. table:: Write-back words
+
+   =====================  ==================================================================
+   Field                  Value
+   =====================  ==================================================================
+   ``words``              gf
+   ``tag``                g
+   ``poll_done``          1 when the ``poll`` mark was set in the walk and ``gf > 0``
+   ``assured_words``      0 for a poll grant, else ``min(gf, a + c)``
+   ``peak_words``         0 for a poll grant, else gf
+   =====================  ==================================================================
+
+The ingress applies each write-back word to the allocation's demand,
+in-flight grant and poll mark as section 7.9 gives, and the credit engine
+applies each debit as section 9.4 gives. Allocations without a work entry
+get no write-back word. After the last word the solver sends the rotation
+of section 8.2, and the port's ``busy`` falls.
+
+8.9 Abandon
+-----------
+
+The grant output abandons a port's solve at the deadline when the list is
+not complete (section 11), and the frame timer does so when the port leaves
+sync (section 4.4). A solve is abandoned only before the placer has
+reported its list complete. After that the abandon is ignored and the
+write-back runs to its end. When the list completes in the cycle of the
+deadline, the list is complete and is published.
+
+An abandoned solve writes nothing back: no write-back word, no debit and no
+rotation. The action depends on where the solve stands, as given in the
+following table.
+
+.. table:: Abandon
+
+   ===========================  ==========================================================================
+   State                        Action
+   ===========================  ==========================================================================
+   Queued                       Removed from the queue
+   Gather                       The walk runs to its end and every decision is sent, then the solve is
+                                dropped
+   Level, Count, Grant          Dropped at once. Records not yet accepted by the placer are discarded
+   Waiting for the list         Dropped at once
+   ===========================  ==========================================================================
+
+``solve_busy`` falls in the cycle after the abandon, and ``busy`` falls when
+the solve is dropped.
+
+8.10 Unit interfaces
+--------------------
+
+The solver meets the other units through the handshakes of the following
+table. A valid and ready pair transfers as in section 3.2. A fixed latency
+means the answer is on the input exactly that many cycles after the
+request, without a handshake.
+
+.. table:: Solver handshakes
+
+   ======================  ===================  ==================================================================
+   Interface               Peer                 Protocol
+   ======================  ===================  ==================================================================
+   Walk start              Report ingress       One-cycle pulse with the port. Sent only while no walk is running
+   Walk entries            Report ingress       Valid only, at most one per cycle, gaps allowed. The solver never
+                                                stalls the walk. The final entry has ``last`` set. A port without
+                                                linked allocations answers with one walk-empty pulse instead
+   Walk decisions          Report ingress       Valid only, one per entry, exactly 5 cycles after the entry
+   Write-back words        Report ingress       Valid and ready, in walk order
+   Rotation                Report ingress       Valid and ready, once after the last write-back word: left-out
+                                                flag, ONU and allocation of the new start
+   Entitlement             Credit engine        Request with port and allocation, answer after 3 cycles
+   Debits                  Credit engine        Valid and ready, in walk order
+   Estimate                Traffic monitor      Request with port and allocation, answer E (section 12.2) after
+                                                1 cycle
+   ONU entry and live      Register unit        Request with port and ONU, answer after 1 cycle
+   Window entry            Register unit        One read port per port, index in, entry after 1 cycle
+   Discovery windows       Discovery unit       Serial-number and ranging open flags per port, valid from the
+                                                cycle after the cutoff until the deadline
+   Unit enable             Power coordinator    Enable in, activity out (section 14.3)
+   Grant records           Placer               Valid and ready with the port. Ends with ``last``
+   List complete           Placer               One-cycle pulse with the port
+   Abandon                 Grant output         One-cycle pulse per port
+   ======================  ===================  ==================================================================
+
+8.11 Cycle budget
+-----------------
+
+A solve of a port with E walk entries and N work entries takes about
+``E + N + N + N`` cycles for the four passes, plus about 90 cycles for the
+Level phase when a tier is served at level, plus the placer's tail before
+the write-back. The first solve after a cutoff also waits about 70 cycles
+for the window scan. With four coincident cutoffs and 512 walk entries and
+256 work entries per port, the last list is complete about 5,400 cycles
+after the cutoffs when the placer completes each list at once, within the
+16,000 cycles of the requirements.
+
+8.12 Worked examples
+--------------------
+
+The examples use ``min_grant = 4``, ``mgmt_words = 3``,
+``report_words = 2``, ``probe_words = 6``, ``poll_slots = 1``, X large, all
+ONUs eligible and all allocations reporting.
+
+Example 1, best-effort at level. The ONUs and entries are given in walk
+order in the following table, with their Gather values.
+
+.. table:: Example 1 entries
+
+   =====  =====  =====  =====  =====  ====  ======  ====  ====  ===  ===  =====  ===
+   ONU    h      Alloc  d      rate   at    pt      Tier  w     pg   a    c      x
+   =====  =====  =====  =====  =====  ====  ======  ====  ====  ===  ===  =====  ===
+   3      10     20     500    100    150   600     NA    2     0    100  50     350
+   3      10     21     900    0      0     2000    BE    1     0    0    0      900
+   7      23     40     300    0      0     2000    NA    4     0    0    0      300
+   7      23     41     0      0      0     2000    BE    1     2    0    0      0
+   9      10     60     2      0      0     2000    BE    3     0    0    0      4
+   9      10     61     700    0      0     2000    BE    2     0    0    0      700
+   =====  =====  =====  =====  =====  ====  ======  ====  ====  ===  ===  =====  ===
+
+ONU 7 has ``mgmt_req`` set and a profile overhead of 20, so h = 23.
+Entry 41 has its poll mark set and gets the poll grant. Entry 60 has
+d = 2, raised to dm = 4. ONUs 3 and 7 are guaranteed and ONU 9 is a
+sharing ONU, so ``G = 100 + 2 + 10 + 23 = 135`` and ``C = 10``.
+With F = 1201 the pool is P = 1056. Catch-up is whole (K = 50, Q1 = 1006),
+non-assured is whole (Dn = 650, Q2 = 356) and best-effort is at level with
+Q = 356 and Db = 1604.
+
+The best-effort entries fall into buckets ``b(900, 1) = 34``,
+``b(4, 3) = 16`` and ``b(700, 2) = 31``. Bucket 29 fits
+(``256 * 4 + 20480 * 3 = 62464 <= 91136``) and bucket 30 does not
+(``1024 + 32768 * 3 = 99328``), so b* = 29 with ``Dbelow = 4`` and
+``Wfrom = 3``. The level is ``L = floor(256 * 352 / 3) = 30037``, and the
+tier shares are 117, 4 and 234 (sum 355). The leftover is R0 = 1, and the
+fill gives it to entry 21, the first with room. The final grants in walk
+order are 500, 118, 300, 2, 4 and 234. The records of ONU 7 carry ``mgmt``
+on entry 40.
+
+Example 2, catch-up in walk order. Three ONUs with h = 10, 13 and 10 have
+one entry each: entry 1 (a = 50, c = 150, x = 200, non-assured), entry 2
+(x = 100, non-assured, ONU with ``mgmt_req``) and entry 3 (a = 60, c = 0,
+x = 0). Then G = 130, C = 13, and with F = 280 the pool is P = 137, below
+K = 150. Entry 1 gets the catch-up part 137, and both tiers get nothing. The
+sharing ONU of entry 2 has no grant and hands back 13, so R0 = 13, and the
+fill gives the 13 words to entry 1 (room 213). The final grants are 200, 0
+and 60, and the list has two records.
+
+Example 3, fill with an ONU charge. The Count phase ends with R0 = 25.
+In walk order, entry 50 of a granted ONU has room 8, entry 60 of ONU 6
+without a grant (h = 13) has room 30, and entry 80 of ONU 8 without a grant
+(h = 6) has room 50. Entry 50 gets f = 8 (R = 17). ONU 6 is charged, since
+``17 - 13 = 4 >= 4``, and entry 60 gets f = 4 (R = 0). Entry 80 gets
+nothing. With R0 = 20 instead, entry 50 gets 8 (R = 12), ONU 6 is passed
+over because ``12 - 13 < 4``, and ONU 8 is charged and entry 80 gets
+f = 6.
+
+8.13 Assured service
+--------------------
+
+An allocation with a non-zero ``assured_rate`` is backlogged in frame n
+when, at the cutoff that schedules frame n, it is enabled, its ONU is
+eligible in frame n, it is walked with a demand d (section 8.3.3) of at
+least ``assured_rate``, and its
+refilled assured tokens are at least ``assured_rate``. A backlogged
+allocation receives its assured grant ``a = assured_rate`` in frame n,
+because the commit guarantees that the guaranteed load fits the free
+capacity of every frame (section 6.6). Over any 8 frames in which it is
+backlogged and the port's list is published complete, it therefore
+receives at least ``8 * assured_rate`` words. Note that the commit does
+not check ``assured_depth >= assured_rate``, and an allocation whose depth
+is below its rate is never backlogged.
+
+9. Credit
+=========
+
+The credit engine (``gdb_credit_engine``) holds an assured and a peak token
+bucket for every allocation, in one credit RAM per port. Refill is lazy. An
+entry holds its tokens and the frame in which they were last refilled, and
+each lookup by the solver refills the buckets for the frames elapsed since
+then, returns them with the allocation's SLA entry and writes them back.
+The write-back of a completed solve then debits what was granted. An
+allocation that is not walked costs no access.
+
+9.1 Credit entry
+----------------
+
+Each credit RAM entry has the fields of the following table. The
+initialization sweep clears every entry.
+
+.. table:: Credit entry
+
+   ==================  =====  ==========================================================
+   Field               Bits   Meaning
+   ==================  =====  ==========================================================
+   ``used``            1      The entry holds tokens. When clear, both buckets count as full
+   ``stamp``           16     Superframe count of the frame the tokens were refilled to
+   ``assured_tokens``  20     Assured bucket, in words
+   ``peak_tokens``     20     Peak bucket, in words
+   ==================  =====  ==========================================================
+
+9.2 Lookup
+----------
+
+The solver looks up an allocation with a one-cycle request on
+``i_lookup_valid``, ``i_lookup_port`` and ``i_lookup_alloc``. Every request
+is taken, one per cycle, and the answer is on ``o_entitle_valid`` and
+``o_entitle`` (``entitlement_t``) exactly 3 cycles later, with
+``o_entitle_port`` and ``o_entitle_alloc`` repeating the request.
+
+The engine reads the allocation's active SLA entry from the register unit
+for every lookup and returns it unchanged in ``entitlement_t.sla``. That
+includes the weight, the tier, ``fixed_words`` and the circuit-emulation
+size that the commit computes (section 6.2). The engine adds nothing to
+them.
+
+Let n be the superframe count of the frame being scheduled, which the
+engine takes at the port's cutoff as the count of the cutoff cycle plus 1
+(section 4.3). For an entry with ``used`` set, the elapsed count is
+``e = (n - stamp) mod 65536``, and the returned tokens are
+
+``assured_tokens' = min(assured_tokens + assured_rate * e, assured_depth)``
+
+``peak_tokens' = min(peak_tokens + peak_rate * e, peak_depth)``
+
+computed without overflow. For an entry with ``used`` clear, the returned
+tokens are ``assured_depth`` and ``peak_depth``. The entry is then written
+as given in the following table.
+
+.. table:: Entry written by a lookup
+
+   ======================  ==================================================================
+   SLA entry               Entry written
+   ======================  ==================================================================
+   Enabled                 ``used`` 1, ``stamp`` n, the returned tokens
+   Disabled                ``used`` 0, so the allocation starts full when it is enabled again
+   ======================  ==================================================================
+
+The elapsed count is exact up to 65,535 frames. A linked allocation is
+looked up in every solve of its port, and every enabled allocation is
+linked by a poll at least once in every ``2^poll_log2`` frames (at most
+32,768, section 7.7), so while the port is solved in every frame no entry
+of an enabled allocation ages past that. A port that goes without solves
+for 65,536 frames or more can refill an entry by the count modulo 65,536.
+A second lookup of the same allocation for the same frame refills nothing,
+because e is 0.
+
+9.3 Reset and commits
+---------------------
+
+After the initialization sweep every entry has ``used`` clear, so the first
+lookup of an allocation finds both buckets full. A commit that changes an
+allocation's rates or depths leaves its entry as it is. The next lookup
+refills the frames elapsed since the stamp at the new rates and caps the
+result at the new depths, so tokens above a lowered depth are cut at that
+lookup. A commit that disables an allocation takes effect on the entry at
+the next lookup, if the allocation is still walked, and the entry then
+starts full when a later commit enables it.
+
+9.4 Debit
+---------
+
+The solver's write-back sends one ``debit_t`` per work entry on a valid and
+ready stream, with ``i_debit_port`` (section 8.8). A debit of an entry with
+``used`` set lowers each bucket by its debit, not below 0:
+
+``assured_tokens = max(assured_tokens - assured_words, 0)``
+
+``peak_tokens = max(peak_tokens - peak_words, 0)``
+
+and leaves ``stamp`` and ``used`` unchanged. A debit of an entry with
+``used`` clear changes nothing.
+
+9.5 Timing and collisions
+-------------------------
+
+Each port's credit RAM takes one lookup or debit per cycle, and each
+operation reads its entry in the cycle it is taken and writes it 3 cycles
+later. Requests that meet are resolved as given in the following table.
+
+.. table:: Credit collisions
+
+   ===================================================  ======================================================================
+   Requests                                             Outcome
+   ===================================================  ======================================================================
+   Lookup and debit of one port in one cycle            The lookup is taken. ``o_debit_ready`` is low and the debit waits
+   Debit of an allocation with a lookup or debit of     The debit waits until that operation has written its entry, so it
+   it taken in the previous 3 cycles                    sees the result
+   Lookup of an allocation with a lookup or debit of    Not allowed. The solver's walk visits each allocation once, and its
+   it taken in the previous 3 cycles                    write-back follows the walk by more than 3 cycles. An assertion
+                                                        checks it
+   Lookup or debit of different ports                   Independent, in the same cycle
+   Host read and datapath use of a credit RAM           The host waits for a cycle with no lookup or debit of that port
+   ===================================================  ======================================================================
+
+The SLA read of a lookup goes to the register unit in the cycle of the
+request, on ``o_sla_read``, ``o_sla_read_port`` and ``o_sla_read_alloc``,
+and the entry must be on ``i_sla_read_entry`` 2 cycles later. The answer
+leaves through one add, compare and select after the last register, so the
+solver should register it before further logic.
+
+9.6 Host view
+-------------
+
+The host reads the credit window of a port (section 5.2), two words per
+allocation, with the stored fields of the following table. The tokens are
+those of the last refill, not refilled to the current frame. The register
+unit names the port, the allocation and the word (``i_host_read_word``) and
+holds the request until ``o_host_read_done``. A read is taken in a cycle in
+which the port's credit RAM has no lookup or debit, and
+``o_host_read_done`` is high with the 32-bit word 2 cycles after that
+cycle.
+
+.. table:: Credit window entry
+
+   ======  ======  ================================
+   Word    Bits    Field
+   ======  ======  ================================
+   0       19:0    ``assured_tokens``
+   0       31      ``used``
+   1       19:0    ``peak_tokens``
+   1       31:20   ``stamp`` bits 11:0
+   ======  ======  ================================
+
+9.7 Unit ports
+--------------
+
+The ports of ``gdb_credit_engine`` are given in the following table. P is
+``NUM_PORTS``.
+
+.. table:: Credit engine ports
+
+   ========================  =====  =====================  ==================================================
+   Port                      Dir    Width                  Meaning
+   ========================  =====  =====================  ==================================================
+   ``i_clk``, ``i_rst_n``    in     1                      Clock, synchronous active-low reset
+   ``i_enable``              in     1                      Unit enable (section 9.8)
+   ``i_sleep_credit``        in     1                      Sleep of the credit RAMs (section 9.8)
+   ``i_frame_status``        in     [P-1:0]                ``frame_status_t`` of each port, for n
+   ``i_lookup_valid``        in     1                      Lookup request
+   ``i_lookup_port``         in     2                      Its port
+   ``i_lookup_alloc``        in     9                      Its allocation
+   ``o_entitle_valid``       out    1                      Answer, 3 cycles after the request
+   ``o_entitle_port``        out    2                      Port of the answer
+   ``o_entitle_alloc``       out    9                      Allocation of the answer
+   ``o_entitle``             out    ``entitlement_t``      SLA entry and refilled tokens
+   ``i_debit_valid``         in     1                      Debit valid
+   ``o_debit_ready``         out    1                      Debit taken
+   ``i_debit_port``          in     2                      Its port
+   ``i_debit``               in     ``debit_t``            Debit
+   ``o_sla_read``            out    1                      SLA read of the active bank
+   ``o_sla_read_port``       out    2                      Its port
+   ``o_sla_read_alloc``      out    9                      Its allocation
+   ``i_sla_read_entry``      in     ``sla_entry_t``        SLA entry, 2 cycles after the read
+   ``i_host_read_valid``     in     1                      Credit window read, held until answered
+   ``i_host_read_port``      in     2                      Its port
+   ``i_host_read_alloc``     in     9                      Its allocation
+   ``i_host_read_word``      in     1                      Word of the entry
+   ``o_host_read_done``      out    1                      Answer pulse
+   ``o_host_read_data``      out    32                     Window word (section 9.6)
+   ``o_active``              out    1                      The engine has work in this cycle (section 9.8)
+   ``o_init_done``           out    1                      The initialization sweep has ended
+   ========================  =====  =====================  ==================================================
+
+9.8 Enable and RAM sleep
+------------------------
+
+The credit engine changes its flops and accesses its credit RAMs only in
+cycles in which ``i_enable`` is high. While it is low, the answer and host
+read outputs hold their values. ``o_active`` is high in every cycle in
+which the engine must change a flop or access a RAM, as given in the
+following table, and low in every other cycle. It depends on the engine's
+flops and on its inputs in the same cycle, never on ``i_enable``.
+
+.. table:: Credit engine activity
+
+   =================================================  ================================================
+   Condition                                          Work done in the cycle
+   =================================================  ================================================
+   The initialization sweep runs                      Credit RAM clears
+   A lookup or debit is taken                         Credit RAM read
+   One of the 3 cycles after a lookup or debit        Pipeline stages, and the RAM write in the third
+   A cutoff strobe of any port                        Frame n of the port
+   ``i_host_read_valid`` is high                      Credit RAM read and answer
+   =================================================  ================================================
+
+``i_enable`` must be high in every cycle in which ``o_active`` is high, and
+``i_sleep_credit`` must be low in every cycle in which ``i_enable`` is high.
+The power coordinator meets both by enabling the engine while the engine or
+the solver is active and waking the credit group with it (sections 14.3
+and 14.4). A lookup or debit while ``i_enable`` is low is an assertion
+failure, because the engine could not take it. A debit that waits for its
+hazard (section 9.5) needs no enable of its own, because the operation it
+waits for keeps the engine active.
+
+9.9 Reset
+---------
+
+Reset ends every operation in flight, and the initialization sweep
+(section 17.2) writes 0 into every entry. Until the sweep ends
+``o_debit_ready`` is low and lookups are not allowed.
+
+10. Placement
+=============
+
+The timeline placer (``gdb_placer``) turns the grant records of one solve
+into the grant list of the scheduled frame. It lays the port's reserved
+windows and the ONU bursts on the receive timeline of that frame, gives
+each grant its transmit start, and writes the entries into the list buffer
+that the grant output has open for the port (section 11). One solve is
+placed at a time, in the order in which the solver serves the ports.
+
+10.1 Receive timeline
+---------------------
+
+The receive timeline of a scheduled frame is the word positions 0 to
+``FRAME_WORDS - 1`` at which upstream words reach the OLT. All placement
+rules work on this timeline. A grant whose first payload word is received
+at position r carries the transmit start
+
+``start = r + eqd_max - eqd[o]``
+
+where ``eqd_max`` is the port's setting and ``eqd[o]`` the live
+equalization delay of the grant's ONU. Because a delay cannot exceed
+``eqd_max`` (section 5.5), the start lies in 0 to
+``FRAME_WORDS - 1 + eqd_max`` and fits the 18-bit field. Any receive
+position can be used. A change of ``eqd[o]`` moves the starts of the ONU's
+grants but not their receive positions, so it cannot push a burst into a
+window.
+
+Let n be the superframe count of the scheduled frame (section 4.3). The
+placer takes n, the port settings, the profiles, the discovery state of
+section 13 and the latched hints of section 7 at the start of the solve and
+uses them throughout. The live state cannot change during a solve
+(section 5.5).
+
+10.2 Burst layout
+-----------------
+
+A burst of ONU o is received as one contiguous run of words. It starts with
+the overhead of o's profile, ``h = guard + preamble + delimiter``. When the
+burst carries the ONU's management slot, ``mgmt_words`` follow the
+overhead. The payload of the burst's grants follows, back to back in list
+order, each grant taking its size. The first payload word of a grant is its
+receive position r.
+
+A grant's size covers all that the allocation sends in it. When the report
+flag is set, the allocation's report is sent in the last ``report_words``
+words of the grant, and those words are part of the size, so the placer
+adds nothing for the report flag. The management words are not part of a
+grant. They are counted once per ONU and frame, in the ONU's first burst
+only, and the ``mgmt`` flag is set on the first grant of that burst. The
+burst of a window (section 10.4) carries no management slot.
+
+A burst with grants of sizes w1 to wk therefore occupies
+``h + m + w1 + ... + wk`` words, where m is ``mgmt_words`` for the ONU's
+first burst when it carries the slot and 0 otherwise. The first word of the
+burst is received at ``rx_position - m - h`` of its first entry.
+
+10.3 Reserved items
+-------------------
+
+The reserved items of the scheduled frame are the windows that are
+reserved in it and the discovery windows that are open in it. No burst may
+overlap a reserved item.
+
+A window table entry with ``enable`` set is reserved in frame n when
+``n mod 2^period_log2 == phase``. This holds for fixed and
+latency-critical windows alike, and a window is reserved whether or not it
+is granted. A window whose phase does not match is free space in that
+frame, and dynamic bursts may be placed over it.
+
+In a discovery frame (section 13.1) the serial-number window occupies
+``serial_start`` to ``serial_start + serial_size - 1``. When a ranging
+command was taken, the ranging window occupies ``ranging_start`` to
+``ranging_start + ranging_size - 1``. In other frames both are free space.
+The commit keeps windows and discovery windows apart and inside the frame
+(section 6).
+
+The window walk takes the enabled window table entries in index order,
+which is ascending start, and merges the open discovery windows into it by
+start. A discovery window is taken before a window with a larger start,
+and the serial-number window before the ranging window when it starts
+first. This walk order is the order of the window and discovery entries in
+the list.
+
+10.4 Window entries
+-------------------
+
+Each enabled window gives one list entry in each frame. The ONU o of a
+window is the ``onu`` field of its window table entry, and h is the
+overhead of o's profile. The entry is evaluated as given in the following
+table.
+
+.. table:: Window entry evaluation
+
+   ===============  =====================================================================
+   Item             Value
+   ===============  =====================================================================
+   Size, fixed      ``size - h`` of the window entry
+   Size, latency    ``min(hint, size - h)``, where hint is the latched hint of the
+   critical         window's allocation for frame n (section 7), 0 when there is none
+   Receive          ``start + h`` of the window entry
+   position
+   Start            Section 10.1 with the live ``eqd[o]``
+   Granted          The window is reserved in frame n, o is eligible in frame n
+                    (section 14.1) and the size is not 0
+   ===============  =====================================================================
+
+A fixed window, circuit emulation included, is granted the whole window
+less the overhead. The commit checks that this is at least the allocation's
+fixed or circuit-emulation size (section 6). A window that is not granted
+gives a placeholder entry, with ``placeholder`` set and all other fields
+evaluated as in the table, so that a fallback can grant it later
+(section 11.4). Placeholders are not streamed and are not bursts for the
+supervisor.
+
+10.5 Placing the ONU bursts
+---------------------------
+
+The solver delivers its grant records in walk order, grouped by ONU
+(section 8). A group is the records from one with ``onu_first`` set up to
+the next such record. The placer keeps a cursor c, the first free receive
+position, which starts at 0, and the next reserved item R, which starts at
+``R.start`` and ends before ``R.end = R.start + R.size``. When no reserved
+item is left, ``R.start`` is ``FRAME_WORDS``.
+
+A record of s words (s greater than 0) is placed as follows. If an open
+burst of its ONU precedes it, the header length d is 0. Otherwise the
+record opens a burst and d is ``h + m``, with m as in section 10.2. Let
+``r = c + d`` and ``a = R.start - r``.
+
+- Fit: if ``r + s <= R.start``, the record is written as one entry at
+  receive position r, and c becomes ``r + s``.
+- Cut: otherwise, if ``a >= min_grant``, the first a words are written as
+  one entry at r, which closes the burst. The rest is carried past R with
+  ``s = max(s - a, min_grant)``.
+- Move: otherwise nothing is written, the open burst is closed, and the
+  whole record is carried past R. When the record was to open the ONU's
+  first burst, its management slot is carried with it.
+
+Carrying a record past R writes R's entry, sets c to ``R.end`` and takes
+the next reserved item. The carried record is then placed again by the same
+rules in a new burst with its own overhead, so it can be cut or moved again
+at the next item. A record that is cut keeps its report flag on its last
+piece only, and its management flag on its first piece only. The pieces of
+one record share its allocation, and each piece has its own receive
+position and start.
+
+A record of 0 words is not placed. The solver sends one only to end a
+solve that has no grant, with ``last`` set. After the record with ``last``
+set has been placed, the remaining reserved and placeholder items are
+written in walk order and the list is complete.
+
+When no reserved item is left and ``r + s > FRAME_WORDS``, the record
+cannot be placed (section 10.9).
+
+10.6 Loss at a split point
+--------------------------
+
+A split point is a run of reserved items with no free word between them.
+The words lost at one split point are at most
+
+``h_max + mgmt_words + min_grant - 1``
+
+where ``h_max`` is the largest overhead of the port's profiles. A cut
+costs one overhead and the raise of the last piece, at most
+``h_max + min_grant - 1``. A move within a burst leaves fewer than
+``min_grant`` idle words and costs one overhead. A move of a burst before
+it opens leaves fewer than ``h + m + min_grant`` idle words and costs no
+extra overhead. The free capacity of sections 6.6 and 8 must reserve this
+loss for each split point, so that the groups placed by the rules above end
+inside the frame.
+
+10.7 List order and marks
+-------------------------
+
+Entries are written at indices 0, 1, 2 and onward, in the order in which
+the rules above produce them. Reserved items are written when the cursor is
+carried past them or at the end of the list. A window that is not reserved
+in the frame is written as soon as all items before it in walk order have
+been written, so it follows the entry of the reserved item before it, or
+opens the list. All other entries are therefore in ascending receive
+position, and the entries of one burst are consecutive.
+
+An entry's ``first_of_burst`` is set when it is a window, serial-number or
+ranging entry, or when it opens a burst. Its ``last_of_burst`` equals the
+``first_of_burst`` of the next entry in the list, and is set on the final
+entry. Window, placeholder and discovery entries thus have both marks set.
+
+10.8 Entry fields
+-----------------
+
+The fields of each kind of entry are given in the following table. The
+``frame_tag`` of each entry is ``n mod 16``, and ``fallback`` is 0 in the
+entries the placer writes.
+
+.. table:: List entry fields written by the placer
+
+   ================  ===================  =====================  ====================  ====================
+   Field             Dynamic              Window                 Serial-number         Ranging
+   ================  ===================  =====================  ====================  ====================
+   ``kind``          0                    1                      2                     3
+   ``alloc``         Record               Window entry           0                     0
+   ``onu``           Record               Window entry           0                     Ranging ONU
+   ``size``          Piece size           Section 10.4           ``serial_size``       ``ranging_size``
+   ``rx_position``   r                    ``start + h``          ``serial_start``      ``ranging_start``
+   ``start``         ``r + eqd_max -      ``rx_position +        ``serial_start +      ``ranging_start +
+                     eqd[o]``             eqd_max - eqd[o]``     eqd_max``             eqd_max``
+   ``profile``       ONU entry            ONU entry              0                     ONU entry
+   ``report``        Section 10.5         0                      0                     0
+   ``mgmt``          Section 10.2         0                      0                     0
+   ``placeholder``   0                    Not granted            0                     0
+   ``window``        0                    Window index           0                     0
+   ``period_log2``   0                    Window entry           0                     0
+   ``phase``         0                    Window entry           0                     0
+   ================  ===================  =====================  ====================  ====================
+
+10.9 Faults
+-----------
+
+The commit and the solver reserve the losses of section 10.6 and one entry
+for each window, split point, discovery grant and record (section 6), so
+the two faults below cannot occur in a valid configuration. Each is
+checked by an assertion in simulation and handled in the hardware as
+follows.
+
+- Truncation: a record cannot be placed before the end of the frame. It is
+  not written, and the later records of the solve are dropped as well. The
+  remaining reserved and placeholder items are still written.
+- Overflow: an entry would be written at index ``GRANTS_PER_LIST`` or
+  above. It is dropped, and so are the later entries of the solve.
+
+In both cases the list is still completed with the entries written, and
+the placer fault event of the port (section 5, event 15) is pulsed once
+per solve, in the cycle after its first fault.
+
+10.10 Abandon
+-------------
+
+When the grant output abandons a port's solve (section 11.3), the placer
+stops placing it at once, writes nothing more for it and does not complete
+its list. Records of the abandoned solve that are still offered are taken
+and dropped.
+
+11. Grant output
+================
+
+The grant output (``gdb_grant_output``) holds two list buffers per port of
+``GRANTS_PER_LIST`` entries each. The placer builds a port's next list in
+one buffer while the other keeps the port's last good list. At the port's
+deadline the grant output publishes the new list, or a fallback list made
+from the last good one, and streams it to the port's framer.
+
+11.1 List buffers
+-----------------
+
+A list is good when its build was complete at the deadline. The last good
+list of a port is the good list published most recently. The free buffer is
+the buffer that does not hold the last good list, and after reset, when
+there is no good list, it is buffer 0.
+
+A build of port p opens when the solver starts p's solve, and the placer
+then writes into p's free buffer. A solve start in the deadline cycle, or
+while the port is out of sync, opens no build. The build is closed by its
+completion, by the port's deadline or by an abandon. Entry writes and the
+completion of port p are taken only while p's build is open and are
+ignored otherwise, so a late build cannot reach the last good list.
+
+A build is complete when the placer reports its list complete, with its
+number of entries, no later than the deadline cycle. A completion in the
+deadline cycle counts.
+
+11.2 Publish and stream
+-----------------------
+
+At the deadline of frame k of port p, the grant output publishes the list
+that governs frame k+1, with superframe count ``n = c + 1`` where c is the
+count in the deadline cycle. When the build is complete, its buffer holds
+the new last good list, which is published as it was built. Otherwise the
+list is a fallback (section 11.3).
+
+A published list is streamed on ``o_grant_data[p]`` in index order, one
+entry per cycle under valid and ready. Placeholders are not streamed, and
+a fallback streams only the entries that section 11.4 grants.
+``o_grant_last[p]`` is high with the final streamed entry, and
+``o_grant_fallback[p]`` equals the ``fallback`` bit of the entry, which is
+set in all entries of a fallback list. A list with no entry to stream gives
+no transfer at all.
+
+While ``o_grant_valid[p]`` is high and ``i_grant_ready[p]`` is low, the
+data, last and fallback outputs hold their values. Each list entry takes
+one cycle of the stream, streamed or not, so with ready held high a list of
+e entries has been offered within ``e + 8`` cycles after the deadline. A
+cycle in which the burst supervisor reads the buffer being streamed
+(section 11.5) adds one cycle.
+
+11.3 Missed deadline
+--------------------
+
+When the build of port p is not complete at the deadline, the grant output
+pulses the port's abandon to the solver and the placer in the deadline
+cycle, closes the build and pulses the fallback published event of the
+port (section 5, event 14). The event is pulsed at every such deadline,
+whether or not a fallback list can be published. The solver and the placer
+drop the solve at once, and nothing of it is written back (section 8).
+
+The fallback list is the last good list, stripped to its window entries
+and evaluated again for frame n as given in section 11.4. The last good
+list itself is never changed, so a fallback can follow any number of
+missed deadlines in a row, each evaluated for its own frame. Without a
+last good list, which is the case until the first good list after reset,
+a missed deadline publishes nothing.
+
+The fallback keeps the windows, sizes, receive positions and profiles of
+the last good list even when a commit has changed the tables since, so the
+windows of one fallback list never overlap. A window that a commit has
+added since the last good list is not granted until the next good list.
+
+11.4 Fallback evaluation
+------------------------
+
+Each entry of the last good list is read in index order while the fallback
+streams. The entry is streamed when all of the following hold:
+
+- its ``kind`` is 1 (window),
+- ``n mod 2^period_log2 == phase`` with the entry's own fields,
+- its ONU is eligible in frame n (section 14.1), with the ONU entry and the
+  live state as they stand when the entry is read,
+- its ``size`` is not 0.
+
+The streamed word is the entry's grant with the changes listed in the
+following table. Every other field, the latency-critical size included,
+is that of the last good list.
+
+.. table:: Fields changed by the fallback
+
+   ===============  ===========================================================
+   Field            Value
+   ===============  ===========================================================
+   ``start``        ``rx_position + eqd_max - eqd[o]``, with the live
+                    ``eqd[o]`` and the active ``eqd_max`` when the entry is read
+   ``frame_tag``    ``n mod 16``
+   ``fallback``     1
+   ===============  ===========================================================
+
+11.5 Governing list
+-------------------
+
+A published list governs the frame that starts at the next frame start of
+the port. A frame for which nothing was published has no governing list,
+and neither has the frame in which the port acquires sync (section 15.4),
+so a list published before the port lost sync governs no frame.
+A list stays unchanged from its publication until the first build of the
+port that opens after the end of the frame it governs, so the burst
+supervisor can finish that frame after it ends (section 15.4).
+
+The burst supervisor reads the list of the current frame or of the
+previous frame by index, one entry per cycle, with the read data valid in
+the next cycle. An entry of a frame governed by a fallback list reads with
+``fallback`` set, and with ``placeholder`` set unless it was streamed. Its
+other fields read as stored in the last good list. A supervisor read of a
+buffer is served first. A placer write or a stream read of the same buffer
+in that cycle waits one cycle.
+
+11.6 Late streams
+-----------------
+
+A framer may hold ready low for any time. A stream that has not ended at
+the next frame start goes on to its end, and its list governs that frame
+as usual. When the next deadline publishes while the previous stream of
+the port is still running, the new list is streamed after the final entry
+of the old one.
+
+When a build opens on a buffer that is still being streamed, the stream
+stops without ``o_grant_last``, and at most eight entries fetched before
+the build opened are still delivered. A stream waiting to start on that
+buffer is dropped. This takes a framer that holds a list for more than a
+frame.
+
+11.7 Port without frame timing and reset
+----------------------------------------
+
+A port that is disabled or out of sync has no deadline and publishes
+nothing (section 4.4). A stream that has begun finishes. When the port
+leaves sync while its build is open, the build is closed and the abandon is
+pulsed in that cycle. The last good list is kept for a later fallback.
+
+After reset no port has a last good list, a build, a governing list or a
+stream, and all ``o_grant_valid`` outputs are low. The first list
+published after reset is the first good list, because a missed deadline
+before it publishes nothing.
+
+12. Traffic monitor
+===================
+
+An allocation whose active SLA entry has ``reporting`` low sends no
+reports. The traffic monitor (``gdb_traffic_monitor``) estimates its demand
+from the usage events of the port's burst receiver, which give the granted
+and the used words of every grant. The solver takes the estimate in place
+of the occupancy.
+
+12.1 Usage events
+-----------------
+
+A usage event is a burst-event word of kind ``USAGE``. ``alloc`` names the
+allocation, ``value_a`` is the granted payload g and ``value_b`` the used
+payload u, both in words. ``rx_tag`` and ``onu`` are not used by the
+monitor. The burst-event stream is split by kind as given in section 15.1,
+and usage events enter the port's usage FIFO.
+
+An event with g = 0 or u > g is malformed (section 16). It is taken like
+any other event, dropped without entering the FIFO, and counted as a
+burst-event error of the port in the cycle after it was taken.
+
+An event is applied when the allocation's copied ``enable`` bit is set and
+its copied ``reporting`` bit is clear. An event for a disabled or reporting
+allocation is dropped without being counted when it leaves the FIFO. The
+monitor keeps these two bits per allocation as one monitored bit, taken
+from the configuration copy that the register unit sends after every bank
+swap (section 7.12). Until its copy word arrives an allocation keeps its
+old bit. A copy word and an event of the same allocation that leaves the
+FIFO in the same cycle meet as in section 7.11: the event uses the bit as
+it was before the cycle.
+
+12.2 Estimate
+-------------
+
+Each allocation has a 24-bit unsigned estimate E in the port's estimate
+RAM, held in sixteenths of a word (20 integer bits, 4 fraction bits). The
+initialization sweep clears it, and a commit leaves it as it is. The grant
+was fully used when u = g. The monitor forms a target X and a shift k as
+given in the following table.
+
+.. table:: Estimate update
+
+   ================  =================  =====  ==========================================
+   Grant             Target X           k      Effect
+   ================  =================  =====  ==========================================
+   Fully used        32 * g             1      Raised halfway to twice the grant
+   Not fully used    16 * u             2      Moved a quarter of the way to the use
+   ================  =================  =====  ==========================================
+
+With the step ``S = |X - E| >> k``, the new estimate is
+
+- ``E + S`` when X > E,
+- ``E`` when X = E, or when X < E and the grant was fully used,
+- ``E - S`` when X < E and the grant was not fully used.
+
+So a fully used grant never lowers the estimate, and the magnitude of every
+step is truncated. X is at most 2,097,120 and E never exceeds the larger of
+its old value and X, so no sum overflows 24 bits. The demand that the
+solver takes is ``floor(E / 16)``.
+
+As an example, an estimate of 0 fed by a fully used probe grant of 8 words
+becomes 128 (8 words). A second fully used grant of 8 words gives
+``128 + ((256 - 128) >> 1) = 192`` (12 words). A following grant of 12 words
+of which 2 are used gives ``192 - ((192 - 32) >> 2) = 152`` (9 words).
+
+12.3 Event FIFO and RAM access
+------------------------------
+
+Each port has a usage FIFO of ``USAGE_FIFO_DEPTH`` (32) events. Its ready
+is high while the FIFO had room in the previous cycle, and low during the
+initialization sweep. When the event at the head of the burst-event stream
+is a usage event and the FIFO is full, the stream's ready is low
+(section 15.1). The monitor applies the events of a port in the order of
+acceptance, at most one per cycle, with one read and one write of the
+estimate RAM per event. An event taken in cycle t leaves the FIFO in cycle
+t + 1 at the earliest, and its estimate is written at the end of cycle
+t + 3. Events of one allocation that follow each other closely are applied
+in order without a gap, because the estimate being written is passed on to
+the next event.
+
+The events of port p are held while the solver's ``gather_busy`` of p is
+high, from p's cutoff cycle until p's Gather phase has read every estimate
+or p's solve is abandoned. The events that were in the FIFO before the
+cutoff cycle are still applied during the hold, and events taken in the
+cutoff cycle or later wait for its end. ``o_settled[p]`` is high from the
+cycle in which the last of the earlier events has been written until the
+hold ends. It rises within ``USAGE_FIFO_DEPTH + 3`` cycles (35) of the
+cutoff, and the solver must not read p's estimates before it. So the
+solver reads the estimates as they stood after every event taken before the
+cutoff cycle, and the reference model needs no cycle timing to know them.
+At the default sizes the window scan of the solve (section 8.3.1) takes 64
+cycles before the walk starts, which covers the 35 cycles.
+
+Access to a port's estimate RAM has the priority solver, then monitor, then
+host. Because the monitor is held while its port's Gather phase runs, the
+solver and the monitor never contend for one RAM. A solver lookup names the
+port and the allocation, and the estimate E (all 24 bits) is on
+``o_lookup_estimate`` in the next cycle. A host read waits for a cycle in
+which the port's RAM has no other read, and is answered in the next cycle
+(section 12.6).
+
+12.4 Activation
+---------------
+
+An allocation that the solver unlinks because its estimate is 0 sends no
+reports and would never be walked again. It is polled (section 7) and
+receives a probe grant of ``port_cfg_t.probe_words``, whose usage event
+raises the estimate. After every applied event whose new estimate has
+``floor(E / 16) > 0``, the monitor marks the allocation for an activation
+into the port's ingress FIFO, the FIFO that also holds the reports and is
+frozen from the cutoff until the solve's write-back ends (section 7). An
+activation links an unlinked, enabled, non-reporting allocation at the tail
+of its ONU without a poll mark, and does nothing to a linked one.
+
+Each port has one mark per allocation. A mark set while the allocation is
+already marked merges with it, so the estimate pipeline never waits for the
+ingress. The monitor offers one activation at a time on its activation
+stream. When the offer is free or taken, it takes the next one from a port
+whose ingress is not frozen (the solver's ``busy`` is low), in turn from
+the port after the last one offered, and within that port the marked
+allocation with the lowest index. The offer is made at the earliest in the
+cycle after the mark is set, two cycles after the estimate is written, and
+it is held until the ingress takes it, even if the port is frozen in the
+meantime. When a report and an activation of one port reach the ingress
+FIFO in the same cycle, the report is written first (section 7.11).
+
+The marks of a frozen port wait. They compete from the first cycle in which
+the port's ``busy`` is low, so the allocations marked during a freeze are
+offered lowest index first after it, and the ingress applies them after
+every word it held (section 7.5).
+
+12.5 What the solver reads
+--------------------------
+
+For a non-reporting allocation the Gather phase takes ``floor(E / 16)`` as
+the demand. The staleness limit, the frame tags and the in-flight grant of
+section 7 do not apply to it. A polled non-reporting allocation whose
+demand is 0 receives a probe grant of ``port_cfg_t.probe_words`` words.
+
+12.6 Host view
+--------------
+
+The host reads the estimate window of a port (section 5.2), two words per
+allocation, with the fields of the following table.
+
+.. table:: Estimate window entry
+
+   ======  ======  ======================================
+   Word    Bits    Field
+   ======  ======  ======================================
+   0       23:0    Estimate E in sixteenths of a word
+   1       19:0    Demand ``floor(E / 16)``
+   ======  ======  ======================================
+
+Requests that meet on an estimate are resolved as given in the following
+table.
+
+.. table:: Monitor collisions
+
+   ===================================================  ================================================================
+   Requests                                             Outcome
+   ===================================================  ================================================================
+   Solver lookup and an event of the same port          The lookup reads, and the event leaves the FIFO a cycle later
+   Host read and any other read of the port's RAM       The host read waits for a cycle without another read
+   Host read and the write of the same estimate         The read returns the old value when both fall in one cycle
+   Two events of one allocation back to back            Applied in order, the second sees the first's estimate
+   Event taken in the cutoff cycle                      Applied after the hold (section 12.3)
+   Copy word and an event of one allocation             The event uses the bit as it was before the cycle
+   ===================================================  ================================================================
+
+12.7 Unit ports
+---------------
+
+The ports of ``gdb_traffic_monitor`` are given in the following table. P is
+``NUM_PORTS``.
+
+.. table:: Traffic monitor ports
+
+   ===========================  =====  ==================  =================================================
+   Port                         Dir    Width               Meaning
+   ===========================  =====  ==================  =================================================
+   ``i_enable``                 in     1                   Unit enable (section 14.3)
+   ``i_sleep``                  in     1                   Sleep of the estimate group (section 14.4)
+   ``o_active``                 out    1                   The unit needs its enable in this cycle
+   ``i_frame_status``           in     [P-1:0]             ``frame_status_t`` of each port
+   ``i_busy``                   in     [P-1:0]             Solver ``busy``, the ingress freeze
+   ``i_gather_busy``            in     [P-1:0]             Solver ``gather_busy``, the event hold
+   ``o_settled``                out    [P-1:0]             Events taken before the cutoff are written
+   ``i_usage_valid``            in     [P-1:0]             Usage event from the burst-event router
+   ``o_usage_ready``            out    [P-1:0]             Usage FIFO had room in the previous cycle
+   ``i_usage_event``            in     [P-1:0][63:0]       ``burst_event_t`` of kind ``USAGE``
+   ``o_usage_error``            out    [P-1:0]             Malformed usage event, one pulse each
+   ``i_sla_copy_valid``         in     1                   Configuration copy word (section 7.12)
+   ``i_sla_copy_port``          in     2                   Its port
+   ``i_sla_copy_alloc``         in     9                   Its allocation
+   ``i_sla_copy_enable``        in     1                   ``enable``
+   ``i_sla_copy_reporting``     in     1                   ``reporting``
+   ``i_lookup_valid``           in     1                   Solver estimate lookup
+   ``i_lookup_port``            in     2                   Its port
+   ``i_lookup_alloc``           in     9                   Its allocation
+   ``o_lookup_estimate``        out    24                  Estimate E, the cycle after the lookup
+   ``o_activate_valid``         out    1                   Activation offer
+   ``i_activate_ready``         in     1                   Activation taken by the ingress
+   ``o_activate_port``          out    2                   Its port
+   ``o_activate_alloc``         out    9                   Its allocation
+   ``i_host_read_valid``        in     1                   Estimate window read, held until answered
+   ``i_host_read_port``         in     2                   Its port
+   ``i_host_read_alloc``        in     9                   Its allocation
+   ``o_host_read_done``         out    1                   Answer pulse
+   ``o_host_read_data``         out    64                  Window entry, word 1 in bits 63:32
+   ===========================  =====  ==================  =================================================
+
+12.8 Reset
+----------
+
+Reset empties the usage FIFOs, clears every monitored bit and activation
+mark, withdraws the activation offer and ends every hold. The
+initialization sweep then writes 0 into every estimate. Until it ends the
+usage readies are low and host reads wait.
+
+13. Discovery and ranging
+=========================
+
+The discovery unit (``gdb_discovery``) opens two quiet windows on a port in
+its discovery frames. In the serial-number window every ONU that is not yet
+registered may answer. In the ranging window one ONU named by the host sends
+a burst from which the burst receiver measures its equalization delay. The
+unit writes the result into the ONU's live state (section 5) and marks the
+ONU ranged.
+
+13.1 Discovery frames
+---------------------
+
+Each port has an 8-bit discovery counter c, cleared by reset. Let D be
+``port_cfg_t.discovery_period``. At every cutoff of the port, the frame
+being scheduled is a discovery frame when D is not 0 and c = 0. The counter
+is then updated to ``c + 1`` when ``c + 1 < D``, and to 0 otherwise. With
+D = 0 no frame is a discovery frame and c is held at 0.
+
+So with D = 1 every frame is a discovery frame, and with D = 8 every eighth
+scheduled frame is one. The first cutoff after reset with D not 0
+schedules a discovery frame. The counter advances at every cutoff, including one
+whose list is later replaced by a fallback list. A port without cutoffs
+(section 4.4) does not advance it.
+
+13.2 Serial-number window
+-------------------------
+
+In every discovery frame the serial-number window is open. It occupies the
+receive positions ``serial_start`` to ``serial_start + serial_size - 1``,
+which the commit places (section 6). It is issued as one broadcast grant
+with the following fields.
+
+.. table:: Serial-number grant
+
+   ==================  =======================================
+   Field               Value
+   ==================  =======================================
+   ``kind``            2 (serial-number)
+   ``alloc``, ``onu``  0
+   ``start``           ``serial_start + eqd_max``
+   ``size``            ``serial_size``
+   ``profile``         0
+   Flags               ``first_of_burst`` and ``last_of_burst``
+                       set, others clear
+   ==================  =======================================
+
+The start follows the receive offset rule of section 10 with an
+equalization delay of 0, which every unregistered ONU uses.
+
+13.3 Ranging commands
+---------------------
+
+The host queues a ranging command by writing an ONU index to the port's
+ranging command register (section 5). Each port has a queue of
+``RANGING_QUEUE_DEPTH`` (8) commands. A write to a full queue is refused
+with PSLVERR and queues nothing. A command for an ONU that is already
+queued or being ranged is queued again, and that ONU is ranged twice.
+
+At the cutoff that schedules a discovery frame, the command at the head of
+the queue is taken when no ranging of the port is in progress. A command
+written in the cutoff cycle itself is not yet seen by that cutoff. The
+frame then also carries the ranging window of that ONU. A frame that is not a
+discovery frame never carries one, and a discovery frame with no command
+taken carries only the serial-number window. The ranging grant has the
+following fields.
+
+.. table:: Ranging grant
+
+   ==================  =======================================
+   Field               Value
+   ==================  =======================================
+   ``kind``            3 (ranging)
+   ``alloc``           0
+   ``onu``             The ONU of the command
+   ``start``           ``ranging_start + eqd_max``
+   ``size``            ``ranging_size``
+   ``profile``         The ONU's profile
+   Flags               ``first_of_burst`` and ``last_of_burst``
+                       set, others clear
+   ==================  =======================================
+
+If the list is published complete at the deadline, the command leaves the
+queue and the ranging of that ONU is in progress from the next cycle. If a
+fallback list is published instead, which never carries discovery grants,
+or nothing is published, the command stays at the head and is taken again
+at the next discovery frame.
+
+13.4 Ranging result
+-------------------
+
+The burst receiver sends a burst event of kind ``RANGING`` with the ONU in
+``onu`` and the measured equalization delay in ``value_b``. Ranging events
+are matched in the cycle in which they are accepted from the stream, and
+the stream never holds them back (section 15.1). The first event for ONU o
+while its ranging is in progress and before its result has been received
+is the result. Any other ranging event, for an ONU that is not being ranged
+or after the result was received, is dropped and counted in the port's
+burst-event error counter (section 16).
+
+The result is held until the port's live state accepts writes, which it
+does not while the port's solve runs (section 5.5). It is applied in the
+first cycle in which writes are accepted. The ranging stays in progress
+until it has an outcome, so a received result that waits for the end of a
+solve still keeps the next discovery frame from taking a command.
+
+Let T be ``port_cfg_t.ranging_timeout``, with 0 taken as 1. The outcome of
+a ranging in progress for ONU o is given in the following table.
+
+.. table:: Ranging outcome
+
+   ============================================  ==================================================
+   Event                                         Outcome
+   ============================================  ==================================================
+   Result applied with ``value_b`` at most the   ``eqd`` of o set to ``value_b``, ``ranged`` set,
+   port's ``EQD_LIMIT`` (section 5.5)            ranging done interrupt
+   Result applied with ``value_b`` above         Out of range. Live state unchanged, ranging
+   ``EQD_LIMIT``                                 failed interrupt
+   No result for o received before the           Time-out. Live state unchanged, ranging failed
+   (T + 1)-th frame start after publication      interrupt
+   ============================================  ==================================================
+
+The limit is the one in force in the cycle the result is applied. The
+first frame start after publication is the start of the discovery frame
+itself, so with T = 1 the result must arrive during the discovery frame. A
+result accepted in the cycle of the (T + 1)-th frame start still counts.
+Every outcome ends the ranging. In the cycle after the outcome the ranging
+done or ranging failed event of the port (section 5.7, events 6 and 7) is
+pulsed, and the port's ranging result register holds the fields of the
+following table.
+
+.. table:: Ranging result register
+
+   ==========  ==================  ==================================================
+   Bits        Field               Value
+   ==========  ==================  ==================================================
+   16:0        Delay               ``value_b``, or 131,071 when ``value_b`` does not
+                                   fit in 17 bits. 0 after a time-out
+   23:17       ONU                 o
+   25:24       Outcome             1 done, 2 out of range, 3 time-out
+   ==========  ==================  ==================================================
+
+A failed ranging leaves a ranged ONU with its old delay, so a ranged ONU
+keeps its service while it is ranged again. Because live-state writes are
+held during a solve, a new delay first applies to the solve that starts
+after the write.
+
+13.5 ONUs that are not ranged
+-----------------------------
+
+An ONU whose live ``ranged`` flag is clear is not eligible
+(section 14.1). It receives no dynamic grant and no poll grant, its poll
+marks stay set, and each of its windows is a placeholder in the list. The
+only grants it may use are the serial-number window and its own ranging
+window.
+
+13.6 Placement
+--------------
+
+The commit places both discovery windows in gaps of the window list, so a
+discovery window never overlaps a fixed or latency-critical window
+(section 6). The placer issues them in discovery frames (section 10), and
+they are free space in every other frame.
+
+13.7 Reset and unit interfaces
+------------------------------
+
+Reset empties the command queues, clears the discovery counters, ends
+every ranging in progress without an outcome and clears the result
+registers. The discovery unit has no RAM and no unit enable (section 14.3).
+
+The unit meets the other units through the signals of the following
+table. All of them are per port.
+
+.. table:: Discovery interfaces
+
+   ======================  ===================  ==================================================================
+   Interface               Peer                 Protocol
+   ======================  ===================  ==================================================================
+   Ranging command         Register unit        Valid with the ONU, and a ready that is high while the queue has
+                                                room. A write that finds ready low is refused (section 5.1)
+   Window flags            Solver, placer       Serial-number and ranging open flags and the ranging ONU, set in
+                                                the cycle after each cutoff and held until the next one
+   Publication             Grant output         The deadline strobe of the frame timer and the fallback published
+                                                pulse of the same cycle
+   Ranging events          Burst supervisor     Valid and ready, ready always high. The supervisor routes the
+                                                ``RANGING`` words of the stream (section 15.1)
+   Write-back              Register unit        Valid and ready with ONU, delay and ``ranged`` set. Ready is low
+                                                while the port's solve runs
+   Result and events       Register unit        Result register word, and one-cycle ranging done and ranging
+                                                failed pulses
+   Ranging errors          Burst supervisor     One-cycle pulse for every dropped ranging event, counted with the
+                                                port's other burst-event errors (section 15.5)
+   ======================  ===================  ==================================================================
+
+14. Power
+=========
+
+The power coordinator (``gdb_power``) has two jobs. It holds the rules by
+which sleeping ONUs are granted, and it keeps the scheduler's own units and
+RAMs idle when they have no work, counting the cycles in which each is
+enabled.
+
+14.1 ONU power states and eligibility
+-------------------------------------
+
+The host sets the power state of every ONU in its live state (section 5).
+The states are listed in the following table.
+
+.. table:: ONU power states
+
+   ======  ================  =============================================
+   Value   State             Granted
+   ======  ================  =============================================
+   0       ``POWER_ACTIVE``  In every frame
+   1       ``POWER_DOZE``    In its wake windows, and while awake
+   2       ``POWER_SLEEP``   In its wake windows, and while awake
+   3       ``POWER_OFF``     Never
+   ======  ================  =============================================
+
+ONU o is eligible in frame n, where n is the superframe count of the frame
+being scheduled (section 4.3), when all of the following hold:
+
+- its active ONU entry is enabled,
+- its live ``ranged`` flag is set,
+- its power state is not ``POWER_OFF``,
+- its power state is ``POWER_ACTIVE``, or its ``awake`` flag is set, or
+  ``(n mod 2^wake_log2) == wake_phase`` with ``wake_log2`` and
+  ``wake_phase`` from its active ONU entry.
+
+Frame n is a wake window of o when the last condition holds through the
+phase match. A phase of ``2^wake_log2`` or more never matches. The solver,
+the placer and the fallback of the grant output apply this rule to the ONU
+entry and live state that they read from the register unit, so the rule
+adds no read latency. The live state they read is the one that stands when
+the walk reaches the ONU, and it cannot change for the rest of the solve
+(section 14.2). An ineligible ONU receives no grant, and its windows are
+placeholders.
+
+Eligibility does not depend on discovery. An ONU that wakes with a full
+buffer in a frame in which a quiet window opens is granted from the free
+capacity left after the open discovery windows, like any other ONU, and
+its burst is split around the windows where needed (section 10).
+
+14.2 Waking
+-----------
+
+A doze or sleep ONU is woken by setting its ``awake`` flag, in one of two
+ways:
+
+- a report is written for a reporting allocation whose active SLA entry
+  names o, with an occupancy above ``port_cfg_t.wake_threshold``
+  (strictly greater),
+- the host writes the ONU's wake request (section 5).
+
+Either sets ``awake`` only while the power state is ``POWER_DOZE`` or
+``POWER_SLEEP``, and does nothing otherwise. The ingress reports every
+written report of a reporting allocation with its ONU and occupancy
+(section 7.3), and the power coordinator sends the wake to the live state
+in the same cycle, so the flag is set at the end of the cycle in which the
+report is written. A report accepted before the port's cutoff is written
+before the walk starts (section 7.5), so its ONU is eligible in the frame
+scheduled at that cutoff. A host wake request issued while the port's solve
+runs waits for the end of the solve.
+
+The ``awake`` flag of o is cleared in two cases:
+
+- by a completed solve of its port whose scheduled frame is a wake window
+  of o, because the ONU is eligible in that frame anyway and can report
+  again from it,
+- by any host write of o's power state.
+
+The clear of a completed solve takes effect at its list completion, the
+cycle in which the placer reports the list complete. It applies to every
+ONU of the port that is awake in that cycle, including one woken by a
+report in that cycle or earlier. An abandoned solve, or one dropped when the
+port leaves sync, does not clear any flag.
+
+The clears are made by a wake sweep and a drain. At every cutoff the power
+coordinator reads the active ONU entry and the live state of each ONU of
+the port, one ONU per cycle in ascending order, and marks the ONUs whose
+frame n is a wake window and that are awake when read or are woken later
+in the solve. Sweeps of several ports run one at a time, lowest port
+first. After the list completion and the end of the port's sweep, the
+marked ONUs are cleared one per cycle in ascending order. A wake that
+arrives after the list completion is later than the clear, so its ONU is
+removed from the marked ones and stays awake. From the cycle after the list
+completion until the cycle in which the last clear is written, the power
+coordinator holds the port's live state (``o_live_hold``): host writes of
+the port's live state get wait states and ranging write-backs wait, as
+during a solve (section 5.5). The hold lasts one cycle when the sweep has
+ended and no marked ONU is left. When the register unit takes every sweep
+read in its cycle, a sweep takes ``ONUS_PER_PORT + 2`` cycles and the hold
+never lasts more than ``NUM_PORTS * (ONUS_PER_PORT + 2) + ONUS_PER_PORT + 2``
+cycles (650).
+
+The power coordinator's own awake writes are never held. A wake can only
+come from a report accepted before the cutoff while the port's solve runs,
+because the ingress is frozen from the cutoff, and the solve must see it.
+The clears come only after the list completion. Requests that meet on one
+ONU's ``awake`` flag are resolved as given in the following table.
+
+.. table:: Awake collisions
+
+   ============================================  ==========================================================
+   Requests in one cycle                         Outcome
+   ============================================  ==========================================================
+   Report wake and list completion               The wake is applied, then cleared by the completion
+   Report wake and a clear of another ONU        The wake is written, and the clear waits a cycle
+   Report wake and the clear of the same ONU     The wake is written, and the clear is dropped
+   Host write and report wake                    The host write is applied first (section 5.5)
+   Host write and a clear                        Cannot meet, because the host write is held
+   Cutoff and a pending clear of the port        Cannot meet, because cutoffs of a port are a frame apart
+   ============================================  ==========================================================
+
+14.3 Unit enables
+-----------------
+
+Every unit other than the register unit, the frame timers, the discovery
+unit and the power coordinator has one enable. Its flops change only while
+the enable is high, and its RAMs are accessed only then. Each such unit
+drives an active output, which it raises in every cycle in which one of its
+flops must change or one of its RAMs must be accessed, including the cycle
+in which it takes a transfer or a strobe. The output may depend on the
+unit's inputs in the same cycle, never on its enable. The enable is high in
+the same cycle as the active output of its unit, or of the unit it follows,
+and in every cycle of reset and of the initialization sweep (section 17.2).
+When the active output falls, the enable falls in the same cycle. The
+conditions are given in the following table.
+
+.. table:: Unit enables
+
+   ===================  ======================================================================
+   Unit                 Enabled while
+   ===================  ======================================================================
+   Solver               A solve is queued or running, from its cutoff cycle to the end of
+                        its write-back or its abandonment
+   Credit engine        The credit engine or the solver is active (section 9.8)
+   Timeline placer      The solver is enabled, or the placer is active
+   Report ingress       A report, activation or hint is taken or checked, the placer reads a
+                        hint, a frame strobe, bank swap or copy word arrives, a FIFO word not
+                        held by the freeze waits, a write, link, walk, write-back or rotation
+                        is in progress, the poll sweep runs, or a host read waits
+                        (section 7.15)
+   Traffic monitor      A usage event is taken, a usage FIFO that is not held holds an event,
+                        an event is being applied, an activation waits, a solver lookup or
+                        a copy word arrives, or a host read waits
+   Grant output         A list is being published, streamed or re-evaluated for a fallback
+   Burst supervisor     Its event FIFO holds an event, or a frame close, list walk, counter
+                        update or host read is in progress (section 15)
+   ===================  ======================================================================
+
+The report ingress takes no enable input (section 7.15). Its enable is
+counted by its activity counter. The occupancy group is woken by the
+ingress RAM activity output instead, which is high only in the active
+cycles in which the ingress accesses one of its RAMs.
+
+14.4 RAM sleep
+--------------
+
+The RAMs form groups, each of which sleeps while none of its units is
+enabled and no access to it is waiting. A group's sleep input is low in
+every cycle in which one of its units is enabled, in the same cycle, so a
+group is awake in every cycle in which its units access it. The occupancy
+group is the exception for the report ingress, which wakes it only in the
+cycles in which it accesses one of the group's RAMs. The RAM wrapper
+asserts that no RAM is accessed while asleep. The ASAP7 macros need no
+wake-up time. Every group is awake during reset and the initialization
+sweep. The groups are listed in the following table.
+
+.. table:: RAM groups
+
+   ==================  =================================  =============================================
+   Group               RAMs                               Awake while
+   ==================  =================================  =============================================
+   Occupancy           Occupancy, ONU copy, hint RAM,     Report ingress RAM access (section 7.15),
+                       active list links                  or solver enabled
+   Credit              Credit RAMs                        Credit engine enabled
+   Estimate            Estimate RAMs                      Traffic monitor or solver enabled
+   Work                Solver work RAM                    Solver enabled
+   Active tables       Active SLA, ONU, profile, window   Solver, credit engine, placer or grant output
+                       banks                              enabled, a commit or copy runs, a wake sweep
+                                                          (section 14.2) runs, or a solver window scan
+                                                          (section 5.8) runs
+   Shadow tables       Shadow banks                       A host access to a shadow table waits or
+                                                          runs, or a commit or copy runs
+   Lists               Grant list buffers                 Placer, grant output or burst supervisor
+                                                          enabled
+   Supervisor          Per-ONU burst counters             Burst supervisor enabled
+   ==================  =================================  =============================================
+
+The occupancy, credit, estimate and work groups are the state RAMs.
+
+14.5 Activity counters
+----------------------
+
+The power coordinator keeps 32-bit activity counters that the host reads
+and clears together (section 5). Each counts the cycles in which its
+condition held since the last clear and stops at its maximum value. Reset
+clears them. The counters are listed in the following table, in the order
+of the activity window.
+
+.. table:: Activity counters
+
+   =====  =======================  ===================================================================
+   Word   Counter                  Counts cycles in which
+   =====  =======================  ===================================================================
+   0      Cycles                   Always
+   1      Solver                   The solver is enabled
+   2      Credit engine            The credit engine is enabled
+   3      Report ingress           The report ingress is enabled
+   4      Traffic monitor          The traffic monitor is enabled
+   5      Timeline placer          The placer is enabled
+   6      Grant output             The grant output is enabled
+   7      Burst supervisor         The burst supervisor is enabled
+   8      State RAMs               At least one state RAM group is awake
+   9      Solve activity           The solver or the credit engine is enabled, or a state RAM group
+                                   is awake
+   10     Occupancy group          The occupancy group is awake
+   11     Credit group             The credit group is awake
+   12     Estimate group           The estimate group is awake
+   13     Work group               The work group is awake
+   14     Active tables group      The active tables group is awake
+   15     Shadow tables group      The shadow tables group is awake
+   16     Lists group              The lists group is awake
+   17     Supervisor group         The supervisor group is awake
+   =====  =======================  ===================================================================
+
+A read of the activity window is answered in the cycle after the request,
+with the value the counter held in the request cycle, which counts the
+cycles before it. The clear pulse of ``ACTIVITY_CLEAR`` sets every counter
+to 0 at the end of its cycle, so the clear cycle itself is not counted. A
+read in the clear cycle returns the value before the clear.
+
+The activity figure of the requirements is the solve activity counter
+divided by the cycles counter over the measured frames.
+
+14.6 Unit ports
+---------------
+
+The ports of ``gdb_power`` are given in the following table. P is
+``NUM_PORTS`` and O is ``ONUS_PER_PORT``.
+
+.. table:: Power coordinator ports
+
+   ===========================  =====  ==================  =================================================
+   Port                         Dir    Width               Meaning
+   ===========================  =====  ==================  =================================================
+   ``i_frame_status``           in     [P-1:0]             ``frame_status_t`` of each port (section 4.5)
+   ``i_port_cfg``               in     [P-1:0]             Active ``port_cfg_t`` of each port
+   ``i_written_valid``          in     [P-1:0]             Report written (section 7.3)
+   ``i_written_onu``            in     [P-1:0][6:0]        Its ONU
+   ``i_written_occupancy``      in     [P-1:0][23:0]       Its occupancy
+   ``i_list_complete``          in     [P-1:0]             Placer list completion pulse
+   ``i_abandon``                in     [P-1:0]             Grant output abandon pulse
+   ``o_wake_write_valid``       out    [P-1:0]             Awake write to the live state, never held
+   ``i_wake_write_ready``       in     [P-1:0]             Taken, must be high whenever valid is
+   ``o_wake_write_onu``         out    [P-1:0][6:0]        ONU of the write
+   ``o_wake_write_awake``       out    [P-1:0]             1 wake (doze and sleep only), 0 clear
+   ``o_live_hold``              out    [P-1:0]             Hold host and ranging writes of the live state
+   ``o_onu_read_valid``         out    1                   Wake sweep read, held until taken
+   ``i_onu_read_ready``         in     1                   Read taken
+   ``o_onu_read_port``          out    2                   Its port
+   ``o_onu_read_onu``           out    7                   Its ONU
+   ``i_onu_read_entry``         in     ``onu_entry_t``     Active ONU entry, the cycle after the read
+   ``i_onu_read_live``          in     ``onu_live_t``      Live state, the cycle after the read
+   ``i_<unit>_active``          in     1 each              Solver, credit, ingress, monitor, placer,
+                                                           grant, supervisor (section 14.3)
+   ``i_ingress_ram_active``     in     1                   An ingress RAM access in this cycle (section 7.15)
+   ``i_commit_active``          in     1                   A commit walk, swap or copy runs
+   ``i_shadow_access``          in     1                   A host access to a shadow table waits or runs
+   ``i_window_scan``            in     1                   A solver window scan of some port runs
+   ``o_<unit>_enable``          out    1 each              Unit enables, same seven units
+   ``o_sleep_<group>``          out    1 each              Sleep of the eight groups of section 14.4
+   ``i_activity_clear``         in     1                   ``ACTIVITY_CLEAR`` pulse
+   ``i_host_read_valid``        in     1                   Activity window read, held until answered
+   ``i_host_read_index``        in     5                   Counter word
+   ``o_host_read_done``         out    1                   Answer pulse
+   ``o_host_read_data``         out    32                  Counter value
+   ===========================  =====  ==================  =================================================
+
+14.7 Reset
+----------
+
+Reset clears the activity counters and every solve, sweep and drain in
+progress. No awake clear of a solve that was running is made afterwards.
+Every enable is high and every RAM group is awake in every cycle of reset
+and of the initialization sweep, because the register unit's sweep writes
+table entry 0 in every reset cycle (section 17.2). This holds also for a
+reset that comes after the sweep has ended.
+
+15. Burst supervisor
+====================
+
+During frame n of a port the burst supervisor (``gdb_burst_supervisor``)
+compares what the burst receiver sees with the list that governs frame n,
+the list published at the deadline of frame n-1, complete or fallback. It
+detects lost bursts, late bursts and rogue energy, and counts them per ONU
+and per port.
+
+15.1 Burst-event stream
+-----------------------
+
+Each port's burst-event stream carries the events of three units, and the
+supervisor routes every accepted word by its kind as given in the
+following table.
+
+.. table:: Burst-event routing
+
+   ====================================  ========================================  ======
+   Kind                                  Destination                               Depth
+   ====================================  ========================================  ======
+   ``START``, ``END``, ``LOSS``,         Supervisor FIFO                           16
+   ``IDLE_ENERGY``
+   ``USAGE``                             Usage FIFO of the traffic monitor (12.3)  32
+   ``RANGING``                           Discovery unit, matched at once (13.4)    none
+   Other                                 None, malformed (16)                      none
+   ====================================  ========================================  ======
+
+``o_burst_event_ready[p]`` is low while the FIFO that the offered word
+would enter is full, and high otherwise, including for a ``RANGING`` word
+and a malformed word. Ready is computed from the FIFO levels of the
+previous cycle and the kind of the word offered, so a full usage FIFO also
+holds back the supervisor events behind it. The order of events within one
+kind is kept. Ready is low while ``i_rst_n`` is low and during the
+initialization sweep (section 17).
+
+15.2 Expected bursts
+--------------------
+
+The bursts of the governing list are its non-placeholder entries of kind
+dynamic or window, grouped from a ``first_of_burst`` entry to the next
+``last_of_burst`` entry, in list order, which is ascending receive position
+(section 10). Serial-number and ranging entries are not bursts of the
+check. Burst i has the ONU ``o_i`` of its entries and the expected start
+
+``E_i = rx_position - w - preamble - delimiter``
+
+where ``rx_position`` is that of its first entry, ``preamble`` and
+``delimiter`` come from the profile of that entry, and w is
+``port_cfg_t.mgmt_words`` when the entry has its ``mgmt`` flag set and 0
+otherwise. E_i is the receive position of the burst's first word, which
+``START`` reports, because the guard is idle time. Let T be
+``port_cfg_t.burst_tolerance`` and m the number of bursts. The profiles,
+``mgmt_words`` and T are the active settings in the cycle the entry is
+read.
+
+15.3 Matching
+-------------
+
+The supervisor takes the port's events in order and keeps a cursor i on
+the next burst that is not yet matched, starting at 0. An event whose
+``value_a`` lies inside an open serial-number or ranging window of the
+frame is dropped without being counted, because any ONU may answer there.
+A window is open in the frame when its grant was in the complete list that
+governs the frame, and it covers ``start`` to ``start + size - 1`` of the
+settings at that list's deadline. A fallback list opens no window. The
+other events are handled as follows.
+
+``START`` at position s from ONU u. First, while ``i < m``,
+``E_i + T < s`` and burst i cannot be this start, burst i is lost and i
+advances. Burst i can be this start when ``o_i = u`` and either i is the
+last burst or ``s < E_(i+1) - T``. Then:
+
+- if ``i < m``, ``o_i = u`` and ``|s - E_i| <= T``, burst i is on time and
+  i advances,
+- if ``i < m``, ``o_i = u`` and ``s > E_i + T``, burst i is late and i
+  advances,
+- otherwise the start is rogue. This includes a start more than T words
+  early, which leaves burst i expected.
+
+``LOSS`` at position s from ONU u. The same skip is made first. If then
+``i < m``, ``o_i = u`` and ``|s - E_i| <= T``, burst i is lost and i
+advances. Otherwise the event matches nothing and is counted as a
+burst-event error (section 16).
+
+Every ``START`` that is not dropped opens a burst of its ONU, replacing
+any burst still open. ``END`` from ONU u closes the open burst of u. An end
+from another ONU, or with no burst open, is rogue. The position of an end
+is not checked. The open burst is kept from frame to frame and forgotten
+when the port leaves sync.
+
+``IDLE_ENERGY`` is rogue for the port. It names no ONU.
+
+Every burst is counted once, as on time, late or lost.
+
+15.4 Frame close
+----------------
+
+Each event carries the tag of the frame in which it was received. The
+supervisor checks frame n with the events tagged ``n mod 16``. Frame n is
+closed at the first of the following:
+
+- an event tagged ``(n + 1) mod 16`` is taken,
+- the cutoff of frame n+1, after which the placer may reuse frame n's list
+  buffer.
+
+At the close, every burst from the cursor to the end is lost. The event
+that closed the frame is then handled in frame n+1. An event tagged
+neither the port's current frame nor the frame before it, or tagged a
+frame that has closed, is stale. It is dropped and counted as a
+burst-event error. The current frame is the one whose frame start the
+port's timer gave last (section 4), so an event tagged for a frame that
+has not started yet is stale as well.
+
+A close at the cutoff reads entry j of frame n's list no later than j + 1
+cycles after the cutoff, so it stays ahead of a placer that reuses the
+buffer and writes entry j no earlier than j + 2 cycles after the cutoff
+(section 11.5). An event whose matching has not ended at the cutoff
+is taken again after the close, in frame n+1, and the bursts it had
+already skipped stay lost.
+
+A frame without a governing list is not checked, and events tagged for it
+are dropped without being counted. This is the case for the frame in which
+sync is acquired and for a frame after a missed deadline that had no last
+good list (section 11.3). From reset or a loss of sync until the first
+frame with a governing list starts, every start, end, loss and idle-energy
+event is dropped without being counted. When the port leaves sync the
+supervisor stops in that cycle, and the bursts of the frames being
+checked are not counted.
+
+15.5 Counters and interrupts
+----------------------------
+
+The outcomes are counted as given in the following table. Every counter is
+16 bits, saturates at 65,535 and is cleared by the host (section 5). The
+per-port counters are the port events of section 5.7.
+
+.. table:: Supervisor counters
+
+   ===================  ========  ===================  ======================================================
+   Counter              Per ONU   Per port (event)     Incremented by
+   ===================  ========  ===================  ======================================================
+   Lost bursts          yes       yes (8)              A burst lost by skip, ``LOSS`` or close
+   Late bursts          yes       yes (9)              A late start
+   Rogue starts         yes       no                   A rogue ``START`` or ``END``, counted for its ONU
+   Rogue events         no        yes (10)             A rogue ``START``, ``END`` or ``IDLE_ENERGY``
+   Burst-event errors   no        yes (12)             Section 16.1, for every unit that takes burst events
+   ===================  ========  ===================  ======================================================
+
+Each per-port counter sets its interrupt with every increment. The
+supervisor settles at most one outcome per port and cycle, so each of the
+lost, late and rogue events is pulsed at most once a cycle. Burst-event
+errors found in one cycle by several units (a malformed word, a stale or
+unmatched supervisor event, a malformed usage event, a dropped ranging
+event) are pulsed one per cycle in the cycles that follow, so every error
+is counted once.
+
+The per-ONU counters are read through the supervisor window of the port
+(section 5.2), entry o holding ONU o in the words of the following table.
+
+.. table:: Supervisor window entry
+
+   =====  ======  ===================  ============================================
+   Word   Bits    Field                Meaning
+   =====  ======  ===================  ============================================
+   0      15:0    Lost bursts          Lost bursts of the ONU
+   0      31:16   Late bursts          Late bursts of the ONU
+   1      15:0    Rogue starts         Rogue starts and ends of the ONU
+   1      31:16   reserved             Zero
+   =====  ======  ===================  ============================================
+
+A read returns the word and clears the counters in it. The counters are
+updated by read-modify-write at one update per cycle, and the host read is
+served in a cycle without an update, so an update and a read of the same
+counter never meet. A read waits at most for the updates of one frame
+close, which is far inside the bound of section 5.6.
+
+15.6 Reset and unit interfaces
+------------------------------
+
+Reset empties the supervisor FIFOs and forgets every frame. The
+initialization sweep clears the per-ONU counters of every port, and the
+supervisor answers no host read before it ends.
+
+The supervisor meets the other units through the signals of the following
+table. All of them are per port except the host read and the unit enable.
+
+.. table:: Supervisor interfaces
+
+   ======================  ===================  ==================================================================
+   Interface               Peer                 Protocol
+   ======================  ===================  ==================================================================
+   List views              Grant output         Validity, fallback flag and entry count of the lists governing
+                                                the current and the previous frame, changing at the frame start
+   List read               Grant output         Read with a previous-frame select and an entry index, entry in
+                                                the next cycle. The read has priority over the placer and the
+                                                stream (section 11.5)
+   Discovery windows       Discovery unit       Window flags of the frame being scheduled, taken at the deadline
+   Usage and ranging       Traffic monitor,     Valid and ready with the routed word
+   words                   discovery unit
+   Errors of other units   Traffic monitor,     One-cycle pulse per burst-event error found there
+                           discovery unit
+   Host read               Register unit        Valid with port, ONU and word, held until a one-cycle done with
+                                                the data
+   Port events             Register unit        One-cycle lost, late, rogue and burst-event error pulses
+   Unit enable             Power coordinator    Activity out, enable and counter RAM sleep in (section 14.3)
+   ======================  ===================  ==================================================================
+
+16. Malformed and out-of-range input
+====================================
+
+The block checks every word it takes at its inputs. A malformed word is
+accepted like any other word of its stream and then dropped without any
+other effect. Fields that the kind of a word does not use are
+not checked. Every counter named below is 16 bits, saturates at 65,535 and
+is cleared by the host (section 5). Every increment sets the interrupt of
+the same row.
+
+The ranges below follow the size parameters of section 2.1. At the default
+sizes the 9-bit allocation and 7-bit ONU fields cannot leave their ranges,
+so those checks matter for reduced builds only.
+
+16.1 Input checks
+-----------------
+
+Every malformed or out-of-range input is listed in the following table.
+The checks of a word are made in the order of the rows, and the first that
+fails decides the counter, so one word is counted once.
+
+.. table:: Malformed and out-of-range input
+
+   ================  ===========================================  =================  ===============================  ===========================
+   Input             Condition                                    Action             Counter                          Interrupt
+   ================  ===========================================  =================  ===============================  ===========================
+   Report            Reserved bits 11:9 not zero                  Dropped            Malformed reports (port)         Malformed input (port)
+   Report            ``alloc >= ALLOCS_PER_PORT``                 Dropped            Malformed reports (port)         Malformed input (port)
+   Hint              Reserved bits 15:11 or 63:32 not zero        Dropped            Malformed hints                  Malformed hint
+   Hint              ``port >= NUM_PORTS``                        Dropped            Malformed hints                  Malformed hint
+   Hint              ``alloc >= ALLOCS_PER_PORT``                 Dropped            Malformed hints                  Malformed hint
+   Burst event       Kind 0 or 7 to 15                            Dropped            Burst-event errors (port)        Malformed input (port)
+   Burst event       ``onu >= ONUS_PER_PORT``                     Dropped            Burst-event errors (port)        Malformed input (port)
+   Burst event       ``alloc >= ALLOCS_PER_PORT`` (``USAGE``)     Dropped            Burst-event errors (port)        Malformed input (port)
+   ``USAGE``         Granted words 0, or used above granted       Dropped            Burst-event errors (port)        Malformed input (port)
+   ``RANGING``       No ranging of that ONU in progress           Dropped            Burst-event errors (port)        Malformed input (port)
+   Supervisor event  Stale tag (section 15.4)                     Dropped            Burst-event errors (port)        Malformed input (port)
+   ``LOSS``          Matches no expected burst (section 15.3)     Dropped            Burst-event errors (port)        Malformed input (port)
+   Frame sync        Pulse not in place (section 4.2)             Ignored            Sync errors (port)               Sync error (port)
+   Frame sync        Port disabled                                Ignored            None                             None
+   APB access        Any error of section 5                       PSLVERR            As section 5                     As section 5
+   ================  ===========================================  =================  ===============================  ===========================
+
+A ``RANGING`` result above ``eqd_max`` is not malformed. It fails the
+ranging (section 13.4). An ``END`` that closes no burst and an
+``IDLE_ENERGY`` event are rogue events (section 15.3), not errors.
+
+16.2 Input that is well formed but has no use
+---------------------------------------------
+
+Some words are well formed but refer to state that does not take them.
+They are dropped without being counted, as given in the following table.
+
+.. table:: Inputs dropped without count
+
+   ========================================================  =========
+   Input                                                     Section
+   ========================================================  =========
+   Supervisor events of a port that is disabled or out of    4.4, 15.4
+   sync, or of a frame without a governing list
+   ``USAGE`` for a disabled or reporting allocation          12.1
+   Events inside an open discovery window                    15.3
+   ========================================================  =========
+
+Reports and hints that name a disabled allocation, or a hint for an
+allocation without a latency-critical window, are handled in section 7.
+
+Configuration that is out of range (a window outside the frame, a cutoff
+after the deadline, a missing profile) is never seen by the datapath,
+because the commit rejects it (section 6). A host write of an equalization
+delay above the port's ``eqd_max`` is refused as given in section 5.
+
+17. Reset and initialization
+============================
+
+The block has one clock and one reset, ``i_rst_n``, which is synchronous
+and active low. Reset puts every control flop in its reset state. An
+initialization sweep then writes zero into every entry of every RAM, so
+the block never relies on the power-up contents of a RAM. The block takes
+no transfer from reset until the sweep ends.
+
+17.1 Reset
+----------
+
+While ``i_rst_n`` is low the block behaves as given in the following
+table. The state reached does not depend on how long reset is held, or on
+what the block was doing when reset was asserted.
+
+.. table:: Block while reset is asserted
+
+   ====================  ==============================================================
+   Output or state       Value
+   ====================  ==============================================================
+   ``o_pready``          Low. A transfer in progress is abandoned without a response
+   ``o_pslverr``         Low
+   ``o_prdata``          0
+   ``o_irq``             Low
+   Stream readies        Low (section 3.2)
+   Internal readies      Low for the register unit's ranging, awake and wake sweep read
+                         ports
+   ``o_grant_valid``     Low. A list being streamed is abandoned
+   Control flops         Their reset values
+   ====================  ==============================================================
+
+In the register unit, reset sets every register of section 5 to the reset
+value given there. Both copies of the port settings and profiles are 0,
+bank 0 of every port is active, every commit status reads idle, and every
+ONU live state is 0 (not ranged, ``POWER_ACTIVE``, not awake, no
+management request). Every event counter, interrupt status and mask is 0.
+The configuration copy streams are idle and ``o_assured_allocs`` is 0.
+``o_commit_active`` and ``o_shadow_access`` are low. No copy follows the
+sweep, because the swept banks hold only disabled
+entries, which the receivers of the copy also hold after their reset
+(section 6.8).
+The reset of the other units is given in their own sections. A write whose
+transfer was in progress is lost, like every earlier write, because the
+sweep clears the tables.
+
+17.2 Initialization sweep
+-------------------------
+
+The sweep starts in the first cycle in which ``i_rst_n`` is high, called
+cycle 0 here, and lasts ``INIT_SWEEP_CYCLES`` cycles, the larger of
+``ALLOCS_PER_PORT`` and ``2 * GRANTS_PER_LIST`` (512). In cycle c of the
+sweep every unit writes zero into entry c of each RAM that it owns, for
+every RAM deeper than c, and every port at once. The register unit clears
+both banks of the SLA, ONU and window tables of every port in the same
+way, so every table entry reads as disabled after the sweep. The sweep
+uses no RAM read, so it takes the same number of cycles in every case.
+The register unit's sweep also writes entry 0 in every cycle of reset, so
+both table sleep inputs must be low from reset until the sweep ends.
+
+During the sweep the block is not ready:
+
+- every stream ready is low,
+- the grant streams are idle,
+- an APB transfer is held in its access phase with ``o_pready`` low,
+- ``STATUS`` bit 0 (ready) reads 0 once a transfer can read it.
+
+The frame timers run during the sweep, but every port is disabled, because
+the active settings are 0 (section 4.6).
+
+17.3 First cycles after the sweep
+---------------------------------
+
+Cycle ``INIT_SWEEP_CYCLES`` (512) is the first cycle after the sweep. From
+it every stream ready follows its unit's own rules and ``STATUS`` bit 0
+reads 1. APB timing is as given in section 5.1, counted from that cycle:
+
+- a register transfer whose access phase began during the sweep is served
+  in cycle 512 and ends with ``o_pready`` high in cycle 513,
+- a register transfer whose setup phase is in cycle 512 ends in cycle 514,
+  after one wait state.
+
+A transfer in the first cycle after the sweep has no other restriction. It
+can write a table, request a commit or read any window.
