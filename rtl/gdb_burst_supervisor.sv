@@ -161,7 +161,7 @@ module gdb_burst_supervisor
     // Ready follows the FIFO the offered word would enter. A malformed word
     // is taken and dropped.
     always_comb begin
-      if (init_active) begin
+      if (!i_rst_n || init_active) begin
         o_burst_event_ready[port] = 1'b0;
       end else if (to_usage) begin
         o_burst_event_ready[port] = i_usage_ready[port];
