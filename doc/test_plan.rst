@@ -341,14 +341,16 @@ table. The run merges the unit tests and the top-level tests over
    ========================  ====================  ==========
    Measure                   Measured              Target
    ========================  ====================  ==========
-   Lines                     99.8 % (3996/4005)    90 %
-   Branches                  99.4 % (1322/1330)    90 %
-   Covergroup bins           51 of 64              All
+   Lines                     99.8 % (4107/4116)    90 %
+   Branches                  99.3 % (1323/1332)    90 %
+   Covergroup bins           59 of 64              All
    ========================  ====================  ==========
 
-The bins missed are the fallback run lengths, backpressure on the
-burst-event and hint streams, and reset before the cutoff and while
-solving. Cover points 6.1, 6.2, 6.4 and 6.6 to 6.10 have no covergroup
+Three of the bins missed cross the grant kinds dynamic, serial-number and
+ranging with the fallback mark. They cannot be hit, because a fallback
+list holds window entries only, and they are not yet excluded. The other
+two are backpressure on the burst-event and hint streams, which no test
+applies. Cover points 6.1, 6.2, 6.4 and 6.6 to 6.10 have no covergroup
 yet.
 
 5.3 Mutants

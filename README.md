@@ -93,7 +93,7 @@ this tree. Each names the make target that measured it.
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 22.08% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 6.58% (missed) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gives the same lists) | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4006 of 4015), branches 99.3% (1325 of 1334) | `make coverage` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +14.3 ps (second timing run: setup +393 ps, hold +32 ps) | `make synth` |
 | Size of `gdb_top` after synthesis | none | 1,146,907 cells, 267,548 flops, 240 RAM macros, 235,621 um2 | `make synth` |
 
@@ -115,6 +115,6 @@ check that is not run and every weakness that is known. CI passes with them.
 | The model cannot predict the swap frame when a frame start falls inside a commit walk | The specification bounds the walk at 10,000 cycles but does not give its length, and the configuration copy can be delayed by datapath reads. The tests keep commits away from frame starts |
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
 | Top-level tests for ranging, the traffic monitor and power wake (test plan rows 3.34 to 3.36) are not written | Their units have unit tests. `test_leftover_fill_overhead` could not be shown to reach an ONU without a grant of its own. The fill charge of such an ONU is checked on the reference model (its self-test, worked example 3) and by the random solves of the solver unit test, not by a directed test of the RTL |
-| Cover points | 51 of 64 covergroup bins are hit, and several cover points of the test plan have no covergroup yet |
+| Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
 | Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
