@@ -10,8 +10,10 @@ offer: mode bmc
 offer: depth 30
 
 [engines]
+# The stream task's assertions are joined into one property, so that PDR
+# takes the helper invariants as strengthening of the progress property.
 build: abc pdr
-stream: abc pdr
+stream: abc orpos; pdr
 offer: smtbmc --stbv yices
 
 [script]

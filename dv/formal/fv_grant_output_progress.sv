@@ -16,6 +16,7 @@ module fv_grant_output_progress
     parameter  bit          CHECK_STREAM = 1'b1,
     parameter  bit          CHECK_OFFER  = 1'b0,
     parameter  int unsigned OFFER_SLACK  = 8,
+    parameter  int          PROOF_PORT   = -1,
     localparam int unsigned COUNT_W      = $clog2(LIST_ENTRIES + 1),
     localparam int unsigned INDEX_W      = (LIST_ENTRIES > 1) ? $clog2(LIST_ENTRIES) : 1
 ) (
@@ -45,7 +46,11 @@ module fv_grant_output_progress
     input logic        [  PORTS-1:0][ENTRY_W-1:0] i_supervisor_index
 );
 
-  localparam int unsigned AGE_W = 8;
+  // Wide enough for the largest bound, so that no age wraps before it fails
+  localparam int unsigned AGE_MAX = (STREAM_BOUND > DEADLINE_GAP) ? STREAM_BOUND : DEADLINE_GAP;
+  localparam int unsigned AGE_W = $clog2(
+      ((AGE_MAX > LIST_ENTRIES + OFFER_SLACK) ? AGE_MAX : LIST_ENTRIES + OFFER_SLACK) + 1
+  );
 
   // ===========================================================================
   // Reset at the first step
@@ -379,11 +384,196 @@ module fv_grant_output_progress
     end
 
     // =========================================================================
+    // Helper invariants of the stream proof
+    // =========================================================================
+
+    // The stream task proves these together with its obligations. The first
+    // group restates the model as unit state, the rest bound the stream.
+
+    // Leading entries of each buffer written since its build began, all with
+    // the fallback mark clear
+    logic [COUNT_W-1:0] filled_r[2];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        filled_r[0] <= '0;
+        filled_r[1] <= '0;
+      end else begin
+        for (int buffer = 0; buffer < 2; buffer++) begin
+          if (buffer_write[buffer]) begin
+            filled_r[buffer] <= filled_r[buffer] + 1'b1;
+          end
+        end
+        if (build_begin) begin
+          filled_r[free_buffer] <= '0;
+        end
+      end
+    end
+
+    localparam int unsigned OUT_DEPTH = 8;
+    localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
+    localparam int unsigned OUT_LAST_BIT = $bits(grant_t) + 1;
+    localparam int unsigned OUT_MARK_BIT = $bits(grant_t);
+
+    logic                         stream_active;
+    logic                         pending_valid;
+    list_view_t                   stream_view;
+    list_view_t                   pending_view;
+    logic       [    COUNT_W-1:0] read_index;
+    logic                         stage1_valid;
+    logic                         stage2_valid;
+    logic                         hold_valid;
+    logic       [OUT_INDEX_W-1:0] out_read;
+    logic       [OUT_INDEX_W-1:0] out_write;
+    logic       [  OUT_INDEX_W:0] out_count;
+
+    assign stream_active = u_grant_output.g_port[port].u_port.stream_active_r;
+    assign pending_valid = u_grant_output.g_port[port].u_port.pending_valid_r;
+    assign stream_view   = u_grant_output.g_port[port].u_port.stream_r;
+    assign pending_view  = u_grant_output.g_port[port].u_port.pending_r;
+    assign read_index    = u_grant_output.g_port[port].u_port.read_index_r;
+    assign stage1_valid  = u_grant_output.g_port[port].u_port.stage1_valid_r;
+    assign stage2_valid  = u_grant_output.g_port[port].u_port.stage2_valid_r;
+    assign hold_valid    = u_grant_output.g_port[port].u_port.hold_valid_r;
+    assign out_read      = u_grant_output.g_port[port].u_port.u_out_fifo.read_index_r;
+    assign out_write     = u_grant_output.g_port[port].u_port.u_out_fifo.write_index_r;
+    assign out_count     = u_grant_output.g_port[port].u_port.u_out_fifo.count_r;
+
+    always_comb begin
+      if (CHECK_STREAM && started_r && i_rst_n && ((PROOF_PORT < 0) || (PROOF_PORT == port))) begin
+        // Model and unit agree
+        assert (build_open_r == u_grant_output.g_port[port].u_port.build_open_r);
+        assert (complete_r == u_grant_output.g_port[port].u_port.build_complete_r);
+        assert (build_buffer_r == u_grant_output.g_port[port].u_port.build_buffer_r);
+        assert (build_count_r == u_grant_output.g_port[port].u_port.build_count_r);
+        assert (good_valid_r == u_grant_output.g_port[port].u_port.good_valid_r);
+        assert (good_buffer_r == u_grant_output.g_port[port].u_port.good_buffer_r);
+        assert (good_count_r == u_grant_output.g_port[port].u_port.good_count_r);
+        assert (in_sync_r == u_grant_output.g_port[port].u_port.in_sync_r);
+
+        // Buffers: the open build, the good list and their written entries
+        if ((build_open_r || complete_r) && good_valid_r) begin
+          assert (build_buffer_r != good_buffer_r);
+        end
+        if (build_open_r && placing_r && (placing_port_r == PORT_W'(port))) begin
+          assert (placed_r == filled_r[build_buffer_r]);
+        end
+        if (complete_r) begin
+          assert (build_count_r <= filled_r[build_buffer_r]);
+        end
+        if (good_valid_r) begin
+          assert (good_count_r <= filled_r[good_buffer_r]);
+        end
+        assert (32'(filled_r[0]) <= LIST_ENTRIES);
+        assert (32'(filled_r[1]) <= LIST_ENTRIES);
+        for (int index = 0; index < LIST_ENTRIES; index++) begin
+          list_entry_t entry[2];
+          entry[0] = u_grant_output.g_port[port].u_port.g_buffer[0].u_list.g_flops.memory[index];
+          entry[1] = u_grant_output.g_port[port].u_port.g_buffer[1].u_list.g_flops.memory[index];
+          for (int buffer = 0; buffer < 2; buffer++) begin
+            if (index < 32'(filled_r[buffer])) begin
+              assert (!entry[buffer].grant.fallback);
+            end
+          end
+        end
+
+        // Output FIFO bookkeeping
+        assert (32'(out_count) <= OUT_DEPTH);
+        assert (OUT_INDEX_W'(out_write - out_read) == OUT_INDEX_W'(out_count));
+        assert (u_grant_output.g_port[port].u_port.u_out_fifo.pop_valid_r == (out_count != '0));
+        assert (u_grant_output.g_port[port].u_port.u_out_fifo.push_ready_r
+                == (32'(out_count) != OUT_DEPTH));
+
+        // A busy port streams the tracked list, published at the last deadline
+        if (port_busy) begin
+          assert (tracking_r);
+        end
+        if (tracking_r) begin
+          assert (deadline_age_r == age_r);
+          assert (active_age_r <= age_r);
+          assert (good_valid_r);
+          assert (published_count_r == good_count_r);
+          assert (!(pending_valid && stream_active));
+        end
+        if (tracking_r && pending_valid) begin
+          assert (age_r == '0);
+          assert (active_age_r == '0);
+          assert (!stage1_valid && !stage2_valid && !hold_valid && (out_count == '0));
+          assert (!words_r && !last_seen_r);
+          assert (pending_view.fallback == expect_fallback_r);
+          assert (pending_view.buffer == good_buffer_r);
+          assert (pending_view.count == (ENTRY_W + 1)'(published_count_r));
+        end
+        if (tracking_r && stream_active) begin
+          assert (stream_view.fallback == expect_fallback_r);
+          assert (stream_view.buffer == good_buffer_r);
+          assert (stream_view.count == (ENTRY_W + 1)'(published_count_r));
+          assert (read_index <= published_count_r);
+          assert (!last_seen_r);
+          if (stage1_valid) begin
+            assert (read_index != '0);
+          end
+          if (stage2_valid) begin
+            assert (read_index >= COUNT_W'(stage1_valid) + 1'b1);
+          end
+        end
+        if (tracking_r && !stream_active && !pending_valid) begin
+          assert (!stage1_valid && !stage2_valid && !hold_valid);
+        end
+        if (!stream_active) begin
+          assert (!stage1_valid && !stage2_valid && !hold_valid);
+        end
+
+        // Fallback mark through the pipeline
+        if (tracking_r && stage1_valid && !expect_fallback_r) begin
+          assert (!u_grant_output.g_port[port].u_port.ram_rdata[stream_view.buffer].grant.fallback);
+        end
+        if (tracking_r && stage2_valid && !expect_fallback_r) begin
+          assert (!u_grant_output.g_port[port].u_port.stage2_entry_r.grant.fallback);
+        end
+        if (tracking_r && hold_valid) begin
+          assert (u_grant_output.g_port[port].u_port.hold_r.fallback == expect_fallback_r);
+        end
+
+        // Words in the FIFO: the list's mark, and last only on the newest
+        // word once the stream has ended
+        for (int slot = 0; slot < OUT_DEPTH; slot++) begin
+          logic [   OUT_INDEX_W-1:0] offset;
+          logic                      live;
+          logic [$bits(grant_t)+1:0] word;
+          offset = OUT_INDEX_W'(OUT_INDEX_W'(slot) - out_read);
+          live   = (32'(offset) < 32'(out_count));
+          word   = u_grant_output.g_port[port].u_port.u_out_fifo.storage[slot];
+          if (tracking_r && live) begin
+            assert (word[OUT_MARK_BIT] == expect_fallback_r);
+            if (word[OUT_LAST_BIT]) begin
+              assert (!stream_active && !pending_valid);
+              assert (32'(offset) + 1 == 32'(out_count));
+            end
+          end
+        end
+        if (tracking_r && last_seen_r) begin
+          assert (!stream_active && !pending_valid && (out_count == '0));
+        end
+        if (tracking_r && !stream_active && !pending_valid && (out_count != '0)) begin
+          assert (u_grant_output.g_port[port].u_port.u_out_fifo.storage[
+                  OUT_INDEX_W'(out_write - 1'b1)][OUT_LAST_BIT]);
+        end
+        if (tracking_r && !stream_active && !pending_valid && (out_count == '0)) begin
+          assert (!words_r || last_seen_r);
+        end
+        if (tracking_r && stream_active && hold_valid) begin
+          assert (!last_seen_r);
+        end
+      end
+    end
+
+    // =========================================================================
     // Proof obligations
     // =========================================================================
 
     always_comb begin
-      if (started_r && i_rst_n) begin
+      if (started_r && i_rst_n && ((PROOF_PORT < 0) || (PROOF_PORT == port))) begin
         if (CHECK_BUILD) begin
           // Abandon and fallback event in the deadline cycle of an incomplete
           // build, and in no other cycle

@@ -9,25 +9,49 @@ module gdb_grant_output_port_sva
     parameter  int unsigned LIST_ENTRIES = GRANTS_PER_LIST,
     parameter  int unsigned STREAM_SLACK = 12,
     parameter  int unsigned OFFER_SLACK  = 8,
-    localparam int unsigned COUNT_W      = $clog2(LIST_ENTRIES + 1)
+    localparam int unsigned COUNT_W      = $clog2(LIST_ENTRIES + 1),
+    localparam int unsigned OUT_DEPTH    = 8,
+    localparam int unsigned OUT_COUNT_W  = $clog2(OUT_DEPTH + 1)
 ) (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input frame_status_t               i_frame_status,
-    input logic                        i_solve_start,
-    input logic                        i_list_done,
-    input logic          [COUNT_W-1:0] i_list_done_count,
-    input logic                        o_abandon,
-    input logic                        o_fallback_event,
-    input logic                        o_grant_valid,
-    input logic                        i_grant_ready,
-    input logic                        o_grant_last,
-    input logic                        o_grant_fallback,
-    input logic                        i_supervisor_read,
-    input logic                        o_busy,
-    input logic                        stream_stop,
-    input logic          [        1:0] ram_access,
-    input logic          [        1:0] ram_write
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input frame_status_t                   i_frame_status,
+    input logic                            i_solve_start,
+    input logic                            i_list_done,
+    input logic          [    COUNT_W-1:0] i_list_done_count,
+    input logic                            o_abandon,
+    input logic                            o_fallback_event,
+    input logic                            o_grant_valid,
+    input logic                            i_grant_ready,
+    input logic                            o_grant_last,
+    input logic                            o_grant_fallback,
+    input logic                            i_supervisor_read,
+    input logic                            o_busy,
+    input logic                            stream_stop,
+    input logic          [            1:0] ram_access,
+    input logic          [            1:0] ram_write,
+    // Unit state under the helper invariants of the stream proof
+    input logic                            unit_in_sync_r,
+    input logic                            unit_build_open_r,
+    input logic                            unit_build_complete_r,
+    input logic                            unit_build_buffer_r,
+    input logic          [    COUNT_W-1:0] unit_build_count_r,
+    input logic                            unit_good_valid_r,
+    input logic                            unit_good_buffer_r,
+    input logic          [    COUNT_W-1:0] unit_good_count_r,
+    input logic                            pending_valid_r,
+    input list_view_t                      pending_r,
+    input logic                            stream_active_r,
+    input list_view_t                      stream_r,
+    input logic          [    COUNT_W-1:0] read_index_r,
+    input logic                            stage1_valid_r,
+    input logic                            stage2_valid_r,
+    input list_entry_t                     stage2_entry_r,
+    input logic                            hold_valid_r,
+    input grant_t                          hold_r,
+    input list_entry_t                     ram_rdata_0,
+    input list_entry_t                     ram_rdata_1,
+    input logic          [OUT_COUNT_W-1:0] out_count
 );
 
   localparam int unsigned AGE_W = 16;
@@ -209,6 +233,70 @@ module gdb_grant_output_port_sva
   assert property (@(posedge i_clk) i_rst_n && tracking_r && !o_busy |-> !words_r || last_seen_r)
   else $error("gdb_grant_output_port_sva: stream ended without its final word");
 
+  // ===========================================================================
+  // Helper invariants of the stream proof
+  // ===========================================================================
+
+  list_entry_t stage1_entry;
+
+  assign stage1_entry = stream_r.buffer ? ram_rdata_1 : ram_rdata_0;
+
+  a_model_matches :
+  assert property (@(posedge i_clk) i_rst_n |-> (unit_in_sync_r == in_sync_r)
+                   && (unit_build_open_r == build_open_r) && (unit_build_complete_r == complete_r)
+                   && (unit_build_buffer_r == build_buffer_r) && (unit_build_count_r == build_count_r)
+                   && (unit_good_valid_r == good_valid_r) && (unit_good_buffer_r == good_buffer_r)
+                   && (unit_good_count_r == good_count_r))
+  else $error("gdb_grant_output_port_sva: build or good list state differs from the model");
+
+  a_build_apart :
+  assert property (@(posedge i_clk) i_rst_n && (build_open_r || complete_r) && good_valid_r
+                   |-> build_buffer_r != good_buffer_r)
+  else $error("gdb_grant_output_port_sva: build buffer is the good list's buffer");
+
+  a_stages_in_stream :
+  assert property (@(posedge i_clk) i_rst_n && !stream_active_r
+                   |-> !stage1_valid_r && !stage2_valid_r && !hold_valid_r)
+  else $error("gdb_grant_output_port_sva: stream pipeline holds an entry with no stream");
+
+  a_tracked_list :
+  assert property (@(posedge i_clk) i_rst_n && tracking_r
+                   |-> good_valid_r && (published_count_r == good_count_r)
+                   && (active_age_r <= age_r) && !(pending_valid_r && stream_active_r))
+  else $error("gdb_grant_output_port_sva: tracked list is not the good list");
+
+  a_tracked_pending :
+  assert property (@(posedge i_clk) i_rst_n && tracking_r && pending_valid_r
+                   |-> !stage1_valid_r && !stage2_valid_r && !hold_valid_r && (out_count == '0)
+                   && !words_r && !last_seen_r && (pending_r.fallback == fallback_r)
+                   && (pending_r.buffer == good_buffer_r)
+                   && (pending_r.count == (ENTRY_W + 1)'(published_count_r)))
+  else $error("gdb_grant_output_port_sva: waiting stream differs from the published list");
+
+  a_tracked_stream :
+  assert property (@(posedge i_clk) i_rst_n && tracking_r && stream_active_r
+                   |-> (stream_r.fallback == fallback_r) && (stream_r.buffer == good_buffer_r)
+                   && (stream_r.count == (ENTRY_W + 1)'(published_count_r))
+                   && (read_index_r <= published_count_r) && !last_seen_r
+                   && (!stage1_valid_r || (read_index_r != '0))
+                   && (!stage2_valid_r || (read_index_r >= COUNT_W'(stage1_valid_r) + 1'b1)))
+  else $error("gdb_grant_output_port_sva: stream differs from the published list");
+
+  a_tracked_marks :
+  assert property (@(posedge i_clk) i_rst_n && tracking_r
+                   |-> (!stage1_valid_r || fallback_r || !stage1_entry.grant.fallback)
+                   && (!stage2_valid_r || fallback_r || !stage2_entry_r.grant.fallback)
+                   && (!hold_valid_r || (hold_r.fallback == fallback_r))
+                   && (!o_grant_valid || (o_grant_fallback == fallback_r)))
+  else $error("gdb_grant_output_port_sva: entry in the stream pipeline with the wrong mark");
+
+  a_tracked_last :
+  assert property (@(posedge i_clk) i_rst_n && tracking_r
+                   |-> (!o_grant_valid || !o_grant_last
+                        || (!stream_active_r && !pending_valid_r && (out_count == 1)))
+                   && (!last_seen_r || (!stream_active_r && !pending_valid_r && (out_count == '0))))
+  else $error("gdb_grant_output_port_sva: final word before the stream ended");
+
   c_fallback_streamed :
   cover property (@(posedge i_clk) i_rst_n && tracking_r && fallback_r && take && o_grant_last);
 
@@ -217,21 +305,42 @@ endmodule
 bind gdb_grant_output_port gdb_grant_output_port_sva #(
     .LIST_ENTRIES(LIST_ENTRIES)
 ) u_grant_output_port_sva (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_frame_status   (i_frame_status),
-    .i_solve_start    (i_solve_start),
-    .i_list_done      (i_list_done),
-    .i_list_done_count(i_list_done_count),
-    .o_abandon        (o_abandon),
-    .o_fallback_event (o_fallback_event),
-    .o_grant_valid    (o_grant_valid),
-    .i_grant_ready    (i_grant_ready),
-    .o_grant_last     (o_grant_last),
-    .o_grant_fallback (o_grant_fallback),
-    .i_supervisor_read(i_supervisor_read),
-    .o_busy           (o_busy),
-    .stream_stop      (stream_stop),
-    .ram_access       (ram_access),
-    .ram_write        (ram_write)
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_frame_status       (i_frame_status),
+    .i_solve_start        (i_solve_start),
+    .i_list_done          (i_list_done),
+    .i_list_done_count    (i_list_done_count),
+    .o_abandon            (o_abandon),
+    .o_fallback_event     (o_fallback_event),
+    .o_grant_valid        (o_grant_valid),
+    .i_grant_ready        (i_grant_ready),
+    .o_grant_last         (o_grant_last),
+    .o_grant_fallback     (o_grant_fallback),
+    .i_supervisor_read    (i_supervisor_read),
+    .o_busy               (o_busy),
+    .stream_stop          (stream_stop),
+    .ram_access           (ram_access),
+    .ram_write            (ram_write),
+    .unit_in_sync_r       (in_sync_r),
+    .unit_build_open_r    (build_open_r),
+    .unit_build_complete_r(build_complete_r),
+    .unit_build_buffer_r  (build_buffer_r),
+    .unit_build_count_r   (build_count_r),
+    .unit_good_valid_r    (good_valid_r),
+    .unit_good_buffer_r   (good_buffer_r),
+    .unit_good_count_r    (good_count_r),
+    .pending_valid_r      (pending_valid_r),
+    .pending_r            (pending_r),
+    .stream_active_r      (stream_active_r),
+    .stream_r             (stream_r),
+    .read_index_r         (read_index_r),
+    .stage1_valid_r       (stage1_valid_r),
+    .stage2_valid_r       (stage2_valid_r),
+    .stage2_entry_r       (stage2_entry_r),
+    .hold_valid_r         (hold_valid_r),
+    .hold_r               (hold_r),
+    .ram_rdata_0          (ram_rdata[0]),
+    .ram_rdata_1          (ram_rdata[1]),
+    .out_count            (out_count)
 );
