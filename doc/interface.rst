@@ -976,14 +976,18 @@ A commit of port p runs the following steps. ``COMMIT_STATUS`` (section
 1. The host writes 1 to ``COMMIT`` bit 0. The status reads busy and
    queued from the next cycle.
 2. The walk runs over p's shadow bank and makes the checks of section 6.5
-   in the order of that table. One walk runs at a time. Queued ports are
-   served in port order, lowest first, when the walk of another port ends.
-3. At the first failing check the walk stops, and the status reads
-   rejected with the check's error code and its entry. Both banks are left
-   as they were.
+   in the order of that table. One walk runs at a time, and each holds the
+   walk slot for exactly ``COMMIT_SLOT`` (10,000) cycles, however long its
+   checks take. A request that finds the slot free and no port queued
+   starts its walk in the cycle after the request. Queued ports are served
+   in port order, lowest first, in the cycle in which the slot is freed.
+3. The outcome is shown when the slot ends. If a check failed, the status
+   reads rejected with the error code and entry of the first failing
+   check. Both banks are left as they were.
 4. If every check passes, the status reads swap wait. The banks swap in
-   the first cycle in which ``i_solve_busy`` of p is low and either the
-   frame start strobe of p is high or p is not in sync (section 4.4).
+   the first cycle from the end of the slot on in which ``i_solve_busy``
+   of p is low and either the frame start strobe of p is high or p is not
+   in sync (section 4.4).
 5. From the cycle after that swap cycle the shadow bank is the active bank.
    ``o_bank_swap`` of p is high for that one cycle, and ``o_port_cfg``,
    ``o_profiles``, ``o_assured_allocs`` and every table read port of p
@@ -994,11 +998,28 @@ A commit of port p runs the following steps. ``COMMIT_STATUS`` (section
 
 A commit whose shadow ``enable`` is 0 runs no check, passes and places no
 discovery window. A commit of a port that is disabled or out of sync swaps
-as soon as its walk passes.
+when its slot ends.
+
+The swap frame therefore follows from the request cycles alone. Let r be
+the cycle before the one in which ``PREADY`` ends the ``COMMIT`` write.
+The walk starts in cycle w = r + 1 when no walk holds the slot and no port
+is queued, and otherwise in the cycle in which the slot is freed, each walk
+holding it from its start cycle w through cycle w + 9,999. The outcome reads in
+``COMMIT_STATUS`` from cycle w + 10,000, and a passed commit of an in-sync
+port swaps at the first frame start strobe of p in cycle w + 10,000 or
+later. The frame start strobe follows the accepted pulse on
+``i_frame_sync[p]`` by one cycle (section 4.1). As an example, a request
+in cycle r with the slot free swaps at the first frame start in cycle
+r + 10,001 or later, and a request of a second port in the same cycle,
+queued behind it, at the first frame start in cycle r + 20,001 or later.
+The condition on ``i_solve_busy`` never delays the swap of an in-sync
+port, because every solve completes its list or is abandoned by the
+deadline (section 8.9).
 
 The walk reads the 128 ONU entries, the 512 SLA entries and the 64 windows once each, then the
 window list three times for the placement and once for each frame phase of
-check 20. It ends within 10,000 cycles of its start. The copy reads the
+check 20. It ends well within its slot: at the default sizes and with 128
+frame phases it reads about 9,100 entries. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
 port, the ONU table in cycles in which the solver's ONU read does not, and
 the window table in cycles in which the placer's window read does not
@@ -1018,7 +1039,7 @@ Requests that meet the commit are handled as given in the following table.
    Shadow write of p, p busy           Refused with PSLVERR and counted, from the request cycle until
                                        the copy ends, so nothing unchecked can reach the active bank
    Shadow read of p                    Served, except during the walk and copy of p, when it waits
-   Commit request of q while p walks   Queued. Its walk follows when p's walk ends
+   Commit request of q while p walks   Queued. Its walk follows when p's slot ends
    Solve of p at the frame start       The swap waits for the next frame start with no solve running
    Datapath read in the swap cycle     Returns the old bank. Reads from the next cycle return the new one
    Wake sweep read of p                Served in its cycle from the active bank, like a datapath read
@@ -1429,9 +1450,9 @@ The freeze holds the report words and activations only. Hints are not held
 for. Because nothing else writes a frozen port's lists or occupancy, a
 report never meets a walk, a decision or a write-back of its own port.
 
-Activations meet a freeze in two ways, as given in the following table. Let
-f be the first cycle in which the solver's ``busy`` of p is low after the
-cutoff.
+Activations meet a freeze in two ways, as given in the following table.
+Let c be p's cutoff cycle and d the cycle of p's deadline strobe in the same
+frame.
 
 .. table:: Activations and the freeze
 
@@ -1440,17 +1461,22 @@ cutoff.
    ==================================================  ==========================================================
    Offered before the cutoff, taken in the freeze      Held in the FIFO in its place among the held reports, by
                                                        the cycle in which it was taken
-   Marked during the freeze                            Not offered before cycle f. From f on, the marked
-                                                       allocations of p are offered one at a time, lowest index
-                                                       first (section 12.4), and each is taken in cycle f + 1 at
-                                                       the earliest. So they follow every held word, in that
-                                                       order, and come after a report of p accepted in the cycle
-                                                       in which they are taken
+   Marked in cycle c or later, or marked earlier and   Not offered before cycle d + 2. From then on the marked
+   not yet offered                                     allocations of p are offered one at a time, lowest index
+                                                       first (section 12.4). Each is taken in the first cycle in
+                                                       which it is offered, ``o_report_ready[p]`` is high and
+                                                       ``i_report_valid[p]`` is low. So they follow every held
+                                                       word and every report of p accepted before that cycle
    ==================================================  ==========================================================
 
-The place of such an activation among the reports accepted after the freeze
-therefore depends on cycle f, which is the end of the write-back (section
-8.8) and not the publication of the list.
+The release is tied to the deadline, which the ports show, and not to the
+end of the write-back, which they do not. The marks also wait while p's
+``busy`` is high. The cutoff rule of section 6.5 leaves 6,000 cycles
+between the cutoff and the deadline, and four coincident solves complete
+their lists in about 5,400 (section 8.11), so ``busy`` normally falls
+before cycle d. A solve whose write-back ends after cycle d, or one
+abandoned in Gather at the deadline, delays the release to the cycle after
+``busy`` falls, which the ports do not show.
 
 7.6 Active lists
 ----------------
@@ -3094,7 +3120,10 @@ A usage event is a burst-event word of kind ``USAGE``. ``alloc`` names the
 allocation, ``value_a`` is the granted payload g and ``value_b`` the used
 payload u, both in words. ``rx_tag`` and ``onu`` are not used by the
 monitor. The burst-event stream is split by kind as given in section 15.1,
-and usage events enter the port's usage FIFO.
+and usage events enter the port's usage FIFO. An event whose ``onu`` or
+``alloc`` is out of range is dropped and counted by the router and never
+reaches the monitor (section 16.1). At the default sizes neither field
+can be out of range.
 
 An event with g = 0 or u > g is malformed (section 16). It is taken like
 any other event, dropped without entering the FIFO, and counted as a
@@ -3154,10 +3183,11 @@ is a usage event and the FIFO is full, the stream's ready is low
 (section 15.1). The monitor applies the events of a port in the order of
 acceptance, at most one per cycle, with one read and one write of the
 estimate RAM per event. An event taken in cycle t leaves the FIFO in cycle
-t + 1 at the earliest, and its estimate is written at the end of cycle
-t + 3. Events of one allocation that follow each other closely are applied
-in order without a gap, because the estimate being written is passed on to
-the next event.
+t + 1 at the earliest, its RAM word is registered in cycle t + 2, the new
+estimate is formed in cycle t + 3 and written at the end of cycle t + 4.
+Events of one allocation that follow each other closely are applied in
+order without a gap, because the estimate being formed or written is
+passed on to the next event.
 
 The events of port p are held while the solver's ``gather_busy`` of p is
 high, from p's cutoff cycle until p's Gather phase has read every estimate
@@ -3165,12 +3195,12 @@ or p's solve is abandoned. The events that were in the FIFO before the
 cutoff cycle are still applied during the hold, and events taken in the
 cutoff cycle or later wait for its end. ``o_settled[p]`` is high from the
 cycle in which the last of the earlier events has been written until the
-hold ends. It rises within ``USAGE_FIFO_DEPTH + 3`` cycles (35) of the
+hold ends. It rises within ``USAGE_FIFO_DEPTH + 4`` cycles (36) of the
 cutoff, and the solver must not read p's estimates before it. So the
 solver reads the estimates as they stood after every event taken before the
 cutoff cycle, and the reference model needs no cycle timing to know them.
 At the default sizes the window scan of the solve (section 8.3.1) takes 64
-cycles before the walk starts, which covers the 35 cycles.
+cycles before the walk starts, which covers the 36 cycles.
 
 Access to a port's estimate RAM has the priority solver, then monitor, then
 host. Because the monitor is held while its port's Gather phase runs, the
@@ -3196,19 +3226,21 @@ of its ONU without a poll mark, and does nothing to a linked one.
 Each port has one mark per allocation. A mark set while the allocation is
 already marked merges with it, so the estimate pipeline never waits for the
 ingress. The monitor offers one activation at a time on its activation
-stream. When the offer is free or taken, it takes the next one from a port
-whose ingress is not frozen (the solver's ``busy`` is low), in turn from
-the port after the last one offered, and within that port the marked
-allocation with the lowest index. The offer is made at the earliest in the
+stream. When the offer is free or taken, it takes the next one from a
+released port, in turn from the port after the last one offered, and
+within that port the marked allocation with the lowest index. The offer is made at the earliest in the
 cycle after the mark is set, two cycles after the estimate is written, and
 it is held until the ingress takes it, even if the port is frozen in the
 meantime. When a report and an activation of one port reach the ingress
 FIFO in the same cycle, the report is written first (section 7.11).
 
-The marks of a frozen port wait. They compete from the first cycle in which
-the port's ``busy`` is low, so the allocations marked during a freeze are
-offered lowest index first after it, and the ingress applies them after
-every word it held (section 7.5).
+A port is released when its ``busy`` is low and it is outside its hold,
+which runs from its cutoff cycle through its deadline cycle. The marks of
+a port that is not released wait and compete from the first cycle in which
+it is released, normally the cycle after its deadline. The allocations
+marked during a freeze are therefore offered lowest index first from two
+cycles after the deadline, and the ingress applies them after every word it
+held (section 7.5). A port that leaves sync or is reset ends its hold.
 
 12.5 What the solver reads
 --------------------------
@@ -3549,9 +3581,9 @@ its burst is split around the windows where needed (section 10).
 A doze or sleep ONU is woken by setting its ``awake`` flag, in one of two
 ways:
 
-- a report is written for a reporting allocation whose active SLA entry
-  names o, with an occupancy above ``port_cfg_t.wake_threshold``
-  (strictly greater),
+- a report is written for an allocation whose copied ``reporting`` bit is
+  set and whose copied ONU is o (section 7.12), with an occupancy above
+  ``port_cfg_t.wake_threshold`` (strictly greater),
 - the host writes the ONU's wake request (section 5).
 
 Either sets ``awake`` only while the power state is ``POWER_DOZE`` or
@@ -3563,6 +3595,14 @@ report is written. A report accepted before the port's cutoff is written
 before the walk starts (section 7.5), so its ONU is eligible in the frame
 scheduled at that cutoff. A host wake request issued while the port's solve
 runs waits for the end of the solve.
+
+The wake follows the ingress's copy of the SLA table, not the active bank.
+During the configuration copy after a swap, an allocation whose copy word
+has not yet arrived keeps its old ONU and ``reporting`` bit, so a report
+written then wakes the ONU under which the ingress links the allocation,
+the ONU of the old bank, and is judged by the old ``reporting`` bit. A
+report written after the allocation's copy word wakes the ONU of the new
+bank. The threshold is always that of the active bank.
 
 The ``awake`` flag of o is cleared in two cases:
 
@@ -3842,9 +3882,15 @@ where ``rx_position`` is that of its first entry, ``preamble`` and
 ``port_cfg_t.mgmt_words`` when the entry has its ``mgmt`` flag set and 0
 otherwise. E_i is the receive position of the burst's first word, which
 ``START`` reports, because the guard is idle time. Let T be
-``port_cfg_t.burst_tolerance`` and m the number of bursts. The profiles,
-``mgmt_words`` and T are the active settings in the cycle the entry is
-read.
+``port_cfg_t.burst_tolerance`` and m the number of bursts.
+
+The profiles, ``mgmt_words`` and T of a list are those of the active bank
+in the cycle of the deadline that published it, which is the bank the list
+was built with. The supervisor keeps them with the list for as long as it
+checks the list, like the discovery windows of section 15.3. A commit that
+swaps at the frame start of frame n therefore changes the check of frame
+n+1 and later frames only, and the bursts of frame n, including those
+matched or closed after the swap, are checked with the old settings.
 
 15.3 Matching
 -------------
@@ -4003,9 +4049,13 @@ table. All of them are per port except the host read and the unit enable.
 
 The block checks every word it takes at its inputs. A malformed word is
 accepted like any other word of its stream and then dropped without any
-other effect. Fields that the kind of a word does not use are
-not checked. Every counter named below is 16 bits, saturates at 65,535 and
-is cleared by the host (section 5). Every increment sets the interrupt of
+other effect. Fields that the kind of a word does not use are not checked,
+with one exception: the ``onu`` field of every burst event of a known kind
+is range-checked, ``USAGE`` and ``IDLE_ENERGY`` included, although the
+monitor and the rogue rule do not use it. The burst receiver must put an
+ONU in range into every event, 0 where the kind names none, so a value out
+of range shows a faulty receiver. Every counter named below is 16 bits,
+saturates at 65,535 and is cleared by the host (section 5). Every increment sets the interrupt of
 the same row.
 
 The ranges below follow the size parameters of section 2.1. At the default
@@ -4030,7 +4080,7 @@ fails decides the counter, so one word is counted once.
    Hint              ``port >= NUM_PORTS``                        Dropped            Malformed hints                  Malformed hint
    Hint              ``alloc >= ALLOCS_PER_PORT``                 Dropped            Malformed hints                  Malformed hint
    Burst event       Kind 0 or 7 to 15                            Dropped            Burst-event errors (port)        Malformed input (port)
-   Burst event       ``onu >= ONUS_PER_PORT``                     Dropped            Burst-event errors (port)        Malformed input (port)
+   Burst event       ``onu >= ONUS_PER_PORT``, any known kind     Dropped            Burst-event errors (port)        Malformed input (port)
    Burst event       ``alloc >= ALLOCS_PER_PORT`` (``USAGE``)     Dropped            Burst-event errors (port)        Malformed input (port)
    ``USAGE``         Granted words 0, or used above granted       Dropped            Burst-event errors (port)        Malformed input (port)
    ``RANGING``       No ranging of that ONU in progress           Dropped            Burst-event errors (port)        Malformed input (port)
