@@ -3685,7 +3685,8 @@ conditions are given in the following table.
                         (section 7.15)
    Traffic monitor      A usage event is taken, a usage FIFO that is not held holds an event,
                         an event is being applied, an activation waits, a solver lookup or
-                        a copy word arrives, or a host read waits
+                        a copy word arrives, a host read waits, or a cutoff, a deadline or a
+                        loss of sync starts or ends a port's activation hold (section 12.4)
    Grant output         A list is being published, streamed or re-evaluated for a fallback
    Burst supervisor     Its event FIFO holds an event, or a frame close, list walk, counter
                         update or host read is in progress (section 15)

@@ -97,6 +97,7 @@ module gdb_traffic_monitor
   logic [NUM_PORTS-1:0][     ESTIMATE_W-1:0] read_data;
   logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] activate_set;
   logic [NUM_PORTS-1:0]                      lane_active;
+  logic [NUM_PORTS-1:0]                      hold_change;
   logic [NUM_PORTS-1:0]                      host_issue;
   logic                                      host_inflight_r;
   logic [   PORT_W-1:0]                      host_port_r;
@@ -202,23 +203,35 @@ module gdb_traffic_monitor
     end
 
     // -------------------------------------------------------------------------
-    // Pipeline: read, update, write
+    // Pipeline: read, load, update, write
     // -------------------------------------------------------------------------
 
     logic                  lookup_here;
     logic                  head_monitored;
     logic                  read_event;
 
+    logic                  load_valid_r;
+    logic [   ALLOC_W-1:0] load_alloc_r;
+    logic                  load_full_r;
+    logic [ESTIMATE_W-1:0] load_target_r;
+    logic [ESTIMATE_W-1:0] load_estimate;
+
     logic                  update_valid_r;
     logic [   ALLOC_W-1:0] update_alloc_r;
     logic                  update_full_r;
     logic [ESTIMATE_W-1:0] update_target_r;
+    logic [ESTIMATE_W-1:0] update_base_r;
+    logic                  update_forward_r;
     logic [ESTIMATE_W-1:0] old_estimate;
     logic                  target_above;
     logic                  target_below;
-    logic [ESTIMATE_W+1:0] quarter_floor;
-    logic [ESTIMATE_W+1:0] quarter_ceiling;
-    logic [ESTIMATE_W+1:0] half_sum;
+    logic [ESTIMATE_W+1:0] quarter_sum;
+    logic [ESTIMATE_W-1:0] quarter_floor;
+    logic [ESTIMATE_W-1:0] quarter_ceiling;
+    // The half step drops its last bit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [  ESTIMATE_W:0] half_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [ESTIMATE_W-1:0] new_estimate;
 
     logic                  write_valid_r;
@@ -242,11 +255,13 @@ module gdb_traffic_monitor
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        load_valid_r    <= 1'b0;
         update_valid_r  <= 1'b0;
         write_valid_r   <= 1'b0;
         written_valid_r <= 1'b0;
       end else if (i_enable) begin
-        update_valid_r  <= read_event;
+        load_valid_r    <= read_event;
+        update_valid_r  <= load_valid_r;
         write_valid_r   <= update_valid_r;
         written_valid_r <= write_valid_r;
       end
@@ -254,45 +269,61 @@ module gdb_traffic_monitor
 
     always_ff @(posedge i_clk) begin
       if (i_enable && read_event) begin
-        update_alloc_r <= head.alloc;
-        update_full_r <= head.used == head.granted;
-        update_target_r <= (head.used == head.granted) ? ESTIMATE_W'({head.granted, 5'b00000})
-                                                       : ESTIMATE_W'({head.used, 4'b0000});
+        load_alloc_r <= head.alloc;
+        load_full_r <= head.used == head.granted;
+        load_target_r <= (head.used == head.granted) ? ESTIMATE_W'({head.granted, 5'b00000})
+                                                     : ESTIMATE_W'({head.used, 4'b0000});
       end
     end
 
-    // Update stage. The RAM word is stale while an earlier event of the same
-    // allocation is being written or was written in the last cycle, so those
-    // values are forwarded.
+    // Load stage. The RAM word misses the estimate being written now and
+    // the one written in the last cycle, so those are taken instead. The
+    // estimate of the event one stage ahead is passed on in the update
+    // stage.
     always_comb begin
-      old_estimate = read_data[port];
-      if (write_valid_r && (write_alloc_r == update_alloc_r)) begin
-        old_estimate = write_data_r;
-      end else if (written_valid_r && (written_alloc_r == update_alloc_r)) begin
-        old_estimate = written_data_r;
+      load_estimate = read_data[port];
+      if (write_valid_r && (write_alloc_r == load_alloc_r)) begin
+        load_estimate = write_data_r;
+      end else if (written_valid_r && (written_alloc_r == load_alloc_r)) begin
+        load_estimate = written_data_r;
       end
     end
+
+    // The event one stage ahead is in the update stage now and in the write
+    // stage next cycle, so the pass-on select is known a cycle early.
+    always_ff @(posedge i_clk) begin
+      if (i_enable && load_valid_r) begin
+        update_alloc_r   <= load_alloc_r;
+        update_full_r    <= load_full_r;
+        update_target_r  <= load_target_r;
+        update_base_r    <= load_estimate;
+        update_forward_r <= update_valid_r && (update_alloc_r == load_alloc_r);
+      end
+    end
+
+    // Update stage. It starts from flops and holds only the pass-on mux and
+    // the arithmetic.
+    assign old_estimate = update_forward_r ? write_data_r : update_base_r;
 
     // E + ((X - E) >> 1) is (E + X) >> 1, and E +- (|X - E| >> 2) is
-    // (3E + X) >> 2 rounded down when rising and up when falling. Both
-    // roundings are summed beside the compare, so the update has one carry
-    // chain in series.
+    // (3E + X) >> 2 rounded down when rising and up when falling. The
+    // rounding up adds the two low bits of the sum back, so the compare
+    // drives only the final select and never an adder input.
     assign target_above = update_target_r > old_estimate;
     assign target_below = update_target_r < old_estimate;
-    assign half_sum = (ESTIMATE_W + 2)'(old_estimate) + (ESTIMATE_W + 2)'(update_target_r);
-    assign quarter_floor = (ESTIMATE_W + 2)'({old_estimate, 1'b0})
-                           + (ESTIMATE_W + 2)'(old_estimate) + (ESTIMATE_W + 2)'(update_target_r);
-    assign quarter_ceiling = (ESTIMATE_W + 2)'({old_estimate, 1'b0})
-                             + (ESTIMATE_W + 2)'(old_estimate) + (ESTIMATE_W + 2)'(update_target_r)
-                             + (ESTIMATE_W + 2)'(3);
+    assign half_sum = (ESTIMATE_W + 1)'(old_estimate) + (ESTIMATE_W + 1)'(update_target_r);
+    assign quarter_sum = (ESTIMATE_W + 2)'({old_estimate, 1'b0})
+                         + (ESTIMATE_W + 2)'(old_estimate) + (ESTIMATE_W + 2)'(update_target_r);
+    assign quarter_floor = quarter_sum[ESTIMATE_W+1:2];
+    assign quarter_ceiling = quarter_floor + ESTIMATE_W'(quarter_sum[1:0] != 2'b00);
 
     always_comb begin
       if (update_full_r) begin
-        new_estimate = target_above ? ESTIMATE_W'(half_sum >> 1) : old_estimate;
+        new_estimate = target_above ? half_sum[ESTIMATE_W:1] : old_estimate;
       end else if (target_below) begin
-        new_estimate = ESTIMATE_W'(quarter_ceiling >> 2);
+        new_estimate = quarter_ceiling;
       end else begin
-        new_estimate = ESTIMATE_W'(quarter_floor >> 2);
+        new_estimate = quarter_floor;
       end
     end
 
@@ -352,11 +383,12 @@ module gdb_traffic_monitor
         .i_write_data(ram_write_data)
     );
 
-    assign o_settled[port] = held && !cutoff && (before_cutoff_r == '0) && !update_valid_r
-                             && !write_valid_r;
+    assign o_settled[port] = held && !cutoff && (before_cutoff_r == '0) && !load_valid_r
+                             && !update_valid_r && !write_valid_r;
 
-    assign lane_active[port] = accept || work_available || update_valid_r || write_valid_r
-                               || written_valid_r || error_r || cutoff;
+    assign lane_active[port] = accept || work_available || load_valid_r || update_valid_r
+                               || write_valid_r || written_valid_r || error_r || cutoff
+                               || hold_change[port];
 
     // -------------------------------------------------------------------------
     // Assertions
@@ -391,6 +423,12 @@ module gdb_traffic_monitor
                                                       : (new_estimate <= old_estimate))
                      && (!update_full_r || (new_estimate >= old_estimate)))
     else $error("gdb_traffic_monitor: port %0d estimate moved away from its target", port);
+
+    a_forward_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     update_valid_r |-> (update_forward_r
+                                         == (write_valid_r && (write_alloc_r == update_alloc_r))))
+    else $error("gdb_traffic_monitor: port %0d pass-on select disagrees", port);
 
     a_estimate_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -500,6 +538,34 @@ module gdb_traffic_monitor
     return ALLOC_W'(32'(group_number) * GROUP_SIZE + 32'(member_number));
   endfunction
 
+  // Activation hold of every port, from its cutoff through its deadline
+  // Marks wait for the deadline, which the ports show, rather than for the
+  // end of the write-back, so the order of activations and reports does not
+  // depend on the solve's length.
+  logic [NUM_PORTS-1:0] hold_r;
+  logic [NUM_PORTS-1:0] hold_nxt;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      hold_nxt[port] = hold_r[port];
+      if (!i_frame_status[port].in_sync || i_frame_status[port].deadline) begin
+        hold_nxt[port] = 1'b0;
+      end else if (i_frame_status[port].cutoff) begin
+        hold_nxt[port] = 1'b1;
+      end
+    end
+  end
+
+  assign hold_change = hold_nxt ^ hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else if (i_enable) begin
+      hold_r <= hold_nxt;
+    end
+  end
+
   // Lowest marked allocation of every port
   // The summary holds one bit per group of marks, so the port's first group
   // comes from the flops and only one group of marks is searched.
@@ -520,7 +586,7 @@ module gdb_traffic_monitor
       first_member[port] = member_bits & ~(member_seen << 1);
       more_in_group[port] = (member_bits & (member_seen << 1)) != '0;
       first_alloc[port] = alloc_number(first_group[port], first_member[port]);
-      candidate[port] = (summary_r[port] != '0) && !i_busy[port];
+      candidate[port] = (summary_r[port] != '0) && !i_busy[port] && !hold_r[port];
     end
   end
 
@@ -640,6 +706,13 @@ module gdb_traffic_monitor
   a_summary_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> (summary_r == summary_now))
   else $error("gdb_traffic_monitor: mark summary %h, marks %h", summary_r, summary_now);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_hold_assert
+    a_no_offer_in_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     offer_load |-> !(choice_one_hot[port] && hold_r[port]))
+    else $error("gdb_traffic_monitor: port %0d offered between its cutoff and deadline", port);
+  end
 
   a_one_host_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_issue))

@@ -102,7 +102,7 @@ module tb_traffic_monitor;
   localparam int unsigned A = 512;
   localparam int unsigned FIFO_DEPTH = 32;
   localparam int unsigned SWEEP_CYCLES = 512;
-  localparam int unsigned SETTLE_LIMIT = FIFO_DEPTH + 3;
+  localparam int unsigned SETTLE_LIMIT = FIFO_DEPTH + 4;
   localparam int unsigned HOST_LIMIT = 8000;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
 
@@ -115,6 +115,8 @@ module tb_traffic_monitor;
   logic          [      P-1:0]               busy_r;
   logic          [      P-1:0]               gather_busy_r;
   logic          [      P-1:0]               cutoff;
+  logic          [      P-1:0]               deadline;
+  logic          [      P-1:0]               hold;
   logic          [      P-1:0]               settled;
   logic          [      P-1:0]               usage_valid;
   logic          [      P-1:0]               usage_ready;
@@ -173,7 +175,8 @@ module tb_traffic_monitor;
   always_comb begin
     for (int port = 0; port < P; port++) begin
       frame_status[port]         = '0;
-      frame_status[port].cutoff  = cutoff[port];
+      frame_status[port].cutoff   = cutoff[port];
+      frame_status[port].deadline = deadline[port];
       frame_status[port].in_sync = 1'b1;
     end
   end
@@ -252,6 +255,7 @@ module tb_traffic_monitor;
       lookup_check = 0;
       offer_before = 0;
       busy_before = '0;
+      hold = '0;
       for (int port = 0; port < P; port++) begin
         seen_errors[port] = 0;
       end
@@ -301,14 +305,16 @@ module tb_traffic_monitor;
         end
       end
 
-      // Activations. An offer is made only for a port whose ingress was not
-      // frozen in the cycle before, and may then wait through a freeze.
+      // Activations. An offer is made only for a port that was released in
+      // the cycle before, neither frozen nor between its cutoff and its
+      // deadline, and may then wait through a freeze.
       if (activate_valid && !offer_before) begin
         check(!busy_before[activate_port], $sformatf(
-              "activation of port %0d offered while its ingress is frozen", activate_port));
+              "activation of port %0d offered while it is held", activate_port));
       end
       offer_before = activate_valid && !activate_ready;
-      busy_before  = busy_r | cutoff;
+      busy_before  = busy_r | cutoff | hold;
+      hold         = (hold | cutoff) & ~deadline;
       if (activate_valid && activate_ready) begin
         activations_seen++;
         activated[activate_port][activate_alloc] = 1;
@@ -446,9 +452,26 @@ module tb_traffic_monitor;
         repeat (($urandom_range(0, 3) == 0) ? $urandom_range(0, 300) : 0) @(negedge clk);
         gather_busy_r[port] = 1'b0;
         repeat ($urandom_range(0, 300)) @(negedge clk);
-        busy_r[port] = 1'b0;
+
+        // The deadline mostly follows the end of the freeze, and sometimes
+        // comes first, after a missed deadline
+        if ($urandom_range(0, 3) == 0) begin
+          pulse_deadline(port);
+          repeat ($urandom_range(0, 40)) @(negedge clk);
+          busy_r[port] = 1'b0;
+        end else begin
+          busy_r[port] = 1'b0;
+          repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 200)) @(negedge clk);
+          pulse_deadline(port);
+        end
       end
     end
+  endtask
+
+  task automatic pulse_deadline(int unsigned port);
+    deadline[port] = 1'b1;
+    @(negedge clk);
+    deadline[port] = 1'b0;
   endtask
 
   // ===========================================================================
@@ -564,6 +587,7 @@ module tb_traffic_monitor;
     hot_allocs        = 0;
     activate_rate     = 100;
     cutoff            = '0;
+    deadline          = '0;
     busy_r            = '0;
     gather_busy_r     = '0;
     copy_valid        = 1'b0;
@@ -654,6 +678,7 @@ module tb_traffic_monitor;
       repeat (150) @(negedge clk);
       gather_busy_r = '0;
       busy_r        = '0;
+      pulse_deadline(round % P);
       run_solve(4'b0001 << (round % P), 10);
     end
     check(settle_most >= FIFO_DEPTH, "a cutoff found the FIFO full");
@@ -683,6 +708,7 @@ module tb_traffic_monitor;
     repeat (200) @(negedge clk);
     do_reset(3);
     cutoff        = '0;
+    deadline      = '0;
     busy_r        = '0;
     gather_busy_r = '0;
     lookup_valid  = 1'b0;
