@@ -5,8 +5,10 @@
 module gdb_regs_commit
   import gdb_regs_pkg::*;
 #(
-    parameter  int unsigned NUM_PORTS = gdb_pkg::NUM_PORTS,
-    localparam int unsigned PORT_W    = gdb_pkg::PORT_W
+    parameter  int unsigned NUM_PORTS   = gdb_pkg::NUM_PORTS,
+    parameter  int unsigned COMMIT_SLOT = 10_000,
+    localparam int unsigned PORT_W      = gdb_pkg::PORT_W,
+    localparam int unsigned SLOT_W      = $clog2(COMMIT_SLOT + 1)
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -55,6 +57,16 @@ module gdb_regs_commit
   logic        [          8:0] entry_r         [NUM_PORTS];
   logic        [   PORT_W-1:0] walk_port_r;
   logic        [NUM_PORTS-1:0] bank_swap_r;
+  logic        [   SLOT_W-1:0] slot_count_r;
+  logic                        slot_busy_r;
+  logic                        result_valid_r;
+  logic                        result_pass_r;
+  logic        [          4:0] result_error_r;
+  logic        [          8:0] result_entry_r;
+  logic                        slot_end;
+  logic                        walk_pass;
+  logic        [          4:0] walk_error;
+  logic        [          8:0] walk_entry;
 
   logic                        commit_access;
   logic                        commit_request;
@@ -128,11 +140,53 @@ module gdb_regs_commit
         start_port = PORT_W'(port);
       end
     end
-    start = (|queued) && !i_walk_busy && !i_walk_done;
+    start = (|queued) && !slot_busy_r && !i_walk_busy && !i_walk_done;
   end
 
   assign o_walk_start = start;
-  assign o_walk_port  = walk_port_r;
+  assign o_walk_port = walk_port_r;
+
+  // ===========================================================================
+  // Walk slot
+  // ===========================================================================
+
+  // Every walk holds the slot for exactly COMMIT_SLOT cycles, from its start
+  // cycle on, and its outcome is acted on only when the slot ends. So the
+  // swap frame follows from the request cycles and not from the length of
+  // the checks. A walk that overran its slot would be acted on when it ends.
+  assign slot_end = slot_busy_r && (slot_count_r == SLOT_W'(COMMIT_SLOT - 1))
+                    && (result_valid_r || i_walk_done);
+
+  assign walk_pass = result_valid_r ? result_pass_r : i_walk_pass;
+  assign walk_error = result_valid_r ? result_error_r : i_walk_error;
+  assign walk_entry = result_valid_r ? result_entry_r : i_walk_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_busy_r    <= 1'b0;
+      slot_count_r   <= '0;
+      result_valid_r <= 1'b0;
+      result_pass_r  <= 1'b0;
+      result_error_r <= '0;
+      result_entry_r <= '0;
+    end else begin
+      if (start) begin
+        slot_busy_r  <= 1'b1;
+        slot_count_r <= SLOT_W'(1);
+      end else if (slot_end) begin
+        slot_busy_r    <= 1'b0;
+        result_valid_r <= 1'b0;
+      end else if (slot_busy_r && (slot_count_r != SLOT_W'(COMMIT_SLOT - 1))) begin
+        slot_count_r <= slot_count_r + 1'b1;
+      end
+      if (i_walk_done) begin
+        result_valid_r <= !slot_end;
+        result_pass_r  <= i_walk_pass;
+        result_error_r <= i_walk_error;
+        result_entry_r <= i_walk_entry;
+      end
+    end
+  end
 
   // ===========================================================================
   // Port sequences
@@ -177,13 +231,13 @@ module gdb_regs_commit
             end
           end
           PORT_WALK: begin
-            if (i_walk_done && (32'(walk_port_r) == port)) begin
-              if (i_walk_pass) begin
+            if (slot_end && (32'(walk_port_r) == port)) begin
+              if (walk_pass) begin
                 state_r[port] <= PORT_SWAP_WAIT;
               end else begin
                 state_r[port]          <= PORT_REJECTED;
-                error_r[port]          <= i_walk_error;
-                entry_r[port]          <= i_walk_entry;
+                error_r[port]          <= walk_error;
+                entry_r[port]          <= walk_entry;
                 o_event_rejected[port] <= 1'b1;
               end
             end
@@ -230,6 +284,16 @@ module gdb_regs_commit
   a_one_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_walking))
   else $error("gdb_regs_commit: two ports walking");
+
+  a_walk_within_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   slot_busy_r && (slot_count_r == SLOT_W'(COMMIT_SLOT - 1))
+                   |-> result_valid_r || i_walk_done)
+  else $error("gdb_regs_commit: walk of port %0d overran its slot", walk_port_r);
+
+  a_one_result_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done |-> !result_valid_r)
+  else $error("gdb_regs_commit: second walk result in one slot");
 
   a_done_for_walker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done |-> o_walking[walk_port_r])

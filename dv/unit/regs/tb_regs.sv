@@ -527,11 +527,22 @@ module tb_regs;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // Cycles of the last COMMIT write ended by PREADY, and of the walk
+  longint commit_ready_cycle[P];
+  longint walk_start_cycle;
+  longint walk_done_cycle;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int port = 0; port < P; port++) begin
       if (bank_swap[port]) swap_cycle[port] = int'(cycle);
+      if (psel && penable && pready && pwrite && pwdata[0]
+          && (paddr == 20'(port_base(port) + OFF_COMMIT))) begin
+        commit_ready_cycle[port] = longint'(cycle);
+      end
     end
+    if (u_dut.u_commit.o_walk_start) walk_start_cycle = longint'(cycle);
+    if (u_dut.u_commit.i_walk_done) walk_done_cycle = longint'(cycle);
   end
 
   task automatic expect_true(bit condition, string what);
@@ -2092,21 +2103,74 @@ module tb_regs;
     frame_status[port].in_sync = 1'b1;
     model[port].check();
     expect_equal(model[port].error, 0, "long walk configuration valid");
-    start_cycle = cycle;
     write_word(port_base(port) + OFF_COMMIT, 1);
+    start_cycle = walk_start_cycle;
     apb(0, port_base(port) + OFF_SLA + 32 * 1, 0, 0, data, read_error, waits);
     expect_true(!read_error && (data == model[port].sla[1][0]), "table read during the walk");
     expect_true(waits > 8000, "table read held by the walk");
     do begin
       commit_status(port, state, step_code, error, entry);
     end while ((state == 1) && (step_code <= 1));
-    walk_cycles = cycle - start_cycle;
-    $display("tb_regs: longest walk took at most %0d cycles", walk_cycles);
-    expect_true(walk_cycles <= 10000, "walk within 10,000 cycles");
+    walk_cycles = walk_done_cycle - start_cycle;
+    $display("tb_regs: longest walk took %0d cycles of its slot of 10,000", walk_cycles);
+    expect_true(walk_cycles < 10000, "walk within its slot");
     expect_equal(step_code, 2, "long walk passed");
     frame_status[port].in_sync = 1'b0;
     wait_commit(port, state, error, entry);
     expect_equal(state, 2, "long walk committed");
+  endtask
+
+  // Exact walk slot: the swap of an in-sync port at the first frame start
+  // from 10,000 cycles after its walk start, and a queued port's walk in the
+  // cycle its slot is freed
+  task automatic wait_cycle(longint target);
+    while (longint'(cycle) < target) step();
+  endtask
+
+  task automatic pulse_frame_start(int port);
+    frame_status[port].frame_start = 1'b1;
+    step();
+    frame_status[port].frame_start = 1'b0;
+  endtask
+
+  task automatic test_commit_slot();
+    int state, error, entry;
+    longint walk_first;
+    longint queued_start;
+
+    // Shadow enable 0 passes without checks, so only the slot counts.
+    set_setting(1, 0, 0);
+    set_setting(2, 0, 0);
+    frame_status[1].in_sync = 1'b1;
+    frame_status[2].in_sync = 1'b0;
+    wait_cycle(longint'(cycle) + 5);
+    write_word(port_base(1) + OFF_COMMIT, 1);
+    write_word(port_base(2) + OFF_COMMIT, 1);
+    walk_first = commit_ready_cycle[1];
+    expect_equal(walk_start_cycle, walk_first, "walk starts in the cycle after the request");
+
+    // A frame start one cycle before the slot ends is too early.
+    wait_cycle(walk_first + 9999);
+    pulse_frame_start(1);
+    step(2);
+    expect_equal(swap_cycle[1] > walk_first, 0, "no swap before the slot ends");
+    queued_start = walk_start_cycle;
+    expect_equal(queued_start, walk_first + 10000, "queued walk starts as the slot is freed");
+
+    // The next frame start swaps, here three cycles after the slot end.
+    wait_cycle(walk_first + 10003);
+    pulse_frame_start(1);
+    step(2);
+    expect_equal(swap_cycle[1], walk_first + 10004, "swap at the first frame start after the slot");
+
+    // The out-of-sync port swaps as its own slot ends.
+    wait_cycle(queued_start + 10004);
+    expect_equal(swap_cycle[2], queued_start + 10001, "out-of-sync swap as the slot ends");
+    wait_commit(1, state, error, entry);
+    expect_equal(state, 2, "slot commit of port 1 done");
+    wait_commit(2, state, error, entry);
+    expect_equal(state, 2, "slot commit of port 2 done");
+    frame_status[1].in_sync = 1'b0;
   endtask
 
   // Reset in mid-commit and mid-transfer, and an access right after the sweep
@@ -2169,6 +2233,7 @@ module tb_regs;
     test_events();
     test_host_reads();
     test_walk_length();
+    test_commit_slot();
     test_copy_streams();
     test_random(200);
     test_reset_in_traffic();
