@@ -92,6 +92,13 @@ module gdb_burst_port
     logic [ONU_W-1:0]             onu;
   } burst_t;
 
+  // Settings of a list, from the bank that built it
+  typedef struct packed {
+    logic [PROFILES-1:0][HEADER_W-1:0] header;
+    logic [7:0]                        mgmt_words;
+    logic [7:0]                        tolerance;
+  } settings_t;
+
   // Open discovery windows of a governed frame
   typedef struct packed {
     logic              serial;
@@ -108,29 +115,34 @@ module gdb_burst_port
 
   // These flops follow the strobes whatever the unit enable, like the list
   // views of the grant output, so no frame start or cutoff is missed.
-  windows_t             windows_next_r;
-  windows_t             windows_current_r;
-  windows_t             windows_previous_r;
-  logic                 current_live_r;
-  logic                 previous_live_r;
-  logic                 previous_closed_r;
-  logic                 armed_r;
-  logic                 close_r;
+  windows_t              windows_next_r;
+  windows_t              windows_current_r;
+  windows_t              windows_previous_r;
+  logic                  current_live_r;
+  logic                  previous_live_r;
+  logic                  previous_closed_r;
+  logic                  armed_r;
+  logic                  close_r;
 
-  logic                 in_sync;
-  logic                 frame_start;
-  logic                 current_governed;
-  logic                 previous_governed;
-  logic                 previous_open;
-  logic                 checked_open;
-  logic     [ENTRY_W:0] checked_count;
-  windows_t             checked_windows;
-  logic                 armed;
-  logic     [TAG_W-1:0] tag_current;
-  logic     [TAG_W-1:0] tag_previous;
-  logic                 close_start;
-  logic                 close_done;
-  windows_t             windows_published;
+  logic                  in_sync;
+  logic                  frame_start;
+  logic                  current_governed;
+  logic                  previous_governed;
+  logic                  previous_open;
+  logic                  checked_open;
+  logic      [ENTRY_W:0] checked_count;
+  windows_t              checked_windows;
+  logic                  armed;
+  logic      [TAG_W-1:0] tag_current;
+  logic      [TAG_W-1:0] tag_previous;
+  logic                  close_start;
+  logic                  close_done;
+  windows_t              windows_published;
+  settings_t             settings_next_r;
+  settings_t             settings_current_r;
+  settings_t             settings_previous_r;
+  settings_t             settings_published;
+  settings_t             checked_settings;
 
   assign in_sync           = i_frame_status.in_sync;
   assign frame_start       = i_frame_status.frame_start;
@@ -149,6 +161,34 @@ module gdb_burst_port
       checked_windows = i_previous.fallback ? '0 : windows_previous_r;
     end else begin
       checked_windows = i_current.fallback ? '0 : windows_current_r;
+    end
+  end
+
+  // A commit may swap the bank at any frame start, so every list keeps the
+  // profiles, management words and tolerance of its deadline.
+  always_comb begin
+    checked_settings = previous_open ? settings_previous_r : settings_current_r;
+    settings_published.mgmt_words = i_port_cfg.mgmt_words;
+    settings_published.tolerance = i_port_cfg.burst_tolerance;
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      settings_published.header[profile] = HEADER_W'(i_profiles[profile].preamble)
+                                           + HEADER_W'(i_profiles[profile].delimiter);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settings_next_r     <= '0;
+      settings_current_r  <= '0;
+      settings_previous_r <= '0;
+    end else begin
+      if (i_frame_status.deadline) begin
+        settings_next_r <= settings_published;
+      end
+      if (frame_start) begin
+        settings_previous_r <= settings_current_r;
+        settings_current_r  <= settings_next_r;
+      end
     end
   end
 
@@ -213,25 +253,21 @@ module gdb_burst_port
   // The walk reads the checked frame's list in index order and keeps the
   // first entry of every supervised burst. It restarts whenever the checked
   // frame changes.
-  logic                             walk_flush;
-  logic           [      ENTRY_W:0] read_index_r;
-  logic                             read_issue;
-  logic                             stage_a_valid_r;
-  logic                             stage_b_valid_r;
-  logic           [     WORD_W-1:0] stage_b_rx_r;
-  logic           [      ONU_W-1:0] stage_b_onu_r;
-  logic           [     HEADER_W:0] stage_b_early_r;
-  logic           [     HEADER_W:0] stage_b_late_r;
-  logic                             walk_done;
-  logic                             keep;
-  logic           [   HEADER_W-1:0] header;
-  // The guard is idle time before the first word of a burst.
-  /* verilator lint_off UNUSEDSIGNAL */
-  profile_entry_t                   entry_profile;
-  /* verilator lint_on UNUSEDSIGNAL */
-  burst_t                           burst_in;
-  logic           [QUEUE_CNT_W-1:0] queue_count_r;
-  logic                             queue_room;
+  logic                     walk_flush;
+  logic   [      ENTRY_W:0] read_index_r;
+  logic                     read_issue;
+  logic                     stage_a_valid_r;
+  logic                     stage_b_valid_r;
+  logic   [     WORD_W-1:0] stage_b_rx_r;
+  logic   [      ONU_W-1:0] stage_b_onu_r;
+  logic   [     HEADER_W:0] stage_b_early_r;
+  logic   [     HEADER_W:0] stage_b_late_r;
+  logic                     walk_done;
+  logic                     keep;
+  logic   [   HEADER_W-1:0] header;
+  burst_t                   burst_in;
+  logic   [QUEUE_CNT_W-1:0] queue_count_r;
+  logic                     queue_room;
 
   assign walk_flush = !in_sync || close_done || (frame_start && previous_open) || !checked_open;
 
@@ -248,9 +284,8 @@ module gdb_burst_port
   assign keep = !i_list_entry.placeholder && i_list_entry.grant.first_of_burst
                 && ((i_list_entry.grant.kind == GRANT_DYNAMIC)
                     || (i_list_entry.grant.kind == GRANT_WINDOW));
-  assign entry_profile = i_profiles[PROFILE_SEL_W'(i_list_entry.grant.profile)];
-  assign header = HEADER_W'(entry_profile.preamble) + HEADER_W'(entry_profile.delimiter)
-                  + (i_list_entry.grant.mgmt ? HEADER_W'(i_port_cfg.mgmt_words) : '0);
+  assign header = checked_settings.header[PROFILE_SEL_W'(i_list_entry.grant.profile)]
+                  + (i_list_entry.grant.mgmt ? HEADER_W'(checked_settings.mgmt_words) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,8 +311,8 @@ module gdb_burst_port
     if (stage_a_valid_r) begin
       stage_b_rx_r    <= i_list_entry.rx_position;
       stage_b_onu_r   <= i_list_entry.grant.onu;
-      stage_b_early_r <= {1'b0, header} + (HEADER_W + 1)'(i_port_cfg.burst_tolerance);
-      stage_b_late_r  <= {1'b0, header} - (HEADER_W + 1)'(i_port_cfg.burst_tolerance);
+      stage_b_early_r <= {1'b0, header} + (HEADER_W + 1)'(checked_settings.tolerance);
+      stage_b_late_r  <= {1'b0, header} - (HEADER_W + 1)'(checked_settings.tolerance);
     end
   end
 

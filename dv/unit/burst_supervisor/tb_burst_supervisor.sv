@@ -23,6 +23,7 @@ class supervisor_model;
     bit ranging;
     int ranging_start;
     int ranging_end;
+    int tolerance;
   } frame_t;
 
   frame_t      frames[int];
@@ -156,6 +157,8 @@ class supervisor_model;
   function void handle(int number, int kind, int onu, int position);
     int m;
     int i;
+    int tolerance;
+    tolerance = frames[number].tolerance;
     if (in_window(number, position)) begin
       dropped++;
       return;
@@ -351,6 +354,8 @@ module tb_burst_supervisor;
   bit              closing_by_tag  [PORTS];
   bit              shift_pending   [PORTS];
   bit              directed;
+  bit              swap_settings;
+  int unsigned     settings_swaps;
   int              directed_bursts;
 
   initial begin
@@ -448,6 +453,7 @@ module tb_burst_supervisor;
     frame.ranging       = 0;
     frame.ranging_start = 0;
     frame.ranging_end   = 0;
+    frame.tolerance     = 0;
     return frame;
   endfunction
 
@@ -470,6 +476,7 @@ module tb_burst_supervisor;
     frame.ranging = ranging_open[port];
     frame.ranging_start = int'(port_cfg[port].ranging_start);
     frame.ranging_end = int'(port_cfg[port].ranging_start) + int'(port_cfg[port].ranging_size);
+    frame.tolerance = int'(port_cfg[port].burst_tolerance);
 
     // Four known bursts of profile 0 (preamble 10, delimiter 2)
     if (directed && (port == 0)) begin
@@ -594,7 +601,7 @@ module tb_burst_supervisor;
     int tolerance;
     int tag;
     frame     = lists[port][number].model_frame;
-    tolerance = int'(port_cfg[port].burst_tolerance);
+    tolerance = frame.tolerance;
     tag       = number & 15;
     for (int burst = first; burst < last && burst < frame.expected.size(); burst++) begin
       int expected;
@@ -757,6 +764,17 @@ module tb_burst_supervisor;
       fallback  = !directed && published && ($urandom_range(5) == 0);
       make_list(port, number, published, fallback);
       next_list[port] = number;
+    end
+    // A bank swap at the frame start changes the settings, which must not
+    // reach the lists published before it.
+    if (frame_status[port].frame_start && swap_settings && ($urandom_range(1) == 0)) begin
+      port_cfg[port].burst_tolerance = 8'($urandom_range(0, 12));
+      port_cfg[port].mgmt_words      = 8'($urandom_range(0, 10));
+      for (int profile = 0; profile < PROFILES; profile++) begin
+        profiles[port][profile].preamble  = 8'($urandom_range(2, 30));
+        profiles[port][profile].delimiter = 8'($urandom_range(1, 8));
+      end
+      settings_swaps++;
     end
     if (frame_status[port].frame_start) begin
       shift_pending[port] = 1;
@@ -927,6 +945,8 @@ module tb_burst_supervisor;
     host_word    = 1'b0;
     extra_enable = 1'b0;
     directed     = 0;
+    swap_settings = 0;
+    settings_swaps = 0;
     port_cfg     = '0;
     profiles     = '0;
     list_entry   = '0;
@@ -1056,6 +1076,7 @@ module tb_burst_supervisor;
     run_cycles(1210);
     apply_reset();
     run_cycles(FRAME - 1210);
+    swap_settings = 1;
     for (int round = 0; round < FRAMES / 4; round++) begin
       for (int port = 0; port < PORTS; port++) begin
         serial_open[port]  = ($urandom_range(2) == 0);
@@ -1065,6 +1086,8 @@ module tb_burst_supervisor;
     end
 
     // Drain and compare
+    swap_settings = 0;
+    check(settings_swaps > 10, "settings swapped while frames were checked");
     traffic = 0;
     run_frames(3);
     for (int port = 0; port < PORTS; port++) begin
