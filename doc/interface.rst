@@ -3659,13 +3659,15 @@ ONU's ``awake`` flag are resolved as given in the following table.
 
 Every unit other than the register unit, the frame timers, the discovery
 unit and the power coordinator has one enable. Its flops change only while
-the enable is high, and its RAMs are accessed only then. Each such unit
-drives an active output, which it raises in every cycle in which one of its
-flops must change or one of its RAMs must be accessed, including the cycle
-in which it takes a transfer or a strobe. The output may depend on the
+the enable is high, apart from their synchronous reset, and its RAMs are
+accessed only then. Each such unit drives an active output, which it
+raises in every cycle in which one of its flops must change or one of its
+RAMs must be accessed, including the cycle in which it takes a transfer or
+a strobe. The output may depend on the
 unit's inputs in the same cycle, never on its enable. The enable is high in
 the same cycle as the active output of its unit, or of the unit it follows,
-and in every cycle of reset and of the initialization sweep (section 17.2).
+and in every cycle of reset after the first and of the initialization
+sweep (section 17.2).
 When the active output falls, the enable falls in the same cycle. The
 conditions are given in the following table.
 
@@ -3707,8 +3709,8 @@ group is awake in every cycle in which its units access it. The occupancy
 group is the exception for the report ingress, which wakes it only in the
 cycles in which it accesses one of the group's RAMs. The RAM wrapper
 asserts that no RAM is accessed while asleep. The ASAP7 macros need no
-wake-up time. Every group is awake during reset and the initialization
-sweep. The groups are listed in the following table.
+wake-up time. Every group is awake from the second cycle of reset until
+the initialization sweep ends. The groups are listed in the following table.
 
 .. table:: RAM groups
 
@@ -3827,9 +3829,11 @@ The ports of ``gdb_power`` are given in the following table. P is
 Reset clears the activity counters and every solve, sweep and drain in
 progress. No awake clear of a solve that was running is made afterwards.
 Every enable is high and every RAM group is awake in every cycle of reset
-and of the initialization sweep, because the register unit's sweep writes
-table entry 0 in every reset cycle (section 17.2). This holds also for a
-reset that comes after the sweep has ended.
+after the first and of the initialization sweep, because the register
+unit's sweep writes table entry 0 in those reset cycles (section 17.2).
+This holds also for a reset that comes after the sweep has ended. The
+first reset cycle is left out because the enables are formed from flops
+and not from ``i_rst_n``, and no unit needs its enable to take its reset.
 
 15. Burst supervisor
 ====================
@@ -4178,8 +4182,9 @@ every RAM deeper than c, and every port at once. The register unit clears
 both banks of the SLA, ONU and window tables of every port in the same
 way, so every table entry reads as disabled after the sweep. The sweep
 uses no RAM read, so it takes the same number of cycles in every case.
-The register unit's sweep also writes entry 0 in every cycle of reset, so
-both table sleep inputs must be low from reset until the sweep ends.
+The register unit's sweep also writes entry 0 in every cycle of reset after
+the first, so both table sleep inputs must be low from the second reset
+cycle until the sweep ends.
 
 During the sweep the block is not ready:
 

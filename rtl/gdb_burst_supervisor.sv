@@ -124,6 +124,7 @@ module gdb_burst_supervisor
     logic                               to_supervisor;
     logic                               to_usage;
     logic                               to_ranging;
+    logic                               event_ready;
     logic                               accept;
     logic                               fifo_push_ready;
     logic                               fifo_pop_valid;
@@ -159,30 +160,32 @@ module gdb_burst_supervisor
     assign to_ranging = !malformed && (stream_word.kind == 4'(EVENT_RANGING));
 
     // Ready follows the FIFO the offered word would enter. A malformed word
-    // is taken and dropped.
+    // is taken and dropped. The reset gate sits at the port only, and a word
+    // taken inside in the first reset cycle is cleared with the FIFOs.
     always_comb begin
-      if (!i_rst_n || init_active) begin
-        o_burst_event_ready[port] = 1'b0;
+      if (init_active) begin
+        event_ready = 1'b0;
       end else if (to_usage) begin
-        o_burst_event_ready[port] = i_usage_ready[port];
+        event_ready = i_usage_ready[port];
       end else if (to_ranging) begin
-        o_burst_event_ready[port] = i_ranging_ready[port];
+        event_ready = i_ranging_ready[port];
       end else if (to_supervisor) begin
-        o_burst_event_ready[port] = fifo_push_ready;
+        event_ready = fifo_push_ready;
       end else begin
-        o_burst_event_ready[port] = 1'b1;
+        event_ready = 1'b1;
       end
     end
 
-    assign accept                 = i_burst_event_valid[port] && o_burst_event_ready[port];
-    assign o_usage_valid[port]    = i_burst_event_valid[port] && !init_active && to_usage;
-    assign o_ranging_valid[port]  = i_burst_event_valid[port] && !init_active && to_ranging;
-    assign o_routed_event[port]   = stream_word;
+    assign o_burst_event_ready[port] = event_ready && i_rst_n;
+    assign accept                    = i_burst_event_valid[port] && event_ready;
+    assign o_usage_valid[port]       = i_burst_event_valid[port] && !init_active && to_usage;
+    assign o_ranging_valid[port]     = i_burst_event_valid[port] && !init_active && to_ranging;
+    assign o_routed_event[port]      = stream_word;
 
-    assign fifo_push_data.value_a = stream_word.value_a;
-    assign fifo_push_data.onu     = stream_word.onu;
-    assign fifo_push_data.rx_tag  = stream_word.rx_tag;
-    assign fifo_push_data.kind    = stream_word.kind;
+    assign fifo_push_data.value_a    = stream_word.value_a;
+    assign fifo_push_data.onu        = stream_word.onu;
+    assign fifo_push_data.rx_tag     = stream_word.rx_tag;
+    assign fifo_push_data.kind       = stream_word.kind;
 
     gdb_fifo #(
         .WIDTH(FIFO_W),

@@ -213,8 +213,9 @@ module gdb_discovery
     // Ranging result
     // =========================================================================
 
-    assign o_event_ready[port] = i_rst_n;
-    assign accept = i_event_valid[port] && o_event_ready[port];
+    // The router holds the block's burst-event ready low in reset.
+    assign o_event_ready[port] = 1'b1;
+    assign accept = i_event_valid[port];
     assign match = accept && busy_r && !received_r && (event_word.onu == busy_onu_r);
 
     // A result accepted in the cycle of the deciding frame start still counts.

@@ -74,10 +74,11 @@ module gdb_fifo #(
     end
   end
 
-  // Reset masks both handshakes at once, because a transfer in a reset cycle
-  // would be lost.
-  assign o_push_ready = push_ready_r && i_rst_n;
-  assign o_pop_valid  = pop_valid_r && i_rst_n;
+  // Both handshakes come straight from flops, also in reset. A transfer in
+  // the first reset cycle is lost with everything else the reset clears, and
+  // the block's stream readies are held low in reset at its own ports.
+  assign o_push_ready = push_ready_r;
+  assign o_pop_valid  = pop_valid_r;
   assign o_pop_data   = storage[read_index_r];
   assign o_count      = count_r;
 

@@ -293,7 +293,8 @@ module gdb_grant_output_port
       .o_count     (out_count)
   );
 
-  assign o_grant_valid = out_pop_valid;
+  // The reset gate sits at the port only, so no word leaves in reset.
+  assign o_grant_valid = out_pop_valid && i_rst_n;
   assign {o_grant_last, o_grant_fallback, o_grant_data} = out_pop_data;
 
   // Fallback view for the supervisor, one bank per frame parity

@@ -95,8 +95,10 @@ module gdb_ingress_hints
 
   // Gated by the reset itself so that the ready is low from the first cycle
   // of a reset, before the sweep flops have been cleared
+  // The reset gate sits at the port only, so a hint taken inside in the
+  // first reset cycle is cleared with everything else.
   assign o_hint_ready = i_init_done && i_rst_n;
-  assign hint_take    = i_hint_valid && o_hint_ready;
+  assign hint_take    = i_hint_valid && i_init_done;
   assign take_port    = port_index(i_hint_data.port);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_slot

@@ -90,9 +90,11 @@ module gdb_power
 
   assign sweep_running = (init_count_r != INIT_COUNT_W'(INIT_SWEEP_CYCLES));
 
-  // Reset counts as part of the sweep, because the register unit writes table
-  // entry 0 in every reset cycle, also when reset comes after a finished sweep.
-  assign sweeping = !i_rst_n || sweep_running;
+  // The count is cleared by reset, so the sweep also covers every reset cycle
+  // after the first, in which the register unit writes table entry 0. The
+  // reset input is kept out of the enables, which reach every flop of the
+  // units, and no unit needs its enable to take its own reset.
+  assign sweeping = sweep_running;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -456,14 +458,14 @@ module gdb_power
 
   a_enables_in_sweep :
   assert property (@(posedge i_clk)
-                   !i_rst_n || sweep_running |-> o_solver_enable && o_credit_enable
+                   sweep_running |-> o_solver_enable && o_credit_enable
                    && o_ingress_enable && o_monitor_enable && o_placer_enable && o_grant_enable
                    && o_supervisor_enable)
   else $error("gdb_power: a unit is disabled during reset or the initialization sweep");
 
   a_groups_in_sweep :
   assert property (@(posedge i_clk)
-                   !i_rst_n || sweep_running |-> !o_sleep_occupancy && !o_sleep_credit
+                   sweep_running |-> !o_sleep_occupancy && !o_sleep_credit
                    && !o_sleep_estimate && !o_sleep_work && !o_sleep_active_tables
                    && !o_sleep_shadow_tables && !o_sleep_lists && !o_sleep_supervisor)
   else $error("gdb_power: a RAM group sleeps during reset or the initialization sweep");

@@ -145,6 +145,7 @@ module gdb_report_ingress
   // ===========================================================================
 
   logic        [PORTS-1:0]       push_ready;
+  logic        [PORTS-1:0]       report_ready;
   logic        [PORTS-1:0]       walk_valid;
   walk_entry_t [PORTS-1:0]       walk_entry;
   logic        [PORTS-1:0]       walk_empty;
@@ -165,8 +166,11 @@ module gdb_report_ingress
     logic          activate_push;
     ingress_word_t push_word;
 
-    assign o_report_ready[port] = push_ready[port] && !init_active;
-    assign report_push = i_report_valid[port] && o_report_ready[port];
+    // The reset gate sits at the port only. Inside, a report taken in the
+    // first reset cycle is cleared with the FIFO at the end of that cycle.
+    assign report_ready[port] = push_ready[port] && !init_active;
+    assign o_report_ready[port] = report_ready[port] && i_rst_n;
+    assign report_push = i_report_valid[port] && report_ready[port];
     assign activate_push = i_activate_valid && o_activate_ready
                            && (i_activate_port == PORT_W'(port));
 
@@ -251,8 +255,8 @@ module gdb_report_ingress
     end
   end
 
-  assign o_writeback_ready = !init_active && i_rst_n;
-  assign o_rotation_ready  = !init_active && i_rst_n && rotation_ready[PORT_IW'(i_rotation_port)];
+  assign o_writeback_ready = !init_active;
+  assign o_rotation_ready  = !init_active && rotation_ready[PORT_IW'(i_rotation_port)];
 
   always_comb begin
     o_host_read_done = 1'b0;

@@ -25,8 +25,11 @@ module tb_gdb_fifo;
   end
 
   // Reset, first at start and then at random in mid-traffic
+  bit reset_before;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    reset_before <= !rst_n;
     if (cycle < 3) begin
       rst_n <= 1'b0;
     end else if ($urandom_range(0, 999) == 0) begin
@@ -103,7 +106,11 @@ module tb_gdb_fifo;
     // Model and checks on the values sampled at the edge
     always @(posedge clk) begin
       if (!rst_n) begin
-        check(!push_ready && !pop_valid, "ready or valid high in reset");
+        // The handshakes are flops, so only the first reset cycle may show
+        // the state from before the reset.
+        if (reset_before) begin
+          check(push_ready && !pop_valid && (count == '0), "FIFO not empty in reset");
+        end
         model.delete();
       end else begin
         check(pop_valid == (model.size() != 0), $sformatf(

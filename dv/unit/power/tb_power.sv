@@ -178,6 +178,7 @@ module tb_power;
   int unsigned                             scan_only_cycles;
   int unsigned                             scan_only_start;
   int unsigned                             reset_cycles;
+  int unsigned                             reset_cycles_in_row;
 
   // ===========================================================================
   // Device under test
@@ -314,9 +315,13 @@ module tb_power;
     bit          sweep;
     if (!rst_n) begin
       // Section 17.2, the table sweep writes entry 0 in every reset cycle
-      check(enable_out == '1, $sformatf("enables %b during reset", enable_out));
-      check(sleep_out == '0, $sformatf("sleep %b during reset", sleep_out));
-      reset_cycles++;
+      // after the first
+      if (reset_cycles_in_row > 0) begin
+        check(enable_out == '1, $sformatf("enables %b during reset", enable_out));
+        check(sleep_out == '0, $sformatf("sleep %b during reset", sleep_out));
+        reset_cycles++;
+      end
+      reset_cycles_in_row++;
       cycles_since_reset = 0;
       for (int index = 0; index < COUNTERS; index++) begin
         expected_count[index] = 0;
@@ -324,6 +329,7 @@ module tb_power;
       read_age = 100;
       host_pending = 0;
     end else begin
+      reset_cycles_in_row = 0;
       sweep = cycles_since_reset < SWEEP_CYCLES;
       enables = expected_enables(activity_in, sweep);
       awake =
@@ -711,6 +717,7 @@ module tb_power;
     completions      = 0;
     scan_only_cycles = 0;
     reset_cycles     = 0;
+    reset_cycles_in_row = 0;
     clears_seen      = 0;
     exempt_wakes     = 0;
     for (int port = 0; port < P; port++) begin
@@ -789,7 +796,7 @@ module tb_power;
     join_none
     repeat (100) @(negedge clk);
     rst_n = 1'b0;
-    repeat (2) @(negedge clk);
+    repeat (3) @(negedge clk);
     rst_n = 1'b1;
     host_valid = 1'b1;
     host_index = 5'd0;
