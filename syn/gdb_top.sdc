@@ -52,6 +52,21 @@ set_output_delay -max $output_delay_max -clock io_clk [all_outputs]
 set_output_delay -min $output_delay_min -clock io_clk [all_outputs]
 
 # -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+# The synchronous reset comes from the line card's reset synchronizer, which
+# must be placed at the edge of this block, so its flop is given a tenth of
+# the period outside the block instead of the third of the data inputs.
+# Inside, the reset reaches the reset gate of every flop and one gate at each
+# stream ready, and no other logic, so every reset path is the reset tree and
+# one gate. The layout builds that tree, which the synthesis path reports
+# still show as one unbuffered net.
+set reset_delay_max     [expr {0.10 * $clock_period}]
+
+set_input_delay -max $reset_delay_max -clock io_clk [get_ports i_rst_n]
+
+# -----------------------------------------------------------------------------
 # Drive and load
 # -----------------------------------------------------------------------------
 
@@ -62,5 +77,5 @@ set_load 2.0 [all_outputs]
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# None. The reset is synchronous and is timed as data, and every path stays
-# within one cycle.
+# None. The reset is synchronous and is timed as data within one cycle, with
+# the input delay given above, and every other path stays within one cycle.
