@@ -59,11 +59,6 @@ module gdb_ingress_port
 );
 
   localparam int unsigned COUNT_W = $clog2(INGRESS_FIFO_DEPTH + 1);
-  localparam int unsigned GROUP_SIZE = 32;
-  localparam int unsigned GROUPS = (ALLOCS + GROUP_SIZE - 1) / GROUP_SIZE;
-  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
-  localparam logic [GROUPS-1:0] SWEEP_ABOVE_FIRST = ~GROUPS'(1);
 
   typedef enum logic [1:0] {
     OP_REPORT     = 2'd0,
@@ -138,7 +133,7 @@ module gdb_ingress_port
   logic [COUNT_W-1:0] sweep_ahead_r;
   logic [  SFC_W-1:0] sweep_count_r;
   logic               sweep_pre_cut_r;
-  logic               sweep_running_r;
+  logic               sweep_running;
   logic               sweep_start;
   logic [COUNT_W-1:0] words_before;
 
@@ -197,191 +192,18 @@ module gdb_ingress_port
   // Poll sweep
   // ===========================================================================
 
-  logic [  SFC_W-1:0] normal_mask;
-  logic [  SFC_W-1:0] assured_mask;
-  logic [  SFC_W-1:0] normal_mask_r;
-  logic [  SFC_W-1:0] assured_mask_r;
-  logic [  SFC_W-1:0] count_next;
-  logic [ ALLOCS-1:0] linked;
-  logic [ ALLOCS-1:0] linked_next;
   logic               sweep_hold;
-  logic               sweep_blocked;
-  logic               sweep_step;
-  logic               sweep_visit_r;
-  logic [INDEX_W-1:0] sweep_index_r;
-  logic [INDEX_W-1:0] sweep_alloc;
-  logic               sweep_due;
   logic               sweep_link;
+  logic [INDEX_W-1:0] sweep_index;
+  logic [ ALLOCS-1:0] linked;
+  logic               unlink;
 
-  function automatic logic due_at(logic [SFC_W-1:0] index, logic [SFC_W-1:0] count,
-                                  logic [SFC_W-1:0] normal, logic [SFC_W-1:0] short, logic assured);
-    return (((index ^ count) & normal) == '0) || (assured && (((index ^ count) & short) == '0));
-  endfunction
-
-  // Bit i of the result is set when any of bits 0..i is set
-  function automatic logic [GROUPS-1:0] group_prefix(logic [GROUPS-1:0] bits);
-    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
-      bits = bits | (bits << shift);
-    end
-    return bits;
-  endfunction
-
-  function automatic logic [GROUP_SIZE-1:0] member_prefix(logic [GROUP_SIZE-1:0] bits);
-    for (int shift = 1; shift < GROUP_SIZE; shift = shift * 2) begin
-      bits = bits | (bits << shift);
-    end
-    return bits;
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] group_number(logic [GROUPS-1:0] one_hot);
-    logic [GROUP_W-1:0] number;
-    number = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      number = number | (one_hot[group] ? GROUP_W'(group) : '0);
-    end
-    return number;
-  endfunction
-
-  function automatic logic [MEMBER_W-1:0] member_number(logic [GROUP_SIZE-1:0] one_hot);
-    logic [MEMBER_W-1:0] number;
-    number = '0;
-    for (int member = 0; member < GROUP_SIZE; member++) begin
-      number = number | (one_hot[member] ? MEMBER_W'(member) : '0);
-    end
-    return number;
-  endfunction
-
-  function automatic logic [INDEX_W-1:0] sweep_index(logic [GROUP_W-1:0] group,
-                                                     logic [MEMBER_W-1:0] member);
-    return INDEX_W'(32'(group) * GROUP_SIZE + 32'(member));
-  endfunction
-
-  // Settings masks
-  assign normal_mask  = (SFC_W'(1) << i_port_cfg.poll_log2) - 1'b1;
-  assign assured_mask = (SFC_W'(1) << i_port_cfg.assured_poll_log2) - 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    normal_mask_r  <= normal_mask;
-    assured_mask_r <= assured_mask;
-  end
-
-  // Candidates of this cycle, searched in two levels
-  logic [GROUPS-1:0][GROUP_SIZE-1:0] candidate;
-  logic [GROUPS-1:0]                 summary_r;
-
-  always_comb begin
-    candidate = '0;
-    for (int index = 0; index < ALLOCS; index++) begin
-      candidate[index/GROUP_SIZE][index%GROUP_SIZE] = i_alloc_enable[index] && !linked[index]
-          && due_at(SFC_W'(index), sweep_count_r, normal_mask_r, assured_mask_r,
-                    i_alloc_assured[index]);
-    end
-  end
-
-  // Next allocation in the scanned group
-  logic [   GROUP_W-1:0] scan_group_r;
-  logic [    GROUPS-1:0] groups_above_r;
-  logic [GROUP_SIZE-1:0] scan_mask_r;
-  logic [GROUP_SIZE-1:0] scan_bits;
-  logic [GROUP_SIZE-1:0] scan_prefix;
-  logic                  scan_found;
-  logic [  MEMBER_W-1:0] scan_member;
-  logic [   INDEX_W-1:0] scan_index;
-
-  always_comb begin
-    scan_bits = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      if (scan_group_r == GROUP_W'(group)) begin
-        scan_bits = scan_bits | candidate[group];
-      end
-    end
-    scan_bits = scan_bits & scan_mask_r;
-  end
-
-  assign scan_prefix = member_prefix(scan_bits);
-  assign scan_found  = scan_prefix[GROUP_SIZE-1];
-  assign scan_member = member_number(scan_bits & ~(scan_prefix << 1));
-  assign scan_index  = sweep_index(scan_group_r, scan_member);
-
-  // First summarized group above it, and its first allocation
-  logic [    GROUPS-1:0] later_groups;
-  logic [    GROUPS-1:0] later_prefix;
-  logic [    GROUPS-1:0] later_one_hot;
-  logic                  later_found;
-  logic [GROUP_SIZE-1:0] later_bits;
-  logic [GROUP_SIZE-1:0] later_member_prefix;
-  logic                  later_member_found;
-  logic [  MEMBER_W-1:0] later_member;
-
-  assign later_groups  = summary_r & groups_above_r;
-  assign later_prefix  = group_prefix(later_groups);
-  assign later_found   = later_prefix[GROUPS-1];
-  assign later_one_hot = later_groups & ~(later_prefix << 1);
-
-  always_comb begin
-    later_bits = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      later_bits = later_bits | (later_one_hot[group] ? candidate[group] : '0);
-    end
-  end
-
-  assign later_member_prefix = member_prefix(later_bits);
-  assign later_member_found = later_member_prefix[GROUP_SIZE-1];
-  assign later_member = member_number(later_bits & ~(later_member_prefix << 1));
-
-  // The visit tests the allocation again with the bits of its own cycle
-  assign sweep_alloc = sweep_index_r;
-  assign sweep_due = due_at(
-      SFC_W'(sweep_index_r),
-      sweep_count_r,
-      normal_mask_r,
-      assured_mask_r,
-      i_alloc_assured[sweep_alloc]
-  );
-  assign sweep_link = sweep_running_r && sweep_visit_r && !sweep_hold && sweep_due
-                      && i_alloc_enable[sweep_alloc] && !linked[sweep_alloc];
-
-  // The sweep yields its cycle to a write-back word, and holds in the cycle
-  // of a bank swap, whose bits the registered masks and summary lack.
+  // The sweep holds in the cycle of a bank swap, whose bits its registered
+  // masks and summary lack.
   assign sweep_hold = i_bank_swap;
-  assign sweep_blocked = i_writeback_valid || sweep_hold;
-  assign sweep_start   = sweep_pending_r && (sweep_ahead_r == '0) && !sweep_running_r
-                         && (!frozen_r || sweep_pre_cut_r) && !i_frame_status.frame_start
-                         && !sweep_hold;
-  assign sweep_step = sweep_start || (sweep_running_r && !sweep_blocked);
-
-  // A summarized group whose candidates are gone costs one cycle without
-  // a visit. The sweep then goes on above it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_running_r <= 1'b0;
-      sweep_visit_r   <= 1'b0;
-      sweep_index_r   <= '0;
-      scan_group_r    <= '0;
-      groups_above_r  <= SWEEP_ABOVE_FIRST;
-      scan_mask_r     <= '1;
-    end else if (sweep_step) begin
-      if (scan_found) begin
-        sweep_running_r <= 1'b1;
-        sweep_visit_r   <= 1'b1;
-        sweep_index_r   <= scan_index;
-        scan_mask_r     <= scan_prefix << 1;
-      end else if (later_found) begin
-        sweep_running_r <= 1'b1;
-        sweep_visit_r   <= later_member_found;
-        sweep_index_r   <= sweep_index(group_number(later_one_hot), later_member);
-        scan_group_r    <= group_number(later_one_hot);
-        groups_above_r  <= later_prefix << 1;
-        scan_mask_r     <= later_member_prefix << 1;
-      end else begin
-        sweep_running_r <= 1'b0;
-        sweep_visit_r   <= 1'b0;
-        scan_group_r    <= '0;
-        groups_above_r  <= SWEEP_ABOVE_FIRST;
-        scan_mask_r     <= '1;
-      end
-    end
-  end
+  assign sweep_start = sweep_pending_r && (sweep_ahead_r == '0) && !sweep_running
+                       && (!frozen_r || sweep_pre_cut_r) && !i_frame_status.frame_start
+                       && !sweep_hold;
 
   // Rotation, registered before the list takes it
   logic               rotation_busy;
@@ -405,7 +227,7 @@ module gdb_ingress_port
   logic               walk_read;
   logic [ALLOC_W-1:0] walk_read_alloc;
 
-  assign pop_allowed = fifo_valid && !i_writeback_valid && !sweep_running_r
+  assign pop_allowed = fifo_valid && !i_writeback_valid && !sweep_running
                        && !rotation_pending_r && !rotation_busy
                        && !(sweep_pending_r && (sweep_ahead_r == '0))
                        && (!frozen_r || (cut_ahead_r != '0));
@@ -418,10 +240,10 @@ module gdb_ingress_port
     if (i_writeback_valid) begin
       a_op    = OP_WRITEBACK;
       a_alloc = i_writeback.alloc;
-    end else if (sweep_running_r) begin
+    end else if (sweep_running) begin
       a_valid = sweep_link;
       a_op    = OP_POLL;
-      a_alloc = ALLOC_W'(sweep_index_r);
+      a_alloc = ALLOC_W'(sweep_index);
     end else if (fifo_pop) begin
       a_op = (fifo_word.kind == WORD_ACTIVATION) ? OP_ACTIVATION : OP_REPORT;
     end else begin
@@ -557,7 +379,7 @@ module gdb_ingress_port
   pending_t                 decided;
   logic                     walking;
 
-  assign walk_begin = walk_request_r && frozen_r && (cut_ahead_r == '0) && !sweep_running_r
+  assign walk_begin = walk_request_r && frozen_r && (cut_ahead_r == '0) && !sweep_running
                       && !(sweep_pending_r && sweep_pre_cut_r) && !b_valid_r && !walk_active_r;
 
   always_ff @(posedge i_clk) begin
@@ -719,40 +541,35 @@ module gdb_ingress_port
   assign o_rotation_ready = !rotation_pending_r && !rotation_busy;
 
   // ===========================================================================
-  // Sweep summary
+  // Poll sweep of each frame start
   // ===========================================================================
 
-  // The next cycle's candidates use the count, the link flags and the masks
-  // that the flops will hold then, so the registered summary matches the
-  // candidates of its own cycle. Only a bank swap changes the enable and
-  // assured bits, and the sweep holds in that cycle.
-  logic [GROUPS-1:0][GROUP_SIZE-1:0] candidate_next;
+  assign unlink = i_decision_valid && i_decision.unlink;
 
-  assign count_next = i_frame_status.frame_start ? i_frame_status.count : sweep_count_r;
-
-  always_comb begin
-    for (int index = 0; index < ALLOCS; index++) begin
-      linked_next[index] = (linked[index] ||
-                            (b_insert && (alloc_index(b_alloc_r) == INDEX_W'(index)))) &&
-          !(i_decision_valid && i_decision.unlink &&
-            (alloc_index(decided.meta.alloc) == INDEX_W'(index)));
-    end
-  end
-
-  always_comb begin
-    candidate_next = '0;
-    for (int index = 0; index < ALLOCS; index++) begin
-      candidate_next[index/GROUP_SIZE][index%GROUP_SIZE] = i_alloc_enable[index]
-          && !linked_next[index]
-          && due_at(SFC_W'(index), count_next, normal_mask, assured_mask, i_alloc_assured[index]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int group = 0; group < GROUPS; group++) begin
-      summary_r[group] <= candidate_next[group] != '0;
-    end
-  end
+  gdb_ingress_poll #(
+      .ALLOCS(ALLOCS)
+  ) u_poll (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_frame_start      (i_frame_status.frame_start),
+      .i_frame_count      (i_frame_status.count),
+      .i_sweep_count      (sweep_count_r),
+      .i_poll_log2        (i_port_cfg.poll_log2),
+      .i_assured_poll_log2(i_port_cfg.assured_poll_log2),
+      .i_alloc_enable     (i_alloc_enable),
+      .i_alloc_assured    (i_alloc_assured),
+      .i_linked           (linked),
+      .i_insert_valid     (b_insert),
+      .i_insert_index     (alloc_index(b_alloc_r)),
+      .i_unlink_valid     (unlink),
+      .i_unlink_index     (alloc_index(decided.meta.alloc)),
+      .i_start            (sweep_start),
+      .i_hold             (sweep_hold),
+      .i_writeback        (i_writeback_valid),
+      .o_running          (sweep_running),
+      .o_link             (sweep_link),
+      .o_index            (sweep_index)
+  );
 
   // ===========================================================================
   // Host reads
@@ -808,7 +625,7 @@ module gdb_ingress_port
   // the freeze to end change nothing.
   assign o_active = i_push_valid || (fifo_valid && (!frozen_r || (cut_ahead_r != '0)))
                     || b_valid_r
-                    || (sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running_r
+                    || (sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running
                     || i_frame_status.frame_start || i_frame_status.cutoff
                     || (frozen_r && (i_busy != busy_seen_r)) || i_sla_copy_valid
                     || i_walk_start || o_walk_active || entry_valid_r || empty_r[0] || empty_r[1]
@@ -859,25 +676,6 @@ module gdb_ingress_port
   a_walk_no_stage_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_read |-> !a_proceed && !b_valid_r)
   else $error("gdb_ingress_port: report or poll during the walk");
-
-  logic [GROUPS-1:0] summary_now;
-
-  always_comb begin
-    for (int group = 0; group < GROUPS; group++) begin
-      summary_now[group] = candidate[group] != '0;
-    end
-  end
-
-  a_sweep_summary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rst_n && sweep_step |-> (summary_r == summary_now))
-  else $error("gdb_ingress_port: sweep summary does not match its candidates");
-
-  a_sweep_ascending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rst_n && sweep_running_r && sweep_visit_r && sweep_step && scan_found
-                   |-> (scan_index > sweep_index_r))
-  else $error("gdb_ingress_port: poll sweep went back from %0d", sweep_index_r);
 
   a_rotation_after_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
