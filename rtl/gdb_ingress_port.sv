@@ -194,7 +194,7 @@ module gdb_ingress_port
 
   logic               sweep_hold;
   logic               sweep_link;
-  logic [INDEX_W-1:0] sweep_index;
+  logic [INDEX_W-1:0] sweep_alloc;
   logic [ ALLOCS-1:0] linked;
   logic               unlink;
 
@@ -243,7 +243,7 @@ module gdb_ingress_port
     end else if (sweep_running) begin
       a_valid = sweep_link;
       a_op    = OP_POLL;
-      a_alloc = ALLOC_W'(sweep_index);
+      a_alloc = ALLOC_W'(sweep_alloc);
     end else if (fifo_pop) begin
       a_op = (fifo_word.kind == WORD_ACTIVATION) ? OP_ACTIVATION : OP_REPORT;
     end else begin
@@ -568,7 +568,7 @@ module gdb_ingress_port
       .i_writeback        (i_writeback_valid),
       .o_running          (sweep_running),
       .o_link             (sweep_link),
-      .o_index            (sweep_index)
+      .o_index            (sweep_alloc)
   );
 
   // ===========================================================================
