@@ -296,9 +296,14 @@ module gdb_regs_apb
   // Outputs
   // ===========================================================================
 
-  assign o_pready  = (state_r == STATE_RESPOND);
-  assign o_pslverr = (state_r == STATE_RESPOND) && error_r;
-  assign o_prdata  = (state_r == STATE_RESPOND) ? rdata_r : '0;
+  // The response is gated by the reset at the port only, so it is low from
+  // the first reset cycle on.
+  logic respond;
+
+  assign respond   = (state_r == STATE_RESPOND) && i_rst_n;
+  assign o_pready  = respond;
+  assign o_pslverr = respond && error_r;
+  assign o_prdata  = respond ? rdata_r : '0;
 
   // ===========================================================================
   // Assertions

@@ -172,7 +172,8 @@ module gdb_regs_events
     end
   end
 
-  assign o_irq = irq_r;
+  // Low from the first reset cycle on, through one gate at the port
+  assign o_irq = irq_r && i_rst_n;
 
   // ===========================================================================
   // Assertions

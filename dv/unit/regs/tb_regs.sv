@@ -2199,6 +2199,32 @@ module tb_regs;
     rst_n = 1'b1;
     foreach (model[port]) model[port].clear();
 
+    // Reset that starts in the response cycle of a read, with an interrupt
+    // pending: every host output is low in the first reset cycle.
+    step(SWEEP + 2);
+    write_word(port_base(2) + 4, 32'h2710_0064);
+    write_word(port_base(2) + OFF_IRQ_MASK, 32'hFFFF);
+    event_in[2][3] = 1'b1;
+    step();
+    event_in[2][3] = 1'b0;
+    step(3);
+    expect_equal(irq, 1, "interrupt pending before the reset");
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 20'(port_base(2) + 4);
+    step();
+    penable = 1'b1;
+    while (!pready) step();
+    rst_n = 1'b0;
+    @(posedge clk);
+    expect_true(!pready && !pslverr && (prdata == '0) && !irq,
+                "host outputs low in the first reset cycle");
+    step(2);
+    drive_idle();
+    rst_n = 1'b1;
+    foreach (model[port]) model[port].clear();
+
     // A transfer set up in the last cycle of the sweep
     step(SWEEP - 1);
     apb(0, port_base(0) + OFF_COMMIT_STATUS, 0, 0, data, error, waits);
