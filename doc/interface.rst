@@ -813,21 +813,17 @@ that keeps the group awake.
    Initialization sweep      Active, shadow   Reset and the sweep (section 17)  The power coordinator's sweep
    Host shadow access        Shadow           ``o_shadow_access`` high          ``o_shadow_access``
    Commit walk               Shadow           Step walk                         ``o_commit_active``
+   Phase table write         Active           Step walk (section 6.10)          ``o_commit_active``
    Background copy           Active, shadow   Step copy                         ``o_commit_active``
    SLA, ONU, window read     Active           The read cycle                    The reading unit's enable
    Fallback ONU read         Active           The read cycle                    The grant output's enable
-   Window scan read          Active           ``i_scan_read_valid`` high        ``i_window_scan``
+   Phase table read          Active           The read cycle                    The solver's enable
    Wake sweep read           Active           The read cycle                    The power coordinator's sweep
    ========================  ===============  ================================  ==============================
 
-The solver's window scan is the one read that the unit enables do not
-cover. The solver scans the windows of port p for ``WINDOWS_PER_PORT``
-cycles from the cycle after each cutoff strobe of p, and the scan goes on
-when the solve is abandoned and the solver is disabled. The solver gives
-an index but no read strobe, so the top level counts these cycles from the
-cutoff strobe and drives ``i_scan_read_valid`` of p with the count. The OR
-of the scan reads of all ports is the power coordinator's
-``i_window_scan`` (section 14.4), which keeps the active tables awake.
+The phase table of section 6.10 holds both banks of every port in one
+RAM, which takes ``i_active_tables_sleep``. The walk writes it only while
+``o_commit_active`` is high, which keeps both table groups awake.
 
 6. Tables and commit
 ====================
@@ -998,14 +994,17 @@ as soon as its walk passes.
 
 The walk reads the 128 ONU entries, the 512 SLA entries and the 64 windows once each, then the
 window list three times for the placement and once for each frame phase of
-check 20. It ends within 10,000 cycles of its start. The copy reads the
+check 20. For every phase that passes checks 20 and 21 it writes the
+phase entry of section 6.10 into the shadow bank's phase table, in the
+cycle in which it makes the two checks, so the writes take no cycle of
+their own. It ends within 10,000 cycles of its start. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
 port, the ONU table in cycles in which the solver's ONU read does not, and
 the window table in cycles in which the placer's window read does not
 (section 6.9). Copies of different ports run one at a time (section 6.8), and
 the timing of a copy is given there. The settings, the profiles, the
-per-allocation enable and assured bits and the count A of section 6.7 are
-moved in the swap cycle.
+per-allocation enable and assured bits, the count A of section 6.7 and
+the phase count of section 6.10 are moved in the swap cycle.
 
 Requests that meet the commit are handled as given in the following table.
 
@@ -1236,21 +1235,19 @@ the latency is given in cycles.
    ``i_fallback_read_*[p]``   P        Grant output        ONU copy 2              1
    ``i_power_read_*``         1        Wake sweep          ONU copy 2              1
    ``i_window_read_*``        1        Placer              Window copy 0           1
-   ``i_scan_read_*[p]``       P        Solver window scan  Window copy 1           1
+   ``i_phase_read_*``         1        Solver              Phase table             1
    =========================  =======  ==================  ======================  ========
 
 The per-port read ports have the signals of the following table. The
 shared ports have the same signals with a port number, and the SLA port
-returns a whole ``sla_entry_t``.
+returns a whole ``sla_entry_t``. The phase read port is given in section
+6.10.
 
 .. table:: Per-port read signals
 
    ===========================  =====  ============================  ===========================================
    Port                         Dir    Width                         Meaning
    ===========================  =====  ============================  ===========================================
-   ``i_scan_read_valid``        in     [P-1:0]                       Window read of the solver's scan of the port
-   ``i_scan_read_index``        in     [P-1:0][5:0]                  Window of the read
-   ``o_scan_read_data``         out    [P-1:0] ``window_entry_t``    Entry of the read
    ``i_fallback_read_valid``    in     [P-1:0]                       ONU read of the port's fallback
    ``i_fallback_read_onu``      in     [P-1:0][6:0]                  ONU of the read
    ``o_fallback_read_entry``    out    [P-1:0] ``onu_entry_t``       Entry of the read
@@ -1261,7 +1258,7 @@ until the next read of the same RAM. A read in the swap cycle of its port return
 the old bank (section 6.4). Every reader takes its data at the fixed
 latency and none of them waits, except the wake sweep.
 
-Reads of different RAMs never meet, so the solver's scans of all ports
+Reads of different RAMs never meet, so the fallback reads of all ports
 can run in the same cycles, beside the placer's reads. Two requests meet on
 one RAM in two cases. The background copy reads the SLA columns and copy 0
 of the ONU and window tables only in cycles in which the port's datapath
@@ -1269,6 +1266,61 @@ read of that RAM is idle (section 6.4). The fallback and the wake sweep
 share ONU copy 2 of a port, and the fallback read is served. A wake sweep
 read of port p is not taken in a cycle in which the fallback of p reads
 (section 5.8).
+
+6.10 Phase table
+----------------
+
+The phase table keeps, for each bank of each port, the part of the free
+capacity and of the list entries that the reserved windows take in each
+frame phase. The solver reads one entry at every cutoff (section 8.3.1),
+so no solve has to read the window table. The entry of phase n holds the
+two values of the following table, with ``R(n)``, ``S(n)`` and W as in
+sections 6.6 and 6.7, where ``S(n)`` counts the runs of reserved windows
+only.
+
+.. table:: Phase entry
+
+   ===============  ======  ========================================================================
+   Value            Bits    Formula
+   ===============  ======  ========================================================================
+   ``F0``           16      ``FRAME_WORDS - R(n) - S(n) * (H_max + mgmt_words + min_grant - 1)``
+   ``WS``           8       ``W + S(n)``
+   ===============  ======  ========================================================================
+
+The walk of a commit computes both values for every phase n from 0 to
+``2^L - 1`` of check 20 and writes them when the phase passes checks 20 and
+21 (section 6.4). Because G is at least 0 and ``F(n)`` is at most ``F0``,
+a phase that passes check 20 has ``0 <= F0 <= FRAME_WORDS``, so ``F0``
+fits 16 bits. ``WS`` is at most 128. A walk that stops at a failing check
+leaves entries of the shadow bank that no swap makes active.
+
+Each bank also has a phase count L, the largest ``period_log2`` of its
+enabled windows, and a filled flag. A passing walk sets the flag when it
+ran check 20, which every commit with ``enable`` set does, and the swap
+moves L and the flag with the bank. The entry of phase n of the active
+bank is entry ``n mod 2^L``, since the reservations repeat every ``2^L``
+frames. A bank whose flag is clear reads ``F0 = FRAME_WORDS`` and
+``WS = 0``. Reset and the initialization sweep clear the flag and L of
+both banks of every port, which matches their empty window tables.
+
+The table is one RAM of ``NUM_PORTS * 2 * 128`` entries, addressed by port,
+bank and phase. Walk writes go to the shadow bank of the walked port and
+solver reads to the active bank of the read port, so a commit that walks
+during a solve never touches the entries that the solve reads. The read
+port is given in the following table. A read in the swap cycle of its
+port returns the old bank, like the other datapath reads.
+
+.. table:: Phase read port
+
+   ==========================  =====  ======  ==============================================
+   Port                        Dir    Width   Meaning
+   ==========================  =====  ======  ==============================================
+   ``i_phase_read_valid``      in     1       Phase entry read
+   ``i_phase_read_port``       in     2       Port of the read
+   ``i_phase_read_frame``      in     7       Frame phase, ``n mod 128``
+   ``o_phase_read_free``       out    16      ``F0`` of phase ``n mod 2^L``, the cycle after
+   ``o_phase_read_slots``      out    8       ``WS`` of the same entry
+   ==========================  =====  ======  ==============================================
 
 7. Reports, hints and active lists
 ==================================
@@ -1956,12 +2008,17 @@ value of the cutoff cycle.
    =====================  ==================================================================
    n                      Superframe count of the frame being scheduled, count + 1 (4.3)
    g                      Frame tag, ``n mod 16``
-   Window scan            Free capacity F, window count, split points (section 8.3.1)
+   Phase entry            ``F0`` and ``WS`` of phase n of the active bank (section 8.3.1)
    Discovery windows      Serial-number and ranging window open in frame n (section 13)
    =====================  ==================================================================
 
-A solve starts with the walk start pulse (section 8.2), which also opens the
-port's build in the placer and the grant output (sections 10 and 11). The
+The phase entry is read from the phase table (section 6.10) in the cutoff
+cycle, or in a later cycle when cutoffs of several ports meet, lowest port
+first. A queued port is solved once its free capacity is formed, in the
+second cycle after its phase read, and once the traffic monitor's
+``o_settled`` of the port is high (section 12.3). A solve starts with the
+walk start pulse (section 8.2), which also opens the port's build in the
+placer and the grant output (sections 10 and 11). The
 solver keeps the status bits of the following table for every port. Each
 is high from the cutoff cycle on.
 
@@ -2016,14 +2073,21 @@ walk's unlinks left, which is the old head ONU unless the walk removed it
 
 The free capacity F of frame n is computed exactly as section 6 gives it
 for the commit check, with the windows reserved in frame n and the
-discovery windows that section 13 opens in frame n. In the same scan the
-solver counts W, the enabled windows of the port (each has a list entry in
-every frame, placeholders included), S, the split points of frame n, and
-D, the open discovery windows. F is signed. As in section 6.6, S includes
-every open discovery window, so an open discovery window is counted once
-in S and once in D, as in the slot rule of section 6.7. A ranging window
-is open only in a discovery frame whose cutoff took a ranging command
-(section 13.3).
+discovery windows that section 13 opens in frame n. The solver takes the
+reserved part from the phase entry of frame n (section 6.10) and adds the
+open discovery windows:
+
+``F = F0 - Dw - D * (H_max + mgmt_words + min_grant - 1)``
+
+where D is the number of open discovery windows and Dw the sum of their
+sizes, with ``H_max``, ``mgmt_words`` and ``min_grant`` of the active bank.
+W is the number of enabled windows of the port (each has a list entry in
+every frame, placeholders included) and S the split points of frame n, so
+``W + S = WS + D``. F is signed. As in section 6.6, S includes every open
+discovery window, so an open discovery window is counted once in S and
+once in D, as in the slot rule of section 6.7. A ranging window is open
+only in a discovery frame whose cutoff took a ranging command (section
+13.3).
 
 Extra-only allocations (section 8.3.5) may take at most
 
@@ -2237,6 +2301,11 @@ ONU without a grant hands its charge back, and the leftover is
 
 which is signed.
 
+When catch-up and both tiers are served whole, the solver skips the Count
+phase. Every share is then ``c + x``, every sharing ONU has a grant and
+every room of section 8.7 is 0, so ``R0 = P - K - Dn - Db`` and the Grant
+phase fills nothing. The grants are those of the full sequence.
+
 8.7 Grant
 ---------
 
@@ -2362,7 +2431,8 @@ request, without a handshake.
    Estimate                Traffic monitor      Request with port and allocation, answer E (section 12.2) after
                                                 1 cycle
    ONU entry and live      Register unit        Request with port and ONU, answer after 1 cycle
-   Window entry            Register unit        One read port per port, index in, entry after 1 cycle
+   Phase entry             Register unit        Request with port and frame phase, answer after 1 cycle
+   Settled                 Traffic monitor      Level per port. The walk of p starts only while it is high
    Discovery windows       Discovery unit       Serial-number and ranging open flags per port, valid from the
                                                 cycle after the cutoff until the deadline
    Unit enable             Power coordinator    Enable in, activity out (section 14.3)
@@ -2375,13 +2445,15 @@ request, without a handshake.
 -----------------
 
 A solve of a port with E walk entries and N work entries takes about
-``E + N + N + N`` cycles for the four passes, plus about 90 cycles for the
-Level phase when a tier is served at level, plus the placer's tail before
-the write-back. The first solve after a cutoff also waits about 70 cycles
-for the window scan. With four coincident cutoffs and 512 walk entries and
-256 work entries per port, the last list is complete about 5,400 cycles
-after the cutoffs when the placer completes each list at once, within the
-16,000 cycles of the requirements.
+``E + N + N + N`` cycles for the four passes, or ``E + N + N`` when the
+Count phase is skipped (section 8.6), plus about 90 cycles for the Level
+phase when a tier is served at level, plus the placer's tail before the
+write-back. The first solve after a cutoff also waits 2 cycles for its
+phase entry, or until the monitor has settled if that comes later (at
+most 35 cycles, section 12.3). With four coincident cutoffs and 512 walk
+entries and 256 work entries per port, the last list is complete about
+5,300 cycles after the cutoffs when the placer completes each list at
+once, within the 16,000 cycles of the requirements.
 
 8.12 Worked examples
 --------------------
@@ -3169,8 +3241,8 @@ hold ends. It rises within ``USAGE_FIFO_DEPTH + 3`` cycles (35) of the
 cutoff, and the solver must not read p's estimates before it. So the
 solver reads the estimates as they stood after every event taken before the
 cutoff cycle, and the reference model needs no cycle timing to know them.
-At the default sizes the window scan of the solve (section 8.3.1) takes 64
-cycles before the walk starts, which covers the 35 cycles.
+The solver starts the walk of p only while ``o_settled[p]`` is high
+(section 8.1).
 
 Access to a port's estimate RAM has the priority solver, then monitor, then
 host. Because the monitor is held while its port's Gather phase runs, the
@@ -3680,9 +3752,8 @@ sweep. The groups are listed in the following table.
    Estimate            Estimate RAMs                      Traffic monitor or solver enabled
    Work                Solver work RAM                    Solver enabled
    Active tables       Active SLA, ONU, profile, window   Solver, credit engine, placer or grant output
-                       banks                              enabled, a commit or copy runs, a wake sweep
-                                                          (section 14.2) runs, or a solver window scan
-                                                          (section 5.8) runs
+                       banks, phase table                 enabled, a commit or copy runs, or a wake
+                                                          sweep (section 14.2) runs
    Shadow tables       Shadow banks                       A host access to a shadow table waits or
                                                           runs, or a commit or copy runs
    Lists               Grant list buffers                 Placer, grant output or burst supervisor
@@ -3770,7 +3841,6 @@ The ports of ``gdb_power`` are given in the following table. P is
    ``i_ingress_ram_active``     in     1                   An ingress RAM access in this cycle (section 7.15)
    ``i_commit_active``          in     1                   A commit walk, swap or copy runs
    ``i_shadow_access``          in     1                   A host access to a shadow table waits or runs
-   ``i_window_scan``            in     1                   A solver window scan of some port runs
    ``o_<unit>_enable``          out    1 each              Unit enables, same seven units
    ``o_sleep_<group>``          out    1 each              Sleep of the eight groups of section 14.4
    ``i_activity_clear``         in     1                   ``ACTIVITY_CLEAR`` pulse
