@@ -140,14 +140,18 @@ module gdb_solver_level
   // Bucket scan
   // ===========================================================================
 
-  // Stage A reads a bucket and keeps the running sums, stage B forms
-  // Bfx(b) * Wfrom(b) by shifts, stage C compares and keeps the highest fit.
+  // Stage A reads a bucket, keeps the running sums and decodes Bfx(b) into
+  // a shift and a factor of 1 or 5, stage B forms Bfx(b) * Wfrom(b), stage
+  // C compares and keeps the highest fit.
   logic [  BUCKET_W-1:0] scan_bucket_r;
   logic [     SUM_W-1:0] below_demand_r;
   logic [    WSUM_W-1:0] below_weight_r;
 
   logic                  a_valid_r;
   logic [  BUCKET_W-1:0] a_bucket_r;
+  logic                  a_zero_r;
+  logic                  a_five_r;
+  logic [           4:0] a_shift_r;
   logic [     SUM_W-1:0] a_below_r;
   logic [       SUM_W:0] a_slack_r;
   logic [    WSUM_W-1:0] a_from_r;
@@ -163,15 +167,16 @@ module gdb_solver_level
   logic [    WSUM_W-1:0] best_from_r;
   logic [SCAN_DEPTH-1:0] drain_r;
 
-  logic [ PRODUCT_W-1:0] shifted_weight;
+  logic [    WSUM_W+2:0] weight_multiple;
   logic [ PRODUCT_W-1:0] product;
   logic [ PRODUCT_W-1:0] slack_scaled;
   logic                  fits;
 
-  assign shifted_weight = PRODUCT_W'(a_from_r) << bucket_shift(a_bucket_r);
-  assign product = (a_bucket_r == '0) ? '0 : bucket_five(
-      a_bucket_r
-  ) ? (shifted_weight + (shifted_weight << 2)) : shifted_weight;
+  // The factor is applied before the shift, so the adder is only as wide as
+  // the weight sum and runs beside the shift decode.
+  assign weight_multiple = a_five_r ? ((WSUM_W + 3)'(a_from_r) + ((WSUM_W + 3)'(a_from_r) << 2))
+                                    : (WSUM_W + 3)'(a_from_r);
+  assign product = a_zero_r ? '0 : (PRODUCT_W'(weight_multiple) << a_shift_r);
 
   // The pool left above the bucket is formed in stage A, so the fit test is
   // one compare: 256 * Dbelow + Bfx * Wfrom <= 256 * Q.
@@ -323,6 +328,9 @@ module gdb_solver_level
         below_demand_r <= below_demand_r + scan_demand;
         below_weight_r <= below_weight_r + scan_weight;
         a_bucket_r     <= scan_bucket_r;
+        a_zero_r       <= (scan_bucket_r == '0);
+        a_five_r       <= bucket_five(scan_bucket_r);
+        a_shift_r      <= bucket_shift(scan_bucket_r);
         a_below_r      <= below_demand_r;
         a_slack_r      <= (SUM_W + 1)'(level_pool_r) - (SUM_W + 1)'(below_demand_r);
         a_from_r       <= weight_total_r - below_weight_r;
