@@ -256,27 +256,29 @@ module gdb_solver
   end
 
   // Submodule handshakes
-  logic                         gather_done;
-  logic      [      POOL_W-1:0] gather_guaranteed;
-  logic      [    CHARGE_W-1:0] gather_sharing_charge;
-  logic      [       SUM_W-1:0] gather_catchup;
-  logic      [       SUM_W-1:0] gather_na_demand;
-  logic      [      WSUM_W-1:0] gather_na_weight;
-  logic      [       SUM_W-1:0] gather_be_demand;
-  logic      [      WSUM_W-1:0] gather_be_weight;
-  logic      [WORK_COUNT_W-1:0] gather_work_count;
-  rotation_t                    gather_rotation;
-  logic                         gather_busy;
-  logic                         level_done;
-  logic                         level_busy;
-  logic                         count_done;
-  logic                         grant_done;
-  logic                         grant_busy;
-  logic                         back_done;
-  logic                         back_busy;
-  logic                         abort;
-  logic      [WORK_COUNT_W-1:0] work_count_r;
-  rotation_t                    rotation_r;
+  logic                           gather_done;
+  logic        [      POOL_W-1:0] gather_guaranteed;
+  logic        [    CHARGE_W-1:0] gather_sharing_charge;
+  logic        [       SUM_W-1:0] gather_catchup;
+  logic        [       SUM_W-1:0] gather_na_demand;
+  logic        [      WSUM_W-1:0] gather_na_weight;
+  logic        [       SUM_W-1:0] gather_be_demand;
+  logic        [      WSUM_W-1:0] gather_be_weight;
+  logic        [WORK_COUNT_W-1:0] gather_work_count;
+  rotation_t                      gather_rotation;
+  logic                           gather_busy;
+  logic                           level_done;
+  logic                           level_busy;
+  logic                           count_done;
+  logic                           grant_done;
+  logic                           grant_busy;
+  logic                           back_done;
+  logic                           back_busy;
+  logic                           abort;
+  logic        [WORK_COUNT_W-1:0] work_count_r;
+  rotation_t                      rotation_r;
+  logic                           all_whole;
+  logic signed [      POOL_W-1:0] whole_leftover;
 
   assign list_done = list_done_port[port_r];
   assign abort        = abandon_current && (state_r != SOLVE_GATHER) && (state_r != SOLVE_BACK)
@@ -316,7 +318,7 @@ module gdb_solver
           if (abort) begin
             state_r <= SOLVE_FLUSH;
           end else if (level_done) begin
-            state_r <= SOLVE_COUNT;
+            state_r <= all_whole ? SOLVE_GRANT : SOLVE_COUNT;
           end
         end
         SOLVE_COUNT: begin
@@ -511,13 +513,16 @@ module gdb_solver
       .o_catchup_budget  (catchup_budget),
       .o_na_mode         (na_mode),
       .o_be_mode         (be_mode),
-      .o_level           (level)
+      .o_level           (level),
+      .o_all_whole       (all_whole),
+      .o_leftover        (whole_leftover)
   );
 
   // ===========================================================================
   // Count and Grant
   // ===========================================================================
 
+  logic                          grant_start;
   logic                          grant_work_read;
   logic        [WORK_ADDR_W-1:0] grant_work_read_addr;
   logic                          grant_work_write;
@@ -525,20 +530,25 @@ module gdb_solver
   work_entry_t                   grant_work_write_data;
   work_entry_t                   work_read_data;
 
+  // The Count pass is skipped when every stage is served whole
+  assign grant_start = !abort && (((state_r == SOLVE_COUNT) && count_done)
+      || ((state_r == SOLVE_LEVEL) && level_done && all_whole));
+
   gdb_solver_grant #(
       .ONUS    (ONUS),
       .PROFILES(PROFILES)
   ) u_grant (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_count_start    ((state_r == SOLVE_LEVEL) && level_done && !abort),
-      .i_grant_start    ((state_r == SOLVE_COUNT) && count_done && !abort),
+      .i_count_start    ((state_r == SOLVE_LEVEL) && level_done && !abort && !all_whole),
+      .i_grant_start    (grant_start),
       .i_abort          (abort),
       .i_work_count     (work_count_r),
       .i_min_grant      (port_cfg.min_grant),
       .i_mgmt_words     (port_cfg.mgmt_words),
       .i_overheads      (overheads_r),
       .i_pool           (pool_r),
+      .i_leftover       (whole_leftover),
       .i_catchup_whole  (catchup_whole),
       .i_catchup_budget (catchup_budget),
       .i_na_mode        (na_mode),

@@ -20,6 +20,8 @@ module gdb_solver_grant
     input  logic          [   SETTING_W-1:0]             i_mgmt_words,
     input  logic          [    PROFILES-1:0][WORD_W-1:0] i_overheads,
     input  logic signed   [      POOL_W-1:0]             i_pool,
+    // Leftover of a Grant pass that starts without its Count pass
+    input  logic signed   [      POOL_W-1:0]             i_leftover,
     input  logic                                         i_catchup_whole,
     input  logic          [      WORD_W-1:0]             i_catchup_budget,
     input  share_mode_e                                  i_na_mode,
@@ -310,11 +312,15 @@ module gdb_solver_grant
     end
   end
 
+  // With every stage whole each ONU with a work entry has a grant, and
+  // every room is 0, so a Grant pass without Count fills nothing.
   always_ff @(posedge i_clk) begin
     if (i_count_start) begin
       onu_granted_r <= '0;
       share_sum_r   <= '0;
       handback_r    <= '0;
+    end else if (i_grant_start && (state_r == PASS_IDLE)) begin
+      onu_granted_r <= '1;
     end else if ((state_r == PASS_COUNT) && s4_valid_r) begin
       share_sum_r <= share_sum_r + SUM_W'(s4_share_r);
       if (new_run && run_valid_r) begin
@@ -379,6 +385,8 @@ module gdb_solver_grant
   always_ff @(posedge i_clk) begin
     if (state_r == PASS_COUNT_SUM) begin
       leftover_r <= i_pool - POOL_W'(share_sum_r) + POOL_W'(handback_r);
+    end else if (i_grant_start && (state_r == PASS_IDLE)) begin
+      leftover_r <= i_leftover;
     end else if (granting && s4_valid_r) begin
       leftover_r <= leftover_nxt;
     end
@@ -494,6 +502,9 @@ module gdb_solver_grant
           if (i_count_start) begin
             state_r       <= PASS_COUNT;
             issue_index_r <= '0;
+          end else if (i_grant_start) begin
+            state_r       <= PASS_GRANT;
+            issue_index_r <= '0;
           end
         end
         PASS_COUNT: begin
@@ -567,11 +578,17 @@ module gdb_solver_grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_count_start |-> (state_r == PASS_IDLE))
   else $error("gdb_solver_grant: Count pass started while busy");
 
-  // The Grant pass follows its Count pass in the cycle the leftover is formed
+  // The Grant pass follows its Count pass in the cycle the leftover is
+  // formed, or starts alone
   a_grant_after_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_grant_start |-> (state_r == PASS_COUNT_SUM))
-  else $error("gdb_solver_grant: Grant pass without its Count pass");
+                   i_grant_start |-> (state_r == PASS_COUNT_SUM) || (state_r == PASS_IDLE))
+  else $error("gdb_solver_grant: Grant pass started while busy");
+
+  a_no_fill_without_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_grant_start && (state_r == PASS_IDLE) |=> granting && !i_count_start)
+  else $error("gdb_solver_grant: Grant pass without Count did not start");
 `endif
 
 endmodule

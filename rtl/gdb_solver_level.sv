@@ -29,7 +29,10 @@ module gdb_solver_level
     output logic        [  WORD_W-1:0] o_catchup_budget,
     output share_mode_e                o_na_mode,
     output share_mode_e                o_be_mode,
-    output logic        [ LEVEL_W-1:0] o_level
+    output logic        [ LEVEL_W-1:0] o_level,
+    // Every stage served whole, and the leftover P - K - Dn - Db
+    output logic                       o_all_whole,
+    output logic signed [  POOL_W-1:0] o_leftover
 );
 
   typedef enum logic [2:0] {
@@ -364,6 +367,8 @@ module gdb_solver_level
   assign o_na_mode        = na_mode_r;
   assign o_be_mode        = be_mode_r;
   assign o_level          = level_r;
+  assign o_all_whole      = (be_mode_r == SHARE_WHOLE);
+  assign o_leftover       = pool_after_be;
 
   // ===========================================================================
   // Assertions

@@ -121,6 +121,7 @@ class solve_result;
   int unsigned             left_onu;
   int unsigned             left_alloc;
   longint                  free_words;
+  bit                      all_whole;
 endclass
 
 // =============================================================================
@@ -134,6 +135,7 @@ class solver_model;
   static int unsigned seen_na_level;
   static int unsigned seen_be_level;
   static int unsigned seen_left_out;
+  static int unsigned seen_whole_left_out;
   static int unsigned seen_poll;
   static int unsigned seen_fill_charge;
   static int unsigned seen_fill_pass_over;
@@ -365,6 +367,7 @@ class solver_model;
     na_mode = 0;
     be_mode = 0;
     level   = 0;
+    result.all_whole = 0;
     if (catchup_whole) begin
       longint q1, q2, q;
       int tier;
@@ -373,8 +376,10 @@ class solver_model;
       if (na_demand <= q1) begin
         na_mode = 1;
         q2 = q1 - na_demand;
-        if (be_demand <= q2) be_mode = 1;
-        else begin
+        if (be_demand <= q2) begin
+          be_mode = 1;
+          result.all_whole = 1;
+        end else begin
           be_mode = 2;
           seen_be_level++;
           tier = 2;
@@ -513,6 +518,8 @@ class solver_model;
       end
       result.debits.push_back(debit);
     end
+    // Entries left out for the X limit before a Level that skips Count
+    if (result.all_whole && result.left_out) seen_whole_left_out++;
     return result;
   endfunction
 
@@ -729,6 +736,22 @@ module tb_solver;
       frame_count[p] = 16'(setup[p].count);
     end
   endfunction
+
+  // Grant passes with and without their Count pass
+  int unsigned grant_passes;
+  int unsigned grant_alone;
+
+  initial begin
+    grant_passes = 0;
+    grant_alone  = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.grant_start) begin
+      grant_passes <= grant_passes + 1;
+      if (!u_dut.u_grant.o_busy) grant_alone <= grant_alone + 1;
+    end
+  end
 
   // Credit engine lookup, answer 3 cycles after the request
   logic               lookup_valid_r[3];
@@ -1299,6 +1322,11 @@ module tb_solver;
       expected[p] = solver_model::compute(setup[p]);
       offset[p]   = 0;
     end
+    // The Count phase runs only when a stage is not served whole
+    for (int tries = 0; (state == 4) && expected[0].all_whole && (tries < 200); tries++) begin
+      random_setup(0, 12, 4, 1);
+      expected[0] = solver_model::compute(setup[0]);
+    end
     clear_log();
     fork
       cutoffs(4'b1111, offset);
@@ -1380,6 +1408,10 @@ module tb_solver;
     test_cutoff_while_busy();
     for (int i = 0; i < 6; i++) test_reset(20 + $urandom % 1200, $sformatf("reset %0d", i));
     test_full_load();
+    check(grant_alone > 0 && grant_alone < grant_passes, $sformatf(
+          "Grant passes without Count %0d of %0d", grant_alone, grant_passes));
+    $display("tb_solver: Grant passes without Count %0d of %0d, with left-out entries %0d",
+             grant_alone, grant_passes, solver_model::seen_whole_left_out);
 
     $display(
         "tb_solver: model paths: catch-up in walk order %0d, non-assured level %0d, best-effort level %0d, left out %0d, polls %0d",
