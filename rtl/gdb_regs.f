@@ -1,6 +1,7 @@
 rtl/gdb_pkg.sv
 rtl/gdb_regs_pkg.sv
 rtl/gdb_ram_sp.sv
+rtl/gdb_ram_1r1w.sv
 rtl/gdb_regs_apb.sv
 rtl/gdb_regs_config.sv
 rtl/gdb_regs_tables.sv
@@ -10,6 +11,7 @@ rtl/gdb_regs_capacity.sv
 rtl/gdb_regs_place.sv
 rtl/gdb_regs_walk_window.sv
 rtl/gdb_regs_walk.sv
+rtl/gdb_regs_phases.sv
 rtl/gdb_regs_commit.sv
 rtl/gdb_regs_copy.sv
 rtl/gdb_regs_local.sv

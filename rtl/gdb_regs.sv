@@ -95,6 +95,13 @@ module gdb_regs
     input  logic                   [   WINDOW_W-1:0]             i_window_read_index,
     output gdb_pkg::window_entry_t                               o_window_read_data,
 
+    // Solver phase entry of the active bank, data one cycle later
+    input  logic                        i_phase_read_valid,
+    input  logic [          PORT_W-1:0] i_phase_read_port,
+    input  logic [gdb_pkg::PHASE_W-1:0] i_phase_read_frame,
+    output logic [                15:0] o_phase_read_free,
+    output logic [                 7:0] o_phase_read_slots,
+
     // Solver window scans and grant output fallback reads, one of each per
     // port, data one cycle later
     input  logic                   [NUM_PORTS-1:0]               i_scan_read_valid,
@@ -201,6 +208,11 @@ module gdb_regs
   logic [T_WINDOW_W-1:0] walk_window_index;
   logic [63:0] walk_window_data[NUM_PORTS];
   logic [ALLOC_W:0] assured_count;
+  logic [2:0] walk_period_max;
+  logic walk_phase_write;
+  logic [gdb_pkg::PHASE_W-1:0] walk_phase_index;
+  logic [15:0] walk_phase_free;
+  logic [7:0] walk_phase_slots;
   logic walk_ce_write;
   logic [T_ALLOC_W-1:0] walk_ce_alloc;
   logic [15:0] walk_ce_data;
@@ -487,6 +499,11 @@ module gdb_regs
       .o_serial_start (walk_serial_start),
       .o_ranging_start(walk_ranging_start),
       .o_assured_count(assured_count),
+      .o_period_max   (walk_period_max),
+      .o_phase_write  (walk_phase_write),
+      .o_phase_index  (walk_phase_index),
+      .o_phase_free   (walk_phase_free),
+      .o_phase_slots  (walk_phase_slots),
       .o_sla_read     (walk_sla_read),
       .o_sla_alloc    (walk_sla_alloc),
       .i_sla_data     (walk_sla_data[walk_port]),
@@ -501,6 +518,33 @@ module gdb_regs
       .o_ce_data      (walk_ce_data),
       .o_live_onu     (walk_live_onu),
       .i_live_data    (walk_live_data)
+  );
+
+  // ===========================================================================
+  // Phase table
+  // ===========================================================================
+
+  gdb_regs_phases #(
+      .NUM_PORTS  (NUM_PORTS),
+      .FRAME_WORDS(FRAME_WORDS)
+  ) u_phases (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sleep       (i_active_tables_sleep),
+      .i_walk_start  (walk_start),
+      .i_walk_port   (walk_port),
+      .i_write       (walk_phase_write),
+      .i_write_phase (walk_phase_index),
+      .i_write_free  (walk_phase_free),
+      .i_write_slots (walk_phase_slots),
+      .i_period_max  (walk_period_max),
+      .i_placed_valid(placed_valid),
+      .i_swap        (swap),
+      .i_read_valid  (i_phase_read_valid),
+      .i_read_port   (i_phase_read_port),
+      .i_read_frame  (i_phase_read_frame),
+      .o_read_free   (o_phase_read_free),
+      .o_read_slots  (o_phase_read_slots)
   );
 
   // ===========================================================================
@@ -717,7 +761,7 @@ module gdb_regs
   a_no_reads_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sweeping_r |-> !i_sla_read_valid && !(|i_onu_read_valid) && !i_window_read_valid &&
-                     !(|i_scan_read_valid) && !(|i_fallback_read_valid))
+                     !(|i_scan_read_valid) && !(|i_fallback_read_valid) && !i_phase_read_valid)
   else $error("gdb_regs: table read during the initialization sweep");
 
   a_no_write_in_walk :
@@ -729,8 +773,8 @@ module gdb_regs
   a_active_tables_awake :
   assert property (@(posedge i_clk) i_rst_n && (sweeping_r || o_commit_active ||
                    i_sla_read_valid || (|i_onu_read_valid) || i_window_read_valid ||
-                   (|i_scan_read_valid) || (|i_fallback_read_valid) || power_read)
-                   |-> !i_active_tables_sleep)
+                   (|i_scan_read_valid) || (|i_fallback_read_valid) || power_read ||
+                   i_phase_read_valid) |-> !i_active_tables_sleep)
   else $error("gdb_regs: active table access while the active tables sleep");
 
   a_shadow_tables_awake :

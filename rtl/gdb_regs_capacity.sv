@@ -28,7 +28,10 @@ module gdb_regs_capacity #(
     output logic                                 o_valid,
     output logic                   [PHASE_W-1:0] o_phase,
     output logic                                 o_guarantee_fail,
-    output logic                                 o_slots_fail
+    output logic                                 o_slots_fail,
+    // Reserved part of the phase, without the discovery windows
+    output logic                   [       15:0] o_free_base,
+    output logic                   [        7:0] o_slots_base
 );
 
   // Stage 1: window reserved in the phase
@@ -51,16 +54,20 @@ module gdb_regs_capacity #(
   logic        [  SUM_W-1:0] reserved_total_s2_r;
   logic        [        7:0] run_total_s2_r;
 
-  // Stages 3 and 4: capacity and entries
+  // Stages 3 and 4: capacity and entries of the reserved windows
   logic                      valid_s3_r;
   logic        [PHASE_W-1:0] phase_s3_r;
   logic        [  SUM_W-1:0] split_words_s3_r;
   logic        [  SUM_W-1:0] taken_words_s3_r;
-  logic        [        9:0] entries_s3_r;
+  logic        [        7:0] slots_s3_r;
   logic                      valid_s4_r;
   logic        [PHASE_W-1:0] phase_s4_r;
   logic signed [    SUM_W:0] free_s4_r;
-  logic        [        9:0] entries_s4_r;
+  logic        [        7:0] slots_s4_r;
+
+  // Load of a frame beside its reserved windows
+  logic        [    SUM_W:0] need_words_r;
+  logic        [        9:0] need_entries_r;
 
   logic        [  SUM_W-1:0] reserved_sum;
   logic        [        7:0] run_count;
@@ -145,25 +152,27 @@ module gdb_regs_capacity #(
   // Stages 3 and 4
   // ===========================================================================
 
-  // Open discovery windows count as split points and as list entries.
+  // The stages form the reserved part of a phase, which the phase table
+  // keeps. The guarantee, the open discovery windows (each a split point and
+  // a list entry), the polls and the assured allocations are the same in
+  // every phase and are added on the other side of each check.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_s3_r       <= 1'b0;
       phase_s3_r       <= '0;
       split_words_s3_r <= '0;
       taken_words_s3_r <= '0;
-      entries_s3_r     <= '0;
+      slots_s3_r       <= '0;
       valid_s4_r       <= 1'b0;
       phase_s4_r       <= '0;
       free_s4_r        <= '0;
-      entries_s4_r     <= '0;
+      slots_s4_r       <= '0;
     end else begin
       valid_s3_r <= valid_s2_r;
       phase_s3_r <= phase_s2_r;
-      split_words_s3_r <= SUM_W'(run_total_s2_r + 8'(i_discovery_count)) * SUM_W'(i_split_reserve);
-      taken_words_s3_r <= reserved_total_s2_r + SUM_W'(i_discovery_words);
-      entries_s3_r     <= 10'(i_window_count) + 10'(run_total_s2_r) +
-                          10'(2 * i_discovery_count) + 10'(i_poll_slots);
+      split_words_s3_r <= SUM_W'(run_total_s2_r) * SUM_W'(i_split_reserve);
+      taken_words_s3_r <= reserved_total_s2_r;
+      slots_s3_r <= i_window_count + run_total_s2_r;
 
       valid_s4_r <= valid_s3_r;
       phase_s4_r <= phase_s3_r;
@@ -174,14 +183,28 @@ module gdb_regs_capacity #(
       ) - $signed(
           {1'b0, split_words_s3_r}
       );
-      entries_s4_r <= entries_s3_r + i_assured_count;
+      slots_s4_r <= slots_s3_r;
+    end
+  end
+
+  // The inputs hold still through the phase step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      need_words_r   <= '0;
+      need_entries_r <= '0;
+    end else begin
+      need_words_r <= (SUM_W + 1)'(i_guarantee) + (SUM_W + 1)'(i_discovery_words)
+          + (SUM_W + 1)'(i_discovery_count) * (SUM_W + 1)'(i_split_reserve);
+      need_entries_r <= 10'(2 * i_discovery_count) + 10'(i_poll_slots) + i_assured_count;
     end
   end
 
   assign o_valid          = valid_s4_r;
   assign o_phase          = phase_s4_r;
-  assign o_guarantee_fail = $signed({1'b0, i_guarantee}) > free_s4_r;
-  assign o_slots_fail     = 32'(entries_s4_r) > GRANTS_PER_LIST;
+  assign o_guarantee_fail = $signed({1'b0, need_words_r}) > $signed({free_s4_r[SUM_W], free_s4_r});
+  assign o_slots_fail     = (32'(slots_s4_r) + 32'(need_entries_r)) > GRANTS_PER_LIST;
+  assign o_free_base      = free_s4_r[15:0];
+  assign o_slots_base     = slots_s4_r;
 
   // ===========================================================================
   // Assertions
@@ -195,6 +218,12 @@ module gdb_regs_capacity #(
       i_phase
   ) != i_phase) |-> i_first)
   else $error("gdb_regs_capacity: a phase began without its first window");
+
+  a_base_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_s4_r && !o_guarantee_fail && !o_slots_fail
+                   |-> (free_s4_r >= 0) && (free_s4_r <= (SUM_W + 1)'(FRAME_WORDS)))
+  else $error("gdb_regs_capacity: passing phase with a free capacity outside the frame");
 
   a_result_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_s2_r |-> $past(last_s1_r))

@@ -34,6 +34,13 @@ module gdb_regs_walk
     output logic                    [           WORD_W-1:0] o_serial_start,
     output logic                    [           WORD_W-1:0] o_ranging_start,
     output logic                    [            ALLOC_W:0] o_assured_count,
+    output logic                    [                  2:0] o_period_max,
+
+    // Phase table entries of the shadow bank
+    output logic                        o_phase_write,
+    output logic [gdb_pkg::PHASE_W-1:0] o_phase_index,
+    output logic [                15:0] o_phase_free,
+    output logic [                 7:0] o_phase_slots,
 
     // Shadow bank of the port being walked, data one cycle after a read
     output logic                o_sla_read,
@@ -151,6 +158,8 @@ module gdb_regs_walk
   logic                   [      PHASE_W-1:0] capacity_phase;
   logic                                       guarantee_fail;
   logic                                       slots_fail;
+  logic                   [             15:0] free_base;
+  logic                   [              7:0] slots_base;
 
   gdb_pkg::onu_entry_t                        onu_data;
   gdb_pkg::window_entry_t                     window_data;
@@ -609,8 +618,16 @@ module gdb_regs_walk
       .o_valid          (capacity_valid),
       .o_phase          (capacity_phase),
       .o_guarantee_fail (guarantee_fail),
-      .o_slots_fail     (slots_fail)
+      .o_slots_fail     (slots_fail),
+      .o_free_base      (free_base),
+      .o_slots_base     (slots_base)
   );
+
+  // A phase is written in the cycle it passes checks 20 and 21
+  assign o_phase_write = (step_r == STEP_PHASE) && capacity_valid && !guarantee_fail && !slots_fail;
+  assign o_phase_index = capacity_phase;
+  assign o_phase_free = free_base;
+  assign o_phase_slots = slots_base;
 
   // ===========================================================================
   // Outcome
@@ -647,6 +664,7 @@ module gdb_regs_walk
   assign o_serial_start  = WORD_W'(serial_start_r);
   assign o_ranging_start = WORD_W'(ranging_start_r);
   assign o_assured_count = (ALLOC_W + 1)'(assured_count_r);
+  assign o_period_max    = period_max;
 
   // ===========================================================================
   // Assertions

@@ -6,83 +6,84 @@ module gdb_solver
   import gdb_pkg::*;
   import gdb_solver_pkg::*;
 #(
-    parameter  int unsigned PORTS          = NUM_PORTS,
-    parameter  int unsigned FRAME          = FRAME_WORDS,
-    parameter  int unsigned ONUS           = ONUS_PER_PORT,
-    parameter  int unsigned LIST_SIZE      = GRANTS_PER_LIST,
-    parameter  int unsigned PROFILES       = PROFILES_PER_PORT,
-    parameter  int unsigned WINDOWS        = WINDOWS_PER_PORT,
-    localparam int unsigned PORT_INDEX_W   = (PORTS > 1) ? $clog2(PORTS) : 1,
-    localparam int unsigned WINDOW_INDEX_W = (WINDOWS > 1) ? $clog2(WINDOWS) : 1
+    parameter  int unsigned PORTS        = NUM_PORTS,
+    parameter  int unsigned ONUS         = ONUS_PER_PORT,
+    parameter  int unsigned LIST_SIZE    = GRANTS_PER_LIST,
+    parameter  int unsigned PROFILES     = PROFILES_PER_PORT,
+    localparam int unsigned PORT_INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
-    input  logic                                                  i_clk,
-    input  logic                                                  i_rst_n,
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
     // Power coordinator
-    input  logic                                                  i_enable,
-    output logic                                                  o_active,
+    input  logic                                            i_enable,
+    output logic                                            o_active,
     // Frame timers
-    input  frame_status_t  [       PORTS-1:0]                     i_frame_status,
+    input  frame_status_t  [       PORTS-1:0]               i_frame_status,
     // Register unit
     /* verilator lint_off UNUSEDSIGNAL */
     // The solver reads the grant sizes, poll slots and discovery sizes
-    input  port_cfg_t      [       PORTS-1:0]                     i_port_cfg,
+    input  port_cfg_t      [       PORTS-1:0]               i_port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  profile_entry_t [       PORTS-1:0][      PROFILES-1:0] i_profiles,
-    input  logic           [       PORTS-1:0][         ALLOC_W:0] i_assured_allocs,
-    output logic           [       PORTS-1:0][WINDOW_INDEX_W-1:0] o_window_index,
-    input  window_entry_t  [       PORTS-1:0]                     i_window_entry,
-    output logic                                                  o_onu_read_valid,
-    output logic           [PORT_INDEX_W-1:0]                     o_onu_read_port,
-    output logic           [       ONU_W-1:0]                     o_onu_read_index,
-    input  onu_entry_t                                            i_onu_entry,
-    input  onu_live_t                                             i_onu_live,
+    input  profile_entry_t [       PORTS-1:0][PROFILES-1:0] i_profiles,
+    input  logic           [       PORTS-1:0][   ALLOC_W:0] i_assured_allocs,
+    output logic                                            o_phase_read_valid,
+    output logic           [PORT_INDEX_W-1:0]               o_phase_read_port,
+    output logic           [     PHASE_W-1:0]               o_phase_read_frame,
+    input  logic           [      WORD_W-1:0]               i_phase_read_free,
+    input  logic           [             7:0]               i_phase_read_slots,
+    output logic                                            o_onu_read_valid,
+    output logic           [PORT_INDEX_W-1:0]               o_onu_read_port,
+    output logic           [       ONU_W-1:0]               o_onu_read_index,
+    input  onu_entry_t                                      i_onu_entry,
+    input  onu_live_t                                       i_onu_live,
     // Discovery unit
-    input  logic           [       PORTS-1:0][               1:0] i_discovery_open,
+    input  logic           [       PORTS-1:0][         1:0] i_discovery_open,
     // Report ingress
-    output logic                                                  o_walk_start,
-    output logic           [PORT_INDEX_W-1:0]                     o_walk_start_port,
-    input  logic                                                  i_walk_valid,
-    input  walk_entry_t                                           i_walk_entry,
-    input  logic                                                  i_walk_empty,
-    output logic                                                  o_decision_valid,
-    output walk_decision_t                                        o_decision,
-    output logic                                                  o_writeback_valid,
-    input  logic                                                  i_writeback_ready,
-    output writeback_t                                            o_writeback,
-    output logic           [PORT_INDEX_W-1:0]                     o_writeback_port,
-    output logic                                                  o_rotation_valid,
-    input  logic                                                  i_rotation_ready,
-    output logic           [PORT_INDEX_W-1:0]                     o_rotation_port,
-    output logic                                                  o_rotation_left_out,
-    output logic           [       ONU_W-1:0]                     o_rotation_onu,
-    output logic           [     ALLOC_W-1:0]                     o_rotation_alloc,
+    output logic                                            o_walk_start,
+    output logic           [PORT_INDEX_W-1:0]               o_walk_start_port,
+    input  logic                                            i_walk_valid,
+    input  walk_entry_t                                     i_walk_entry,
+    input  logic                                            i_walk_empty,
+    output logic                                            o_decision_valid,
+    output walk_decision_t                                  o_decision,
+    output logic                                            o_writeback_valid,
+    input  logic                                            i_writeback_ready,
+    output writeback_t                                      o_writeback,
+    output logic           [PORT_INDEX_W-1:0]               o_writeback_port,
+    output logic                                            o_rotation_valid,
+    input  logic                                            i_rotation_ready,
+    output logic           [PORT_INDEX_W-1:0]               o_rotation_port,
+    output logic                                            o_rotation_left_out,
+    output logic           [       ONU_W-1:0]               o_rotation_onu,
+    output logic           [     ALLOC_W-1:0]               o_rotation_alloc,
     // Credit engine
-    output logic                                                  o_entitle_valid,
-    output logic           [PORT_INDEX_W-1:0]                     o_entitle_port,
-    output logic           [     ALLOC_W-1:0]                     o_entitle_alloc,
-    input  entitlement_t                                          i_entitlement,
-    output logic                                                  o_debit_valid,
-    input  logic                                                  i_debit_ready,
-    output debit_t                                                o_debit,
-    output logic           [PORT_INDEX_W-1:0]                     o_debit_port,
+    output logic                                            o_entitle_valid,
+    output logic           [PORT_INDEX_W-1:0]               o_entitle_port,
+    output logic           [     ALLOC_W-1:0]               o_entitle_alloc,
+    input  entitlement_t                                    i_entitlement,
+    output logic                                            o_debit_valid,
+    input  logic                                            i_debit_ready,
+    output debit_t                                          o_debit,
+    output logic           [PORT_INDEX_W-1:0]               o_debit_port,
     // Traffic monitor
-    output logic                                                  o_estimate_valid,
-    output logic           [PORT_INDEX_W-1:0]                     o_estimate_port,
-    output logic           [     ALLOC_W-1:0]                     o_estimate_alloc,
-    input  logic           [       OCC_W-1:0]                     i_estimate,
+    output logic                                            o_estimate_valid,
+    output logic           [PORT_INDEX_W-1:0]               o_estimate_port,
+    output logic           [     ALLOC_W-1:0]               o_estimate_alloc,
+    input  logic           [       OCC_W-1:0]               i_estimate,
+    input  logic           [       PORTS-1:0]               i_settled,
     // Placer and grant output
-    output logic                                                  o_record_valid,
-    input  logic                                                  i_record_ready,
-    output grant_record_t                                         o_record,
-    output logic           [PORT_INDEX_W-1:0]                     o_record_port,
-    input  logic                                                  i_list_done,
-    input  logic           [PORT_INDEX_W-1:0]                     i_list_done_port,
-    input  logic           [       PORTS-1:0]                     i_abandon,
+    output logic                                            o_record_valid,
+    input  logic                                            i_record_ready,
+    output grant_record_t                                   o_record,
+    output logic           [PORT_INDEX_W-1:0]               o_record_port,
+    input  logic                                            i_list_done,
+    input  logic           [PORT_INDEX_W-1:0]               i_list_done_port,
+    input  logic           [       PORTS-1:0]               i_abandon,
     // Per-port status
-    output logic           [       PORTS-1:0]                     o_busy,
-    output logic           [       PORTS-1:0]                     o_solve_busy,
-    output logic           [       PORTS-1:0]                     o_gather_busy,
-    output logic           [       PORTS-1:0]                     o_done
+    output logic           [       PORTS-1:0]               o_busy,
+    output logic           [       PORTS-1:0]               o_solve_busy,
+    output logic           [       PORTS-1:0]               o_gather_busy,
+    output logic           [       PORTS-1:0]               o_done
 );
 
   typedef enum logic [3:0] {
@@ -140,41 +141,38 @@ module gdb_solver
   end
 
   // ===========================================================================
-  // Window scans
+  // Free capacity
   // ===========================================================================
 
-  logic        [PORTS-1:0]                   scan_ready;
-  logic        [PORTS-1:0][       SFC_W-1:0] scan_frame;
-  logic signed [PORTS-1:0][      POOL_W-1:0] scan_free;
-  logic        [PORTS-1:0][WORK_COUNT_W-1:0] scan_extra_limit;
+  logic        [PORTS-1:0]                   capacity_ready;
+  logic        [PORTS-1:0][       SFC_W-1:0] capacity_frame;
+  logic signed [PORTS-1:0][      POOL_W-1:0] capacity_free;
+  logic        [PORTS-1:0][WORK_COUNT_W-1:0] capacity_extra_limit;
 
-  for (genvar port = 0; port < PORTS; port++) begin : g_capacity
-    gdb_solver_capacity #(
-        .WINDOWS  (WINDOWS),
-        .FRAME    (FRAME),
-        .LIST_SIZE(LIST_SIZE),
-        .PROFILES (PROFILES)
-    ) u_capacity (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_start         (cutoff[port]),
-        .i_count         (i_frame_status[port].count),
-        .i_min_grant     (i_port_cfg[port].min_grant),
-        .i_mgmt_words    (i_port_cfg[port].mgmt_words),
-        .i_serial_size   (i_port_cfg[port].serial_size),
-        .i_ranging_size  (i_port_cfg[port].ranging_size),
-        .i_poll_slots    (i_port_cfg[port].poll_slots),
-        .i_profiles      (i_profiles[port]),
-        .i_assured_allocs(i_assured_allocs[port]),
-        .i_discovery_open(i_discovery_open[port]),
-        .o_window_index  (o_window_index[port]),
-        .i_window_entry  (i_window_entry[port]),
-        .o_ready         (scan_ready[port]),
-        .o_frame         (scan_frame[port]),
-        .o_free          (scan_free[port]),
-        .o_extra_limit   (scan_extra_limit[port])
-    );
-  end
+  gdb_solver_capacity #(
+      .PORTS    (PORTS),
+      .LIST_SIZE(LIST_SIZE),
+      .PROFILES (PROFILES)
+  ) u_capacity (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cutoff          (cutoff),
+      .i_abandon         (abandon_queued),
+      .i_frame_status    (i_frame_status),
+      .i_port_cfg        (i_port_cfg),
+      .i_profiles        (i_profiles),
+      .i_assured_allocs  (i_assured_allocs),
+      .i_discovery_open  (i_discovery_open),
+      .o_phase_read_valid(o_phase_read_valid),
+      .o_phase_read_port (o_phase_read_port),
+      .o_phase_read_frame(o_phase_read_frame),
+      .i_phase_free      (i_phase_read_free),
+      .i_phase_slots     (i_phase_read_slots),
+      .o_ready           (capacity_ready),
+      .o_frame           (capacity_frame),
+      .o_free            (capacity_free),
+      .o_extra_limit     (capacity_extra_limit)
+  );
 
   // ===========================================================================
   // Solve queue
@@ -191,8 +189,9 @@ module gdb_solver
 
   assign head_valid = (queue_count_r != '0);
   assign head_port = queue_r[0];
-  assign start = (state_r == SOLVE_IDLE) && head_valid && scan_ready[head_port]
-      && !abandon_queued[head_port];
+  // The walk waits for the monitor's estimates of the port to settle
+  assign start = (state_r == SOLVE_IDLE) && head_valid && capacity_ready[head_port]
+      && i_settled[head_port] && !abandon_queued[head_port];
 
   always_comb begin
     for (int slot = 0; slot < PORTS; slot++) begin
@@ -246,9 +245,9 @@ module gdb_solver
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      frame_r       <= scan_frame[head_port];
-      free_r        <= scan_free[head_port];
-      extra_limit_r <= scan_extra_limit[head_port];
+      frame_r       <= capacity_frame[head_port];
+      free_r        <= capacity_free[head_port];
+      extra_limit_r <= capacity_extra_limit[head_port];
       for (int profile = 0; profile < PROFILES; profile++) begin
         overheads_r[profile] <= profile_overhead(i_profiles[head_port][profile]);
       end

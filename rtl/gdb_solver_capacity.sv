@@ -1,166 +1,120 @@
 // =============================================================================
-// gdb_solver_capacity.sv : per-port window scan at the cutoff
+// gdb_solver_capacity.sv : free capacity of each port at its cutoff
 // =============================================================================
 
 module gdb_solver_capacity
   import gdb_pkg::*;
   import gdb_solver_pkg::*;
 #(
-    parameter  int unsigned WINDOWS   = WINDOWS_PER_PORT,
-    parameter  int unsigned FRAME     = FRAME_WORDS,
-    parameter  int unsigned LIST_SIZE = GRANTS_PER_LIST,
-    parameter  int unsigned PROFILES  = PROFILES_PER_PORT,
-    localparam int unsigned INDEX_W   = (WINDOWS > 1) ? $clog2(WINDOWS) : 1
+    parameter  int unsigned PORTS        = NUM_PORTS,
+    parameter  int unsigned LIST_SIZE    = GRANTS_PER_LIST,
+    parameter  int unsigned PROFILES     = PROFILES_PER_PORT,
+    localparam int unsigned PORT_INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_start,
-    input  logic           [       SFC_W-1:0] i_count,
-    input  logic           [      WORD_W-1:0] i_min_grant,
-    input  logic           [             7:0] i_mgmt_words,
-    input  logic           [      WORD_W-1:0] i_serial_size,
-    input  logic           [      WORD_W-1:0] i_ranging_size,
-    input  logic           [   SETTING_W-1:0] i_poll_slots,
-    input  profile_entry_t [    PROFILES-1:0] i_profiles,
-    input  logic           [       ALLOC_W:0] i_assured_allocs,
-    input  logic           [             1:0] i_discovery_open,
-    output logic           [     INDEX_W-1:0] o_window_index,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic           [       PORTS-1:0]                   i_cutoff,
+    input  logic           [       PORTS-1:0]                   i_abandon,
+    input  frame_status_t  [       PORTS-1:0]                   i_frame_status,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The scan needs neither the kind nor the allocation of a window
-    input  window_entry_t                     i_window_entry,
+    // The capacity reads the grant sizes, poll slots and discovery sizes
+    input  port_cfg_t      [       PORTS-1:0]                   i_port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              o_ready,
-    output logic           [       SFC_W-1:0] o_frame,
-    output logic signed    [      POOL_W-1:0] o_free,
-    output logic           [WORK_COUNT_W-1:0] o_extra_limit
+    input  profile_entry_t [       PORTS-1:0][    PROFILES-1:0] i_profiles,
+    input  logic           [       PORTS-1:0][       ALLOC_W:0] i_assured_allocs,
+    input  logic           [       PORTS-1:0][             1:0] i_discovery_open,
+    // Phase table of the register unit, data one cycle after the read
+    output logic                                                o_phase_read_valid,
+    output logic           [PORT_INDEX_W-1:0]                   o_phase_read_port,
+    output logic           [     PHASE_W-1:0]                   o_phase_read_frame,
+    input  logic           [      WORD_W-1:0]                   i_phase_free,
+    input  logic           [             7:0]                   i_phase_slots,
+    // Per-port results
+    output logic           [       PORTS-1:0]                   o_ready,
+    output logic           [       PORTS-1:0][       SFC_W-1:0] o_frame,
+    output logic signed    [       PORTS-1:0][      POOL_W-1:0] o_free,
+    output logic           [       PORTS-1:0][WORK_COUNT_W-1:0] o_extra_limit
 );
 
-  typedef enum logic [2:0] {
-    SCAN_IDLE,
-    SCAN_READ,
-    SCAN_WAIT,
-    SCAN_CLOSE,
-    SCAN_DONE
-  } scan_state_e;
-
-  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(WINDOWS - 1);
-
-  scan_state_e                      state_r;
-  logic        [       INDEX_W-1:0] index_r;
-  logic                             entry_valid_r;
-  logic        [         SFC_W-1:0] frame_r;
-  logic        [        POOL_W-1:0] reserved_r;
-  logic        [        POOL_W-1:0] split_words_r;
-  logic        [WINDOW_COUNT_W-1:0] windows_r;
-  logic        [WINDOW_COUNT_W-1:0] splits_r;
-  logic                             any_reserved_r;
-  logic        [          WORD_W:0] previous_end_r;
-  logic        [        WORD_W-1:0] split_unit_r;
-  logic signed [        POOL_W-1:0] free_r;
-  logic        [  WORK_COUNT_W-1:0] extra_limit_r;
-
-  logic                             scan_idle;
-  logic        [       PHASE_W-1:0] phase_mask;
-  logic                             reserved;
-  logic        [          WORD_W:0] window_end;
-  logic                             new_run;
-  logic        [        WORD_W-1:0] max_overhead;
-  logic        [        WORD_W-1:0] overhead;
-  logic        [               1:0] open_count;
-  logic        [        POOL_W-1:0] discovery_words;
-  logic signed [        POOL_W-1:0] free_nxt;
-  logic signed [  WORK_COUNT_W+2:0] entries_left;
-
   // ===========================================================================
-  // Window read
+  // Phase reads
   // ===========================================================================
 
-  assign o_window_index = index_r;
-  assign scan_idle = (state_r == SCAN_IDLE) || (state_r == SCAN_DONE);
+  // A cutoff asks for one read, and reads of ports whose cutoffs meet go
+  // out one per cycle, lowest port first. An abandon drops a read that has
+  // not gone out, and the next cutoff of the port reads again.
+  logic [       PORTS-1:0]            pending_r;
+  logic [       PORTS-1:0][SFC_W-1:0] frame_r;
+  logic [       PORTS-1:0]            asking;
+  logic [       PORTS-1:0][SFC_W-1:0] frame_now;
+  logic                               issue;
+  logic [PORT_INDEX_W-1:0]            issue_port;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r       <= SCAN_IDLE;
-      index_r       <= '0;
-      entry_valid_r <= 1'b0;
-    end else begin
-      entry_valid_r <= (state_r == SCAN_READ);
-      case (state_r)
-        SCAN_IDLE, SCAN_DONE: begin
-          if (i_start) begin
-            state_r <= SCAN_READ;
-            index_r <= '0;
-          end
-        end
-        SCAN_READ: begin
-          if (index_r == LAST_INDEX) begin
-            state_r <= SCAN_WAIT;
-          end else begin
-            index_r <= index_r + 1'b1;
-          end
-        end
-        SCAN_WAIT: begin
-          state_r <= SCAN_CLOSE;
-        end
-        default: begin
-          state_r <= SCAN_DONE;
-        end
-      endcase
+  always_comb begin
+    issue      = 1'b0;
+    issue_port = '0;
+    for (int port = PORTS - 1; port >= 0; port--) begin
+      asking[port]    = pending_r[port] || i_cutoff[port];
+      frame_now[port] = i_cutoff[port] ? (i_frame_status[port].count + 1'b1) : frame_r[port];
+      if (asking[port]) begin
+        issue      = 1'b1;
+        issue_port = PORT_INDEX_W'(port);
+      end
     end
   end
 
-  // ===========================================================================
-  // Reserved windows and split points
-  // ===========================================================================
+  assign o_phase_read_valid = issue;
+  assign o_phase_read_port  = issue_port;
+  assign o_phase_read_frame = frame_now[issue_port][PHASE_W-1:0];
 
-  // Largest profile overhead
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= asking & ~i_abandon;
+      if (issue) begin
+        pending_r[issue_port] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (i_cutoff[port]) begin
+        frame_r[port] <= frame_now[port];
+      end
+    end
+  end
+
+  // Largest profile overhead of the port read, ready with the data
+  logic                    data_valid_r;
+  logic [PORT_INDEX_W-1:0] data_port_r;
+  logic [      WORD_W-1:0] max_overhead_r;
+  logic [      WORD_W-1:0] max_overhead;
+  logic [      WORD_W-1:0] overhead;
+
   always_comb begin
     max_overhead = '0;
-    for (int unsigned profile = 0; profile < PROFILES; profile++) begin
-      overhead = profile_overhead(i_profiles[profile]);
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      overhead = profile_overhead(i_profiles[issue_port][profile]);
       if (overhead > max_overhead) begin
         max_overhead = overhead;
       end
     end
   end
 
-  assign phase_mask = PHASE_W'((8'd1 << i_window_entry.period_log2) - 8'd1);
-  assign reserved = i_window_entry.enable
-      && (((frame_r[PHASE_W-1:0] ^ i_window_entry.phase) & phase_mask) == '0);
-  assign window_end = {1'b0, i_window_entry.start} + {1'b0, i_window_entry.size};
-  assign new_run = !any_reserved_r || ({1'b0, i_window_entry.start} != previous_end_r);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      any_reserved_r <= 1'b0;
-    end else if (i_start && scan_idle) begin
-      any_reserved_r <= 1'b0;
-    end else if (entry_valid_r && reserved) begin
-      any_reserved_r <= 1'b1;
+      data_valid_r <= 1'b0;
+    end else begin
+      data_valid_r <= issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start && scan_idle) begin
-      frame_r       <= i_count + 1'b1;
-      reserved_r    <= '0;
-      split_words_r <= '0;
-      windows_r     <= '0;
-      splits_r      <= '0;
-      // Split reserve of one point
-      split_unit_r  <= max_overhead + WORD_W'(i_mgmt_words) + i_min_grant - 1'b1;
-    end else if (entry_valid_r) begin
-      if (i_window_entry.enable) begin
-        windows_r <= windows_r + 1'b1;
-      end
-      if (reserved) begin
-        reserved_r     <= reserved_r + POOL_W'(i_window_entry.size);
-        previous_end_r <= window_end;
-        if (new_run) begin
-          splits_r      <= splits_r + 1'b1;
-          split_words_r <= split_words_r + POOL_W'(split_unit_r);
-        end
-      end
+    if (issue) begin
+      data_port_r    <= issue_port;
+      max_overhead_r <= max_overhead;
     end
   end
 
@@ -168,30 +122,61 @@ module gdb_solver_capacity
   // Free capacity and extra-only entries
   // ===========================================================================
 
-  // The discovery flags are valid from the cycle after the cutoff, so they
-  // are taken only when the scan closes.
-  assign open_count = 2'(i_discovery_open[0]) + 2'(i_discovery_open[1]);
-  assign discovery_words = (i_discovery_open[0] ? POOL_W'(i_serial_size) : '0)
-      + (i_discovery_open[1] ? POOL_W'(i_ranging_size) : '0)
-      + (open_count[0] ? POOL_W'(split_unit_r) : '0)
-      + (open_count[1] ? POOL_W'({split_unit_r, 1'b0}) : '0);
+  // The discovery flags are valid from the cycle after the cutoff, which is
+  // the data cycle at the earliest. An open discovery window is a split
+  // point (S) and a grant (D).
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Settings of the port read, of which a part is used
+  port_cfg_t                                        data_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [             1:0]                   open;
+  logic        [             1:0]                   open_count;
+  logic        [      POOL_W-1:0]                   split_unit;
+  logic        [      POOL_W-1:0]                   discovery_words;
+  logic signed [      POOL_W-1:0]                   free_nxt;
+  logic signed [WORK_COUNT_W+2:0]                   entries_left;
+  logic        [       PORTS-1:0]                   ready_r;
+  logic signed [       PORTS-1:0][      POOL_W-1:0] free_r;
+  logic        [       PORTS-1:0][WORK_COUNT_W-1:0] extra_limit_r;
 
-  assign free_nxt = POOL_W'(FRAME) - reserved_r - split_words_r - discovery_words;
+  assign data_cfg = i_port_cfg[data_port_r];
+  assign open = i_discovery_open[data_port_r];
+  assign open_count = 2'(open[0]) + 2'(open[1]);
+  assign split_unit = POOL_W'(max_overhead_r) + POOL_W'(data_cfg.mgmt_words)
+      + POOL_W'(data_cfg.min_grant) - 1'b1;
 
-  // An open discovery window is a split point (S) and a grant (D)
-  assign entries_left = (WORK_COUNT_W + 3)'(LIST_SIZE) - (WORK_COUNT_W + 3)'(windows_r)
-      - (WORK_COUNT_W + 3)'(splits_r) - (WORK_COUNT_W + 3)'(open_count)
-      - (WORK_COUNT_W + 3)'(open_count)
-      - (WORK_COUNT_W + 3)'(i_assured_allocs) - (WORK_COUNT_W + 3)'(i_poll_slots);
+  assign discovery_words = (open[0] ? POOL_W'(data_cfg.serial_size) : '0)
+      + (open[1] ? POOL_W'(data_cfg.ranging_size) : '0)
+      + (open_count[0] ? split_unit : '0) + (open_count[1] ? {split_unit[POOL_W-2:0], 1'b0} : '0);
+
+  assign free_nxt = POOL_W'(i_phase_free) - discovery_words;
+
+  assign entries_left = (WORK_COUNT_W + 3)'(LIST_SIZE) - (WORK_COUNT_W + 3)'(i_phase_slots)
+      - (WORK_COUNT_W + 3)'({open_count, 1'b0}) - (WORK_COUNT_W + 3)'(i_assured_allocs[data_port_r])
+      - (WORK_COUNT_W + 3)'(data_cfg.poll_slots);
 
   always_ff @(posedge i_clk) begin
-    if (state_r == SCAN_CLOSE) begin
-      free_r        <= free_nxt;
-      extra_limit_r <= entries_left[WORK_COUNT_W+2] ? '0 : WORK_COUNT_W'(entries_left);
+    if (!i_rst_n) begin
+      ready_r <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (i_cutoff[port] || i_abandon[port]) begin
+          ready_r[port] <= 1'b0;
+        end else if (data_valid_r && (data_port_r == PORT_INDEX_W'(port))) begin
+          ready_r[port] <= 1'b1;
+        end
+      end
     end
   end
 
-  assign o_ready       = (state_r == SCAN_DONE);
+  always_ff @(posedge i_clk) begin
+    if (data_valid_r) begin
+      free_r[data_port_r] <= free_nxt;
+      extra_limit_r[data_port_r] <= entries_left[WORK_COUNT_W+2] ? '0 : WORK_COUNT_W'(entries_left);
+    end
+  end
+
+  assign o_ready       = ready_r;
   assign o_frame       = frame_r;
   assign o_free        = free_r;
   assign o_extra_limit = extra_limit_r;
@@ -201,14 +186,19 @@ module gdb_solver_capacity
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_start_not_scanning :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> scan_idle)
-  else $error("gdb_solver_capacity: cutoff while a scan runs");
+  // A port whose read for its latest cutoff has not gone out is never ready
+  a_ready_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready_r & pending_r) == '0)
+  else $error("gdb_solver_capacity: port ready while its phase read waits");
 
-  a_window_end_in_frame :
+  a_cutoff_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cutoff & pending_r) == '0)
+  else $error("gdb_solver_capacity: cutoff while the port's phase read waits");
+
+  a_free_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   entry_valid_r && reserved |-> (window_end <= (WORD_W + 1)'(FRAME)))
-  else $error("gdb_solver_capacity: reserved window leaves the frame");
+                   data_valid_r |-> (32'(i_phase_free) <= FRAME_WORDS))
+  else $error("gdb_solver_capacity: phase entry above the frame");
 `endif
 
 endmodule

@@ -21,7 +21,6 @@ package gdb_solver_pkg;
   localparam int unsigned WORK_ADDR_W = ENTRY_W;
   localparam int unsigned WORK_COUNT_W = ENTRY_W + 1;
   localparam int unsigned PRODUCT_W = 42;  // bucket value times weight sum
-  localparam int unsigned WINDOW_COUNT_W = WINDOW_W + 1;
   localparam int unsigned SETTING_W = 8;  // byte-wide port settings
   localparam int unsigned ESTIMATE_FRAC_W = 4;  // estimate in sixteenths
   localparam int unsigned IN_FLIGHT_W = 4;

@@ -18,6 +18,7 @@ rtl/gdb_regs_capacity.sv
 rtl/gdb_regs_place.sv
 rtl/gdb_regs_walk_window.sv
 rtl/gdb_regs_walk.sv
+rtl/gdb_regs_phases.sv
 rtl/gdb_regs_commit.sv
 rtl/gdb_regs_copy.sv
 rtl/gdb_regs_local.sv

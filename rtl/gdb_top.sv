@@ -4,7 +4,7 @@
 
 module gdb_top
   import gdb_pkg::PORT_W, gdb_pkg::ALLOC_W, gdb_pkg::ONU_W, gdb_pkg::WINDOW_W;
-  import gdb_pkg::ENTRY_W, gdb_pkg::WORD_W, gdb_pkg::EQD_W, gdb_pkg::OCC_W;
+  import gdb_pkg::ENTRY_W, gdb_pkg::WORD_W, gdb_pkg::EQD_W, gdb_pkg::OCC_W, gdb_pkg::PHASE_W;
   import gdb_pkg::STREAM_W, gdb_pkg::REPORT_W, gdb_pkg::APB_ADDR_W, gdb_pkg::APB_DATA_W;
   import gdb_pkg::frame_status_t, gdb_pkg::port_cfg_t, gdb_pkg::profile_entry_t;
   import gdb_pkg::onu_entry_t, gdb_pkg::onu_live_t, gdb_pkg::window_entry_t;
@@ -68,9 +68,7 @@ module gdb_top
   // ===========================================================================
 
   localparam int unsigned PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int unsigned WINDOW_INDEX_W = (WINDOWS_PER_PORT > 1) ? $clog2(WINDOWS_PER_PORT) : 1;
   localparam int unsigned LIST_COUNT_W = $clog2(GRANTS_PER_LIST + 1);
-  localparam int unsigned SCAN_W = $clog2(WINDOWS_PER_PORT + 1);
   localparam int unsigned INIT_SWEEP_CYCLES = (ALLOCS_PER_PORT > 2 * GRANTS_PER_LIST) ?
       ALLOCS_PER_PORT : 2 * GRANTS_PER_LIST;
   localparam int unsigned INIT_SWEEP_W = $clog2(INIT_SWEEP_CYCLES);
@@ -179,11 +177,12 @@ module gdb_top
 
   // Solver
   logic                                                        solver_active;
-  logic           [              P-1:0][   WINDOW_INDEX_W-1:0] solver_window_index;
-  logic           [              P-1:0][         WINDOW_W-1:0] solver_scan_index;
-  logic           [              P-1:0][           SCAN_W-1:0] scan_left_r;
-  logic           [              P-1:0]                        scanning;
-  window_entry_t  [              P-1:0]                        solver_window_entry;
+  logic           [              P-1:0]                        monitor_settled;
+  logic                                                        phase_read;
+  logic           [   PORT_INDEX_W-1:0]                        phase_read_port;
+  logic           [        PHASE_W-1:0]                        phase_read_frame;
+  logic           [         WORD_W-1:0]                        phase_read_free;
+  logic           [                7:0]                        phase_read_slots;
   logic                                                        solver_onu_read;
   logic           [   PORT_INDEX_W-1:0]                        solver_onu_read_port;
   logic           [          ONU_W-1:0]                        solver_onu_read_index;
@@ -334,8 +333,8 @@ module gdb_top
   logic           [              P-1:0]                        solver_done;
   logic           [         PORT_W-1:0]                        entitle_answer_port;
   logic           [        ALLOC_W-1:0]                        entitle_answer_alloc;
-  logic           [              P-1:0]                        monitor_settled;
   logic                                                        ingress_enable;
+  window_entry_t  [              P-1:0]                        scan_read_data;
   logic                                                        sleep_work;
   logic           [              P-1:0]                        commit_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -401,6 +400,8 @@ module gdb_top
     host_read_data[TARGET_ACTIVITY]   = activity_read_data;
   end
 
+  // The solver takes its reserved capacity from the phase table, so the
+  // window scan read ports stay idle and their data has no reader.
   gdb_regs #(
       .NUM_PORTS        (NUM_PORTS),
       .FRAME_WORDS      (FRAME_WORDS),
@@ -465,9 +466,14 @@ module gdb_top
       .i_window_read_port     (placer_window_port),
       .i_window_read_index    (placer_window_index),
       .o_window_read_data     (window_read_data),
-      .i_scan_read_valid      (scanning),
-      .i_scan_read_index      (solver_scan_index),
-      .o_scan_read_data       (solver_window_entry),
+      .i_phase_read_valid     (phase_read),
+      .i_phase_read_port      (PORT_W'(phase_read_port)),
+      .i_phase_read_frame     (phase_read_frame),
+      .o_phase_read_free      (phase_read_free),
+      .o_phase_read_slots     (phase_read_slots),
+      .i_scan_read_valid      ('0),
+      .i_scan_read_index      ('0),
+      .o_scan_read_data       (scan_read_data),
       .i_fallback_read_valid  (grant_onu_read),
       .i_fallback_read_onu    (grant_onu_index),
       .o_fallback_read_entry  (grant_onu_entry),
@@ -509,29 +515,6 @@ module gdb_top
   // ===========================================================================
   // Table read ports
   // ===========================================================================
-
-  // The solver gives a scan index but no read strobe. Its scan reads one
-  // window per cycle for WINDOWS_PER_PORT cycles from the cycle after the
-  // cutoff, and the count below marks those cycles. A cutoff that the solver
-  // drops still counts, which only adds reads that nobody takes.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scan_left_r <= '0;
-    end else begin
-      for (int port = 0; port < P; port++) begin
-        if (frame_status[port].cutoff) begin
-          scan_left_r[port] <= SCAN_W'(WINDOWS_PER_PORT);
-        end else if (scanning[port]) begin
-          scan_left_r[port] <= scan_left_r[port] - 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar port = 0; port < P; port++) begin : g_scan
-    assign scanning[port] = (scan_left_r[port] != '0);
-    assign solver_scan_index[port] = WINDOW_W'(solver_window_index[port]);
-  end
 
   // Shared ONU reads, solver then placer
   assign onu_read_valid[0] = solver_onu_read;
@@ -689,11 +672,9 @@ module gdb_top
   // o_done has no reader.
   gdb_solver #(
       .PORTS    (NUM_PORTS),
-      .FRAME    (FRAME_WORDS),
       .ONUS     (ONUS_PER_PORT),
       .LIST_SIZE(GRANTS_PER_LIST),
-      .PROFILES (PROFILES_PER_PORT),
-      .WINDOWS  (WINDOWS_PER_PORT)
+      .PROFILES (PROFILES_PER_PORT)
   ) u_solver (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -703,8 +684,11 @@ module gdb_top
       .i_port_cfg         (port_cfg),
       .i_profiles         (profiles),
       .i_assured_allocs   (assured_allocs),
-      .o_window_index     (solver_window_index),
-      .i_window_entry     (solver_window_entry),
+      .o_phase_read_valid (phase_read),
+      .o_phase_read_port  (phase_read_port),
+      .o_phase_read_frame (phase_read_frame),
+      .i_phase_read_free  (phase_read_free),
+      .i_phase_read_slots (phase_read_slots),
       .o_onu_read_valid   (solver_onu_read),
       .o_onu_read_port    (solver_onu_read_port),
       .o_onu_read_index   (solver_onu_read_index),
@@ -740,6 +724,7 @@ module gdb_top
       .o_estimate_port    (estimate_port),
       .o_estimate_alloc   (estimate_alloc),
       .i_estimate         (estimate),
+      .i_settled          (monitor_settled),
       .o_record_valid     (record_valid),
       .i_record_ready     (record_ready),
       .o_record           (record),
@@ -929,7 +914,7 @@ module gdb_top
       .i_supervisor_active  (supervisor_active),
       .i_commit_active      (commit_active),
       .i_shadow_access      (shadow_access),
-      .i_window_scan        (|scanning),
+      .i_window_scan        (1'b0),
       .o_solver_enable      (solver_enable),
       .o_credit_enable      (credit_enable),
       .o_ingress_enable     (ingress_enable),
@@ -956,8 +941,6 @@ module gdb_top
   // Traffic monitor
   // ===========================================================================
 
-  // No unit waits for o_settled, because the solver's window scan of
-  // WINDOWS_PER_PORT cycles outlasts the monitor's settling time.
   gdb_traffic_monitor #(
       .NUM_PORTS      (NUM_PORTS),
       .ALLOCS_PER_PORT(ALLOCS_PER_PORT),

@@ -35,6 +35,12 @@ class regs_port_model;
   int        ranging_start;
   int        ce_words      [  ALLOCS];
 
+  // Phase entries of the last passed check (section 6.10)
+  int        phase_log2;
+  bit        phase_filled;
+  longint    phase_free    [   128];
+  int        phase_slots   [   128];
+
   function new();
     clear();
   endfunction
@@ -111,6 +117,8 @@ class regs_port_model;
     entry             = 0;
     serial_start      = 0;
     ranging_start     = 0;
+    phase_log2        = 0;
+    phase_filled      = settings[0][0];
 
     cutoff            = settings[1][15:0];
     deadline          = settings[1][31:16];
@@ -275,7 +283,10 @@ class regs_port_model;
       if (guarantee > free_words) fail(20, n);
       else if (entries > GRANTS) fail(21, n);
       if (error != 0) return;
+      phase_free[n] = FRAME - reserved - longint'(runs) * (h_max + mgmt_words + min_grant - 1);
+      phase_slots[n] = window_count + runs;
     end
+    phase_log2 = period_max;
   endfunction
 
 endclass
@@ -373,6 +384,11 @@ module tb_regs;
   logic [PORT_W-1:0] window_read_port;
   logic [WINDOW_W-1:0] window_read_index;
   window_entry_t window_read_data;
+  logic phase_read_valid;
+  logic [PORT_W-1:0] phase_read_port;
+  logic [PHASE_W-1:0] phase_read_frame;
+  logic [15:0] phase_read_free;
+  logic [7:0] phase_read_slots;
   logic [P-1:0] scan_read_valid;
   logic [P-1:0][WINDOW_W-1:0] scan_read_index;
   window_entry_t [P-1:0] scan_read_data;
@@ -467,6 +483,11 @@ module tb_regs;
       .i_window_read_port     (window_read_port),
       .i_window_read_index    (window_read_index),
       .o_window_read_data     (window_read_data),
+      .i_phase_read_valid     (phase_read_valid),
+      .i_phase_read_port      (phase_read_port),
+      .i_phase_read_frame     (phase_read_frame),
+      .o_phase_read_free      (phase_read_free),
+      .o_phase_read_slots     (phase_read_slots),
       .i_scan_read_valid      (scan_read_valid),
       .i_scan_read_index      (scan_read_index),
       .o_scan_read_data       (scan_read_data),
@@ -521,6 +542,12 @@ module tb_regs;
   int swap_cycle[P];
   int live_delay_seen;
   int active_eqd_max[P];
+
+  // Phase table of the active banks
+  int     active_phase_log2  [P];
+  bit     active_phase_filled[P];
+  longint active_phase_free  [P] [128];
+  int     active_phase_slots [P] [128];
   int outcome_count[22];
   int active_assured[P];
 
@@ -610,7 +637,8 @@ module tb_regs;
 
   always_comb begin
     readers_enabled = sla_read_valid || (|onu_read_valid) || window_read_valid ||
-                      (|scan_read_valid) || (|fallback_read_valid) || power_read_valid;
+                      (|scan_read_valid) || (|fallback_read_valid) || power_read_valid ||
+                      phase_read_valid;
     active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled);
     shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active);
   end
@@ -962,10 +990,50 @@ module tb_regs;
     wait_commit(port, state, error, entry);
     expect_equal(state, (model[port].error == 0) ? 2 : 3, {what, ": commit state"});
     expect_equal(error, model[port].error, {what, ": error code"});
-    if (model[port].error == 0) active_eqd_max[port] = model[port].settings[2][16:0];
+    if (model[port].error == 0) begin
+      active_eqd_max[port] = model[port].settings[2][16:0];
+      active_phase_log2[port] = model[port].phase_log2;
+      active_phase_filled[port] = model[port].phase_filled;
+      for (int n = 0; n < (1 << model[port].phase_log2); n++) begin
+        active_phase_free[port][n]  = model[port].phase_free[n];
+        active_phase_slots[port][n] = model[port].phase_slots[n];
+      end
+    end
     outcome_count[model[port].error]++;
     expect_equal(assured_allocs[port], active_assured[port], {what, ": assured allocations"});
     expect_equal(entry, model[port].entry, {what, ": failing entry"});
+    check_phases(port, what);
+  endtask
+
+  // Every phase of the active bank, and frames past the period that fold
+  // onto them. A bank without a passed walk reads as empty.
+  task automatic check_phases(int port, string what);
+    int frames[$];
+    int errors;
+    for (int n = 0; n < (1 << active_phase_log2[port]); n++) frames.push_back(n);
+    repeat (4) frames.push_back($urandom_range(0, 127));
+    errors = 0;
+    foreach (frames[i]) begin
+      longint free_words;
+      int     slots;
+      int     n;
+      n = frames[i] % (1 << active_phase_log2[port]);
+      free_words = active_phase_filled[port] ? active_phase_free[port][n] : FRAME_WORDS;
+      slots = active_phase_filled[port] ? active_phase_slots[port][n] : 0;
+      phase_read_valid = 1'b1;
+      phase_read_port  = PORT_W'(port);
+      phase_read_frame = PHASE_W'(frames[i]);
+      step();
+      phase_read_valid = 1'b0;
+      if ((longint'(phase_read_free) != free_words) || (int'(phase_read_slots) != slots)) begin
+        if (errors == 0) begin
+          $display("tb_regs: %s: port %0d frame %0d phase entry %0d %0d, expected %0d %0d", what,
+                   port, frames[i], phase_read_free, phase_read_slots, free_words, slots);
+        end
+        errors++;
+      end
+    end
+    expect_equal(errors, 0, {what, ": phase entries"});
   endtask
 
   task automatic expect_rejection(int port, int code, int entry, string what);
@@ -1034,6 +1102,9 @@ module tb_regs;
     window_read_valid     = '0;
     window_read_port      = '0;
     window_read_index     = '0;
+    phase_read_valid      = 1'b0;
+    phase_read_port       = '0;
+    phase_read_frame      = '0;
     scan_read_valid       = '0;
     scan_read_index       = '0;
     fallback_read_valid   = '0;
@@ -1061,6 +1132,10 @@ module tb_regs;
     rst_n = 1'b1;
     foreach (model[port]) model[port].clear();
     foreach (active_eqd_max[port]) active_eqd_max[port] = 0;
+    foreach (active_phase_log2[port]) begin
+      active_phase_log2[port]   = 0;
+      active_phase_filled[port] = 0;
+    end
     if (wait_sweep) step(SWEEP + 2);
   endtask
 

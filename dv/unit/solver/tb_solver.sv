@@ -95,6 +95,36 @@ class port_setup;
     windows[0].size = 16'(gdb_pkg::FRAME_WORDS - free - unit);
   endfunction
 
+  // Phase entry of frame n as a passed commit leaves it (section 6.10)
+  function void phase_entry(int unsigned n, output longint free, output int unsigned slots);
+    int unsigned unit, period, phase, windows, runs, previous_end;
+    longint reserved;
+    bit any_reserved;
+    unit = max_overhead() + cfg.mgmt_words + cfg.min_grant - 1;
+    period = 0;
+    foreach (this.windows[i]) begin
+      if (this.windows[i].enable && this.windows[i].period_log2 > period)
+        period = this.windows[i].period_log2;
+    end
+    phase = n % (1 << period);
+    windows = 0;
+    runs = 0;
+    reserved = 0;
+    any_reserved = 0;
+    previous_end = 0;
+    foreach (this.windows[i]) begin
+      if (!this.windows[i].enable) continue;
+      windows++;
+      if ((phase % (1 << this.windows[i].period_log2)) != this.windows[i].phase) continue;
+      reserved += this.windows[i].size;
+      if (!any_reserved || (this.windows[i].start != previous_end)) runs++;
+      previous_end = this.windows[i].start + this.windows[i].size;
+      any_reserved = 1;
+    end
+    free = longint'(gdb_pkg::FRAME_WORDS) - reserved - longint'(runs) * unit;
+    slots = windows + runs;
+  endfunction
+
   function int unsigned max_overhead();
     int unsigned best;
     best = 0;
@@ -564,8 +594,12 @@ module tb_solver;
   port_cfg_t      [      P-1:0]                        port_cfg;
   profile_entry_t [      P-1:0][PROFILES_PER_PORT-1:0] profiles;
   logic           [      P-1:0][            ALLOC_W:0] assured_allocs;
-  logic           [      P-1:0][         WINDOW_W-1:0] window_index;
-  window_entry_t  [      P-1:0]                        window_entry;
+  logic                                                phase_read_valid;
+  logic           [ PORT_W-1:0]                        phase_read_port;
+  logic           [PHASE_W-1:0]                        phase_read_frame;
+  logic           [ WORD_W-1:0]                        phase_read_free;
+  logic           [        7:0]                        phase_read_slots;
+  logic           [      P-1:0]                        settled;
   logic                                                onu_read_valid;
   logic           [ PORT_W-1:0]                        onu_read_port;
   logic           [  ONU_W-1:0]                        onu_read_index;
@@ -622,8 +656,11 @@ module tb_solver;
       .i_port_cfg         (port_cfg),
       .i_profiles         (profiles),
       .i_assured_allocs   (assured_allocs),
-      .o_window_index     (window_index),
-      .i_window_entry     (window_entry),
+      .o_phase_read_valid (phase_read_valid),
+      .o_phase_read_port  (phase_read_port),
+      .o_phase_read_frame (phase_read_frame),
+      .i_phase_read_free  (phase_read_free),
+      .i_phase_read_slots (phase_read_slots),
       .o_onu_read_valid   (onu_read_valid),
       .o_onu_read_port    (onu_read_port),
       .o_onu_read_index   (onu_read_index),
@@ -659,6 +696,7 @@ module tb_solver;
       .o_estimate_port    (estimate_port),
       .o_estimate_alloc   (estimate_alloc),
       .i_estimate         (estimate),
+      .i_settled          (settled),
       .o_record_valid     (record_valid),
       .i_record_ready     (record_ready),
       .o_record           (record),
@@ -690,6 +728,8 @@ module tb_solver;
   int unsigned    done_cycle       [P];
   int unsigned    timing_errors;
   int unsigned    walk_port_r;
+  logic [P-1:0]   cutoff_now;
+  logic [P-1:0]   in_sync;
 
   port_setup      setup            [P];
   int unsigned    cycle;
@@ -708,10 +748,31 @@ module tb_solver;
     else enable_r <= active;
   end
 
-  // Tables with one cycle of read latency
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < P; p++) begin
-      window_entry[p] <= setup[p].windows[window_index[p]];
+  int unsigned phase_errors;
+  int unsigned settle_errors;
+
+  initial begin
+    phase_errors  = 0;
+    settle_errors = 0;
+  end
+
+  // Tables with one cycle of read latency. A phase entry outside 16 bits
+  // means the setup is one that no commit would pass.
+  always @(posedge clk) begin
+    if (phase_read_valid) begin
+      longint      free;
+      int unsigned slots;
+      setup[phase_read_port].phase_entry(int'(phase_read_frame), free, slots);
+      if ((free < 0) || (free > FRAME_WORDS)) begin
+        $error("tb_solver: port %0d phase entry %0d outside the frame", phase_read_port, free);
+        phase_errors++;
+      end
+      phase_read_free  <= WORD_W'(free);
+      phase_read_slots <= 8'(slots);
+      if (phase_read_frame != PHASE_W'(setup[phase_read_port].count + 1)) phase_errors++;
+    end else begin
+      phase_read_free  <= 'x;
+      phase_read_slots <= 'x;
     end
     if (onu_read_valid) begin
       onu_entry <= setup[onu_read_port].onu_table[onu_read_index];
@@ -736,6 +797,32 @@ module tb_solver;
       frame_count[p] = 16'(setup[p].count);
     end
   endfunction
+
+  // Traffic monitor, settled a random number of cycles after each cutoff
+  // until the Gather phase has read its last estimate
+  int unsigned settle_left[P];
+  int unsigned settle_max;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      if (!rst_n) settle_left[p] <= 0;
+      else if (cutoff_now[p] && !busy[p]) settle_left[p] <= $urandom % (settle_max + 1);
+      else if (settle_left[p] != 0) settle_left[p] <= settle_left[p] - 1;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      settled[p] = gather_busy[p] && !(cutoff_now[p] && !busy[p]) && (settle_left[p] == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && estimate_valid && !settled[estimate_port]) begin
+      $error("tb_solver: estimate of port %0d read before the monitor settled", estimate_port);
+      settle_errors++;
+    end
+  end
 
   // Grant passes with and without their Count pass
   int unsigned grant_passes;
@@ -975,9 +1062,6 @@ module tb_solver;
   // ===========================================================================
   // Stimulus
   // ===========================================================================
-
-  logic [P-1:0] cutoff_now;
-  logic [P-1:0] in_sync;
 
   always_comb begin
     for (int p = 0; p < P; p++) begin
@@ -1246,7 +1330,8 @@ module tb_solver;
     expected = solver_model::compute(setup[0]);
     clear_log();
     cutoffs(4'b0001, offset);
-    repeat (150) @(posedge clk);
+    while (walk_log.size() == 0) @(posedge clk);
+    repeat (5) @(posedge clk);
     check(busy[0], "second cutoff lands in a running solve");
     cutoffs(4'b0001, offset);
     wait_idle("cutoff while busy");
@@ -1378,6 +1463,7 @@ module tb_solver;
     ready_percent = 70;
     list_delay_max = 30;
     walk_gap_percent = 0;
+    settle_max = 35;
     cutoff_now = '0;
     in_sync = '1;
     abandon = '0;
@@ -1401,6 +1487,8 @@ module tb_solver;
       test_abandon(2 + i * 60 + $urandom % 50, 0, $sformatf("abandon %0d", i));
     end
     test_abandon(100, 1, "sync loss");
+    // Sync lost while the phase reads of the four cutoffs go out
+    for (int i = 0; i < 4; i++) test_abandon(i, 1, $sformatf("sync loss %0d after the cutoff", i));
     for (int i = 0; i < 30; i++) begin
       test_abandon($urandom % 3, 0, $sformatf("abandon in state %0d", 1 + i % 6), 1 + i % 6);
     end
@@ -1412,6 +1500,10 @@ module tb_solver;
           "Grant passes without Count %0d of %0d", grant_alone, grant_passes));
     $display("tb_solver: Grant passes without Count %0d of %0d, with left-out entries %0d",
              grant_alone, grant_passes, solver_model::seen_whole_left_out);
+    check(phase_errors == 0, $sformatf("%0d phase reads of the wrong frame or outside the frame",
+                                       phase_errors));
+    check(settle_errors == 0, $sformatf("%0d estimate reads before the monitor settled",
+                                        settle_errors));
 
     $display(
         "tb_solver: model paths: catch-up in walk order %0d, non-assured level %0d, best-effort level %0d, left out %0d, polls %0d",
