@@ -52,7 +52,6 @@ module gdb_power
     input  logic                                            i_supervisor_active,
     input  logic                                            i_commit_active,
     input  logic                                            i_shadow_access,
-    input  logic                                            i_window_scan,
     // Unit enables
     output logic                                            o_solver_enable,
     output logic                                            o_credit_enable,
@@ -332,11 +331,8 @@ module gdb_power
   assign awake_estimate = o_monitor_enable || o_solver_enable;
   assign awake_work = o_solver_enable;
 
-  // The solver's window scan reads the active windows after every cutoff,
-  // also when the solve was dropped and the solver is disabled.
   assign awake_active_tables = sweeping || o_solver_enable || o_credit_enable || o_placer_enable
-                               || o_grant_enable || i_commit_active || engine_busy_r
-                               || i_window_scan;
+                               || o_grant_enable || i_commit_active || engine_busy_r;
   assign awake_shadow_tables = sweeping || i_shadow_access || i_commit_active;
   assign awake_lists = o_placer_enable || o_grant_enable || o_supervisor_enable;
   assign awake_supervisor = o_supervisor_enable;
@@ -474,8 +470,7 @@ module gdb_power
                    && (!o_sleep_estimate || !(o_monitor_enable || o_solver_enable))
                    && (!o_sleep_occupancy || !(i_ingress_ram_active || o_solver_enable))
                    && (!o_sleep_lists || !(o_placer_enable || o_grant_enable))
-                   && (!o_sleep_supervisor || !o_supervisor_enable)
-                   && (!o_sleep_active_tables || !i_window_scan))
+                   && (!o_sleep_supervisor || !o_supervisor_enable))
   else $error("gdb_power: a RAM group sleeps while one of its units is enabled");
 
   a_units_follow_activity :

@@ -914,7 +914,6 @@ module gdb_top
       .i_supervisor_active  (supervisor_active),
       .i_commit_active      (commit_active),
       .i_shadow_access      (shadow_access),
-      .i_window_scan        (1'b0),
       .o_solver_enable      (solver_enable),
       .o_credit_enable      (credit_enable),
       .o_ingress_enable     (ingress_enable),

@@ -101,7 +101,6 @@ module tb_power;
   localparam int unsigned P = 4;
   localparam int unsigned O = 128;
   localparam int unsigned SWEEP_CYCLES = 512;
-  localparam int unsigned SCAN_CYCLES = 64;
   localparam int unsigned COUNTERS = 18;
   localparam int unsigned HOLD_LIMIT = P * (2 * O + 4) + O + 8;
   localparam int unsigned HOLD_BOUND = P * (O + 2) + O + 2;
@@ -129,8 +128,6 @@ module tb_power;
   onu_live_t                               read_live;
   logic            [       8:0]            activity_in;
   logic                                    ingress_ram_active;
-  logic                                    window_scan;
-  logic                                    scan_noise;
   logic            [       6:0]            enable_out;
   logic            [       7:0]            sleep_out;
   logic                                    activity_clear;
@@ -174,9 +171,6 @@ module tb_power;
   int unsigned                             read_ready_rate;
   int unsigned                             hold_most;
   int unsigned                             last_cutoff        [       P];
-  int unsigned                             scan_left          [       P];
-  int unsigned                             scan_only_cycles;
-  int unsigned                             scan_only_start;
   int unsigned                             reset_cycles;
 
   // ===========================================================================
@@ -225,7 +219,6 @@ module tb_power;
       .i_supervisor_active  (activity_in[6]),
       .i_commit_active      (activity_in[7]),
       .i_shadow_access      (activity_in[8]),
-      .i_window_scan        (window_scan),
       .o_solver_enable      (enable_out[0]),
       .o_credit_enable      (enable_out[1]),
       .o_ingress_enable     (enable_out[2]),
@@ -292,14 +285,14 @@ module tb_power;
 
   // The occupancy group wakes for the RAM accesses of the ingress only
   function automatic logic [7:0] expected_awake(logic [6:0] enables, logic [8:0] activity, bit ram,
-                                                bit sweep, bit reading, bit scan);
+                                                bit sweep, bit reading);
     logic [7:0] awake;
     awake[0] = sweep || ram || enables[0];
     awake[1] = enables[1];
     awake[2] = enables[3] || enables[0];
     awake[3] = enables[0];
     awake[4] = sweep || enables[0] || enables[1] || enables[4] || enables[5] || activity[7]
-               || reading || scan;
+               || reading;
     awake[5] = sweep || activity[8] || activity[7];
     awake[6] = enables[4] || enables[5] || enables[6];
     awake[7] = enables[6];
@@ -309,7 +302,6 @@ module tb_power;
   always @(posedge clk) begin
     logic [ 6:0] enables;
     logic [ 7:0] awake;
-    logic [ 7:0] unscanned;
     logic [17:0] counted;
     bit          sweep;
     if (!rst_n) begin
@@ -326,12 +318,7 @@ module tb_power;
     end else begin
       sweep = cycles_since_reset < SWEEP_CYCLES;
       enables = expected_enables(activity_in, sweep);
-      awake =
-          expected_awake(enables, activity_in, ingress_ram_active, sweep, read_valid, window_scan);
-      unscanned = expected_awake(enables, activity_in, ingress_ram_active, sweep, read_valid, 1'b0);
-      if (window_scan && !unscanned[4]) begin
-        scan_only_cycles++;
-      end
+      awake = expected_awake(enables, activity_in, ingress_ram_active, sweep, read_valid);
       check(enable_out == enables, $sformatf("enables %b, model %b", enable_out, enables));
       check({sleep_out[7:5], sleep_out[3:0]} == ~{awake[7:5], awake[3:0]}, $sformatf(
             "sleep %b, model %b", sleep_out, ~awake));
@@ -393,38 +380,13 @@ module tb_power;
     activity_in        = '0;
     ingress_ram_active = 1'b0;
     activity_clear     = 1'b0;
-    scan_noise         = 1'b0;
     forever begin
       @(negedge clk);
       for (int unit = 0; unit < 9; unit++) begin
         activity_in[unit] = ($urandom_range(0, 99) < activity_rate);
       end
       ingress_ram_active = activity_in[2] && ($urandom_range(0, 1) == 0);
-      scan_noise         = ($urandom_range(0, 299) < activity_rate);
       activity_clear     = ($urandom_range(0, 999) == 0);
-    end
-  end
-
-  // Solver window scans, SCAN_CYCLES cycles from the cycle after each cutoff
-  // whatever becomes of the solve
-  always @(posedge clk) begin
-    for (int port = 0; port < P; port++) begin
-      if (!rst_n) begin
-        scan_left[port] <= 0;
-      end else if (cutoff[port]) begin
-        scan_left[port] <= SCAN_CYCLES;
-      end else if (scan_left[port] != 0) begin
-        scan_left[port] <= scan_left[port] - 1;
-      end
-    end
-  end
-
-  always_comb begin
-    window_scan = scan_noise;
-    for (int port = 0; port < P; port++) begin
-      if (scan_left[port] != 0) begin
-        window_scan = 1'b1;
-      end
     end
   end
 
@@ -709,7 +671,6 @@ module tb_power;
     read_ready_rate  = 80;
     hold_most        = 0;
     completions      = 0;
-    scan_only_cycles = 0;
     reset_cycles     = 0;
     clears_seen      = 0;
     exempt_wakes     = 0;
@@ -762,10 +723,9 @@ module tb_power;
     end
 
     // With no unit active, a port's solve dropped while another port's wake
-    // sweep runs, so that its window scan outlasts every wake sweep
+    // sweep runs
     activity_rate   = 0;
     read_ready_rate = 100;
-    scan_only_start = scan_only_cycles;
     for (int round = 0; round < 4; round++) begin
       repeat (P * (O + 3) + 20) @(negedge clk);
       fork
@@ -776,10 +736,6 @@ module tb_power;
         end
       join
     end
-    check(scan_only_cycles - scan_only_start >= 4 * 20, $sformatf(
-          "a window scan alone kept the tables awake for %0d cycles",
-          scan_only_cycles - scan_only_start
-          ));
     read_ready_rate = 80;
     activity_rate   = 60;
 
@@ -811,8 +767,7 @@ module tb_power;
     $display("tb_power: %0d completed solves, %0d awake clears, %0d wakes during a hold",
              completions, clears_seen, exempt_wakes);
     $display("tb_power: longest live hold %0d cycles", hold_most);
-    $display("tb_power: %0d cycles woken by a window scan alone, %0d reset cycles",
-             scan_only_cycles, reset_cycles);
+    $display("tb_power: %0d reset cycles", reset_cycles);
 
     $display("tb_power: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
