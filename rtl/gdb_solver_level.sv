@@ -44,7 +44,7 @@ module gdb_solver_level
     LEVEL_DONE
   } level_state_e;
 
-  localparam int unsigned SCAN_DEPTH = 3;
+  localparam int unsigned SCAN_DEPTH = 4;
   localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(HIST_BUCKETS - 1);
 
   // ===========================================================================
@@ -143,12 +143,20 @@ module gdb_solver_level
   // Bucket scan
   // ===========================================================================
 
-  // Stage A reads a bucket, keeps the running sums and decodes Bfx(b) into
-  // a shift and a factor of 1 or 5, stage B forms Bfx(b) * Wfrom(b), stage
-  // C compares and keeps the highest fit.
+  // Stage R reads a bucket and decodes Bfx(b) into a shift and a factor of 1
+  // or 5, stage A keeps the running sums, stage B forms Bfx(b) * Wfrom(b),
+  // stage C compares and keeps the highest fit.
   logic [  BUCKET_W-1:0] scan_bucket_r;
   logic [     SUM_W-1:0] below_demand_r;
   logic [    WSUM_W-1:0] below_weight_r;
+
+  logic                  r_valid_r;
+  logic [  BUCKET_W-1:0] r_bucket_r;
+  logic                  r_zero_r;
+  logic                  r_five_r;
+  logic [           4:0] r_shift_r;
+  logic [     SUM_W-1:0] r_demand_r;
+  logic [    WSUM_W-1:0] r_weight_r;
 
   logic                  a_valid_r;
   logic [  BUCKET_W-1:0] a_bucket_r;
@@ -228,16 +236,19 @@ module gdb_solver_level
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= LEVEL_IDLE;
+      r_valid_r <= 1'b0;
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
       drain_r   <= '0;
     end else if (i_abort) begin
       state_r   <= LEVEL_IDLE;
+      r_valid_r <= 1'b0;
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
       drain_r   <= '0;
     end else begin
-      a_valid_r <= scan_issue;
+      r_valid_r <= scan_issue;
+      a_valid_r <= r_valid_r;
       b_valid_r <= a_valid_r;
       case (state_r)
         LEVEL_IDLE: begin
@@ -327,13 +338,21 @@ module gdb_solver_level
       best_from_r    <= level_be ? i_be_weight : i_na_weight;
     end else begin
       if (scan_issue) begin
-        scan_bucket_r  <= scan_bucket_r + 1'b1;
-        below_demand_r <= below_demand_r + scan_demand;
-        below_weight_r <= below_weight_r + scan_weight;
-        a_bucket_r     <= scan_bucket_r;
-        a_zero_r       <= (scan_bucket_r == '0);
-        a_five_r       <= bucket_five(scan_bucket_r);
-        a_shift_r      <= bucket_shift(scan_bucket_r);
+        scan_bucket_r <= scan_bucket_r + 1'b1;
+        r_bucket_r    <= scan_bucket_r;
+        r_zero_r      <= (scan_bucket_r == '0);
+        r_five_r      <= bucket_five(scan_bucket_r);
+        r_shift_r     <= bucket_shift(scan_bucket_r);
+        r_demand_r    <= scan_demand;
+        r_weight_r    <= scan_weight;
+      end
+      if (r_valid_r) begin
+        below_demand_r <= below_demand_r + r_demand_r;
+        below_weight_r <= below_weight_r + r_weight_r;
+        a_bucket_r     <= r_bucket_r;
+        a_zero_r       <= r_zero_r;
+        a_five_r       <= r_five_r;
+        a_shift_r      <= r_shift_r;
         a_below_r      <= below_demand_r;
         a_slack_r      <= (SUM_W + 1)'(level_pool_r) - (SUM_W + 1)'(below_demand_r);
         a_from_r       <= weight_total_r - below_weight_r;
