@@ -86,19 +86,30 @@ module gdb_solver_capacity
     end
   end
 
-  // Largest profile overhead of the port read, ready with the data
-  logic                    data_valid_r;
-  logic [PORT_INDEX_W-1:0] data_port_r;
-  logic [      WORD_W-1:0] max_overhead_r;
-  logic [      WORD_W-1:0] max_overhead;
-  logic [      WORD_W-1:0] overhead;
+  // Largest profile overhead of each port, taken at its cutoff. The profiles
+  // are those of the active bank, which holds still until the solve ends.
+  logic                                data_valid_r;
+  logic [PORT_INDEX_W-1:0]             data_port_r;
+  logic [       PORTS-1:0][WORD_W-1:0] max_overhead_r;
+  logic [       PORTS-1:0][WORD_W-1:0] max_overhead;
+  logic [      WORD_W-1:0]             overhead;
 
   always_comb begin
-    max_overhead = '0;
-    for (int profile = 0; profile < PROFILES; profile++) begin
-      overhead = profile_overhead(i_profiles[issue_port][profile]);
-      if (overhead > max_overhead) begin
-        max_overhead = overhead;
+    for (int port = 0; port < PORTS; port++) begin
+      max_overhead[port] = '0;
+      for (int profile = 0; profile < PROFILES; profile++) begin
+        overhead = profile_overhead(i_profiles[port][profile]);
+        if (overhead > max_overhead[port]) begin
+          max_overhead[port] = overhead;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (i_cutoff[port]) begin
+        max_overhead_r[port] <= max_overhead[port];
       end
     end
   end
@@ -113,8 +124,7 @@ module gdb_solver_capacity
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      data_port_r    <= issue_port;
-      max_overhead_r <= max_overhead;
+      data_port_r <= issue_port;
     end
   end
 
@@ -142,7 +152,7 @@ module gdb_solver_capacity
   assign data_cfg = i_port_cfg[data_port_r];
   assign open = i_discovery_open[data_port_r];
   assign open_count = 2'(open[0]) + 2'(open[1]);
-  assign split_unit = POOL_W'(max_overhead_r) + POOL_W'(data_cfg.mgmt_words)
+  assign split_unit = POOL_W'(max_overhead_r[data_port_r]) + POOL_W'(data_cfg.mgmt_words)
       + POOL_W'(data_cfg.min_grant) - 1'b1;
 
   assign discovery_words = (open[0] ? POOL_W'(data_cfg.serial_size) : '0)
