@@ -93,7 +93,37 @@ are listed in the following table.
                                                                                  than the grant's
    ====  ========  ============================================================  ============================================================  ======================================
 
-3. Budgets
+3. Review of the solve sequence
+-------------------------------
+
+The window scan that each solve ran at its cutoff was replaced by the phase
+table of the commit walk, and the Count phase is skipped when every sharing
+stage is served whole. A third reviewer took the requirements and the
+written change alone. Its findings are listed in the following table.
+
+.. table:: Review of the solve sequence
+
+   ====  ========  ============================================================  ============================================================  ======================================
+   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by
+   ====  ========  ============================================================  ============================================================  ======================================
+   V1    Medium    Four cutoffs meet and port 3 loses sync before its phase      Fixed in the text and the RTL. A cutoff or an abandon of a    ``tb_solver`` (sync loss 0 to 3
+                   read goes out. A passed commit swaps, the late read sets the  port drops its free capacity and any read not yet sent, and   cycles after the cutoffs),
+                   port ready with the new bank, and if ready lasted until the   a solve uses only the capacity read for its own cutoff. An    assertion ``a_ready_not_pending``,
+                   next cutoff the solve would take the capacity of the wrong    assertion holds that no port is ready while its read waits    ``test_sync_loss``
+                   frame phase
+   V2    Medium    With the scan gone a solve starts two cycles after the        No change beyond the monitor. The ingress applies the words   ``test_report_after_cutoff``,
+                   cutoff. Reports, hints or credit updates accepted just        accepted before the cutoff before it starts the walk, and it  ``test_report_fifo_full``,
+                   before the cutoff might not yet be written                    holds the walk request until then. Hints, the credit          ``test_hint_cutoff``,
+                                                                                 engine's frame and the discovery flags are taken at the       ``tb_solver`` (random settle delay
+                                                                                 cutoff. The estimates are the one value that needed the scan  and an estimate read check)
+                                                                                 as a cover, so the walk now waits for the monitor's
+                                                                                 ``o_settled``
+   V3    Medium    With 300 sharing allocations, X = 256 and every stage         No change. The limit X and the ONU charges are applied in     ``tb_solver`` (Grant passes without
+                   whole, a skipped Count pass would let every ONU count as      Gather, before Level, so the left-out entries have no work    Count, with left-out entries
+                   granted and more grants than list entries could result        entry and take no part in the sums. The text now says so      against the model)
+   ====  ========  ============================================================  ============================================================  ======================================
+
+4. Budgets
 ----------
 
 The first review recomputed the cycle budget of four coincident solves
@@ -106,8 +136,9 @@ All of them held in the review's figures. The activity with a tenth of the alloc
 (about 4.8 to 5 percent against 6) has the least margin and is measured by
 ``test_target_activity``.
 
-The latest ``make test`` run measured 4,728 cycles from the cutoff to the
-last of four lists against 16,000, and an activity of 22.08 percent with
-all allocations active against 35. With a tenth of the allocations active
-it measured 6.58 percent against 6, so that budget is not met on this tree
-and ``test_target_activity`` is listed as a known issue.
+The window scan of each solve and the Count pass of solves without a
+level are gone since the review of section 3. ``test_target_latency``
+measured 3,748 cycles from the cutoff to the last of four lists against
+16,000, and ``test_target_activity`` measured 19.22 percent with all
+allocations active against 35, and 5.22 percent with a tenth active
+against 6.

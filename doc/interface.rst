@@ -2016,7 +2016,13 @@ The phase entry is read from the phase table (section 6.10) in the cutoff
 cycle, or in a later cycle when cutoffs of several ports meet, lowest port
 first. A queued port is solved once its free capacity is formed, in the
 second cycle after its phase read, and once the traffic monitor's
-``o_settled`` of the port is high (section 12.3). A solve starts with the
+``o_settled`` of the port is high (section 12.3). A cutoff or an abandon of
+p drops p's free capacity and any phase read of p that has not gone out,
+so a solve of p uses only the free capacity read for its own cutoff. The
+other values a solve reads need no wait: the report ingress applies the
+words accepted before the cutoff before it starts the walk (section 7.8),
+and the hints, the credit engine's frame and the discovery flags are
+taken at the cutoff. A solve starts with the
 walk start pulse (section 8.2), which also opens the port's build in the
 placer and the grant output (sections 10 and 11). The
 solver keeps the status bits of the following table for every port. Each
@@ -2304,7 +2310,9 @@ which is signed.
 When catch-up and both tiers are served whole, the solver skips the Count
 phase. Every share is then ``c + x``, every sharing ONU has a grant and
 every room of section 8.7 is 0, so ``R0 = P - K - Dn - Db`` and the Grant
-phase fills nothing. The grants are those of the full sequence.
+phase fills nothing. The limit X and the ONU charges are applied in
+Gather, before the Level phase, so the skip changes no work entry and no
+charge, and the grants are those of the full sequence.
 
 8.7 Grant
 ---------
