@@ -74,7 +74,7 @@ TESTS         := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.svh))))
 
 # Tests that fail on a listed known issue (README, Known issues). They still
 # run, and each failure is printed, but it does not fail the target.
-KNOWN_FAILING := test_target_activity
+KNOWN_FAILING :=
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))

@@ -257,23 +257,25 @@ The figures of the latest ``make test`` run on this tree are given in the
 following table. ``make test`` runs test 4.4 for 12 frames only. The
 10,000-frame run of ``make stability`` was made once, before the last two
 RTL changes, and found no fixed or latency-critical grant missed or moved
-in 60,016 checks. ``make test`` gives the same lists after those changes.
+in 60,016 checks. ``make test`` gave the same lists after those changes.
+It has not been run since the solver takes its reserved capacity from the
+phase table.
 
 .. table:: Measured figures
 
    ====  ============================  =======================================================================
    No.   Test                          Figure measured by ``make test``
    ====  ============================  =======================================================================
-   4.1   ``test_target_latency``       4,728 cycles from the cutoff to the last of four lists, against 16,000
+   4.1   ``test_target_latency``       3,748 cycles from the cutoff to the last of four lists, against 16,000
    4.2   ``test_target_efficiency``    Worst list 99.48 percent and mean 99.65 percent, against 95 percent
-   4.3   ``test_target_activity``      22.08 percent with all allocations active, against 35 percent (met),
-                                       and 6.58 percent with a tenth active, against 6 percent (missed)
+   4.3   ``test_target_activity``      19.22 percent with all allocations active, against 35 percent, and
+                                       5.22 percent with a tenth active, against 6 percent
    ====  ============================  =======================================================================
 
-Test 4.3 fails its check with a tenth of the allocations active. It is
-listed as a known issue, and ``make test`` reports it apart from the other
-results. The run took 18 unit tests and 38 top-level tests, and all the
-others passed.
+Tests 4.1 and 4.3 were run again, each by its own ``make test`` rule, after
+the solver took its reserved capacity from the phase table. The other
+figures are from the last full run, which took 18 unit tests and 38
+top-level tests.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------

@@ -63,6 +63,9 @@ class test_target_activity extends gdb_test_base;
     $display("activity: cycles %0d solver %0d credit %0d state RAMs %0d solve %0d",
              counters[ACTIVITY_CYCLES], counters[ACTIVITY_SOLVER], counters[ACTIVITY_CREDIT],
              counters[ACTIVITY_STATE_RAMS], counters[ACTIVITY_SOLVE]);
+    $display("activity groups: occupancy %0d credit %0d estimate %0d work %0d",
+             counters[ACTIVITY_GROUP_OCCUPANCY], counters[ACTIVITY_GROUP_CREDIT],
+             counters[ACTIVITY_GROUP_ESTIMATE], counters[ACTIVITY_GROUP_WORK]);
   endtask
 
   virtual task body();

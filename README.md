@@ -88,11 +88,11 @@ this tree. Each names the make target that measured it.
 
 | Figure | Target | Measured | Target of measurement |
 | --- | --- | --- | --- |
-| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 4,728 | `make test` (`test_target_latency`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,748 | `make test` (`test_target_latency`) |
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.65% | `make test` (`test_target_efficiency`) |
-| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 22.08% | `make test` (`test_target_activity`) |
-| Same, a tenth of the allocations active | at most 6% | 6.58% (missed) | `make test` (`test_target_activity`) |
-| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gives the same lists) | `make stability` |
+| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.22% | `make test` (`test_target_activity`) |
+| Same, a tenth of the allocations active | at most 6% | 5.22% | `make test` (`test_target_activity`) |
+| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +14.3 ps (second timing run: setup +393 ps, hold +32 ps) | `make synth` |
 | Size of `gdb_top` after synthesis | none | 1,146,907 cells, 267,548 flops, 240 RAM macros, 235,621 um2 | `make synth` |
@@ -104,18 +104,18 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Activity with a tenth of the allocations active is 6.58%, against at most 6% (`test_target_activity`, listed as a known failure in `make test`) | Two attempts brought it from 8.42% through 7.01% (poll sweep visits only due allocations) to 6.58% (occupancy RAMs wake only for RAM accesses). The solver alone is enabled about 5.2% of cycles, because its walk scales with the linked allocations and the 64-cycle window scan precedes Gather. Overlapping the scan with Gather is the next step and is not built. The test's own configuration defines "a tenth active" (all allocations enabled, a tenth with traffic, polls every 16 frames), because the requirements do not |
-| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, still show -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. Layout has not been run on `gdb_top` |
+| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been reworked, and `make synth TOP=gdb_solver` gives +94.5 ps in the path reports and +64.5 ps in the layout estimate, where the worst path runs from the list completion input to the walk start output under the unit's port budgets. `gdb_top` has not been synthesized again since, and layout has not been run on it |
 | Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
 | `gdb_regs` is about 60% of the area | The ONU and window tables are kept as 128 x 32 and 64 x 64 flop arrays per copy and bank, at exactly the 4,096-bit limit of the RAM wrappers, so 56 copies of a 128 x 32 array are flops |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. No equivalence proof has been run |
 | Placer formal proofs are bounded at depths 13 and 17, and the placer's absence of truncation under the free capacity is not proved | The runs did not converge, or did not pass depth 12 in ten minutes. Simulation checks the property through the placer's assertions. The solver's abort is not proved formally |
-| A missed deadline can be forced only through a testbench hook | Four full solves end in about 4,700 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
-| The reference model approximates the end of a port's write-back | The specification makes the order of monitor activations and reports after a solve depend on the cycle the write-back ends, which no port shows. The model computes it from the cycle figures of the solve, and a report and an activation that land between the model's cycle and the block's can be ordered differently |
+| A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
+| The reference model approximates the end of a port's write-back | The specification makes the order of monitor activations and reports after a solve depend on the cycle the write-back ends, which no port shows. The model computes it from the cycle figures of the solve, and a report and an activation that land between the model's cycle and the block's can be ordered differently. The model still counts a 65-cycle window scan before the walk and three passes over the work entries, while the block now starts about 2 cycles after the cutoff and skips the Count pass when every sharing stage is served whole, so its estimate is later than the block by about 63 cycles, plus one cycle per work entry for such solves |
 | The model cannot predict the swap frame when a frame start falls inside a commit walk | The specification bounds the walk at 10,000 cycles but does not give its length, and the configuration copy can be delayed by datapath reads. The tests keep commits away from frame starts |
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
 | Top-level tests for ranging, the traffic monitor and power wake (test plan rows 3.34 to 3.36) are not written | Their units have unit tests. `test_leftover_fill_overhead` could not be shown to reach an ONU without a grant of its own. The fill charge of such an ONU is checked on the reference model (its self-test, worked example 3) and by the random solves of the solver unit test, not by a directed test of the RTL |
 | Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
+| The register unit keeps the solver's window scan read ports and the second copy of the window table | No unit reads them since the solver takes its reserved capacity from the phase table. The top level ties the ports idle, and the specification no longer lists them. They go with the rework of the table storage |
 | `rtl/gdb_ingress_port.sv` holds about 660 lines of logic | It is over the house limit of about 600 lines, and the poll sweep should move into a module of its own |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
 | Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
