@@ -29,7 +29,10 @@ module gdb_solver_level
     output logic        [  WORD_W-1:0] o_catchup_budget,
     output share_mode_e                o_na_mode,
     output share_mode_e                o_be_mode,
-    output logic        [ LEVEL_W-1:0] o_level
+    output logic        [ LEVEL_W-1:0] o_level,
+    // Every stage served whole, and the leftover P - K - Dn - Db
+    output logic                       o_all_whole,
+    output logic signed [  POOL_W-1:0] o_leftover
 );
 
   typedef enum logic [2:0] {
@@ -41,7 +44,7 @@ module gdb_solver_level
     LEVEL_DONE
   } level_state_e;
 
-  localparam int unsigned SCAN_DEPTH = 3;
+  localparam int unsigned SCAN_DEPTH = 4;
   localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(HIST_BUCKETS - 1);
 
   // ===========================================================================
@@ -140,14 +143,26 @@ module gdb_solver_level
   // Bucket scan
   // ===========================================================================
 
-  // Stage A reads a bucket and keeps the running sums, stage B forms
-  // Bfx(b) * Wfrom(b) by shifts, stage C compares and keeps the highest fit.
+  // Stage R reads a bucket and decodes Bfx(b) into a shift and a factor of 1
+  // or 5, stage A keeps the running sums, stage B forms Bfx(b) * Wfrom(b),
+  // stage C compares and keeps the highest fit.
   logic [  BUCKET_W-1:0] scan_bucket_r;
   logic [     SUM_W-1:0] below_demand_r;
   logic [    WSUM_W-1:0] below_weight_r;
 
+  logic                  r_valid_r;
+  logic [  BUCKET_W-1:0] r_bucket_r;
+  logic                  r_zero_r;
+  logic                  r_five_r;
+  logic [           4:0] r_shift_r;
+  logic [     SUM_W-1:0] r_demand_r;
+  logic [    WSUM_W-1:0] r_weight_r;
+
   logic                  a_valid_r;
   logic [  BUCKET_W-1:0] a_bucket_r;
+  logic                  a_zero_r;
+  logic                  a_five_r;
+  logic [           4:0] a_shift_r;
   logic [     SUM_W-1:0] a_below_r;
   logic [       SUM_W:0] a_slack_r;
   logic [    WSUM_W-1:0] a_from_r;
@@ -163,15 +178,16 @@ module gdb_solver_level
   logic [    WSUM_W-1:0] best_from_r;
   logic [SCAN_DEPTH-1:0] drain_r;
 
-  logic [ PRODUCT_W-1:0] shifted_weight;
+  logic [    WSUM_W+2:0] weight_multiple;
   logic [ PRODUCT_W-1:0] product;
   logic [ PRODUCT_W-1:0] slack_scaled;
   logic                  fits;
 
-  assign shifted_weight = PRODUCT_W'(a_from_r) << bucket_shift(a_bucket_r);
-  assign product = (a_bucket_r == '0) ? '0 : bucket_five(
-      a_bucket_r
-  ) ? (shifted_weight + (shifted_weight << 2)) : shifted_weight;
+  // The factor is applied before the shift, so the adder is only as wide as
+  // the weight sum and runs beside the shift decode.
+  assign weight_multiple = a_five_r ? ((WSUM_W + 3)'(a_from_r) + ((WSUM_W + 3)'(a_from_r) << 2))
+                                    : (WSUM_W + 3)'(a_from_r);
+  assign product = a_zero_r ? '0 : (PRODUCT_W'(weight_multiple) << a_shift_r);
 
   // The pool left above the bucket is formed in stage A, so the fit test is
   // one compare: 256 * Dbelow + Bfx * Wfrom <= 256 * Q.
@@ -220,16 +236,19 @@ module gdb_solver_level
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= LEVEL_IDLE;
+      r_valid_r <= 1'b0;
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
       drain_r   <= '0;
     end else if (i_abort) begin
       state_r   <= LEVEL_IDLE;
+      r_valid_r <= 1'b0;
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
       drain_r   <= '0;
     end else begin
-      a_valid_r <= scan_issue;
+      r_valid_r <= scan_issue;
+      a_valid_r <= r_valid_r;
       b_valid_r <= a_valid_r;
       case (state_r)
         LEVEL_IDLE: begin
@@ -319,10 +338,21 @@ module gdb_solver_level
       best_from_r    <= level_be ? i_be_weight : i_na_weight;
     end else begin
       if (scan_issue) begin
-        scan_bucket_r  <= scan_bucket_r + 1'b1;
-        below_demand_r <= below_demand_r + scan_demand;
-        below_weight_r <= below_weight_r + scan_weight;
-        a_bucket_r     <= scan_bucket_r;
+        scan_bucket_r <= scan_bucket_r + 1'b1;
+        r_bucket_r    <= scan_bucket_r;
+        r_zero_r      <= (scan_bucket_r == '0);
+        r_five_r      <= bucket_five(scan_bucket_r);
+        r_shift_r     <= bucket_shift(scan_bucket_r);
+        r_demand_r    <= scan_demand;
+        r_weight_r    <= scan_weight;
+      end
+      if (r_valid_r) begin
+        below_demand_r <= below_demand_r + r_demand_r;
+        below_weight_r <= below_weight_r + r_weight_r;
+        a_bucket_r     <= r_bucket_r;
+        a_zero_r       <= r_zero_r;
+        a_five_r       <= r_five_r;
+        a_shift_r      <= r_shift_r;
         a_below_r      <= below_demand_r;
         a_slack_r      <= (SUM_W + 1)'(level_pool_r) - (SUM_W + 1)'(below_demand_r);
         a_from_r       <= weight_total_r - below_weight_r;
@@ -356,6 +386,8 @@ module gdb_solver_level
   assign o_na_mode        = na_mode_r;
   assign o_be_mode        = be_mode_r;
   assign o_level          = level_r;
+  assign o_all_whole      = (be_mode_r == SHARE_WHOLE);
+  assign o_leftover       = pool_after_be;
 
   // ===========================================================================
   // Assertions
