@@ -42,7 +42,8 @@ module gdb_solver_capacity
 
   // A cutoff asks for one read, and reads of ports whose cutoffs meet go
   // out one per cycle, lowest port first. An abandon drops a read that has
-  // not gone out, and the next cutoff of the port reads again.
+  // not gone out, also in its own cycle, so no read of a dropped solve lands
+  // after the solver is disabled.
   logic [       PORTS-1:0]            pending_r;
   logic [       PORTS-1:0][SFC_W-1:0] frame_r;
   logic [       PORTS-1:0]            asking;
@@ -54,7 +55,7 @@ module gdb_solver_capacity
     issue      = 1'b0;
     issue_port = '0;
     for (int port = PORTS - 1; port >= 0; port--) begin
-      asking[port]    = pending_r[port] || i_cutoff[port];
+      asking[port]    = (pending_r[port] || i_cutoff[port]) && !i_abandon[port];
       frame_now[port] = i_cutoff[port] ? (i_frame_status[port].count + 1'b1) : frame_r[port];
       if (asking[port]) begin
         issue      = 1'b1;
@@ -71,7 +72,7 @@ module gdb_solver_capacity
     if (!i_rst_n) begin
       pending_r <= '0;
     end else begin
-      pending_r <= asking & ~i_abandon;
+      pending_r <= asking;
       if (issue) begin
         pending_r[issue_port] <= 1'b0;
       end
