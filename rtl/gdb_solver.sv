@@ -112,6 +112,7 @@ module gdb_solver
   logic         [       PORTS-1:0] done_r;
 
   logic         [       PORTS-1:0] cutoff;
+  logic         [       PORTS-1:0] abandon_request;
   logic         [       PORTS-1:0] abandon;
   logic         [       PORTS-1:0] list_done_port;
   logic         [       PORTS-1:0] abandon_queued;
@@ -127,14 +128,17 @@ module gdb_solver
     assign cutoff[port] = i_frame_status[port].cutoff && !pending_r[port];
     // A port that leaves sync abandons its solve like a missed deadline. A
     // list that completes in the abandon cycle counts as complete.
-    assign abandon[port] = solve_busy_r[port] && !list_done_port[port]
+    assign abandon_request[port] = solve_busy_r[port]
         && (i_abandon[port] || !i_frame_status[port].in_sync);
+    assign abandon[port] = abandon_request[port] && !list_done_port[port];
   end
 
   assign abandon_current = abandon[port_r] && (state_r != SOLVE_IDLE);
 
+  // Only the port being solved completes a list, so a waiting port needs no
+  // list completion term, which keeps the placer's pulse off the start path.
   always_comb begin
-    abandon_queued = abandon;
+    abandon_queued = abandon_request;
     if (state_r != SOLVE_IDLE) begin
       abandon_queued[port_r] = 1'b0;
     end
@@ -658,6 +662,11 @@ module gdb_solver
                    (state_r != SOLVE_IDLE) && list_done |-> (state_r == SOLVE_GRANT)
                    || (state_r == SOLVE_LIST) || (state_r == SOLVE_BACK) || (state_r == SOLVE_FLUSH))
   else $error("gdb_solver: list complete before the records were sent");
+
+  a_list_done_of_solve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_list_done |-> (state_r != SOLVE_IDLE) && (i_list_done_port == port_r))
+  else $error("gdb_solver: list complete for a port that is not being solved");
 
   a_walk_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_start |-> !gather_busy)

@@ -908,7 +908,8 @@ module tb_solver;
     record_ready    <= ($urandom % 100) < ready_percent;
   end
 
-  // Placer: list complete some cycles after the last record
+  // Placer: list complete some cycles after the last record, unless the
+  // solve is abandoned first
   int list_countdown;
   int list_pending_port;
 
@@ -926,6 +927,9 @@ module tb_solver;
       end else if (record_valid && record_ready && record.last) begin
         list_countdown = $urandom % (list_delay_max + 1);
         list_pending_port = record_port;
+      end else if ((list_countdown >= 0) &&
+                   (abandon[list_pending_port] || !in_sync[list_pending_port])) begin
+        list_countdown = -1;
       end else if (list_countdown > 0) begin
         list_countdown--;
       end
