@@ -104,7 +104,7 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been reworked, and `make synth TOP=gdb_solver` gives +94.5 ps in the path reports and +64.5 ps in the layout estimate, where the worst path runs from the list completion input to the walk start output under the unit's port budgets. `gdb_top` has not been synthesized again since, and layout has not been run on it |
+| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been pipelined, and `make synth TOP=gdb_solver` gives +147.4 ps in the path reports and +193.3 ps in the layout estimate (second timing run: setup +442.5 ps, hold +28.8 ps). `gdb_top` has not been synthesized again since, and layout has not been run on it |
 | Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
 | `gdb_regs` is about 60% of the area | The ONU and window tables are kept as 128 x 32 and 64 x 64 flop arrays per copy and bank, at exactly the 4,096-bit limit of the RAM wrappers, so 56 copies of a 128 x 32 array are flops |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. No equivalence proof has been run |
