@@ -65,7 +65,8 @@ listed in the following table.
                                        random faulty configurations, refused shadow writes during
                                        a commit, live-state hold-off and writer order, the read
                                        ports of the solver, placer, fallback and power unit
-                                       through a commit, configuration copies, counters and
+                                       through a commit, every phase entry of the active bank after
+                                       each commit, configuration copies, counters and
                                        interrupts, and reset in mid-commit
    2.3   ``tb_ingress``                Report ingress against a list and occupancy model, with      exists
                                        reports, activations and hints on every port, the freeze
@@ -79,8 +80,12 @@ listed in the following table.
                                        examples 1 and 2 of section 8.12, empty walks, queued
                                        ports, random and full-load solves, a level sweep over the
                                        bucket histogram, a cutoff while busy, abandons in every
-                                       solver state and reset in mid-traffic. The model counts the
-                                       fill charge, fill pass-over and hand-back paths it takes
+                                       solver state, sync loss while the phase reads go out and
+                                       reset in mid-traffic. Phase reads are answered from the
+                                       model, the monitor settles after a random delay, and no
+                                       estimate may be read before it. The model counts the
+                                       fill charge, fill pass-over and hand-back paths it takes,
+                                       and the test counts Grant passes that ran without Count
    2.6   ``tb_placer``                 Timeline placer against a placement model of section 10.5,   exists
                                        with directed cuts, moves, raises to the minimum grant,
                                        off-phase windows, discovery windows, truncation and
