@@ -1,24 +1,28 @@
 [tasks]
 build
-stream
+stream0
+stream1
 offer
 
 [options]
 build: mode prove
-stream: mode prove
-offer: mode bmc
-offer: depth 30
+stream0: mode prove
+stream1: mode prove
+offer: mode prove
 
 [engines]
-# The stream task's assertions are joined into one property, so that PDR
-# takes the helper invariants as strengthening of the progress property.
+# The assertions of the stream and offer tasks are each joined into one
+# property, so that PDR takes every assertion as strengthening of the others.
+# The stream proof is split by port, both ports present in each task.
 build: abc pdr
-stream: abc orpos; pdr
-offer: smtbmc --stbv yices
+stream0: abc orpos; pdr
+stream1: abc orpos; pdr
+offer: abc orpos; pdr
 
 [script]
 build: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_STREAM=0
-stream: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0
+stream0: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G PROOF_PORT=0
+stream1: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G PROOF_PORT=1
 offer: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G CHECK_STREAM=0 -G CHECK_OFFER=1 -G READY_GAP=1 -G DEADLINE_GAP=8
 prep -top fv_grant_output_progress
 offer: memory_map

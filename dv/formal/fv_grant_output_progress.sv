@@ -439,6 +439,33 @@ module fv_grant_output_progress
     assign out_write     = u_grant_output.g_port[port].u_port.u_out_fifo.write_index_r;
     assign out_count     = u_grant_output.g_port[port].u_port.u_out_fifo.count_r;
 
+    int unsigned reads_left;
+    int unsigned words_left;
+    int unsigned lead;
+    int unsigned ticks_left;
+
+    always_comb begin
+      reads_left = 32'(published_count_r) - 32'(read_index);
+      words_left = reads_left + 32'(stage1_valid) + 32'(stage2_valid) + 32'(hold_valid)
+          + 32'(out_count);
+      if (pending_valid) begin
+        lead       = 32'(published_count_r) + 5;
+        words_left = 32'(published_count_r);
+      end else if (!stream_active) begin
+        lead       = 0;
+        words_left = 32'(out_count);
+      end else if (reads_left != 0) begin
+        lead = reads_left + 4;
+      end else if (stage1_valid) begin
+        lead = 4;
+      end else if (stage2_valid) begin
+        lead = 3;
+      end else begin
+        lead = 2;
+      end
+      ticks_left = ((lead > words_left) ? lead : words_left) + 1;
+    end
+
     always_comb begin
       if (CHECK_STREAM && started_r && i_rst_n && ((PROOF_PORT < 0) || (PROOF_PORT == port))) begin
         // Model and unit agree
@@ -564,6 +591,13 @@ module fv_grant_output_progress
         end
         if (tracking_r && stream_active && hold_valid) begin
           assert (!last_seen_r);
+        end
+
+        // Cycles left for the tracked list, counted as in active_age_r: the
+        // final word is popped once the reads and the pipeline behind it are
+        // through and once every word ahead of it has left the FIFO.
+        if (tracking_r) begin
+          assert (32'(active_age_r) + ticks_left <= 32'(published_count_r) + STREAM_SLACK);
         end
       end
     end

@@ -297,6 +297,41 @@ module gdb_grant_output_port_sva
                    && (!last_seen_r || (!stream_active_r && !pending_valid_r && (out_count == '0))))
   else $error("gdb_grant_output_port_sva: final word before the stream ended");
 
+  // Non-stalled cycles left for the tracked list: the final word leaves once
+  // the reads and the pipeline behind it are through and once every word
+  // ahead of it has left the FIFO.
+  int unsigned reads_left;
+  int unsigned words_left;
+  int unsigned lead;
+  int unsigned ticks_left;
+
+  always_comb begin
+    reads_left = 32'(published_count_r) - 32'(read_index_r);
+    words_left = reads_left + 32'(stage1_valid_r) + 32'(stage2_valid_r) + 32'(hold_valid_r)
+        + 32'(out_count);
+    if (pending_valid_r) begin
+      lead       = 32'(published_count_r) + 5;
+      words_left = 32'(published_count_r);
+    end else if (!stream_active_r) begin
+      lead       = 0;
+      words_left = 32'(out_count);
+    end else if (reads_left != 0) begin
+      lead = reads_left + 4;
+    end else if (stage1_valid_r) begin
+      lead = 4;
+    end else if (stage2_valid_r) begin
+      lead = 3;
+    end else begin
+      lead = 2;
+    end
+    ticks_left = ((lead > words_left) ? lead : words_left) + 1;
+  end
+
+  a_tracked_ticks_left :
+  assert property (@(posedge i_clk) i_rst_n && tracking_r
+                   |-> 32'(active_age_r) + ticks_left <= 32'(published_count_r) + STREAM_SLACK)
+  else $error("gdb_grant_output_port_sva: tracked list needs more cycles than its bound");
+
   c_fallback_streamed :
   cover property (@(posedge i_clk) i_rst_n && tracking_r && fallback_r && take && o_grant_last);
 
