@@ -13,11 +13,13 @@ offer: mode prove
 [engines]
 # The assertions of the stream and offer tasks are each joined into one
 # property, so that PDR takes every assertion as strengthening of the others.
-# The stream proof is split by port, both ports present in each task.
+# Their -l turns off the anytime schedule that the engine sets, which only
+# restarts PDR on a single property. The stream proof is split by port, both
+# ports present in each task.
 build: abc pdr
-stream0: abc orpos; pdr
-stream1: abc orpos; pdr
-offer: abc orpos; pdr
+stream0: abc orpos; pdr -l
+stream1: abc orpos; pdr -l
+offer: abc orpos; pdr -l
 
 [script]
 build: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_STREAM=0
