@@ -1,11 +1,16 @@
 [tasks]
 list
 order
+reach
 
 [options]
-mode bmc
+list: mode bmc
 list: depth 17
+order: mode bmc
 order: depth 13
+# Reach the second complete list of eight entries, at step 37
+reach: mode cover
+reach: depth 38
 
 [engines]
 smtbmc --stbv yices
@@ -13,6 +18,7 @@ smtbmc --stbv yices
 [script]
 list: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_ORDER=0
 order: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0
+reach: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0 -G CHECK_ORDER=0
 prep -top fv_placer_overlap
 
 [files]

@@ -592,6 +592,16 @@ module fv_placer_overlap
 
   logic [WINDOWS-1:0] windows_expected;
   logic               abandoned_r;
+  logic [        1:0] full_lists_r;
+
+  // Lists of LIST_ENTRIES entries completed so far
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_lists_r <= '0;
+    end else if (list_done && (writes_r == 8'(LIST_ENTRIES)) && (full_lists_r != '1)) begin
+      full_lists_r <= full_lists_r + 1'b1;
+    end
+  end
 
   // An abandon of the running solve, before its list completes
   always_ff @(posedge i_clk) begin
@@ -669,6 +679,7 @@ module fv_placer_overlap
       // Reachability: a complete list, and a burst written after another
       cover (list_done && (writes_r >= 8'd3));
       cover (list_done && (writes_r == 8'(LIST_ENTRIES)));
+      cover (list_done && (writes_r == 8'(LIST_ENTRIES)) && (full_lists_r == 2'd1));
       cover (write_take && occupies && (last_end_r != '0) && (grant.kind == GRANT_DYNAMIC));
 
       // Under the free capacity of the solve nothing is cut off at the
