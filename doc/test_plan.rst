@@ -285,9 +285,9 @@ The runs below complete the plan. Each has its own make target.
    ====  ===================  ===============================================================  ========
    No.   Make target          Content                                                          Status
    ====  ===================  ===============================================================  ========
-   5.1   ``make formal``      Five proofs on the placer and the grant output at two ports      exists
-                              and eight list entries, each task of ``dv/formal/*.sby`` one
-                              proof
+   5.1   ``make formal``      Six proofs and one cover run on the placer and the grant         exists
+                              output at two ports and eight list entries, each task of
+                              ``dv/formal/*.sby`` one run
    5.2   ``make coverage``    Line and branch coverage of ``rtl/*.sv`` over the unit and       exists
                               top-level tests merged, target 90 percent, and the cover
                               points of section 6
@@ -299,35 +299,76 @@ The runs below complete the plan. Each has its own make target.
 ~~~~~~~~~~~~~~~~~
 
 The proofs of the latest ``make formal`` run are listed in the following
-table. All five passed. The placer proofs use a frame of 64 words, two
-windows and four ONUs per port.
+table. All seven passed. The run took 4 min 49 s with two jobs while other
+work loaded the eight cores of the machine to a load average between 33 and
+40. The run times are wall-clock times against the limit of 900 s. The
+grant-output proofs use two ports and lists of eight entries, and the
+placer proofs a frame of 64 words, two windows, four ONUs and lists of
+eight entries per port.
 
 .. table:: Formal proofs
 
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Bounded     13     Every occupied span of a list starts at or after the end of     65 s
+   ``fv_placer_overlap.order``           Bounded     13     Every occupied span of a list starts at or after the end of     53 s
                                                             the one before it and ends inside the frame
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          98 s
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          121 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
                                                             discovery window once
-   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   12 s
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            54 s
+                                                            earliest, and a second one, at step 37
+   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   14 s
                                          (PDR)              of an incomplete build, and writes never reach the last good
                                                             list
-   ``fv_grant_output_progress.stream``   Unbounded   NA     A published list streams to its end within a bound, with the    516 s
-                                         (PDR)              list's fallback mark on every word and last on the final one
-   ``fv_grant_output_progress.offer``    Bounded     30     With the framer always ready, a list of e entries is offered    119 s
-                                                            in full within e + 8 cycles of its deadline
+   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         107 s
+                                         (PDR)              cycles, and within 18 cycles in which neither the framer nor
+                                                            the supervisor holds it up, with the list's fallback mark on
+                                                            every word and last on the final one
+   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              98 s
+                                         (PDR)
+   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    87 s
+                                         (PDR)              of e entries published to an idle port is offered in full
+                                                            within e + 8 cycles of its deadline
    ====================================  ==========  =====  ==============================================================  ========
 
-Two properties are not proved. The placer's non-truncation under the free
-capacity of the solve was run bounded and did not pass depth 12 in ten
-minutes, and the solver's abort has no proof. The same placer and
-grant-output properties also run as concurrent assertions in the unit tests
-``tb_placer`` and ``tb_grant_output``, bound in through
-``dv/formal/gdb_placer_sva.sv`` and ``dv/formal/gdb_grant_output_port_sva.sv``.
+The stream and offer tasks join their assertions into one property, so that
+PDR takes each assertion as strengthening of the others. Each stream task
+holds both ports and proves one port's obligations. The stream tasks carry
+helper invariants, which are proved with the obligations. They state that
+the model's build and good-list state equals the unit's, that the written
+entries of each buffer have the fallback mark clear, that the output FIFO's
+count matches its pointers, that a busy port streams the list published at
+the last deadline, and that the waiting stream, the read pipeline and the
+FIFO words carry that list's count, buffer and mark, with last only on the
+newest word once the stream has ended. The last invariant bounds the
+non-stalled cycles a list has left: its final word leaves once the
+remaining reads and the three pipeline stages behind them are through and
+once every word ahead of it has left the FIFO.
+
+Most helpers also run as concurrent assertions in ``tb_grant_output``
+through ``dv/formal/gdb_grant_output_port_sva.sv``, where the marks and the
+final word are checked at the head of the FIFO. The others are left to the
+proof, each for its own reason. The fallback marks held in the list RAM and
+the count of written entries behind them cannot be seen there, because the
+unit test builds the RAM from macros. The FIFO pointers and the words behind
+its head are internal to ``gdb_fifo``. The statements that a busy port is
+always the tracked one and that the deadline age equals the stream age rest
+on the proof's deadline gap and framer assumptions, which the unit test
+breaks on purpose with a framer stalled past the next deadline.
+
+Three properties are not proved. Non-overlap is proved to depth 13 and the
+list properties to depth 17, which is short of one complete list of eight
+entries, as the cover run shows. Two such lists would need depth 38.
+Neither an unbounded proof nor that depth fits the limit. PDR on the order
+build, with its assertions as one property, stood at frame 9 after six
+minutes, and the bounded check took 2 s, 12 s and 38 s for steps 10, 11
+and 12 on the loaded machine, three times more for each step. The placer's
+absence of truncation under the free capacity of the solve is therefore
+not proved either, and the solver's abort has no proof. The placer
+properties also run as concurrent assertions in ``tb_placer`` through
+``dv/formal/gdb_placer_sva.sv``.
 
 5.2 Coverage
 ~~~~~~~~~~~~
@@ -360,8 +401,10 @@ The latest ``make mutants`` run applied 30 deliberate one-line faults, each
 to its own copy of the tree, and ran the unit test named for it. 29 were
 killed. Mutant M02 survived and is waived with its reason, which is that
 the solver uses the guaranteed and the sharing ONU charges only as their
-sum, so moving a charge from one to the other changes no output. No
-equivalence proof has been run for it.
+sum, so moving a charge from one to the other changes no output.
+``make equivalence`` runs eqy on it and leaves the partition of the charge
+sum undecided, so no equivalence proof has been completed (Mutants,
+section 4).
 
 6. Cover points
 ---------------

@@ -439,6 +439,7 @@ module fv_grant_output_progress
     assign out_write     = u_grant_output.g_port[port].u_port.u_out_fifo.write_index_r;
     assign out_count     = u_grant_output.g_port[port].u_port.u_out_fifo.count_r;
 
+    // Non-stalled cycles the tracked list still needs
     int unsigned reads_left;
     int unsigned words_left;
     int unsigned lead;

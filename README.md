@@ -80,6 +80,7 @@ repository root, which is also the command to use by hand:
 | `make coverage` | Line and branch coverage of the RTL with Verilator over the unit and top-level tests |
 | `make synth` | Synthesis of `gdb_top` (or `TOP=<unit>`) at the slow corner and 311.04 MHz, with a second timing run for hold (not in CI) |
 | `make stability` | The 10,000-frame run of `test_target_stability` (not in CI) |
+| `make equivalence` | eqy on mutant M02 against the original Gather, with the two ONU charges compared as their sum (not in CI) |
 
 ## Measured results
 
@@ -94,6 +95,7 @@ this tree. Each names the make target that measured it.
 | Same, a tenth of the allocations active | at most 6% | 6.58% (missed) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gives the same lists) | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +14.3 ps (second timing run: setup +393 ps, hold +32 ps) | `make synth` |
 | Size of `gdb_top` after synthesis | none | 1,146,907 cells, 267,548 flops, 240 RAM macros, 235,621 um2 | `make synth` |
 
@@ -108,8 +110,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, still show -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. Layout has not been run on `gdb_top` |
 | Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
 | `gdb_regs` is about 60% of the area | The ONU and window tables are kept as 128 x 32 and 64 x 64 flop arrays per copy and bank, at exactly the 4,096-bit limit of the RAM wrappers, so 56 copies of a 128 x 32 array are flops |
-| Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. No equivalence proof has been run |
-| Placer formal proofs are bounded at depths 13 and 17, and the placer's absence of truncation under the free capacity is not proved | The runs did not converge, or did not pass depth 12 in ten minutes. Simulation checks the property through the placer's assertions. The solver's abort is not proved formally |
+| Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
+| Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 4,700 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model approximates the end of a port's write-back | The specification makes the order of monitor activations and reports after a solve depend on the cycle the write-back ends, which no port shows. The model computes it from the cycle figures of the solve, and a report and an activation that land between the model's cycle and the block's can be ordered differently |
 | The model cannot predict the swap frame when a frame start falls inside a commit walk | The specification bounds the walk at 10,000 cycles but does not give its length, and the configuration copy can be delayed by datapath reads. The tests keep commits away from frame starts |
