@@ -35,6 +35,7 @@ class gdb_burst_receiver;
   bit usage_all = 0;  // usage events for reporting allocations too
   bit ranging_answer = 1;
   int unsigned ranging_delay[ONUS_PER_PORT];  // delay a ranging measures
+  bit ranging_mute[ONUS_PER_PORT];  // the ONU never answers in its ranging window
 
   gdb_burst_action actions[$];
   burst_event_t event_queue[$];
@@ -119,7 +120,7 @@ class gdb_burst_receiver;
 
       // The ranged ONU answers in its window with its true delay
       if (grant.kind == GRANT_RANGING) begin
-        if (events_on && ranging_answer) begin
+        if (events_on && ranging_answer && !ranging_mute[grant.onu]) begin
           action      = new();
           action.kind = ACTION_EVENT;
           action.tick = governed_start + grant.start - setup.active.cfg.eqd_max + grant.size / 2;

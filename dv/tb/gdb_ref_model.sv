@@ -608,6 +608,7 @@ class gdb_ref_model;
           offer_last = p;
           if (!state.linked[a] && state.tables.sla[a].enable && !state.copy_reporting[a]) begin
             state.link(a, 0);
+            state.activations_linked++;
           end
           return;
         end

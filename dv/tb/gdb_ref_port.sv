@@ -48,6 +48,7 @@ class gdb_ref_port;
   longint unsigned                     mark_ready          [];
   longint unsigned                     usage_leave;
   int unsigned                         mark_count;
+  longint unsigned                     activations_linked;
 
   // Bits copied into the ingress and the monitor after a bank swap
   int unsigned                         copy_onu            [];
@@ -162,6 +163,7 @@ class gdb_ref_port;
     misses = 0;
     pulse = 0;
     cutoff_in_frame = 0;
+    activations_linked = 0;
     foreach (live[o]) live[o] = '0;
     foreach (demand[a]) begin
       demand[a] = 0;

@@ -129,6 +129,34 @@ virtual class gdb_test_base extends gdb_list_observer;
           ));
   endfunction
 
+  // Event counters and interrupt bits of a port against the model. Both
+  // counters are read-to-clear, and the compared bits are cleared after.
+  task check_port_events(int unsigned port, logic [15:0] events, string label);
+    int unsigned   count;
+    int unsigned   expected;
+    logic   [15:0] status;
+    logic   [15:0] expected_status;
+    for (int unsigned e = 0; e < 16; e++) begin
+      if (!events[e]) continue;
+      env.regs.read_event_count(port, e, count);
+      expected = env.model.read_event_count(port, e);
+      check(count == expected, $sformatf(
+            "%s: port %0d EVENT_COUNT[%0d] reads %0d, model %0d", label, port, e, count, expected));
+    end
+    env.regs.read_irq_status(port, status);
+    expected_status = env.model.expected_irq_status(port);
+    check((status & events) == (expected_status & events), $sformatf(
+          "%s: port %0d IRQ_STATUS %h, model %h under mask %h",
+          label,
+          port,
+          status,
+          expected_status,
+          events
+          ));
+    env.regs.clear_irq(port, events);
+    env.model.irq_status_written(port, events);
+  endtask
+
   // ===========================================================================
   // Configuration helpers
   // ===========================================================================

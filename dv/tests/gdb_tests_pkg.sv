@@ -50,6 +50,8 @@ package gdb_tests_pkg;
   `include "test_leftover_fill_overhead.svh"
   `include "test_deadline_in_grant_phase.svh"
   `include "test_circuit_emulation_sizes.svh"
+  `include "test_ranging.svh"
+  `include "test_traffic_monitor.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -91,6 +93,8 @@ package gdb_tests_pkg;
     test_leftover_fill_overhead       leftover_fill_overhead;
     test_deadline_in_grant_phase      deadline_in_grant_phase;
     test_circuit_emulation_sizes      circuit_emulation_sizes;
+    test_ranging                      ranging;
+    test_traffic_monitor              traffic_monitor;
 
     case (name)
       "test_end_to_end": begin
@@ -244,6 +248,14 @@ package gdb_tests_pkg;
       "test_circuit_emulation_sizes": begin
         circuit_emulation_sizes = new();
         return circuit_emulation_sizes;
+      end
+      "test_ranging": begin
+        ranging = new();
+        return ranging;
+      end
+      "test_traffic_monitor": begin
+        traffic_monitor = new();
+        return traffic_monitor;
       end
       default: return null;
     endcase
