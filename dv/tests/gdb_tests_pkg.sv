@@ -52,6 +52,7 @@ package gdb_tests_pkg;
   `include "test_circuit_emulation_sizes.svh"
   `include "test_ranging.svh"
   `include "test_traffic_monitor.svh"
+  `include "test_power_wake.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -95,6 +96,7 @@ package gdb_tests_pkg;
     test_circuit_emulation_sizes      circuit_emulation_sizes;
     test_ranging                      ranging;
     test_traffic_monitor              traffic_monitor;
+    test_power_wake                   power_wake;
 
     case (name)
       "test_end_to_end": begin
@@ -256,6 +258,10 @@ package gdb_tests_pkg;
       "test_traffic_monitor": begin
         traffic_monitor = new();
         return traffic_monitor;
+      end
+      "test_power_wake": begin
+        power_wake = new();
+        return power_wake;
       end
       default: return null;
     endcase
