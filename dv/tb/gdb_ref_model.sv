@@ -1420,6 +1420,7 @@ class gdb_ref_model;
         state.ranging_frames = 0;
         state.ranging_received = 0;
       end
+      state.fill_charged_onus += item.solver.onu_fill_charged.size();
       good_entries[p] = item.place.entries;
       good_valid[p]   = 1;
       good_tables[p]  = item.tables;

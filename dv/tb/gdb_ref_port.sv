@@ -50,6 +50,10 @@ class gdb_ref_port;
   int unsigned                         mark_count;
   longint unsigned                     activations_linked;
 
+  // ONUs without a grant of their own that the leftover fill charged, over
+  // the complete lists published
+  longint unsigned                     fill_charged_onus;
+
   // Bits copied into the ingress and the monitor after a bank swap
   int unsigned                         copy_onu            [];
   bit                                  copy_reporting      [];
@@ -164,6 +168,7 @@ class gdb_ref_port;
     pulse = 0;
     cutoff_in_frame = 0;
     activations_linked = 0;
+    fill_charged_onus = 0;
     foreach (live[o]) live[o] = '0;
     foreach (demand[a]) begin
       demand[a] = 0;

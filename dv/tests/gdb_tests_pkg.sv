@@ -53,6 +53,7 @@ package gdb_tests_pkg;
   `include "test_ranging.svh"
   `include "test_traffic_monitor.svh"
   `include "test_power_wake.svh"
+  `include "test_fill_charge_without_grant.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -97,6 +98,7 @@ package gdb_tests_pkg;
     test_ranging                      ranging;
     test_traffic_monitor              traffic_monitor;
     test_power_wake                   power_wake;
+    test_fill_charge_without_grant    fill_charge_without_grant;
 
     case (name)
       "test_end_to_end": begin
@@ -262,6 +264,10 @@ package gdb_tests_pkg;
       "test_power_wake": begin
         power_wake = new();
         return power_wake;
+      end
+      "test_fill_charge_without_grant": begin
+        fill_charge_without_grant = new();
+        return fill_charge_without_grant;
       end
       default: return null;
     endcase
