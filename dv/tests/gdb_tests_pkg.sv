@@ -55,6 +55,7 @@ package gdb_tests_pkg;
   `include "test_power_wake.svh"
   `include "test_fill_charge_without_grant.svh"
   `include "test_wake_report_in_discovery_frame.svh"
+  `include "test_supervision_populations.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -101,6 +102,7 @@ package gdb_tests_pkg;
     test_power_wake                     power_wake;
     test_fill_charge_without_grant      fill_charge_without_grant;
     test_wake_report_in_discovery_frame wake_report_in_discovery_frame;
+    test_supervision_populations        supervision_populations;
 
     case (name)
       "test_end_to_end": begin
@@ -274,6 +276,10 @@ package gdb_tests_pkg;
       "test_wake_report_in_discovery_frame": begin
         wake_report_in_discovery_frame = new();
         return wake_report_in_discovery_frame;
+      end
+      "test_supervision_populations": begin
+        supervision_populations = new();
+        return supervision_populations;
       end
       default: return null;
     endcase
