@@ -51,6 +51,10 @@ class gdb_ref_list;
   grant_t      grants      [$];
   gdb_ref_view view;
 
+  // Active bank at the deadline that published the list, whose profiles,
+  // management words and burst tolerance the supervisor checks it with
+  gdb_ref_tables settings;
+
   function string describe();
     string text;
     text = $sformatf(

@@ -364,6 +364,7 @@ class gdb_ref_model;
       state.in_sync  = 0;
       state.misses   = 0;
       state.supervisor.stop();
+      state.activation_hold = 0;
     end else if (!state.in_sync) begin
       if (state.pulse) begin
         state.position = 0;
@@ -387,6 +388,7 @@ class gdb_ref_model;
         state.misses  = 0;
         state.pulse_event(EVENT_SYNC_LOSS);
         state.supervisor.stop();
+        state.activation_hold = 0;
         note($sformatf("port %0d lost sync", p));
       end
       if (!state.pulse) state.pulse_event(EVENT_SYNC_ERROR);
@@ -600,7 +602,10 @@ class gdb_ref_model;
       gdb_ref_port state;
       p = (offer_last + k) % num_ports;
       state = port[p];
-      if (state.frozen || state.mark_count == 0) continue;
+      if (state.frozen || state.activation_hold || t < state.activation_release ||
+          state.mark_count == 0) begin
+        continue;
+      end
       foreach (state.marked[a]) begin
         if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
           state.marked[a] = 0;
@@ -772,7 +777,7 @@ class gdb_ref_model;
       return;
     end
     supervise_to(p, int'(frame));
-    if (supervisor.list != null) supervisor.take(word, state.tables.cfg.burst_tolerance);
+    if (supervisor.list != null) supervisor.take(word, supervisor.tolerance);
     collect(p);
   endfunction
 
@@ -993,6 +998,7 @@ class gdb_ref_model;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;
     state.cutoff_in_frame = 1;
+    state.activation_hold = 1;
     state.cutoffs++;
 
     item = new();
@@ -1101,6 +1107,7 @@ class gdb_ref_model;
     item.complete_list.frame_count = frame_count;
     item.complete_list.fallback = 0;
     item.complete_list.view = item.view;
+    item.complete_list.settings = tables;
     foreach (item.place.entries[i]) begin
       if (!item.place.entries[i].placeholder) begin
         item.complete_list.grants.push_back(item.place.entries[i].grant);
@@ -1259,6 +1266,10 @@ class gdb_ref_model;
       build[p] = item;
     end
     item.deadline_seen = 1;
+
+    // Marks held since the cutoff are offered from two cycles after the deadline
+    port[p].activation_hold = 0;
+    port[p].activation_release = t + 2;
     item.fallback_list = fallback_list(p, frame_count);
     if (auto_publish || !item.has_solve) begin
       resolve(p, !item.has_solve);
@@ -1274,6 +1285,7 @@ class gdb_ref_model;
     list.port = p;
     list.frame_count = frame_count;
     list.fallback = 1;
+    list.settings = state.tables;
     view = new(allocs, onus);
     view.port = p;
     view.frame_count = frame_count;

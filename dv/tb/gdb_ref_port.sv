@@ -50,6 +50,11 @@ class gdb_ref_port;
   int unsigned                         mark_count;
   longint unsigned                     activations_linked;
 
+  // Activation hold from the cutoff through the deadline, and the first
+  // cycle in which a mark may be offered after it
+  bit                                  activation_hold;
+  longint                              activation_release;
+
   // ONUs without a grant of their own that the leftover fill charged, over
   // the complete lists published
   longint unsigned                     fill_charged_onus;
@@ -168,6 +173,8 @@ class gdb_ref_port;
     pulse = 0;
     cutoff_in_frame = 0;
     activations_linked = 0;
+    activation_hold = 0;
+    activation_release = 0;
     fill_charged_onus = 0;
     foreach (live[o]) live[o] = '0;
     foreach (demand[a]) begin

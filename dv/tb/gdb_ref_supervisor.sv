@@ -13,6 +13,7 @@ class gdb_ref_supervisor;
   int unsigned burst_onu   [$];
   longint      burst_start [$];
   int unsigned cursor;
+  longint      tolerance;
 
   // Burst opened by the last start, kept from frame to frame
   bit          open_valid;
@@ -48,14 +49,18 @@ class gdb_ref_supervisor;
   // Frames
   // ===========================================================================
 
-  // Bursts of the governing list, with the settings read now
-  function void load(int unsigned frame, gdb_ref_list governing, gdb_ref_tables tables);
+  // Bursts of the governing list, with the settings of the bank that
+  // published it, or the given ones for a list that does not carry them
+  function void load(int unsigned frame, gdb_ref_list governing, gdb_ref_tables active);
+    gdb_ref_tables tables;
     check_frame = frame;
     list = governing;
     burst_onu.delete();
     burst_start.delete();
     cursor = 0;
     if (list == null) return;
+    tables = (list.settings != null) ? list.settings : active;
+    tolerance = tables.cfg.burst_tolerance;
     foreach (list.grants[i]) begin
       grant_t         grant;
       profile_entry_t profile;

@@ -1208,8 +1208,8 @@ module tb_ref_model;
   endfunction
 
   // The freeze ends with the write-back, not with the publication. A usage
-  // event waits only for the Gather phase, and its activation waits for the
-  // end of the freeze.
+  // event waits only for the Gather phase, and its activation is offered
+  // from two cycles after the deadline.
   function automatic void freeze_case(bit estimate_writeback, string name);
     gdb_ref_tables   tables;
     gdb_ref_model    model;
@@ -1245,19 +1245,17 @@ module tb_ref_model;
           name, ": activation after the held report"});
 
     // Frame 2: the usage event of 226 comes after the write-back and before
-    // the publication, the report of 232 after it
+    // the deadline, the report of 232 after it, so the report is applied
+    // first whether or not the write-back has ended
     cutoff = frame_cycle(2, CUTOFF);
     usage.alloc = 226;
     model.burst_event(0, usage, cutoff + 500);
     model.report(0, make_report(232, 40, 1), cutoff + 520);
+    run_to(model, frame_cycle(2, DEADLINE + 1));
+    check(ring_index(model, 3) < 0, {name, ": activation held through the deadline"});
     run_to(model, frame_cycle(2, DEADLINE + 10));
-    if (estimate_writeback) begin
-      check(ring_index(model, 3) >= 0 && ring_index(model, 3) < ring_index(model, 4), {
-            name, ": activation in acceptance order"});
-    end else begin
-      check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 3), {
-            name, ": activation after the publication"});
-    end
+    check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 3), {
+          name, ": activation after the deadline"});
   endfunction
 
   // Records held past the deadline: the freeze waits for the publication,
