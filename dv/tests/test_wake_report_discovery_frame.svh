@@ -1,5 +1,5 @@
 // =============================================================================
-// test_wake_report_in_discovery_frame.svh : own full-buffer wake in a quiet frame
+// test_wake_report_discovery_frame.svh : own full-buffer wake before a quiet frame
 // =============================================================================
 
 // A dozing ONU wakes in the odd frames, and the discovery frames are the
@@ -7,7 +7,7 @@
 // report in a wake window wakes it, and the next frame opens the
 // serial-number window and the ranging window of a new ONU. The woken ONU
 // must be granted in that frame around both quiet windows.
-class test_wake_report_in_discovery_frame extends gdb_test_base;
+class test_wake_report_discovery_frame extends gdb_test_base;
 
   localparam int unsigned DOZE_ONU = 9;
   localparam int unsigned NEW_ONU = 10;
@@ -25,7 +25,7 @@ class test_wake_report_in_discovery_frame extends gdb_test_base;
   int unsigned woken_list_seen;
 
   function new();
-    super.new("test_wake_report_in_discovery_frame");
+    super.new("test_wake_report_discovery_frame");
     watchdog_cycles = 40 * FRAME_WORDS;
   endfunction
 
