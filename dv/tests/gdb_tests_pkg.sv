@@ -56,53 +56,59 @@ package gdb_tests_pkg;
   `include "test_fill_charge_without_grant.svh"
   `include "test_wake_report_discovery_frame.svh"
   `include "test_supervision_populations.svh"
+  `include "test_wake_during_copy.svh"
+  `include "test_supervisor_settings_at_commit.svh"
+  `include "test_burst_event_onu_range.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
-    test_end_to_end                   end_to_end;
-    test_commit_rejects               commit_rejects;
-    test_commit_during_solve          commit_during_solve;
-    test_shadow_write_during_commit   shadow_write_during_commit;
-    test_report_after_cutoff          report_after_cutoff;
-    test_hint_cutoff                  hint_cutoff;
-    test_fallback_missed_deadline     fallback_missed_deadline;
-    test_deadline_four_queued_solves  deadline_four_queued_solves;
-    test_wake_in_discovery_frame      wake_in_discovery_frame;
-    test_eqd_change_against_lc_window eqd_change_against_lc_window;
-    test_report_fifo_full             report_fifo_full;
-    test_grant_backpressure           grant_backpressure;
-    test_reset_mid_traffic            reset_mid_traffic;
-    test_random_initial_state         random_initial_state;
-    test_target_latency               target_latency;
-    test_target_efficiency            target_efficiency;
-    test_target_activity              target_activity;
-    test_target_stability             target_stability;
-    test_report_tag_rule              report_tag_rule;
-    test_sync_loss                    sync_loss;
-    test_malformed_inputs             malformed_inputs;
-    test_burst_supervisor             burst_supervisor;
-    test_commit_moves_allocation      commit_moves_allocation;
-    test_fallback_repeated            fallback_repeated;
-    test_fallback_reevaluates_windows fallback_reevaluates_windows;
-    test_receive_offset_reach         receive_offset_reach;
-    test_fixed_period_windows         fixed_period_windows;
-    test_assured_late_in_walk         assured_late_in_walk;
-    test_list_slots_full_load         list_slots_full_load;
-    test_split_reserve_frame_end      split_reserve_frame_end;
-    test_poll_drained_allocation      poll_drained_allocation;
-    test_polls_while_asleep           polls_while_asleep;
-    test_rotation_left_out_allocation rotation_left_out_allocation;
-    test_rotation_unlink_head         rotation_unlink_head;
-    test_monitor_activation_freeze    monitor_activation_freeze;
-    test_leftover_fill_overhead       leftover_fill_overhead;
-    test_deadline_in_grant_phase      deadline_in_grant_phase;
-    test_circuit_emulation_sizes      circuit_emulation_sizes;
-    test_ranging                      ranging;
-    test_traffic_monitor              traffic_monitor;
-    test_power_wake                   power_wake;
-    test_fill_charge_without_grant    fill_charge_without_grant;
-    test_wake_report_discovery_frame  wake_report_discovery_frame;
-    test_supervision_populations      supervision_populations;
+    test_end_to_end                    end_to_end;
+    test_commit_rejects                commit_rejects;
+    test_commit_during_solve           commit_during_solve;
+    test_shadow_write_during_commit    shadow_write_during_commit;
+    test_report_after_cutoff           report_after_cutoff;
+    test_hint_cutoff                   hint_cutoff;
+    test_fallback_missed_deadline      fallback_missed_deadline;
+    test_deadline_four_queued_solves   deadline_four_queued_solves;
+    test_wake_in_discovery_frame       wake_in_discovery_frame;
+    test_eqd_change_against_lc_window  eqd_change_against_lc_window;
+    test_report_fifo_full              report_fifo_full;
+    test_grant_backpressure            grant_backpressure;
+    test_reset_mid_traffic             reset_mid_traffic;
+    test_random_initial_state          random_initial_state;
+    test_target_latency                target_latency;
+    test_target_efficiency             target_efficiency;
+    test_target_activity               target_activity;
+    test_target_stability              target_stability;
+    test_report_tag_rule               report_tag_rule;
+    test_sync_loss                     sync_loss;
+    test_malformed_inputs              malformed_inputs;
+    test_burst_supervisor              burst_supervisor;
+    test_commit_moves_allocation       commit_moves_allocation;
+    test_fallback_repeated             fallback_repeated;
+    test_fallback_reevaluates_windows  fallback_reevaluates_windows;
+    test_receive_offset_reach          receive_offset_reach;
+    test_fixed_period_windows          fixed_period_windows;
+    test_assured_late_in_walk          assured_late_in_walk;
+    test_list_slots_full_load          list_slots_full_load;
+    test_split_reserve_frame_end       split_reserve_frame_end;
+    test_poll_drained_allocation       poll_drained_allocation;
+    test_polls_while_asleep            polls_while_asleep;
+    test_rotation_left_out_allocation  rotation_left_out_allocation;
+    test_rotation_unlink_head          rotation_unlink_head;
+    test_monitor_activation_freeze     monitor_activation_freeze;
+    test_leftover_fill_overhead        leftover_fill_overhead;
+    test_deadline_in_grant_phase       deadline_in_grant_phase;
+    test_circuit_emulation_sizes       circuit_emulation_sizes;
+    test_ranging                       ranging;
+    test_traffic_monitor               traffic_monitor;
+    test_power_wake                    power_wake;
+    test_fill_charge_without_grant     fill_charge_without_grant;
+    test_wake_report_discovery_frame   wake_report_discovery_frame;
+    test_supervision_populations       supervision_populations;
+    test_wake_during_copy              wake_during_copy;
+    test_supervisor_settings_at_commit supervisor_settings_at_commit;
+    test_burst_event_onu_range         burst_event_onu_range;
 
     case (name)
       "test_end_to_end": begin
@@ -280,6 +286,18 @@ package gdb_tests_pkg;
       "test_supervision_populations": begin
         supervision_populations = new();
         return supervision_populations;
+      end
+      "test_wake_during_copy": begin
+        wake_during_copy = new();
+        return wake_during_copy;
+      end
+      "test_supervisor_settings_at_commit": begin
+        supervisor_settings_at_commit = new();
+        return supervisor_settings_at_commit;
+      end
+      "test_burst_event_onu_range": begin
+        burst_event_onu_range = new();
+        return burst_event_onu_range;
       end
       default: return null;
     endcase
