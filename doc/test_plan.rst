@@ -186,8 +186,8 @@ test covers.
                                                  the commit accepts
    3.24  ``test_receive_offset_reach``           ONUs from equalization delay 0 to ``eqd_max``, including the    S2                      exists
                                                  20 km case, with no lead-in
-   3.25  ``test_wake_in_discovery_frame``        An ONU waking with a full buffer in the frame a quiet window    Corner case             exists
-                                                 opens is granted around the window
+   3.25  ``test_wake_in_discovery_frame``        An ONU woken by host requests before every cutoff is granted    Corner case             exists
+                                                 in the frames that open a quiet window, around the window
    3.26  ``test_eqd_change_against_lc_window``   Equalization-delay changes next to latency-critical windows,    Corner case             exists
                                                  which keep their positions, and a refused delay above the
                                                  limit
@@ -206,29 +206,61 @@ test covers.
                                                  counted, with their interrupts
    3.33  ``test_burst_supervisor``               Bursts as granted, lost bursts, late starts and energy after    Section 15              exists
                                                  the last burst, counted per ONU, and frame close
-   3.34  ``test_ranging``                        Discovery schedule, ranging done, out of range, time-out, full  Section 13              planned
-                                                 queue and a fallback in a discovery frame
-   3.35  ``test_traffic_monitor``                Estimate arithmetic, the held events and activation             Section 12              planned
-   3.36  ``test_power_wake``                     Wake windows, wake on backlog and host request, clearing of     Section 14              planned
-                                                 the awake flag, unit enables and RAM sleep
+   3.34  ``test_ranging``                        Serial-number windows every second frame, placed behind a       Section 13              exists
+                                                 latency-critical window, ranging done for a new ONU and for a
+                                                 ranged ONU whose fixed window moves with the new delay, out of
+                                                 range, time-out, a command kept over a fallback in a discovery
+                                                 frame and a full queue, with the result register, live state,
+                                                 counters and interrupt read over APB
+   3.35  ``test_traffic_monitor``                Estimates of silent allocations that use all, part and none of  Section 12              exists
+                                                 their grants rise, fall and hold, read over APB against the
+                                                 rules and the model, usage events held at the cutoff, and the
+                                                 activation of a drained allocation that is refilled
+   3.36  ``test_power_wake``                     Doze and sleep ONUs granted only in their wake windows, a       Section 14              exists
+                                                 sleeping ONU woken by its own report and a dozing ONU by the
+                                                 host, both granted from the next frame and cleared after their
+                                                 next wake window, and the activity counters with every port
+                                                 disabled, on an idle port and over a frame
    3.37  ``test_circuit_emulation_sizes``        E1 circuit windows of period 1 to 128 are granted at their      Requirements            exists
                                                  exact size, and a window one word short is rejected
+   3.38  ``test_wake_report_discovery_frame``    A dozing ONU woken by its own full-buffer report in a wake      Corner case             exists
+                                                 window is granted in the next frame, a discovery frame with
+                                                 serial-number and ranging windows, with its bursts clear of
+                                                 both
+   3.39  ``test_supervision_populations``        Reporting, silent, sleeping and rogue ONUs on four ports with   Section 15              exists
+                                                 lost and late bursts, idle energy and rogue starts and ends,
+                                                 and the counters, per-ONU windows and interrupt causes read
+                                                 and cleared twice against the model
+   3.40  ``test_fill_charge_without_grant``      Light ONUs of weight 1 get no share beside heavy ONUs whose     S1                      exists
+                                                 weights exceed the frame, and the leftover fill charges the
+                                                 overhead of at least one of them in every solve
+   3.41  ``test_wake_during_copy``               Wake reports in the configuration copy after a swap wake the    Section 14              exists
+                                                 ONU of the ingress copy and follow its reporting bit, with the
+                                                 threshold of the active bank
+   3.42  ``test_supervisor_settings_at_commit``  A commit of new preambles, management words and burst           Section 15              exists
+                                                 tolerance swaps at the start of frame n, whose bursts are
+                                                 checked with the old settings, and frame n+1 with the new
+   3.43  ``test_burst_event_onu_range``          Usage and idle-energy events with ONU fields from 0 to 127 are  Section 16              exists
+                                                 applied and never counted as errors
    ====  ======================================  ==============================================================  ======================  ========
 
-The checks of the ranging, traffic monitor and power units named by rows
-3.34 to 3.36 are made today only by their unit tests ``tb_discovery``,
-``tb_traffic_monitor`` and ``tb_power``.
+Tests 3.41 to 3.43 check rules that once were open questions of the
+specification: the wake of a report during a configuration copy, the
+settings with which the supervisor checks a list, and the range check of
+the ONU field of burst events. At the default sizes the seven-bit ONU field
+always names an ONU, so test 3.43 checks only that every value passes, and
+no top-level test sends an ONU out of range.
 
 The commit accepts no deadline that four queued solves can miss, so tests
 3.16 to 3.19 force each missed deadline through a testbench hook. The hook
 holds the solver's record ready and the placer's record valid low for the
 chosen frames, and the reference model is told of each hold.
 
-Test 3.15 could not be shown to reach an ONU that had no grant of its own,
-so it covers the fill charge of design review row S1 only weakly. The fill
-charge is checked directly on the reference model by example 3 of section
-8.12 in ``tb_ref_model``, and on the solver by the random solves of
-``tb_solver`` against its model.
+Test 3.15 could not be shown to reach an ONU that had no grant of its own.
+Test 3.40 reaches that case of design review row S1 in every solve. The
+reference model counts the ONUs that the fill charges without a grant of
+their own in every complete list it publishes, and the test requires at
+least one per list, with every list equal to the block's.
 
 4. Measured targets
 -------------------
