@@ -80,11 +80,11 @@ class test_burst_event_onu_range extends gdb_test_base;
                     estimate, env.model.port[0].estimate[SILENT_ALLOC]));
     env.regs.read_event_count(0, EVENT_ROGUE, rogue);
     env.regs.read_event_count(0, EVENT_BURST_ERROR, errors);
-    check(rogue == energy_onus.size() && errors == 0, $sformatf(
+    check(rogue == $size(energy_onus) && errors == 0, $sformatf(
           "rogue events %0d, burst-event errors %0d after %0d idle-energy events",
           rogue,
           errors,
-          energy_onus.size()
+          $size(energy_onus)
           ));
     check(env.model.read_event_count(0, EVENT_ROGUE) == rogue &&
           env.model.read_event_count(0, EVENT_BURST_ERROR) == errors,
