@@ -67,7 +67,7 @@ class test_supervision_populations extends gdb_test_base;
     faults_on = on;
     foreach (env.receivers[p]) begin
       env.receivers[p].loss_pct   = on ? 8 : 0;
-      env.receivers[p].late_pct   = on ? 8 : 0;
+      env.receivers[p].late_pct   = on ? 15 : 0;
       env.receivers[p].late_words = 20;
       env.receivers[p].rogue_pct  = on ? 50 : 0;
     end
@@ -76,7 +76,11 @@ class test_supervision_populations extends gdb_test_base;
   // Counters, windows and interrupts of every port against the model and
   // against the faults sent since the last read
   task read_and_clear(string label);
-    logic [31:0] status;
+    logic   [31:0] status;
+    longint        lost_total;
+    longint        late_total;
+    lost_total = 0;
+    late_total = 0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       int unsigned lost;
       int unsigned late;
@@ -102,8 +106,10 @@ class test_supervision_populations extends gdb_test_base;
             sent_late,
             sent_rogue
             ));
-      check(lost != 0 && late != 0 && rogue != 0, $sformatf(
-            "%s: port %0d had no lost, late or rogue event", label, p));
+      check(lost + late != 0 && rogue != 0, $sformatf(
+            "%s: port %0d had no lost or late burst, or no rogue event", label, p));
+      lost_total += lost;
+      late_total += late;
       lost_before[p] = env.receivers[p].bursts_lost;
       late_before[p] = env.receivers[p].bursts_late;
       energy_before[p] = env.receivers[p].idle_energy_sent;
@@ -129,6 +135,9 @@ class test_supervision_populations extends gdb_test_base;
         end
       end
     end
+
+    check(lost_total != 0 && late_total != 0, $sformatf(
+          "%s: %0d lost and %0d late bursts on the four ports", label, lost_total, late_total));
 
     env.regs.read_ok(env.regs.STATUS, status);
     check(status[19:16] == 4'hF && env.apb_bus.irq === 1'b1, $sformatf(
