@@ -242,6 +242,10 @@ test covers.
                                                  checked with the old settings, and frame n+1 with the new
    3.43  ``test_burst_event_onu_range``          Usage and idle-energy events with ONU fields from 0 to 127 are  Section 16              exists
                                                  applied and never counted as errors
+   3.44  ``test_ranging_limit_during_commit``    A ranging result below the active but above the shadow          Section 13              exists
+                                                 ``eqd_max`` of a running commit is out of range, ``EQD_LIMIT``
+                                                 reads the smaller value, and a result within the new limit is
+                                                 taken after the commit
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the

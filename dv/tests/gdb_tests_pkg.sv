@@ -59,6 +59,7 @@ package gdb_tests_pkg;
   `include "test_wake_during_copy.svh"
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_burst_event_onu_range.svh"
+  `include "test_ranging_limit_during_commit.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -109,6 +110,7 @@ package gdb_tests_pkg;
     test_wake_during_copy              wake_during_copy;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_burst_event_onu_range         burst_event_onu_range;
+    test_ranging_limit_during_commit   ranging_limit_during_commit;
 
     case (name)
       "test_end_to_end": begin
@@ -298,6 +300,10 @@ package gdb_tests_pkg;
       "test_burst_event_onu_range": begin
         burst_event_onu_range = new();
         return burst_event_onu_range;
+      end
+      "test_ranging_limit_during_commit": begin
+        ranging_limit_during_commit = new();
+        return ranging_limit_during_commit;
       end
       default: return null;
     endcase
