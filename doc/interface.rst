@@ -1018,8 +1018,7 @@ deadline (section 8.9).
 
 The walk reads the 128 ONU entries, the 512 SLA entries and the 64 windows once each, then the
 window list three times for the placement and once for each frame phase of
-check 20. It ends well within its slot: at the default sizes and with 128
-frame phases it reads about 9,100 entries. The copy reads the
+check 20. It ends within its slot of 10,000 cycles. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
 port, the ONU table in cycles in which the solver's ONU read does not, and
 the window table in cycles in which the placer's window read does not
