@@ -117,4 +117,3 @@ check that is not run and every weakness that is known. CI passes with them.
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
-| Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
