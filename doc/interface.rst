@@ -1017,8 +1017,8 @@ window list three times for the placement and once for each frame phase of
 check 20. For every phase that passes checks 20 and 21 it writes the
 phase entry of section 6.10 into the shadow bank's phase table, in the
 cycle in which it makes the two checks, so the writes take no cycle of
-their own. It ends well within its slot: at the default sizes and with 128
-frame phases it reads about 9,100 entries. The copy reads the
+their own. It ends within its slot of 10,000 cycles: at the default sizes
+and with 128 frame phases it reads about 9,100 entries. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
 port, the ONU table in cycles in which the solver's ONU read does not, and
 the window table in cycles in which the placer's window read does not

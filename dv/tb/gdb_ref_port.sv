@@ -48,6 +48,16 @@ class gdb_ref_port;
   longint unsigned                     mark_ready          [];
   longint unsigned                     usage_leave;
   int unsigned                         mark_count;
+  longint unsigned                     activations_linked;
+
+  // Activation hold from the cutoff through the deadline, and the first
+  // cycle in which a mark may be offered after it
+  bit                                  activation_hold;
+  longint                              activation_release;
+
+  // ONUs without a grant of their own that the leftover fill charged, over
+  // the complete lists published
+  longint unsigned                     fill_charged_onus;
 
   // Bits copied into the ingress and the monitor after a bank swap
   int unsigned                         copy_onu            [];
@@ -162,6 +172,10 @@ class gdb_ref_port;
     misses = 0;
     pulse = 0;
     cutoff_in_frame = 0;
+    activations_linked = 0;
+    activation_hold = 0;
+    activation_release = 0;
+    fill_charged_onus = 0;
     foreach (live[o]) live[o] = '0;
     foreach (demand[a]) begin
       demand[a] = 0;

@@ -112,11 +112,10 @@ check that is not run and every weakness that is known. CI passes with them.
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
-| The reference model approximates the end of a port's write-back | The specification makes the order of monitor activations and reports after a solve depend on the cycle the write-back ends, which no port shows. The model computes it from the cycle figures of the solve, and a report and an activation that land between the model's cycle and the block's can be ordered differently. The model still counts a 65-cycle window scan before the walk and three passes over the work entries, while the block now starts about 2 cycles after the cutoff and skips the Count pass when every sharing stage is served whole, so its estimate is later than the block by about 63 cycles, plus one cycle per work entry for such solves |
+| The reference model links a monitor activation in the cycle it is offered | The block takes an activation only in a cycle in which the port's report valid is low, so an activation offered while reports stream can follow reports that the model puts after it. Activations are offered from two cycles after the deadline, and the case has not been seen to change a list in the tests run |
 | The model cannot predict the swap frame when a frame start falls inside a commit walk | The specification bounds the walk at 10,000 cycles but does not give its length, and the configuration copy can be delayed by datapath reads. The tests keep commits away from frame starts |
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
-| Top-level tests for ranging, the traffic monitor and power wake (test plan rows 3.34 to 3.36) are not written | Their units have unit tests. `test_leftover_fill_overhead` could not be shown to reach an ONU without a grant of its own. The fill charge of such an ONU is checked on the reference model (its self-test, worked example 3) and by the random solves of the solver unit test, not by a directed test of the RTL |
+| No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
 | The register unit keeps the solver's window scan read ports and the second copy of the window table | No unit reads them since the solver takes its reserved capacity from the phase table. The top level ties the ports idle, and the specification no longer lists them. They go with the rework of the table storage |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
-| Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
