@@ -459,6 +459,9 @@ wait longer.
                          (section 17)
    Shadow read           A read of the SLA, ONU or window table of port p waits while p's
                          commit walk or background copy runs (section 6.4)
+   Shared read port      A read of the ONU or window table also waits in every cycle in which
+                         a reader of higher priority takes the read port of its RAM
+                         (section 6.10)
    Live write            A write of the ONU live state of port p waits while ``i_solve_busy``
                          of p is high, which ends at p's deadline at the latest (section 8),
                          and while ``i_live_hold`` of p is high after p's list completion
@@ -766,8 +769,8 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_wake_write_awake``       in     [P-1:0]          1 wake (doze and sleep only), 0 clear
    ``i_power_read_valid``       in     1                Wake sweep read of one ONU
    ``o_power_read_ready``       out    1                Read taken. Low during the initialization sweep
-                                                        and in a cycle in which the fallback of port
-                                                        ``i_power_read_port`` reads (section 6.9)
+                                                        and in a cycle in which the fallback of any
+                                                        port reads (section 6.10)
    ``i_power_read_port``        in     2                Port of the read
    ``i_power_read_onu``         in     7                ONU of the read
    ``o_power_read_entry``       out    ``onu_entry_t``  Active ONU entry, from the cycle after the read
@@ -780,12 +783,11 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_shadow_tables_sleep``    in     1                Sleep of the shadow table banks
    ===========================  =====  ===============  ====================================================
 
-The wake sweep reads ONU copy 2 of the active bank, which it shares with
-the fallback reads of the grant output, and has a live read port of its
-own (section 6.9). It never waits for a solver or placer read. A fallback
-read cannot wait, so a sweep read of port p is not taken in a cycle in
-which the fallback of p reads, and the sweep of p takes one cycle more for
-each such read. A read in the swap cycle of its port returns the old bank, like the
+The wake sweep reads the shared ONU copy of the active bank, which it
+shares with the fallback reads of the grant output and the host, and has a
+live read port of its own (section 6.9). It never waits for a solver or
+placer read. A sweep read is not taken in a cycle in which the fallback of
+any port reads, and the sweep takes one cycle more for each such read. A read in the swap cycle of its port returns the old bank, like the
 datapath reads (section 6.4). The live state returned is the one at the
 start of the read cycle, without a write of that cycle.
 
@@ -796,11 +798,13 @@ ONU or window table. A transfer that the decoder answers with an error of
 section 5.1 (unmapped, read-only or partial table write) does not count.
 A shadow write refused while the commit is busy does count.
 
-Every RAM of a table bank takes the sleep input of its group. The active
-banks of all ports take ``i_active_tables_sleep`` and the shadow banks take
-``i_shadow_tables_sleep``, and a bank changes group at its swap. The
-register unit accesses the table RAMs in the cases of the following
-table, and the group's sleep input must be low in each of their cycles.
+The SLA columns of a bank take the sleep input of the bank's group. The
+active banks of all ports take ``i_active_tables_sleep`` and the shadow
+banks take ``i_shadow_tables_sleep``, and a bank changes group at its swap.
+The ONU and window RAMs hold both banks of every port (section 6.10), so
+each of them sleeps only while both inputs are high. The register unit
+accesses the table RAMs in the cases of the following table, and the
+group's sleep input must be low in each of their cycles.
 The unit asserts this for every case, and the RAM wrapper fails any access
 to a sleeping RAM. The last column gives the condition of section 14.4
 that keeps the group awake.
@@ -836,12 +840,13 @@ Each port has an active and a shadow bank of its configuration: the port
 settings, four burst profiles, the ONU table, the window table and the SLA
 table. The datapath reads only the active bank and the host writes only the
 shadow bank. A commit checks the port's shadow bank as a whole and, if it
-passes, makes it active at the port's next frame start. Each table bank is
-its own RAM instance, split into 32-bit columns, so host writes, the
-commit and datapath reads never contend for one RAM. The ONU table has
-three copies in each bank and the window table two, which serve the read
-ports of section 6.9. A write goes to every copy. The settings and
-profiles of both banks are held in flops.
+passes, makes it active at the port's next frame start. The SLA table of
+each bank of each port is its own set of single-port RAMs, split into
+32-bit columns. The ONU and window tables of all ports and both banks are
+held in one-read one-write RAMs, one copy per reader, each addressed by
+port, bank and index, so a bank swap changes one address bit of the port
+(section 6.10). The settings and profiles of both banks are held in flops,
+because every unit reads the active ones of all ports in every cycle.
 
 6.1 Table entries
 -----------------
@@ -1002,7 +1007,7 @@ check 20. It ends within 10,000 cycles of its start. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
 port, the ONU table in cycles in which the solver's ONU read does not, and
 the window table in cycles in which the placer's window read does not
-(section 6.9). Copies of different ports run one at a time (section 6.8), and
+(section 6.10). Copies of different ports run one at a time (section 6.8), and
 the timing of a copy is given there. The settings, the profiles, the
 per-allocation enable and assured bits and the count A of section 6.7 are
 moved in the swap cycle.
@@ -1194,9 +1199,11 @@ is then on the SLA stream in cycle ``s + 4 + a``, and window w, if it sends
 a word, is on the latency-critical stream in cycle ``s + 4 + w``. The last
 word leaves in cycle ``s + 515``, and the commit status reads done from
 cycle ``s + 516``. Each datapath read of the port's SLA table during the
-copy delays the SLA words that follow by one cycle, and each placer read
-of its window table delays the window words that follow in the same way. A copy ends with its last word, which is SLA entry 511 unless
-window reads have delayed the window words past it. Every word of a swap
+copy delays the SLA words that follow by one cycle. Each placer read of the
+window table and each host write of a window word of another port delays
+the window words that follow in the same way (section 6.10). A copy ends with its last word, which is SLA
+entry 511 unless these reads and writes have delayed the window words past
+it. Every word of a swap
 comes after the port's ``o_bank_swap`` pulse, so a receiver can clear the
 latency-critical bits of the port at the pulse.
 
@@ -1221,22 +1228,23 @@ streams, and the receivers are reset with the register unit.
 
 The datapath reads the active bank through the read ports of the following
 table. A shared read port (count 1) takes one read per cycle, with a port
-number, and reads the RAM of that port. A per-port read port exists once
-for each port and reads only the RAM of its port. P is ``NUM_PORTS``, and
-the latency is given in cycles.
+number. A per-port read port exists once for each port. P is
+``NUM_PORTS``, the latency is given in cycles, and the RAMs are those of
+section 6.10.
 
 .. table:: Active table read ports
 
    =========================  =======  ==================  ======================  ========
    Read port                  Count    Reader              RAM read                Latency
    =========================  =======  ==================  ======================  ========
-   ``i_sla_read_*``           1        Credit engine       SLA columns             2
+   ``i_sla_read_*``           1        Credit engine       SLA columns of the      2
+                                                           port's active bank
    ``i_onu_read_*[0]``        1        Solver              ONU copy 0              1
    ``i_onu_read_*[1]``        1        Placer              ONU copy 1              1
-   ``i_fallback_read_*[p]``   P        Grant output        ONU copy 2              1
-   ``i_power_read_*``         1        Wake sweep          ONU copy 2              1
+   ``i_fallback_read_*[p]``   P        Grant output        Shared ONU copy         1
+   ``i_power_read_*``         1        Wake sweep          Shared ONU copy         1
    ``i_window_read_*``        1        Placer              Window copy 0           1
-   ``i_scan_read_*[p]``       P        Solver window scan  Window copy 1           1
+   ``i_scan_read_*[p]``       P        Solver window scan  Scan copy of the port   1
    =========================  =======  ==================  ======================  ========
 
 The per-port read ports have the signals of the following table. The
@@ -1251,24 +1259,118 @@ returns a whole ``sla_entry_t``.
    ``i_scan_read_valid``        in     [P-1:0]                       Window read of the solver's scan of the port
    ``i_scan_read_index``        in     [P-1:0][5:0]                  Window of the read
    ``o_scan_read_data``         out    [P-1:0] ``window_entry_t``    Entry of the read
+   ``i_fallback_fetch``         in     [P-1:0]                       The port's fallback asks to fetch a list
+                                                                     entry, whose ONU it reads in the next cycle
+   ``o_fallback_grant``         out    [P-1:0]                       The fetch is granted, at most one port a cycle
    ``i_fallback_read_valid``    in     [P-1:0]                       ONU read of the port's fallback
    ``i_fallback_read_onu``      in     [P-1:0][6:0]                  ONU of the read
    ``o_fallback_read_entry``    out    [P-1:0] ``onu_entry_t``       Entry of the read
    ===========================  =====  ============================  ===========================================
 
-The data of a read is valid after the latency of its port and is held
-until the next read of the same RAM. A read in the swap cycle of its port returns
-the old bank (section 6.4). Every reader takes its data at the fixed
-latency and none of them waits, except the wake sweep.
+The data of a read is valid after the latency of its port, in that cycle
+only. A read in the swap cycle of its port returns the old bank (section
+6.4). Every reader takes its data at the fixed latency. The solver, the
+placer, the credit engine and the solver's window scan never wait. The
+wake sweep waits for its ready, and the fallback waits for its grant
+(section 11.4).
 
-Reads of different RAMs never meet, so the solver's scans of all ports
-can run in the same cycles, beside the placer's reads. Two requests meet on
-one RAM in two cases. The background copy reads the SLA columns and copy 0
-of the ONU and window tables only in cycles in which the port's datapath
-read of that RAM is idle (section 6.4). The fallback and the wake sweep
-share ONU copy 2 of a port, and the fallback read is served. A wake sweep
-read of port p is not taken in a cycle in which the fallback of p reads
-(section 5.8).
+The fallback reads of all ports share one read port. A fallback stream
+raises ``i_fallback_fetch`` of its port in every cycle in which it would
+fetch a list entry, and fetches only when ``o_fallback_grant`` of its port
+is high. The register unit grants one port per cycle, in turn from the
+port after the one granted last (port 0 after reset). A granted fetch
+reads the entry's ONU in the next cycle, and that read is always served.
+``o_fallback_grant`` depends on ``i_fallback_fetch`` of the same cycle
+and on no other input.
+
+6.10 Table RAMs
+---------------
+
+The ONU and window tables are held in the RAMs of the following table.
+Each copy holds both banks of all four ports and is a one-read one-write
+RAM. The read port serves the readers in the order given, the first
+first, and a reader that cannot wait has a copy of its own. Every copy of
+a table takes every write of that table in the same cycle.
+
+.. table:: ONU and window RAMs
+
+   ==============  ===========  ======================================  ======================================
+   RAM             Words x      Readers, in priority order              Macros
+                   bits
+   ==============  ===========  ======================================  ======================================
+   ONU copy 0      256 x 64     Solver, background copy                 2 x ``fakeregfile_128x64``
+   ONU copy 1      256 x 64     Placer                                  2 x ``fakeregfile_128x64``
+   ONU copy 2      256 x 64     Commit walk                             2 x ``fakeregfile_128x64``
+   Shared ONU      256 x 64     Fallback, wake sweep, host              2 x ``fakeregfile_128x64``
+   Window copy 0   512 x 64     Placer, background copy, host           4 x ``fakeregfile_128x64``
+   Window copy 1   512 x 64     Commit walk                             4 x ``fakeregfile_128x64``
+   Scan copy       128 x 64     Solver window scan of the port          1 x ``fakeregfile_128x64`` per port
+   ==============  ===========  ======================================  ======================================
+
+An ONU word holds the entries of four ONUs of one port and bank. Its
+address is ``{port, bank, onu[6:2]}``, and the entry of ONU o is in bits
+``16 * o[1:0] + 15`` down to ``16 * o[1:0]``. A stored entry holds the
+fields of the ONU entry (section 6.1) as
+``{enable, wake_log2, wake_phase, profile}`` in bits 14:0, and bit 15 is 0.
+A window word holds one window entry as ``window_entry_t``, with host word
+0 in bits 31:0 and host word 1 in bits 63:32, at address
+``{port, bank, window}``. A scan copy holds the window table of one port at
+address ``{bank, window}``. Writes of one entry or host word use the write
+mask of the RAM, so the other bits of the word keep their value.
+
+Each port has one bank bit, which is 0 after reset and changes in the swap
+cycle. A datapath read addresses the active bank with the bank bit of the
+read cycle, so a read in the swap cycle returns the old bank. Host reads,
+host writes, the walk and the writes of the background copy address the
+shadow bank.
+
+The write port of a table serves, in this order:
+
+1. the initialization sweep, which writes 0 to every word of every copy
+   (both banks of all ports) in its first 256 (ONU), 512 (window) or 128
+   (scan) cycles,
+2. a host write of an ONU entry or a window word of port p, which is
+   refused while p's commit is busy (section 6.4),
+3. a write of the background copy.
+
+The background copy reads a whole word of the new active bank, four ONU
+entries or one window, and writes it whole to the same address in the new
+shadow bank of every copy in the next cycle. It reads ONU copy 0 in the
+cycles in which the solver does not, so the ONU table of a port copies in
+32 reads, and window copy 0 in the cycles in which the placer does not. A
+copy word whose write meets a host write is held for one cycle and written
+in the next, and the copy of that table makes no read in the cycle of the
+meeting. The latency-critical words of section 6.8 are sent in the cycle
+in which their window word is written. A scan copy takes the same writes
+as the window table of its port.
+
+A host read of the ONU table uses the shared ONU copy in a cycle in which
+no fallback or wake sweep read takes it. A host read of the window table
+uses window copy 0 in a cycle in which neither the placer nor the
+background copy reads it.
+
+No word is read and written in the same cycle. Datapath reads address the
+active bank and every write but the sweep's addresses a shadow bank. The
+walk of p never runs during the copy of p, host writes of p are refused
+while p is busy, and host reads of p wait while p's walk or copy runs.
+
+A reset during a copy ends it, and the initialization sweep that follows
+clears both banks of every port. The held copy word, the bank bits and the
+fallback turn are reset.
+
+The SLA table stays one set of single-port RAMs per port and bank, as five
+32-bit columns of 512 words and the circuit-emulation size column. Its
+datapath reader is the credit engine, which cannot wait, and the commit
+walk reads the shadow bank of a port in the same cycles, which cannot wait
+either. One merged single-port RAM cannot serve both reads, and
+one-read one-write RAMs of its size take more macros than the single-port
+ones.
+
+The following state stays in flops, because it is read by many units in
+every cycle: the settings and profiles of both banks, the per-allocation
+enable and assured bits, and the ONU live state, which has seven read
+ports (solver, placer, the four fallbacks and the wake sweep) besides its
+writers.
 
 7. Reports, hints and active lists
 ==================================
@@ -2980,7 +3082,8 @@ data, last and fallback outputs hold their values. Each list entry takes
 one cycle of the stream, streamed or not, so with ready held high a list of
 e entries has been offered within ``e + 8`` cycles after the deadline. A
 cycle in which the burst supervisor reads the buffer being streamed
-(section 11.5) adds one cycle.
+(section 11.5) adds one cycle, and so does a cycle in which a fallback
+fetch waits for its grant (section 11.4).
 
 11.3 Missed deadline
 --------------------
@@ -3008,7 +3111,12 @@ added since the last good list is not granted until the next good list.
 ------------------------
 
 Each entry of the last good list is read in index order while the fallback
-streams. The entry is streamed when all of the following hold:
+streams. The fallbacks of all ports read the ONU table through one shared
+read port, so each fetch of an entry waits for the grant of the register
+unit (section 6.9). A fallback that streams alone is granted in every
+cycle. While the fallbacks of k ports stream together, each is granted at
+least once in every k cycles. The entry is streamed when all of the
+following hold:
 
 - its ``kind`` is 1 (window),
 - ``n mod 2^period_log2 == phase`` with the entry's own fields,
