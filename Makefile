@@ -32,13 +32,16 @@ BUILD_TOPS   := $(notdir $(basename $(BUILD_LISTS)))
 
 # Parameter sets of the building blocks checked besides the defaults
 VARIANTS := gdb_ram_sp.flops gdb_ram_sp.rows gdb_ram_1r1w.flops gdb_ram_1r1w.rows \
+            gdb_ram_1r1w_mask.flops gdb_ram_1r1w_mask.rows \
             gdb_fifo.odd gdb_divider.narrow
-PARAMS_gdb_ram_sp.flops    := DEPTH=16 WIDTH=8
-PARAMS_gdb_ram_sp.rows     := DEPTH=600 WIDTH=48
-PARAMS_gdb_ram_1r1w.flops  := DEPTH=32 WIDTH=16
-PARAMS_gdb_ram_1r1w.rows   := DEPTH=200 WIDTH=72
-PARAMS_gdb_fifo.odd        := WIDTH=8 DEPTH=5
-PARAMS_gdb_divider.narrow  := NUM_W=8 DEN_W=12 QUO_W=4
+PARAMS_gdb_ram_sp.flops        := DEPTH=16 WIDTH=8
+PARAMS_gdb_ram_sp.rows         := DEPTH=600 WIDTH=48
+PARAMS_gdb_ram_1r1w.flops      := DEPTH=32 WIDTH=16
+PARAMS_gdb_ram_1r1w.rows       := DEPTH=200 WIDTH=72
+PARAMS_gdb_ram_1r1w_mask.flops := DEPTH=32 WIDTH=16
+PARAMS_gdb_ram_1r1w_mask.rows  := DEPTH=512 WIDTH=64
+PARAMS_gdb_fifo.odd            := WIDTH=8 DEPTH=5
+PARAMS_gdb_divider.narrow      := NUM_W=8 DEN_W=12 QUO_W=4
 
 CHECKS := $(BUILD_TOPS) $(LIBRARY_TOPS) $(VARIANTS)
 

@@ -1,6 +1,7 @@
 rtl/gdb_pkg.sv
 rtl/gdb_ram_sp.sv
 rtl/gdb_ram_1r1w.sv
+rtl/gdb_ram_1r1w_mask.sv
 rtl/gdb_fifo.sv
 rtl/gdb_divider.sv
 rtl/gdb_clock_gate.sv
