@@ -93,7 +93,41 @@ are listed in the following table.
                                                                                  than the grant's
    ====  ========  ============================================================  ============================================================  ======================================
 
-3. Budgets
+3. Table storage review
+-----------------------
+
+The table storage of section 6.10 of the specification replaced the flop
+copies of the ONU and window tables. Its plan was reviewed before its RTL
+was written, by a reviewer who had only the requirements and the plan. The
+findings are listed in the following table.
+
+.. table:: Table storage review
+
+   ====  ========  ============================================================  ============================================================  ======================================
+   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by
+   ====  ========  ============================================================  ============================================================  ======================================
+   T1    Medium    The plan put the fallback ONU reads of all ports on one       Each port keeps a fallback copy of its ONU table, 64 x 64 in  ``tb_regs`` (fallback reads of every
+                   read port. Four frame-aligned ports that miss their           flops at the wrapper's limit, so the four fallbacks read in   port in every cycle and through a
+                   deadlines together need up to 1,024 cycles for four full      parallel at one entry per cycle as before. A swap during a    commit),
+                   lists against the 256 that the deadline rule leaves, so       late fallback stream is unchanged: the fallback reads the     ``test_fallback_missed_deadline``,
+                   the last lists miss their frame                               ONU entry as it stands (section 11.4)                         ``test_fallback_reevaluates_windows``.
+                                                                                                                                               Partly, no test streams four full
+                                                                                                                                               fallback lists at once
+   T2    Medium    The plan did not say what happens to a host table write       No change. Every host access waits with ``PREADY`` low until  ``tb_regs`` (a table write set up
+                   that meets the initialization sweep on the write port, so     the sweep ends (section 5.1), so no host write meets the      in the first cycle after reset and
+                   a write in the first cycles after reset could be lost         sweep. The plan says so, and the unit asserts that no host    read back), assertion
+                                                                                 table access comes during the sweep                           ``a_no_host_in_sweep``
+   T3    Low       The ONU copy read ONU copy 0 only in cycles without a         The copy reads the shared ONU copy, where only the walk of    ``tb_regs`` (copy streams with 100
+                   solver read, so a copy that starts during four solves could   another port comes first, at most 704 reads. Placer reads     datapath reads, copies beside host
+                   take about 12,000 cycles, with host writes refused all the    delay a window copy by at most 256 cycles per frame. A host   writes)
+                   while                                                         read of a port waits from its swap until its copy ends, the
+                                                                                 time in the copy queue included (section 5.1)
+   T4    Low       The flop count of the old tables was quoted as 56 arrays of   The figure is corrected to 24 arrays of 4,096 bits and 32 of  None needed
+                   4,096 bits. The window arrays hold 2,048 bits, so the total   2,048 bits where the README quotes it
+                   is 163,840 bits
+   ====  ========  ============================================================  ============================================================  ======================================
+
+4. Budgets
 ----------
 
 The first review recomputed the cycle budget of four coincident solves

@@ -458,7 +458,9 @@ wait longer.
    Sweep                 Any access during the initialization sweep waits until the sweep ends
                          (section 17)
    Shadow read           A read of the SLA, ONU or window table of port p waits while p's
-                         commit walk or background copy runs (section 6.4)
+                         commit walk runs and from p's swap until p's background copy ends,
+                         the time p waits for the copies of other ports included
+                         (section 6.4)
    Shared read port      A read of the ONU or window table also waits in every cycle in which
                          a reader of higher priority takes the read port of its RAM
                          (section 6.10)
@@ -769,8 +771,9 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_wake_write_awake``       in     [P-1:0]          1 wake (doze and sleep only), 0 clear
    ``i_power_read_valid``       in     1                Wake sweep read of one ONU
    ``o_power_read_ready``       out    1                Read taken. Low during the initialization sweep
-                                                        and in a cycle in which the fallback of any
-                                                        port reads (section 6.10)
+                                                        and in a cycle in which the commit walk or
+                                                        the background copy reads the ONU table
+                                                        (section 6.10)
    ``i_power_read_port``        in     2                Port of the read
    ``i_power_read_onu``         in     7                ONU of the read
    ``o_power_read_entry``       out    ``onu_entry_t``  Active ONU entry, from the cycle after the read
@@ -783,11 +786,14 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_shadow_tables_sleep``    in     1                Sleep of the shadow table banks
    ===========================  =====  ===============  ====================================================
 
-The wake sweep reads the shared ONU copy of the active bank, which it
-shares with the fallback reads of the grant output and the host, and has a
-live read port of its own (section 6.9). It never waits for a solver or
-placer read. A sweep read is not taken in a cycle in which the fallback of
-any port reads, and the sweep takes one cycle more for each such read. A read in the swap cycle of its port returns the old bank, like the
+The wake sweep reads the active bank in the shared ONU copy, which serves
+the commit walk, the background copy and host reads as well, and has a
+live read port of its own (section 6.10). It never waits for a solver,
+placer or fallback read. A sweep read is not taken in a cycle in which the
+commit walk or the background copy reads the ONU table, and the sweep
+takes one cycle more for each such read. A walk reads the ONU table at
+most ``ONUS_PER_PORT + ALLOCS_PER_PORT + WINDOWS_PER_PORT`` (704) times and
+a copy 32 times. A read in the swap cycle of its port returns the old bank, like the
 datapath reads (section 6.4). The live state returned is the one at the
 start of the read cycle, without a write of that cycle.
 
@@ -801,8 +807,8 @@ A shadow write refused while the commit is busy does count.
 The SLA columns of a bank take the sleep input of the bank's group. The
 active banks of all ports take ``i_active_tables_sleep`` and the shadow
 banks take ``i_shadow_tables_sleep``, and a bank changes group at its swap.
-The ONU and window RAMs hold both banks of every port (section 6.10), so
-each of them sleeps only while both inputs are high. The register unit
+The ONU, window, scan and fallback RAMs hold both banks of their ports
+(section 6.10), so each of them sleeps only while both inputs are high. The register unit
 accesses the table RAMs in the cases of the following table, and the
 group's sleep input must be low in each of their cycles.
 The unit asserts this for every case, and the RAM wrapper fails any access
@@ -1005,9 +1011,9 @@ The walk reads the 128 ONU entries, the 512 SLA entries and the 64 windows once 
 window list three times for the placement and once for each frame phase of
 check 20. It ends within 10,000 cycles of its start. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
-port, the ONU table in cycles in which the solver's ONU read does not, and
-the window table in cycles in which the placer's window read does not
-(section 6.10). Copies of different ports run one at a time (section 6.8), and
+port, the ONU table in cycles in which the walk of another port does not
+read it, and the window table in cycles in which the placer's window read
+does not (section 6.10). Copies of different ports run one at a time (section 6.8), and
 the timing of a copy is given there. The settings, the profiles, the
 per-allocation enable and assured bits and the count A of section 6.7 are
 moved in the swap cycle.
@@ -1241,7 +1247,8 @@ section 6.10.
                                                            port's active bank
    ``i_onu_read_*[0]``        1        Solver              ONU copy 0              1
    ``i_onu_read_*[1]``        1        Placer              ONU copy 1              1
-   ``i_fallback_read_*[p]``   P        Grant output        Shared ONU copy         1
+   ``i_fallback_read_*[p]``   P        Grant output        Fallback copy of the    1
+                                                           port
    ``i_power_read_*``         1        Wake sweep          Shared ONU copy         1
    ``i_window_read_*``        1        Placer              Window copy 0           1
    ``i_scan_read_*[p]``       P        Solver window scan  Scan copy of the port   1
@@ -1259,9 +1266,6 @@ returns a whole ``sla_entry_t``.
    ``i_scan_read_valid``        in     [P-1:0]                       Window read of the solver's scan of the port
    ``i_scan_read_index``        in     [P-1:0][5:0]                  Window of the read
    ``o_scan_read_data``         out    [P-1:0] ``window_entry_t``    Entry of the read
-   ``i_fallback_fetch``         in     [P-1:0]                       The port's fallback asks to fetch a list
-                                                                     entry, whose ONU it reads in the next cycle
-   ``o_fallback_grant``         out    [P-1:0]                       The fetch is granted, at most one port a cycle
    ``i_fallback_read_valid``    in     [P-1:0]                       ONU read of the port's fallback
    ``i_fallback_read_onu``      in     [P-1:0][6:0]                  ONU of the read
    ``o_fallback_read_entry``    out    [P-1:0] ``onu_entry_t``       Entry of the read
@@ -1269,39 +1273,30 @@ returns a whole ``sla_entry_t``.
 
 The data of a read is valid after the latency of its port, in that cycle
 only. A read in the swap cycle of its port returns the old bank (section
-6.4). Every reader takes its data at the fixed latency. The solver, the
-placer, the credit engine and the solver's window scan never wait. The
-wake sweep waits for its ready, and the fallback waits for its grant
-(section 11.4).
-
-The fallback reads of all ports share one read port. A fallback stream
-raises ``i_fallback_fetch`` of its port in every cycle in which it would
-fetch a list entry, and fetches only when ``o_fallback_grant`` of its port
-is high. The register unit grants one port per cycle, in turn from the
-port after the one granted last (port 0 after reset). A granted fetch
-reads the entry's ONU in the next cycle, and that read is always served.
-``o_fallback_grant`` depends on ``i_fallback_fetch`` of the same cycle
-and on no other input.
+6.4). Every reader takes its data at the fixed latency and none of them
+waits, except the wake sweep, which waits for its ready (section 5.8).
 
 6.10 Table RAMs
 ---------------
 
 The ONU and window tables are held in the RAMs of the following table.
-Each copy holds both banks of all four ports and is a one-read one-write
-RAM. The read port serves the readers in the order given, the first
-first, and a reader that cannot wait has a copy of its own. Every copy of
-a table takes every write of that table in the same cycle.
+Each is a one-read one-write RAM and holds both banks of all four ports,
+except the fallback and scan copies, which hold those of one port. The
+read port serves the readers in the order given, the first first, and a
+reader that cannot wait has a copy of its own. Every copy of a table takes
+every write of that table, for its ports, in the same cycle.
 
 .. table:: ONU and window RAMs
 
    ==============  ===========  ======================================  ======================================
-   RAM             Words x      Readers, in priority order              Macros
+   RAM             Words x      Readers, in priority order              Storage
                    bits
    ==============  ===========  ======================================  ======================================
-   ONU copy 0      256 x 64     Solver, background copy                 2 x ``fakeregfile_128x64``
+   ONU copy 0      256 x 64     Solver                                  2 x ``fakeregfile_128x64``
    ONU copy 1      256 x 64     Placer                                  2 x ``fakeregfile_128x64``
-   ONU copy 2      256 x 64     Commit walk                             2 x ``fakeregfile_128x64``
-   Shared ONU      256 x 64     Fallback, wake sweep, host              2 x ``fakeregfile_128x64``
+   Shared ONU      256 x 64     Commit walk, background copy, wake      2 x ``fakeregfile_128x64``
+                                sweep, host
+   Fallback copy   64 x 64      Fallback of the port                    Flops, one per port
    Window copy 0   512 x 64     Placer, background copy, host           4 x ``fakeregfile_128x64``
    Window copy 1   512 x 64     Commit walk                             4 x ``fakeregfile_128x64``
    Scan copy       128 x 64     Solver window scan of the port          1 x ``fakeregfile_128x64`` per port
@@ -1314,9 +1309,16 @@ fields of the ONU entry (section 6.1) as
 ``{enable, wake_log2, wake_phase, profile}`` in bits 14:0, and bit 15 is 0.
 A window word holds one window entry as ``window_entry_t``, with host word
 0 in bits 31:0 and host word 1 in bits 63:32, at address
-``{port, bank, window}``. A scan copy holds the window table of one port at
+``{port, bank, window}``. A fallback copy holds the ONU table of one port
+at address ``{bank, onu[6:2]}``, and a scan copy its window table at
 address ``{bank, window}``. Writes of one entry or host word use the write
 mask of the RAM, so the other bits of the word keep their value.
+
+The fallbacks of the four ports stream at one list entry per cycle in the
+same cycles, and each must end within the 256 cycles that the deadline rule
+leaves before the frame end (section 6.5). One shared read port would need
+up to 1,024 cycles for four full lists, so each port has a fallback copy of
+its own. At 4,096 bits it is held in flops by the RAM wrapper.
 
 Each port has one bank bit, which is 0 after reset and changes in the swap
 cycle. A datapath read addresses the active bank with the bank bit of the
@@ -1327,25 +1329,29 @@ shadow bank.
 The write port of a table serves, in this order:
 
 1. the initialization sweep, which writes 0 to every word of every copy
-   (both banks of all ports) in its first 256 (ONU), 512 (window) or 128
-   (scan) cycles,
+   (both banks of all ports) in its first 256 (ONU), 512 (window), 128
+   (scan) or 64 (fallback) cycles. Host accesses wait until the sweep ends
+   (section 5.1), so no host write meets it,
 2. a host write of an ONU entry or a window word of port p, which is
    refused while p's commit is busy (section 6.4),
 3. a write of the background copy.
 
 The background copy reads a whole word of the new active bank, four ONU
 entries or one window, and writes it whole to the same address in the new
-shadow bank of every copy in the next cycle. It reads ONU copy 0 in the
-cycles in which the solver does not, so the ONU table of a port copies in
-32 reads, and window copy 0 in the cycles in which the placer does not. A
-copy word whose write meets a host write is held for one cycle and written
-in the next, and the copy of that table makes no read in the cycle of the
+shadow bank of every copy in the next cycle. It reads the shared ONU copy
+in the cycles in which the commit walk of another port does not, so the
+ONU table of a port copies in 32 reads and waits for at most 704 walk
+reads. It reads window copy 0 in the cycles in which the placer does not.
+The placer reads each window of a port at most once per placement, so
+placer reads delay a window copy by at most 256 cycles per frame. A copy
+word whose write meets a host write is held for one cycle and written in
+the next, and the copy of that table makes no read in the cycle of the
 meeting. The latency-critical words of section 6.8 are sent in the cycle
-in which their window word is written. A scan copy takes the same writes
-as the window table of its port.
+in which their window word is written. The scan and fallback copies of a
+port take the same writes as the window and ONU tables of that port.
 
 A host read of the ONU table uses the shared ONU copy in a cycle in which
-no fallback or wake sweep read takes it. A host read of the window table
+no walk, copy or wake sweep read takes it. A host read of the window table
 uses window copy 0 in a cycle in which neither the placer nor the
 background copy reads it.
 
@@ -1355,8 +1361,8 @@ walk of p never runs during the copy of p, host writes of p are refused
 while p is busy, and host reads of p wait while p's walk or copy runs.
 
 A reset during a copy ends it, and the initialization sweep that follows
-clears both banks of every port. The held copy word, the bank bits and the
-fallback turn are reset.
+clears both banks of every port. The held copy word and the bank bits are
+reset.
 
 The SLA table stays one set of single-port RAMs per port and bank, as five
 32-bit columns of 512 words and the circuit-emulation size column. Its
@@ -1370,7 +1376,7 @@ The following state stays in flops, because it is read by many units in
 every cycle: the settings and profiles of both banks, the per-allocation
 enable and assured bits, and the ONU live state, which has seven read
 ports (solver, placer, the four fallbacks and the wake sweep) besides its
-writers.
+writers. The fallback copies are flops for the reason given above.
 
 7. Reports, hints and active lists
 ==================================
@@ -3082,8 +3088,7 @@ data, last and fallback outputs hold their values. Each list entry takes
 one cycle of the stream, streamed or not, so with ready held high a list of
 e entries has been offered within ``e + 8`` cycles after the deadline. A
 cycle in which the burst supervisor reads the buffer being streamed
-(section 11.5) adds one cycle, and so does a cycle in which a fallback
-fetch waits for its grant (section 11.4).
+(section 11.5) adds one cycle.
 
 11.3 Missed deadline
 --------------------
@@ -3111,12 +3116,7 @@ added since the last good list is not granted until the next good list.
 ------------------------
 
 Each entry of the last good list is read in index order while the fallback
-streams. The fallbacks of all ports read the ONU table through one shared
-read port, so each fetch of an entry waits for the grant of the register
-unit (section 6.9). A fallback that streams alone is granted in every
-cycle. While the fallbacks of k ports stream together, each is granted at
-least once in every k cycles. The entry is streamed when all of the
-following hold:
+streams. The entry is streamed when all of the following hold:
 
 - its ``kind`` is 1 (window),
 - ``n mod 2^period_log2 == phase`` with the entry's own fields,
@@ -3787,12 +3787,12 @@ sweep. The groups are listed in the following table.
    Credit              Credit RAMs                        Credit engine enabled
    Estimate            Estimate RAMs                      Traffic monitor or solver enabled
    Work                Solver work RAM                    Solver enabled
-   Active tables       Active SLA, ONU, profile, window   Solver, credit engine, placer or grant output
-                       banks                              enabled, a commit or copy runs, a wake sweep
+   Active tables       Active SLA banks, and the table    Solver, credit engine, placer or grant output
+                       RAMs of section 6.10               enabled, a commit or copy runs, a wake sweep
                                                           (section 14.2) runs, or a solver window scan
                                                           (section 5.8) runs
-   Shadow tables       Shadow banks                       A host access to a shadow table waits or
-                                                          runs, or a commit or copy runs
+   Shadow tables       Shadow SLA banks, and the table    A host access to a shadow table waits or
+                       RAMs of section 6.10               runs, or a commit or copy runs
    Lists               Grant list buffers                 Placer, grant output or burst supervisor
                                                           enabled
    Supervisor          Per-ONU burst counters             Burst supervisor enabled
