@@ -196,10 +196,10 @@ module gdb_regs
   logic [gdb_pkg::SLA_COLUMNS*32-1:0] walk_sla_data[NUM_PORTS];
   logic walk_onu_read;
   logic [T_ONU_W-1:0] walk_onu_index;
-  logic [31:0] walk_onu_data[NUM_PORTS];
+  logic [31:0] walk_onu_data;
   logic walk_window_read;
   logic [T_WINDOW_W-1:0] walk_window_index;
-  logic [63:0] walk_window_data[NUM_PORTS];
+  logic [63:0] walk_window_data;
   logic [ALLOC_W:0] assured_count;
   logic walk_ce_write;
   logic [T_ALLOC_W-1:0] walk_ce_alloc;
@@ -211,14 +211,15 @@ module gdb_regs
 
   // Datapath reads
   gdb_pkg::sla_entry_t [NUM_PORTS-1:0] sla_data;
-  logic [NUM_PORTS-1:0][TABLE_READS-1:0][31:0] onu_data;
-  logic [NUM_PORTS-1:0][63:0] window_data;
-  logic [NUM_PORTS-1:0][63:0] scan_data;
+  host_response_t store_response;
+  logic [NUM_PORTS-1:0] store_copy_running;
+  logic copy_any_start;
+  logic [PORT_W-1:0] copy_start_port;
+  logic [NUM_PORTS-1:0] read_hold;
 
   // Power coordinator reads
+  logic power_ready;
   logic power_read;
-  logic power_fallback_meet;
-  logic [NUM_PORTS-1:0][31:0] power_onu_data;
   logic [LIVE_READ_PORTS:0] live_read_valid;
   logic [LIVE_READ_PORTS:0][PORT_W-1:0] live_read_port;
   logic [LIVE_READ_PORTS:0][ONU_W-1:0] live_read_onu;
@@ -299,19 +300,11 @@ module gdb_regs
   // ===========================================================================
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic                                sla_read;
-    logic [TABLE_READS-1:0]              onu_read;
-    logic [TABLE_READS-1:0][T_ONU_W-1:0] onu_index;
-    logic                                window_read;
-    logic                                walk_here;
+    logic sla_read;
+    logic walk_here;
 
     assign sla_read  = i_sla_read_valid && (32'(i_sla_read_port) == port);
     assign walk_here = walking[port];
-    for (genvar read = 0; read < TABLE_READS; read++) begin : g_read
-      assign onu_read[read]  = i_onu_read_valid[read] && (32'(i_onu_read_port[read]) == port);
-      assign onu_index[read] = T_ONU_W'(i_onu_read_index[read]);
-    end
-    assign window_read = i_window_read_valid && (32'(i_window_read_port) == port);
 
     gdb_regs_config #(
         .ALLOCS_PER_PORT  (ALLOCS_PER_PORT),
@@ -339,10 +332,8 @@ module gdb_regs
     );
 
     gdb_regs_tables #(
-        .ALLOCS_PER_PORT (ALLOCS_PER_PORT),
-        .ONUS_PER_PORT   (ONUS_PER_PORT),
-        .WINDOWS_PER_PORT(WINDOWS_PER_PORT),
-        .SWEEP_W         (SWEEP_W)
+        .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
+        .SWEEP_W        (SWEEP_W)
     ) u_tables (
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
@@ -358,17 +349,12 @@ module gdb_regs
         .i_walk_sla_read     (walk_here && walk_sla_read),
         .i_walk_sla_alloc    (walk_sla_alloc),
         .o_walk_sla_data     (walk_sla_data[port]),
-        .i_walk_onu_read     (walk_here && walk_onu_read),
-        .i_walk_onu_index    (walk_onu_index),
-        .o_walk_onu_data     (walk_onu_data[port]),
-        .i_walk_window_read  (walk_here && walk_window_read),
-        .i_walk_window_index (walk_window_index),
-        .o_walk_window_data  (walk_window_data[port]),
         .i_walk_ce_write     (walk_here && walk_ce_write),
         .i_walk_ce_alloc     (walk_ce_alloc),
         .i_walk_ce_data      (walk_ce_data),
         .i_swap              (swap[port]),
         .i_copy_start        (copy_start[port]),
+        .i_store_copy_running(store_copy_running[port]),
         .o_copy_waiting      (copy_waiting[port]),
         .o_copy_running      (copy_running[port]),
         .o_copy_busy         (copy_busy[port]),
@@ -379,29 +365,82 @@ module gdb_regs
         .o_sla_copy_enable   (port_sla_copy_enable[port]),
         .o_sla_copy_onu      (port_sla_copy_onu[port]),
         .o_sla_copy_reporting(port_sla_copy_reporting[port]),
-        .o_lc_copy_valid     (port_lc_copy_valid[port]),
-        .o_lc_copy_alloc     (port_lc_copy_alloc[port]),
         .i_sla_read          (sla_read),
         .i_sla_alloc         (T_ALLOC_W'(i_sla_read_alloc)),
-        .o_sla_data          (sla_data[port]),
-        .i_onu_read          (onu_read),
-        .i_onu_index         (onu_index),
-        .o_onu_data          (onu_data[port]),
-        .i_window_read       (window_read),
-        .i_window_index      (T_WINDOW_W'(i_window_read_index)),
-        .o_window_data       (window_data[port]),
-        .i_scan_read         (i_scan_read_valid[port]),
-        .i_scan_index        (T_WINDOW_W'(i_scan_read_index[port])),
-        .o_scan_data         (scan_data[port]),
-        .i_power_read        (power_read && (32'(i_power_read_port) == port)),
-        .i_power_index       (T_ONU_W'(i_power_read_onu)),
-        .i_fallback_read     (i_fallback_read_valid[port]),
-        .i_fallback_index    (T_ONU_W'(i_fallback_read_onu[port])),
-        .o_power_data        (power_onu_data[port])
+        .o_sla_data          (sla_data[port])
     );
   end
 
   assign o_commit_busy = commit_busy;
+
+  // ===========================================================================
+  // ONU and window tables of all ports
+  // ===========================================================================
+
+  always_comb begin
+    copy_any_start  = 1'b0;
+    copy_start_port = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (copy_start[port]) begin
+        copy_any_start  = 1'b1;
+        copy_start_port = PORT_W'(port);
+      end
+    end
+  end
+
+  // Host reads of a port's tables wait while its walk or copy owns them.
+  assign read_hold = walking | copy_busy;
+
+  gdb_regs_store #(
+      .NUM_PORTS       (NUM_PORTS),
+      .ONUS_PER_PORT   (ONUS_PER_PORT),
+      .WINDOWS_PER_PORT(WINDOWS_PER_PORT),
+      .SWEEP_W         (SWEEP_W)
+  ) u_store (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_sweep            (sweeping_r),
+      .i_sweep_address    (sweep_address_r),
+      .i_active_sleep     (i_active_tables_sleep),
+      .i_shadow_sleep     (i_shadow_tables_sleep),
+      .i_active_bank      (active_bank),
+      .i_request_valid    (request_valid),
+      .i_request          (request),
+      .o_response         (store_response),
+      .i_commit_busy      (commit_busy),
+      .i_read_hold        (read_hold),
+      .i_walk_port        (walk_port),
+      .i_walk_onu_read    (walk_onu_read),
+      .i_walk_onu_index   (walk_onu_index),
+      .o_walk_onu_data    (walk_onu_data),
+      .i_walk_window_read (walk_window_read),
+      .i_walk_window_index(walk_window_index),
+      .o_walk_window_data (walk_window_data),
+      .i_copy_start       (copy_any_start),
+      .i_copy_port        (copy_start_port),
+      .o_copy_running     (store_copy_running),
+      .o_lc_copy_valid    (port_lc_copy_valid),
+      .o_lc_copy_alloc    (port_lc_copy_alloc),
+      .i_onu_read         (i_onu_read_valid),
+      .i_onu_port         (i_onu_read_port),
+      .i_onu_index        (i_onu_read_index),
+      .o_onu_data         (o_onu_read_data),
+      .i_window_read      (i_window_read_valid),
+      .i_window_port      (i_window_read_port),
+      .i_window_index     (i_window_read_index),
+      .o_window_data      (o_window_read_data),
+      .i_scan_read        (i_scan_read_valid),
+      .i_scan_index       (i_scan_read_index),
+      .o_scan_data        (o_scan_read_data),
+      .i_fallback_read    (i_fallback_read_valid),
+      .i_fallback_index   (i_fallback_read_onu),
+      .o_fallback_data    (o_fallback_read_entry),
+      .o_power_ready      (power_ready),
+      .i_power_read       (power_read),
+      .i_power_port       (i_power_read_port),
+      .i_power_index      (i_power_read_onu),
+      .o_power_data       (o_power_read_entry)
+  );
 
   // ===========================================================================
   // Configuration copy
@@ -492,10 +531,10 @@ module gdb_regs
       .i_sla_data     (walk_sla_data[walk_port]),
       .o_onu_read     (walk_onu_read),
       .o_onu_index    (walk_onu_index),
-      .i_onu_data     (walk_onu_data[walk_port]),
+      .i_onu_data     (walk_onu_data),
       .o_window_read  (walk_window_read),
       .o_window_index (walk_window_index),
-      .i_window_data  (walk_window_data[walk_port]),
+      .i_window_data  (walk_window_data),
       .o_ce_write     (walk_ce_write),
       .o_ce_alloc     (walk_ce_alloc),
       .o_ce_data      (walk_ce_data),
@@ -624,7 +663,8 @@ module gdb_regs
     if (request_valid) begin
       case (region_e'(request.region))
         REGION_SETTINGS, REGION_PROFILE:          response = config_response[request.port];
-        REGION_SLA, REGION_ONU, REGION_WINDOW:    response = tables_response[request.port];
+        REGION_SLA:                               response = tables_response[request.port];
+        REGION_ONU, REGION_WINDOW:                response = store_response;
         REGION_LIVE:                              response = live_response;
         REGION_COMMIT:                            response = commit_response;
         REGION_GLOBAL_EVENTS, REGION_PORT_EVENTS: response = events_response;
@@ -638,48 +678,23 @@ module gdb_regs
   // ===========================================================================
 
   gdb_regs_reads #(
-      .NUM_PORTS  (NUM_PORTS),
-      .TABLE_READS(TABLE_READS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_reads (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_sla_read     (i_sla_read_valid),
-      .i_sla_port     (i_sla_read_port),
-      .i_onu_read     (i_onu_read_valid),
-      .i_onu_port     (i_onu_read_port),
-      .i_window_read  (i_window_read_valid),
-      .i_window_port  (i_window_read_port),
-      .i_power_read   (power_read),
-      .i_power_port   (i_power_read_port),
-      .i_sla_data     (sla_data),
-      .i_onu_data     (onu_data),
-      .i_window_data  (window_data),
-      .i_scan_data    (scan_data),
-      .i_power_data   (power_onu_data),
-      .o_sla_data     (o_sla_read_data),
-      .o_onu_data     (o_onu_read_data),
-      .o_window_data  (o_window_read_data),
-      .o_scan_data    (o_scan_read_data),
-      .o_power_data   (o_power_read_entry),
-      .o_fallback_data(o_fallback_read_entry)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_sla_read(i_sla_read_valid),
+      .i_sla_port(i_sla_read_port),
+      .i_sla_data(sla_data),
+      .o_sla_data(o_sla_read_data)
   );
 
   // ===========================================================================
   // Power coordinator reads and activity
   // ===========================================================================
 
-  // The wake sweep shares its ONU copy with the fallback reads, which cannot
-  // wait. A sweep read waits in a cycle in which the fallback of its port reads.
-  always_comb begin
-    power_fallback_meet = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (i_fallback_read_valid[port] && (32'(i_power_read_port) == port)) begin
-        power_fallback_meet = 1'b1;
-      end
-    end
-  end
-
-  assign o_power_read_ready = !sweeping_r && !power_fallback_meet;
+  // The wake sweep shares its ONU copy with the commit walk and the copy,
+  // and waits for their reads.
+  assign o_power_read_ready = power_ready;
   assign power_read = i_power_read_valid && o_power_read_ready;
 
   // Live reads, the power coordinator's last

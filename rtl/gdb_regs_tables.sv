@@ -1,22 +1,15 @@
 // =============================================================================
-// gdb_regs_tables.sv : one port's table banks, bank swap and copy
+// gdb_regs_tables.sv : one port's SLA banks, bank swap and copy
 // =============================================================================
 
 module gdb_regs_tables
   import gdb_regs_pkg::*;
 #(
-    parameter  int unsigned ALLOCS_PER_PORT  = gdb_pkg::ALLOCS_PER_PORT,
-    parameter  int unsigned ONUS_PER_PORT    = gdb_pkg::ONUS_PER_PORT,
-    parameter  int unsigned WINDOWS_PER_PORT = gdb_pkg::WINDOWS_PER_PORT,
-    parameter  int unsigned SWEEP_W          = 9,
-    localparam int unsigned ALLOC_W          = $clog2(ALLOCS_PER_PORT),
-    localparam int unsigned ONU_W            = $clog2(ONUS_PER_PORT),
-    localparam int unsigned WINDOW_W         = $clog2(WINDOWS_PER_PORT),
-    localparam int unsigned SLA_COLUMNS      = gdb_pkg::SLA_COLUMNS,
-    localparam int unsigned CE_W             = 16,
-    localparam int unsigned READ_PORTS       = 2,
-    localparam int unsigned ONU_COPIES       = READ_PORTS + 1,
-    localparam int unsigned WINDOW_COPIES    = 2
+    parameter  int unsigned ALLOCS_PER_PORT = gdb_pkg::ALLOCS_PER_PORT,
+    parameter  int unsigned SWEEP_W         = 9,
+    localparam int unsigned ALLOC_W         = $clog2(ALLOCS_PER_PORT),
+    localparam int unsigned SLA_COLUMNS     = gdb_pkg::SLA_COLUMNS,
+    localparam int unsigned CE_W            = 16
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -39,12 +32,6 @@ module gdb_regs_tables
     input  logic                      i_walk_sla_read,
     input  logic [       ALLOC_W-1:0] i_walk_sla_alloc,
     output logic [SLA_COLUMNS*32-1:0] o_walk_sla_data,
-    input  logic                      i_walk_onu_read,
-    input  logic [         ONU_W-1:0] i_walk_onu_index,
-    output logic [              31:0] o_walk_onu_data,
-    input  logic                      i_walk_window_read,
-    input  logic [      WINDOW_W-1:0] i_walk_window_index,
-    output logic [              63:0] o_walk_window_data,
     input  logic                      i_walk_ce_write,
     input  logic [       ALLOC_W-1:0] i_walk_ce_alloc,
     input  logic [          CE_W-1:0] i_walk_ce_data,
@@ -52,94 +39,56 @@ module gdb_regs_tables
     // Swap and background copy
     input  logic i_swap,
     input  logic i_copy_start,
+    input  logic i_store_copy_running,
     output logic o_copy_waiting,
     output logic o_copy_running,
     output logic o_copy_busy,
     output logic o_copy_done,
     output logic o_active_bank,
 
-    // Configuration copy words, one SLA entry and one window per cycle
+    // Configuration copy words, one SLA entry per cycle
     output logic                        o_sla_copy_valid,
     output logic [         ALLOC_W-1:0] o_sla_copy_alloc,
     output logic                        o_sla_copy_enable,
     output logic [  gdb_pkg::ONU_W-1:0] o_sla_copy_onu,
     output logic                        o_sla_copy_reporting,
-    output logic                        o_lc_copy_valid,
-    output logic [gdb_pkg::ALLOC_W-1:0] o_lc_copy_alloc,
 
     // Datapath reads of the active bank, data one cycle later
-    input  logic                                            i_sla_read,
-    input  logic                [   ALLOC_W-1:0]            i_sla_alloc,
-    output gdb_pkg::sla_entry_t                             o_sla_data,
-    input  logic                [READ_PORTS-1:0]            i_onu_read,
-    input  logic                [READ_PORTS-1:0][ONU_W-1:0] i_onu_index,
-    output logic                [READ_PORTS-1:0][     31:0] o_onu_data,
-    input  logic                                            i_window_read,
-    input  logic                [  WINDOW_W-1:0]            i_window_index,
-    output logic                [          63:0]            o_window_data,
-    input  logic                                            i_scan_read,
-    input  logic                [  WINDOW_W-1:0]            i_scan_index,
-    output logic                [          63:0]            o_scan_data,
-
-    // Wake sweep and fallback reads of the active ONU table, data one cycle
-    // later. They share one copy and never read in the same cycle.
-    input  logic             i_power_read,
-    input  logic [ONU_W-1:0] i_power_index,
-    input  logic             i_fallback_read,
-    input  logic [ONU_W-1:0] i_fallback_index,
-    output logic [     31:0] o_power_data
+    input  logic                              i_sla_read,
+    input  logic                [ALLOC_W-1:0] i_sla_alloc,
+    output gdb_pkg::sla_entry_t               o_sla_data
 );
 
   localparam int unsigned BANKS = 2;
 
   // RAM data outputs
-  logic [             31:0]               sla_rdata                   [BANKS] [  SLA_COLUMNS];
-  logic [         CE_W-1:0]               ce_rdata                    [BANKS];
-  logic [             31:0]               onu_rdata                   [BANKS] [   ONU_COPIES];
-  logic [             31:0]               window_rdata                [BANKS] [WINDOW_COPIES] [2];
+  logic [        31:0] sla_rdata                [BANKS] [SLA_COLUMNS];
+  logic [    CE_W-1:0] ce_rdata                 [BANKS];
 
   // Bank state
-  logic                                   bank_r;
-  logic                                   sla_bank_r;
-  logic [   ONU_COPIES-1:0]               onu_bank_r;
-  logic [WINDOW_COPIES-1:0]               window_bank_r;
-  logic                                   host_bank_r;
+  logic                bank_r;
+  logic                sla_bank_r;
+  logic                host_bank_r;
 
   // Copy
-  logic                                   copy_sla_pending_r;
-  logic                                   copy_onu_pending_r;
-  logic                                   copy_window_pending_r;
-  logic [      ALLOC_W-1:0]               copy_sla_address_r;
-  logic [        ONU_W-1:0]               copy_onu_address_r;
-  logic [     WINDOW_W-1:0]               copy_window_address_r;
-  logic                                   copy_sla_write_r;
-  logic                                   copy_onu_write_r;
-  logic                                   copy_window_write_r;
-  logic [      ALLOC_W-1:0]               copy_sla_write_address_r;
-  logic [        ONU_W-1:0]               copy_onu_write_address_r;
-  logic [     WINDOW_W-1:0]               copy_window_write_address_r;
-  logic                                   copy_sla_read;
-  logic                                   copy_onu_read;
-  logic                                   copy_window_read;
-  logic                                   copy_queued_r;
-  logic                                   copy_running;
-  logic                                   copy_busy;
-  logic                                   copy_busy_r;
-
-  // Reads of each ONU and window copy
-  logic [   ONU_COPIES-1:0]               onu_read;
-  logic [   ONU_COPIES-1:0][   ONU_W-1:0] onu_index;
-  logic [WINDOW_COPIES-1:0]               window_read;
-  logic [WINDOW_COPIES-1:0][WINDOW_W-1:0] window_index;
+  logic                copy_sla_pending_r;
+  logic [ ALLOC_W-1:0] copy_sla_address_r;
+  logic                copy_sla_write_r;
+  logic [ ALLOC_W-1:0] copy_sla_write_address_r;
+  logic                copy_sla_read;
+  logic                copy_queued_r;
+  logic                copy_running;
+  logic                copy_busy;
+  logic                copy_busy_r;
 
   // Host
-  logic                                   host_table;
-  logic                                   host_write;
-  logic                                   host_read_issue;
-  logic                                   host_read_pending_r;
-  logic                                   host_refused;
-  logic [             31:0]               host_wdata;
-  logic [             31:0]               host_rdata;
+  logic                host_table;
+  logic                host_write;
+  logic                host_read_issue;
+  logic                host_read_pending_r;
+  logic                host_refused;
+  logic [        31:0] host_wdata;
+  logic [        31:0] host_rdata;
 
   // ===========================================================================
   // Bank select
@@ -155,35 +104,15 @@ module gdb_regs_tables
 
   assign o_active_bank = bank_r;
 
-  // ONU copies: solver, placer, then wake sweep and fallback
-  assign onu_read = {i_power_read || i_fallback_read, i_onu_read};
-  assign onu_index = {i_fallback_read ? i_fallback_index : i_power_index, i_onu_index};
-
-  // Window copies: placer, then the solver's scan
-  assign window_read = {i_scan_read, i_window_read};
-  assign window_index = {i_scan_index, i_window_index};
-
   // Each reader keeps the bank it read, so a read in the swap cycle returns
   // the old bank.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sla_bank_r    <= 1'b0;
-      onu_bank_r    <= '0;
-      window_bank_r <= '0;
-      host_bank_r   <= 1'b0;
+      sla_bank_r  <= 1'b0;
+      host_bank_r <= 1'b0;
     end else begin
       if (i_sla_read) begin
         sla_bank_r <= bank_r;
-      end
-      for (int copy = 0; copy < ONU_COPIES; copy++) begin
-        if (onu_read[copy]) begin
-          onu_bank_r[copy] <= bank_r;
-        end
-      end
-      for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
-        if (window_read[copy]) begin
-          window_bank_r[copy] <= bank_r;
-        end
       end
       if (host_read_issue) begin
         host_bank_r <= !bank_r;
@@ -195,24 +124,15 @@ module gdb_regs_tables
   // Host access to the shadow bank
   // ===========================================================================
 
-  assign host_table = i_request_valid && ((region_e'(i_request.region) == REGION_SLA) ||
-                                          (region_e'(i_request.region) == REGION_ONU) ||
-                                          (region_e'(i_request.region) == REGION_WINDOW));
+  assign host_table = i_request_valid && (region_e'(i_request.region) == REGION_SLA);
 
   always_comb begin
     host_wdata = i_request.wdata;
-    case (region_e'(i_request.region))
-      REGION_SLA: begin
-        for (int column = 0; column < SLA_COLUMNS; column++) begin
-          if (i_request.word == 3'(column)) begin
-            host_wdata = i_request.wdata & SLA_MASK[column];
-          end
-        end
+    for (int column = 0; column < SLA_COLUMNS; column++) begin
+      if (i_request.word == 3'(column)) begin
+        host_wdata = i_request.wdata & SLA_MASK[column];
       end
-      REGION_ONU:    host_wdata = i_request.wdata & ONU_MASK;
-      REGION_WINDOW: host_wdata = i_request.wdata & WINDOW_MASK[i_request.word[0]];
-      default:       host_wdata = i_request.wdata;
-    endcase
+    end
   end
 
   // Reads wait while the walk or copy owns the shadow bank. Writes are
@@ -232,18 +152,11 @@ module gdb_regs_tables
 
   always_comb begin
     host_rdata = '0;
-    case (region_e'(i_request.region))
-      REGION_SLA: begin
-        for (int column = 0; column < SLA_COLUMNS; column++) begin
-          if (i_request.word == 3'(column)) begin
-            host_rdata = sla_rdata[host_bank_r][column];
-          end
-        end
+    for (int column = 0; column < SLA_COLUMNS; column++) begin
+      if (i_request.word == 3'(column)) begin
+        host_rdata = sla_rdata[host_bank_r][column];
       end
-      REGION_ONU:    host_rdata = onu_rdata[host_bank_r][0];
-      REGION_WINDOW: host_rdata = window_rdata[host_bank_r][0][i_request.word[0]];
-      default:       host_rdata = '0;
-    endcase
+    end
   end
 
   always_comb begin
@@ -264,44 +177,25 @@ module gdb_regs_tables
   // Background copy of the new active bank into the new shadow bank
   // ===========================================================================
 
-  // Each table copies in cycles in which no datapath read uses copy 0 of
-  // the port.
+  // The SLA table copies in cycles in which the credit engine does not read
+  // the port. The ONU and window tables copy in the shared RAMs.
   assign copy_sla_read = copy_sla_pending_r && !i_sla_read;
-  assign copy_onu_read = copy_onu_pending_r && !i_onu_read[0];
-  assign copy_window_read = copy_window_pending_r && !i_window_read;
-  assign copy_running     = copy_sla_pending_r || copy_onu_pending_r || copy_window_pending_r ||
-                            copy_sla_write_r || copy_onu_write_r || copy_window_write_r;
+  assign copy_running = copy_sla_pending_r || copy_sla_write_r || i_store_copy_running;
   assign copy_busy = copy_queued_r || copy_running;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      copy_queued_r               <= 1'b0;
-      copy_sla_pending_r          <= 1'b0;
-      copy_onu_pending_r          <= 1'b0;
-      copy_window_pending_r       <= 1'b0;
-      copy_sla_address_r          <= '0;
-      copy_onu_address_r          <= '0;
-      copy_window_address_r       <= '0;
-      copy_sla_write_r            <= 1'b0;
-      copy_onu_write_r            <= 1'b0;
-      copy_window_write_r         <= 1'b0;
-      copy_sla_write_address_r    <= '0;
-      copy_onu_write_address_r    <= '0;
-      copy_window_write_address_r <= '0;
-      copy_busy_r                 <= 1'b0;
+      copy_queued_r            <= 1'b0;
+      copy_sla_pending_r       <= 1'b0;
+      copy_sla_address_r       <= '0;
+      copy_sla_write_r         <= 1'b0;
+      copy_sla_write_address_r <= '0;
+      copy_busy_r              <= 1'b0;
     end else begin
-      copy_busy_r         <= copy_busy;
-      copy_sla_write_r    <= copy_sla_read;
-      copy_onu_write_r    <= copy_onu_read;
-      copy_window_write_r <= copy_window_read;
+      copy_busy_r      <= copy_busy;
+      copy_sla_write_r <= copy_sla_read;
       if (copy_sla_read) begin
         copy_sla_write_address_r <= copy_sla_address_r;
-      end
-      if (copy_onu_read) begin
-        copy_onu_write_address_r <= copy_onu_address_r;
-      end
-      if (copy_window_read) begin
-        copy_window_write_address_r <= copy_window_address_r;
       end
 
       // Ports take the copy streams in turn, so a swapped port waits for its start.
@@ -312,30 +206,12 @@ module gdb_regs_tables
       end
 
       if (i_copy_start) begin
-        copy_sla_pending_r    <= 1'b1;
-        copy_onu_pending_r    <= 1'b1;
-        copy_window_pending_r <= 1'b1;
-        copy_sla_address_r    <= '0;
-        copy_onu_address_r    <= '0;
-        copy_window_address_r <= '0;
-      end else begin
-        if (copy_sla_read) begin
-          copy_sla_address_r <= copy_sla_address_r + 1'b1;
-          if (32'(copy_sla_address_r) == ALLOCS_PER_PORT - 1) begin
-            copy_sla_pending_r <= 1'b0;
-          end
-        end
-        if (copy_onu_read) begin
-          copy_onu_address_r <= copy_onu_address_r + 1'b1;
-          if (32'(copy_onu_address_r) == ONUS_PER_PORT - 1) begin
-            copy_onu_pending_r <= 1'b0;
-          end
-        end
-        if (copy_window_read) begin
-          copy_window_address_r <= copy_window_address_r + 1'b1;
-          if (32'(copy_window_address_r) == WINDOWS_PER_PORT - 1) begin
-            copy_window_pending_r <= 1'b0;
-          end
+        copy_sla_pending_r <= 1'b1;
+        copy_sla_address_r <= '0;
+      end else if (copy_sla_read) begin
+        copy_sla_address_r <= copy_sla_address_r + 1'b1;
+        if (32'(copy_sla_address_r) == ALLOCS_PER_PORT - 1) begin
+          copy_sla_pending_r <= 1'b0;
         end
       end
     end
@@ -352,8 +228,7 @@ module gdb_regs_tables
 
   // Only the fields that the receivers copy are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  gdb_pkg::sla_entry_t    copy_entry;
-  gdb_pkg::window_entry_t copy_window;
+  gdb_pkg::sla_entry_t copy_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A copy write cycle holds the active bank's entry read in the cycle before.
@@ -366,9 +241,6 @@ module gdb_regs_tables
       sla_rdata[bank_r][1],
       sla_rdata[bank_r][0]
     });
-    copy_window = gdb_pkg::window_entry_t'({
-      window_rdata[bank_r][0][1], window_rdata[bank_r][0][0]
-    });
   end
 
   assign o_sla_copy_valid = copy_sla_write_r;
@@ -376,9 +248,6 @@ module gdb_regs_tables
   assign o_sla_copy_enable = copy_entry.enable;
   assign o_sla_copy_onu = copy_entry.onu;
   assign o_sla_copy_reporting = copy_entry.reporting;
-  assign o_lc_copy_valid      = copy_window_write_r && copy_window.enable &&
-                                (copy_window.kind == gdb_pkg::WINDOW_LC);
-  assign o_lc_copy_alloc = copy_window.alloc;
 
   // ===========================================================================
   // Banks
@@ -388,14 +257,10 @@ module gdb_regs_tables
     logic active;
     logic sleep;
     logic sweep_sla;
-    logic sweep_onu;
-    logic sweep_window;
 
     assign active = (bank_r == 1'(bank));
     assign sleep = active ? i_active_sleep : i_shadow_sleep;
     assign sweep_sla = i_sweep && (32'(i_sweep_address) < ALLOCS_PER_PORT);
-    assign sweep_onu = i_sweep && (32'(i_sweep_address) < ONUS_PER_PORT);
-    assign sweep_window = i_sweep && (32'(i_sweep_address) < WINDOWS_PER_PORT);
 
     // SLA columns
     for (genvar column = 0; column < SLA_COLUMNS; column++) begin : g_sla
@@ -504,118 +369,6 @@ module gdb_regs_tables
       );
     end
 
-    // ONU table, one copy per reader
-    for (genvar copy = 0; copy < ONU_COPIES; copy++) begin : g_onu
-      logic             enable;
-      logic             write;
-      logic [ONU_W-1:0] address;
-      logic [     31:0] wdata;
-
-      always_comb begin
-        enable  = 1'b0;
-        write   = 1'b0;
-        address = '0;
-        wdata   = '0;
-        if (sweep_onu) begin
-          enable  = 1'b1;
-          write   = 1'b1;
-          address = ONU_W'(i_sweep_address);
-        end else if (active) begin
-          if (onu_read[copy]) begin
-            enable  = 1'b1;
-            address = onu_index[copy];
-          end else if ((copy == 0) && copy_onu_read) begin
-            enable  = 1'b1;
-            address = copy_onu_address_r;
-          end
-        end else if (copy_onu_write_r) begin
-          enable  = 1'b1;
-          write   = 1'b1;
-          address = copy_onu_write_address_r;
-          wdata   = onu_rdata[1-bank][0];
-        end else if ((copy == 0) && i_walk_onu_read) begin
-          enable  = 1'b1;
-          address = i_walk_onu_index;
-        end else if ((host_write || ((copy == 0) && host_read_issue)) &&
-                     (region_e'(i_request.region) == REGION_ONU)) begin
-          enable  = 1'b1;
-          write   = host_write;
-          address = ONU_W'(i_request.index);
-          wdata   = host_wdata;
-        end
-      end
-
-      gdb_ram_sp #(
-          .DEPTH(ONUS_PER_PORT),
-          .WIDTH(32)
-      ) u_ram (
-          .i_clk   (i_clk),
-          .i_sleep (sleep),
-          .i_enable(enable),
-          .i_write (write),
-          .i_addr  (address),
-          .i_wdata (wdata),
-          .o_rdata (onu_rdata[bank][copy])
-      );
-    end
-
-    // Window table, one copy per reader, two word columns each
-    for (genvar copy = 0; copy < WINDOW_COPIES; copy++) begin : g_window
-      for (genvar column = 0; column < 2; column++) begin : g_column
-        logic                enable;
-        logic                write;
-        logic [WINDOW_W-1:0] address;
-        logic [        31:0] wdata;
-
-        always_comb begin
-          enable  = 1'b0;
-          write   = 1'b0;
-          address = '0;
-          wdata   = '0;
-          if (sweep_window) begin
-            enable  = 1'b1;
-            write   = 1'b1;
-            address = WINDOW_W'(i_sweep_address);
-          end else if (active) begin
-            if (window_read[copy]) begin
-              enable  = 1'b1;
-              address = window_index[copy];
-            end else if ((copy == 0) && copy_window_read) begin
-              enable  = 1'b1;
-              address = copy_window_address_r;
-            end
-          end else if (copy_window_write_r) begin
-            enable  = 1'b1;
-            write   = 1'b1;
-            address = copy_window_write_address_r;
-            wdata   = window_rdata[1-bank][0][column];
-          end else if ((copy == 0) && i_walk_window_read) begin
-            enable  = 1'b1;
-            address = i_walk_window_index;
-          end else if ((host_write || ((copy == 0) && host_read_issue)) &&
-                       (region_e'(i_request.region) == REGION_WINDOW) &&
-                       (i_request.word[0] == 1'(column))) begin
-            enable  = 1'b1;
-            write   = host_write;
-            address = WINDOW_W'(i_request.index);
-            wdata   = host_wdata;
-          end
-        end
-
-        gdb_ram_sp #(
-            .DEPTH(WINDOWS_PER_PORT),
-            .WIDTH(32)
-        ) u_ram (
-            .i_clk   (i_clk),
-            .i_sleep (sleep),
-            .i_enable(enable),
-            .i_write (write),
-            .i_addr  (address),
-            .i_wdata (wdata),
-            .o_rdata (window_rdata[bank][copy][column])
-        );
-      end
-    end
   end
 
   // ===========================================================================
@@ -631,12 +384,6 @@ module gdb_regs_tables
       sla_rdata[sla_bank_r][1],
       sla_rdata[sla_bank_r][0]
     });
-    o_power_data = onu_rdata[onu_bank_r[READ_PORTS]][READ_PORTS];
-    for (int port = 0; port < READ_PORTS; port++) begin
-      o_onu_data[port] = onu_rdata[onu_bank_r[port]][port];
-    end
-    o_window_data = {window_rdata[window_bank_r[0]][0][1], window_rdata[window_bank_r[0]][0][0]};
-    o_scan_data   = {window_rdata[window_bank_r[1]][1][1], window_rdata[window_bank_r[1]][1][0]};
   end
 
   // The walk never spans a swap of its own port.
@@ -645,8 +392,6 @@ module gdb_regs_tables
     for (int column = 0; column < SLA_COLUMNS; column++) begin
       o_walk_sla_data[column*32+:32] = sla_rdata[!bank_r][column];
     end
-    o_walk_onu_data    = onu_rdata[!bank_r][0];
-    o_walk_window_data = {window_rdata[!bank_r][0][1], window_rdata[!bank_r][0][0]};
   end
 
   // ===========================================================================
@@ -669,10 +414,6 @@ module gdb_regs_tables
   a_copy_start_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy_start |-> copy_queued_r)
   else $error("gdb_regs_tables: copy started without a swap");
-
-  a_one_read_on_power_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_power_read && i_fallback_read))
-  else $error("gdb_regs_tables: wake sweep and fallback read one ONU copy at once");
 
   a_host_write_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_write |-> !copy_busy)

@@ -5,6 +5,7 @@ rtl/gdb_placement_pkg.sv
 rtl/gdb_solver_pkg.sv
 rtl/gdb_ingress_pkg.sv
 rtl/gdb_ram_sp.sv
+rtl/gdb_ram_1r1w_mask.sv
 rtl/gdb_ram_1r1w.sv
 rtl/gdb_fifo.sv
 rtl/gdb_divider.sv
@@ -21,6 +22,7 @@ rtl/gdb_regs_walk.sv
 rtl/gdb_regs_commit.sv
 rtl/gdb_regs_copy.sv
 rtl/gdb_regs_local.sv
+rtl/gdb_regs_store.sv
 rtl/gdb_regs_reads.sv
 rtl/gdb_regs.sv
 rtl/gdb_ingress_lists.sv

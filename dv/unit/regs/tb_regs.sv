@@ -777,6 +777,15 @@ module tb_regs;
     end
   end
 
+  // Copy words held for a host write, counted to show that the case is met
+  int onu_copy_holds;
+  int window_copy_holds;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_store.onu_copy_blocked) onu_copy_holds++;
+    if (rst_n && u_dut.u_store.window_copy_blocked) window_copy_holds++;
+  end
+
   // ===========================================================================
   // APB driver
   // ===========================================================================
@@ -1531,7 +1540,7 @@ module tb_regs;
   task automatic test_power_reads();
     int port;
     int state, step_code, error, entry;
-    int entry_errors, live_errors, other_errors, ready_lows;
+    int entry_errors, live_errors, other_errors, ready_lows, ready_errors;
     int phase;
     bit done;
     bit swapped;
@@ -1588,18 +1597,29 @@ module tb_regs;
     swapped      = 0;
     entry_errors = 0;
     ready_lows   = 0;
+    ready_errors = 0;
     fork
       begin
         while (!done) begin
           bit new_bank;
+          bit taken;
           power_read_valid = 1'b1;
           power_read_port  = PORT_W'(port);
           power_read_onu   = 7;
-          if (!power_read_ready) ready_lows++;
-          swapped  = swapped || bank_swap[port];
-          new_bank = swapped;
+          swapped          = swapped || bank_swap[port];
+          new_bank         = swapped;
+
+          // The sweep waits exactly for the walk and copy reads of the
+          // shared ONU copy.
+          #0.1;
+          taken = power_read_ready;
+          if (!taken) ready_lows++;
+          if (taken === (u_dut.u_store.i_walk_onu_read || u_dut.u_store.onu_copy_read)) begin
+            ready_errors++;
+          end
           step();
-          if (32'(power_read_entry) !== (new_bank ? model[port].onu[7] : old_entry)) begin
+          if (taken && (32'(power_read_entry) !== (new_bank ? model[port].onu[7] : old_entry)))
+          begin
             entry_errors++;
           end
         end
@@ -1623,7 +1643,9 @@ module tb_regs;
     join
     frame_status[port].in_sync = 1'b0;
     expect_true(swapped, "bank swap seen by the power reads");
-    expect_equal(ready_lows, 0, "wake sweep read taken during the commit");
+    expect_true(ready_lows > 100, $sformatf("wake sweep reads held by the walk and copy (%0d)",
+                                            ready_lows));
+    expect_equal(ready_errors, 0, "wake sweep ready against the walk and copy reads");
     expect_equal(entry_errors, 0, "wake sweep entries around the swap");
   endtask
 
@@ -1631,7 +1653,7 @@ module tb_regs;
   // of the four ports overlap, and the fallback reads meet the wake sweep.
   task automatic test_port_reads();
     int scan_errors, window_errors, fallback_errors, onu_errors;
-    int power_errors, ready_errors, ready_lows, power_taken;
+    int power_errors, ready_errors, power_taken;
     int scan_offset [P];
     int scan_index  [P];
     int fallback_onu[P];
@@ -1702,13 +1724,12 @@ module tb_regs;
     expect_equal(scan_errors, 0, "window scans of overlapping ports");
     expect_equal(window_errors, 0, "placer window reads beside the scans");
 
-    // Fallback reads of random ports in every cycle, beside both shared ONU
-    // reads and a wake sweep over every port
+    // Fallback reads of random ports in every cycle, each on its port's own
+    // copy, beside both datapath ONU reads and a wake sweep over every port
     fallback_errors = 0;
     onu_errors      = 0;
     power_errors    = 0;
     ready_errors    = 0;
-    ready_lows      = 0;
     power_taken     = 0;
     power_port      = 0;
     power_onu       = 0;
@@ -1716,7 +1737,7 @@ module tb_regs;
       for (int port = 0; port < P; port++) begin
         fallback_onu[port] = $urandom_range(0, 2) ? $urandom_range(0, ONUS_PER_PORT - 1) : -1;
         fallback_read_valid[port] = (fallback_onu[port] >= 0);
-        fallback_read_onu[port] = ONU_W'(fallback_onu[port]);
+        fallback_read_onu[port] = ONU_W'((fallback_onu[port] >= 0) ? fallback_onu[port] : 0);
       end
       for (int read = 0; read < 2; read++) begin
         onu_port[read]       = $urandom_range(0, P - 1);
@@ -1729,10 +1750,9 @@ module tb_regs;
       power_read_port  = PORT_W'(power_port);
       power_read_onu   = ONU_W'(power_onu);
 
-      // The ready depends on the fallback reads driven just now.
+      // No walk or copy runs, so every sweep read is taken.
       #0.1;
-      if (power_read_ready !== (fallback_onu[power_port] < 0)) ready_errors++;
-      if (!power_read_ready) ready_lows++;
+      if (!power_read_ready) ready_errors++;
       taken = power_read_ready;
       step();
       for (int port = 0; port < P; port++) begin
@@ -1760,8 +1780,7 @@ module tb_regs;
     expect_equal(fallback_errors, 0, "fallback reads of every port");
     expect_equal(onu_errors, 0, "solver and placer ONU reads beside the fallback reads");
     expect_equal(power_errors, 0, "wake sweep entries beside the fallback reads");
-    expect_equal(ready_errors, 0, "wake sweep waits exactly for a fallback read of its port");
-    expect_true(ready_lows > 50, "wake sweep reads held by fallback reads");
+    expect_equal(ready_errors, 0, "wake sweep read taken in every cycle without a walk or copy");
     expect_equal(power_taken, P * ONUS_PER_PORT, "wake sweep reads taken");
 
     // Scan and fallback reads through a commit give the old bank up to the
@@ -1808,6 +1827,214 @@ module tb_regs;
     expect_true(swapped, "bank swap seen by the per-port reads");
     expect_equal(scan_errors, 0, "scan reads around the swap");
     expect_equal(fallback_errors, 0, "fallback reads around the swap");
+  endtask
+
+  // Host reads behind the readers of the shared ONU copy and of window
+  // copy 0, a background copy that meets host writes of another port, single
+  // entry writes beside the other entries of a RAM word, and a reset in the
+  // middle of a copy
+  task automatic test_shared_storage();
+    logic [31:0] data;
+    logic [31:0] old_word;
+    bit error;
+    int waits;
+    int state, step_code, commit_error, entry;
+    int errors;
+    int writes;
+    bit done;
+    onu_entry_t onu_data;
+    window_entry_t window_data;
+
+    do_reset(4);
+    for (int port = 0; port < P; port++) begin
+      for (int w = 0; w < WINDOWS_PER_PORT; w++) begin
+        set_window(port, w, 1'($urandom_range(0, 1)), $urandom_range(0, 65535), $urandom_range(
+                   0, 65535), $urandom_range(0, 511), $urandom_range(0, 1), $urandom_range(0, 7),
+                   $urandom_range(0, 127), $urandom_range(0, 127));
+      end
+      for (int o = 0; o < ONUS_PER_PORT; o++) begin
+        set_onu(port, o, 1'($urandom_range(0, 1)), $urandom_range(0, 3), $urandom_range(0, 15),
+                $urandom_range(0, 255));
+      end
+      commit_and_check(port, "tables of a disabled port for the shared storage");
+    end
+
+    // An idle table read has two wait states.
+    apb(0, port_base(3) + OFF_ONU + 4 * 11, 0, 0, data, error, waits);
+    expect_true(!error && (data == model[3].onu[11]), "idle host ONU read");
+    expect_equal(waits, 2, "idle host ONU read wait states");
+
+    // Fallback reads of every port in 40 cycles leave a host ONU read of
+    // port 3 alone, since each fallback has a copy of its own.
+    errors = 0;
+    fork
+      begin
+        for (int t = 0; t < 40; t++) begin
+          fallback_read_valid = '1;
+          for (int port = 0; port < P; port++) fallback_read_onu[port] = ONU_W'(t + port);
+          step();
+          for (int port = 0; port < P; port++) begin
+            if (32'(fallback_read_entry[port]) !== model[port].onu[t+port]) errors++;
+          end
+        end
+        fallback_read_valid = '0;
+      end
+      begin
+        step(3);
+        apb(0, port_base(3) + OFF_ONU + 4 * 11, 0, 0, data, error, waits);
+        expect_true(!error && (data == model[3].onu[11]), "host ONU read beside fallback reads");
+        expect_equal(waits, 2, "host ONU read beside fallback reads, wait states");
+      end
+    join
+    expect_equal(errors, 0, "fallback reads beside a host read");
+
+    // Wake sweep reads hold a host ONU read too.
+    fork
+      begin
+        for (int t = 0; t < 40; t++) begin
+          power_read_valid = 1'b1;
+          power_read_port  = 2;
+          power_read_onu   = ONU_W'(t);
+          step();
+        end
+        power_read_valid = 1'b0;
+      end
+      begin
+        step(3);
+        apb(0, port_base(1) + OFF_ONU + 4 * 100, 0, 0, data, error, waits);
+        expect_true(!error && (data == model[1].onu[100]), "host ONU read behind sweep reads");
+        expect_true(waits > 30, $sformatf("host ONU read waits for the sweep (%0d)", waits));
+      end
+    join
+
+    // Placer window reads hold a host window read.
+    fork
+      begin
+        for (int t = 0; t < 40; t++) begin
+          window_read_valid = 1'b1;
+          window_read_port  = PORT_W'(t % P);
+          window_read_index = WINDOW_W'(t);
+          step();
+        end
+        window_read_valid = 1'b0;
+      end
+      begin
+        step(3);
+        apb(0, port_base(2) + OFF_WINDOW + 8 * 9 + 4, 0, 0, data, error, waits);
+        expect_true(!error && (data == model[2].window[9][1]), "host window read behind the placer");
+        expect_true(waits > 30, $sformatf("host window read waits for the placer (%0d)", waits));
+      end
+    join
+
+    // Port 0 copies eight latency-critical windows while the host writes
+    // single ONU entries and single window words of port 1, and the placer
+    // reads port 0 in some cycles.
+    for (int w = 0; w < 8; w++) begin
+      set_window(0, 8 * w + 3, 1, 1000 * w, 100, 40 + w, 1, 0, 0, 5);
+    end
+    model[0].check();
+    write_word(port_base(0) + OFF_COMMIT, 1);
+    while (!bank_swap[0]) step();
+    writes            = 0;
+    done              = 0;
+    errors            = 0;
+    onu_copy_holds    = 0;
+    window_copy_holds = 0;
+    fork
+      begin
+        while (commit_busy[0]) begin
+          if (writes % 3 == 2) begin
+            old_word = 32'($urandom) & 32'hC77F_FFFF;
+            write_word(port_base(1) + OFF_WINDOW + 8 * (writes % 64) + 4, old_word);
+            model[1].window[writes%64][1] = old_word;
+          end else begin
+            set_onu(1, (writes * 5) % 128, 1'($urandom_range(0, 1)), $urandom_range(0, 3),
+                    $urandom_range(0, 15), $urandom_range(0, 255));
+          end
+          writes++;
+        end
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          window_read_valid = ($urandom_range(0, 3) == 0);
+          window_read_port  = 0;
+          window_read_index = WINDOW_W'($urandom_range(0, WINDOWS_PER_PORT - 1));
+          step();
+        end
+        window_read_valid = 1'b0;
+      end
+    join
+    expect_true(writes > 40, $sformatf("host writes during the copy (%0d)", writes));
+    $display("tb_regs: copy words held for host writes: %0d ONU, %0d window", onu_copy_holds,
+             window_copy_holds);
+    expect_true((onu_copy_holds > 0) && (window_copy_holds > 0), "copy words held for host writes");
+    commit_status(0, state, step_code, commit_error, entry);
+    expect_equal(state, 2, "copy beside host writes done");
+
+    // Both shadow banks read back whole, and port 1's new bank after its commit
+    for (int o = 0; o < ONUS_PER_PORT; o++) begin
+      read_word(port_base(0) + OFF_ONU + 4 * o, data);
+      if (data !== model[0].onu[o]) errors++;
+      read_word(port_base(1) + OFF_ONU + 4 * o, data);
+      if (data !== model[1].onu[o]) errors++;
+    end
+    for (int w = 0; w < WINDOWS_PER_PORT; w++) begin
+      for (int word = 0; word < 2; word++) begin
+        read_word(port_base(0) + OFF_WINDOW + 8 * w + 4 * word, data);
+        if (data !== model[0].window[w][word]) errors++;
+        read_word(port_base(1) + OFF_WINDOW + 8 * w + 4 * word, data);
+        if (data !== model[1].window[w][word]) errors++;
+      end
+    end
+    expect_equal(errors, 0, "shadow banks after a copy that met host writes");
+    commit_and_check(1, "port 1 written during the copy of port 0");
+    for (int o = 0; o < ONUS_PER_PORT; o++) begin
+      read_active_onu(1, o, onu_data);
+      if (32'(onu_data) !== model[1].onu[o]) errors++;
+      read_active_onu(0, o, onu_data);
+      if (32'(onu_data) !== model[0].onu[o]) errors++;
+    end
+    for (int w = 0; w < WINDOWS_PER_PORT; w++) begin
+      read_active_window(1, w, window_data);
+      if (64'(window_data) !== {model[1].window[w][1], model[1].window[w][0]}) errors++;
+    end
+    expect_equal(errors, 0, "active banks after the copy and the commit");
+
+    // A reset in the middle of a copy clears both banks of every port.
+    commit_and_check(2, "port 2 before the reset");
+    set_onu(2, 6, 1, 1, 2, 3);
+    model[2].check();
+    write_word(port_base(2) + OFF_COMMIT, 1);
+    while (!bank_swap[2]) step();
+    step(40);
+    expect_true(commit_busy[2], "reset lands in the copy");
+    do_reset(3);
+    for (int port = 0; port < P; port++) begin
+      read_active_onu(port, 6, onu_data);
+      if (onu_data !== '0) errors++;
+      read_active_window(port, 3, window_data);
+      if (window_data !== '0) errors++;
+      read_word(port_base(port) + OFF_ONU + 4 * 6, data);
+      if (data !== '0) errors++;
+      read_word(port_base(port) + OFF_WINDOW + 8 * 3 + 4, data);
+      if (data !== '0) errors++;
+    end
+    expect_equal(errors, 0, "tables cleared by a reset in the copy");
+
+    // A table write set up in the first cycle after reset waits for the
+    // sweep, which does not overwrite it.
+    do_reset(3, 0);
+    old_word = {1'b1, 11'd0, 4'd1, 8'd1, 6'd0, 2'd3};
+    apb(1, port_base(2) + OFF_ONU + 4 * 6, old_word, 4'hF, data, error, waits);
+    model[2].onu[6] = old_word;
+    expect_true(!error, "table write held through the sweep");
+    expect_true(waits >= SWEEP - 2, $sformatf("table write waits for the sweep (%0d)", waits));
+    read_word(port_base(2) + OFF_ONU + 4 * 6, data);
+    expect_equal(data, old_word, "table write held through the sweep, read back");
+    commit_and_check(2, "first commit after the reset");
+    read_active_onu(2, 6, onu_data);
+    expect_equal(32'(onu_data), model[2].onu[6], "active entry of the first commit after reset");
   endtask
 
   // Counters, interrupts and o_irq
@@ -2173,6 +2400,7 @@ module tb_regs;
     test_random(200);
     test_reset_in_traffic();
     test_port_reads();
+    test_shared_storage();
 
     expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
     expect_true(shadow_cycles > 1000, "shadow accesses seen");

@@ -2,6 +2,7 @@
 rtl/gdb_pkg.sv
 rtl/gdb_regs_pkg.sv
 rtl/gdb_ram_sp.sv
+rtl/gdb_ram_1r1w_mask.sv
 rtl/gdb_regs_apb.sv
 rtl/gdb_regs_config.sv
 rtl/gdb_regs_tables.sv
@@ -14,6 +15,7 @@ rtl/gdb_regs_walk.sv
 rtl/gdb_regs_commit.sv
 rtl/gdb_regs_copy.sv
 rtl/gdb_regs_local.sv
+rtl/gdb_regs_store.sv
 rtl/gdb_regs_reads.sv
 rtl/gdb_regs.sv
 dv/unit/regs/tb_regs.sv
