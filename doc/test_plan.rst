@@ -66,7 +66,11 @@ listed in the following table.
                                        a commit, live-state hold-off and writer order, the read
                                        ports of the solver, placer, fallback and power unit
                                        through a commit, configuration copies, counters and
-                                       interrupts, and reset in mid-commit
+                                       interrupts, and reset in mid-commit. Host reads held by
+                                       the readers of the shared table RAMs, a background copy
+                                       whose words meet host writes of another port, a reset in
+                                       the middle of a copy and a table write held through the
+                                       initialization sweep
    2.3   ``tb_ingress``                Report ingress against a list and occupancy model, with      exists
                                        reports, activations and hints on every port, the freeze
                                        and held words, walk decisions, unlinks, polls, ONU
@@ -125,6 +129,8 @@ listed in the following table.
                                        five shapes
    2.18  ``tb_gdb_clock_gate``         Gated pulses and the absence of glitches when enables        exists
                                        change in either clock phase
+   2.19  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
+                                       ``tb_gdb_ram_1r1w``, with random masks
    ====  ============================  ===========================================================  ========
 
 3. Top-level tests
