@@ -2671,7 +2671,8 @@ and leaves ``stamp`` and ``used`` unchanged. A debit of an entry with
 
 Each port's credit RAM takes one lookup or debit per cycle, and each
 operation reads its entry in the cycle it is taken and writes it 3 cycles
-later. Requests that meet are resolved as given in the following table.
+later. The ports keep RAMs of their own, because a lookup of one port and a
+debit of another are taken in the same cycle. Requests that meet are resolved as given in the following table.
 
 .. table:: Credit collisions
 
@@ -3050,8 +3051,10 @@ from the last good one, and streams it to the port's framer.
 11.1 List buffers
 -----------------
 
-A list is good when its build was complete at the deadline. The last good
-list of a port is the good list published most recently. The free buffer is
+Each port has two list buffers of its own, because the framer streams of
+the four ports read their buffers in the same cycles. A list is good when
+its build was complete at the deadline. The last good list of a port is the
+good list published most recently. The free buffer is
 the buffer that does not hold the last good list, and after reset, when
 there is no good list, it is buffer 0.
 
@@ -3280,8 +3283,9 @@ cutoff cycle, and the reference model needs no cycle timing to know them.
 At the default sizes the window scan of the solve (section 8.3.1) takes 64
 cycles before the walk starts, which covers the 35 cycles.
 
-Access to a port's estimate RAM has the priority solver, then monitor, then
-host. Because the monitor is held while its port's Gather phase runs, the
+Each port has an estimate RAM of its own, because the usage events of the
+four ports are applied in the same cycles. Access to a port's estimate RAM
+has the priority solver, then monitor, then host. Because the monitor is held while its port's Gather phase runs, the
 solver and the monitor never contend for one RAM. A solver lookup names the
 port and the allocation, and the estimate E (all 24 bits) is on
 ``o_lookup_estimate`` in the next cycle. A host read waits for a cycle in
@@ -4055,8 +4059,10 @@ unmatched supervisor event, a malformed usage event, a dropped ranging
 event) are pulsed one per cycle in the cycles that follow, so every error
 is counted once.
 
-The per-ONU counters are read through the supervisor window of the port
-(section 5.2), entry o holding ONU o in the words of the following table.
+Each port keeps its per-ONU counters in a RAM of its own, because the
+burst events of the four ports are matched in the same cycles. The per-ONU
+counters are read through the supervisor window of the port (section 5.2),
+entry o holding ONU o in the words of the following table.
 
 .. table:: Supervisor window entry
 
