@@ -1271,9 +1271,9 @@ returns a whole ``sla_entry_t``.
    ``o_fallback_read_entry``    out    [P-1:0] ``onu_entry_t``       Entry of the read
    ===========================  =====  ============================  ===========================================
 
-The data of a read is valid after the latency of its port, in that cycle
-only. A read in the swap cycle of its port returns the old bank (section
-6.4). Every reader takes its data at the fixed latency and none of them
+The data of a read is valid after the latency of its port and is held
+until the next read of the same RAM. A read in the swap cycle of its port
+returns the old bank (section 6.4). Every reader takes its data at the fixed latency and none of them
 waits, except the wake sweep, which waits for its ready (section 5.8).
 
 6.10 Table RAMs
@@ -1351,7 +1351,9 @@ in which their window word is written. The scan and fallback copies of a
 port take the same writes as the window and ONU tables of that port.
 
 A host read of the ONU table uses the shared ONU copy in a cycle in which
-no walk, copy or wake sweep read takes it. A host read of the window table
+no walk, copy or wake sweep read takes it. The walk checks a window against
+an ONU entry that it read some cycles before, so the unit holds the walk's
+last ONU entry in a register until the walk's next ONU read. A host read of the window table
 uses window copy 0 in a cycle in which neither the placer nor the
 background copy reads it.
 

@@ -777,6 +777,9 @@ module tb_regs;
     end
   end
 
+  // Wake sweep reads beside the random commits
+  bit sweep_noise;
+
   // Copy words held for a host write, counted to show that the case is met
   int onu_copy_holds;
   int window_copy_holds;
@@ -2397,7 +2400,25 @@ module tb_regs;
     test_host_reads();
     test_walk_length();
     test_copy_streams();
-    test_random(200);
+
+    // Wake sweep reads of random ports share the walk's ONU RAM throughout
+    // the random commits.
+    sweep_noise = 1;
+    fork
+      begin
+        while (sweep_noise) begin
+          power_read_valid = ($urandom_range(0, 1) == 1);
+          power_read_port  = PORT_W'($urandom_range(0, P - 1));
+          power_read_onu   = ONU_W'($urandom_range(0, ONUS_PER_PORT - 1));
+          step();
+        end
+        power_read_valid = 1'b0;
+      end
+      begin
+        test_random(200);
+        sweep_noise = 0;
+      end
+    join
     test_reset_in_traffic();
     test_port_reads();
     test_shared_storage();
