@@ -1351,9 +1351,9 @@ in which their window word is written. The scan and fallback copies of a
 port take the same writes as the window and ONU tables of that port.
 
 A host read of the ONU table uses the shared ONU copy in a cycle in which
-no walk, copy or wake sweep read takes it. The walk checks a window against
-an ONU entry that it read some cycles before, so the unit holds the walk's
-last ONU entry in a register until the walk's next ONU read. A host read of the window table
+no walk, copy or wake sweep read takes it. The walk takes each ONU entry in
+the cycle after its read, so the other readers of the shared copy do not
+disturb it. A host read of the window table
 uses window copy 0 in a cycle in which neither the placer nor the
 background copy reads it.
 

@@ -170,10 +170,8 @@ module gdb_regs_store
   logic [      WORD_W-1:0]                   window_wdata;
   logic [      WORD_W-1:0]                   window_wmask;
 
-  // Lane of each ONU read, and the walk's last ONU entry
+  // Lane of each ONU read
   logic [  ONU_COPIES-1:0][  LANE_SEL_W-1:0] onu_lane_r;
-  logic                                      walk_onu_read_r;
-  logic [             31:0]                  walk_onu_held_r;
 
   // Host
   logic                                      host_onu;
@@ -608,25 +606,8 @@ module gdb_regs_store
       o_scan_data[port]     = gdb_pkg::window_entry_t'(scan_rdata[port]);
     end
     o_window_data      = gdb_pkg::window_entry_t'(window_rdata[WINDOW_PLACER]);
-    o_walk_onu_data    = walk_onu_read_r ? 32'(o_power_data) : walk_onu_held_r;
+    o_walk_onu_data    = 32'(o_power_data);
     o_walk_window_data = window_rdata[WINDOW_WALK];
-  end
-
-  // The walk checks a window against an ONU entry it read some cycles
-  // earlier, and other readers share its RAM, so its entry is held here until
-  // its next ONU read.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_onu_read_r <= 1'b0;
-    end else begin
-      walk_onu_read_r <= i_walk_onu_read;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (walk_onu_read_r) begin
-      walk_onu_held_r <= 32'(o_power_data);
-    end
   end
 
   // ===========================================================================
