@@ -99,9 +99,10 @@ module gdb_ram_1r1w_mask #(
 
     // Write port
     always_ff @(posedge i_clk) begin
-      if (write_access) begin
-        memory[i_write_addr] <= (memory[i_write_addr] & ~i_write_mask) |
-                                (i_write_data & i_write_mask);
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        if (write_access && i_write_mask[bit_index]) begin
+          memory[i_write_addr][bit_index] <= i_write_data[bit_index];
+        end
       end
     end
 
