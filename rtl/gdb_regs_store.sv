@@ -523,6 +523,12 @@ module gdb_regs_store
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_scan
     logic                   write;
     logic [SCAN_ADDR_W-1:0] write_address;
+    logic [SCAN_ADDR_W-1:0] read_address;
+
+    // The address is held at zero between reads. This keeps the macro inputs
+    // still while the scan index moves, and puts a gate between the input
+    // port and the macro, which the hold check of this unit on its own needs.
+    assign read_address = i_scan_read[port] ? {i_active_bank[port], i_scan_index[port]} : '0;
 
     always_comb begin
       if (i_sweep) begin
@@ -542,7 +548,7 @@ module gdb_regs_store
         .i_clk       (i_clk),
         .i_sleep     (sleep),
         .i_read      (i_scan_read[port]),
-        .i_read_addr ({i_active_bank[port], i_scan_index[port]}),
+        .i_read_addr (read_address),
         .o_read_data (scan_rdata[port]),
         .i_write     (write),
         .i_write_addr(write_address),
