@@ -106,11 +106,11 @@ findings are listed in the following table.
    ====  ========  ============================================================  ============================================================  ======================================
    Row   Severity  Failing case                                                  Fix or reason                                                 Covered by
    ====  ========  ============================================================  ============================================================  ======================================
-   T1    Medium    The plan put the fallback ONU reads of all ports on one       Each port keeps a fallback copy of its ONU table, 64 x 64 in  ``tb_regs`` (fallback reads of every
-                   read port. Four frame-aligned ports that miss their           flops at the wrapper's limit, so the four fallbacks read in   port in every cycle and through a
-                   deadlines together need up to 1,024 cycles for four full      parallel at one entry per cycle as before. A swap during a    commit),
-                   lists against the 256 that the deadline rule leaves, so       late fallback stream is unchanged: the fallback reads the     ``test_fallback_missed_deadline``,
-                   the last lists miss their frame                               ONU entry as it stands (section 11.4)                         ``test_fallback_reevaluates_windows``.
+   T1    Medium    The plan put the fallback ONU reads of all ports on one       Each port keeps a fallback copy of its ONU table, a 64 x 64   ``tb_regs`` (fallback reads of every
+                   read port. Four frame-aligned ports that miss their           register file, so the four fallbacks read in parallel at one  port in every cycle and through a
+                   deadlines together need up to 1,024 cycles for four full      entry per cycle as before. A swap during a late fallback      commit),
+                   lists against the 256 that the deadline rule leaves, so       stream is unchanged: the fallback reads the ONU entry as it   ``test_fallback_missed_deadline``,
+                   the last lists miss their frame                               stands (section 11.4)                                         ``test_fallback_reevaluates_windows``.
                                                                                                                                                Partly, no test streams four full
                                                                                                                                                fallback lists at once
    T2    Medium    The plan did not say what happens to a host table write       No change. Every host access waits with ``PREADY`` low until  ``tb_regs`` (a table write set up

@@ -1296,7 +1296,7 @@ every write of that table, for its ports, in the same cycle.
    ONU copy 1      256 x 64     Placer                                  2 x ``fakeregfile_128x64``
    Shared ONU      256 x 64     Commit walk, background copy, wake      2 x ``fakeregfile_128x64``
                                 sweep, host
-   Fallback copy   64 x 64      Fallback of the port                    Flops, one per port
+   Fallback copy   64 x 64      Fallback of the port                    1 x ``fakeregfile_64x64`` per port
    Window copy 0   512 x 64     Placer, background copy, host           4 x ``fakeregfile_128x64``
    Window copy 1   512 x 64     Commit walk                             4 x ``fakeregfile_128x64``
    Scan copy       128 x 64     Solver window scan of the port          1 x ``fakeregfile_128x64`` per port
@@ -1318,7 +1318,8 @@ The fallbacks of the four ports stream at one list entry per cycle in the
 same cycles, and each must end within the 256 cycles that the deadline rule
 leaves before the frame end (section 6.5). One shared read port would need
 up to 1,024 cycles for four full lists, so each port has a fallback copy of
-its own. At 4,096 bits it is held in flops by the RAM wrapper.
+its own. A fallback copy is 4,096 bits, at which the RAM wrapper would use
+flops, but it is placed in a register file, which is much smaller.
 
 Each port has one bank bit, which is 0 after reset and changes in the swap
 cycle. A datapath read addresses the active bank with the bank bit of the
@@ -1378,7 +1379,7 @@ The following state stays in flops, because it is read by many units in
 every cycle: the settings and profiles of both banks, the per-allocation
 enable and assured bits, and the ONU live state, which has seven read
 ports (solver, placer, the four fallbacks and the wake sweep) besides its
-writers. The fallback copies are flops for the reason given above.
+writers.
 
 7. Reports, hints and active lists
 ==================================

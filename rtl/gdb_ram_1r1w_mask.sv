@@ -3,9 +3,10 @@
 // =============================================================================
 
 module gdb_ram_1r1w_mask #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH         = 256,
+    parameter  int unsigned WIDTH         = 64,
+    parameter  int unsigned FLOP_MAX_BITS = 4096,
+    localparam int unsigned ADDR_W        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_sleep,
@@ -22,8 +23,8 @@ module gdb_ram_1r1w_mask #(
   // Macro catalogue
   // ===========================================================================
 
-  // Footprints are the LEF sizes in units of 10 nm, grown by the 2 um halo
-  localparam int unsigned FLOP_MAX_BITS = 4096;
+  // Footprints are the LEF sizes in units of 10 nm, grown by the 2 um halo.
+  // Arrays of FLOP_MAX_BITS or fewer are flops.
   localparam int unsigned NUM_MACROS = 3;
   localparam int unsigned HALO = 200;
 

@@ -559,7 +559,8 @@ module gdb_regs_store
 
   // The fallbacks of all ports stream in the same cycles and cannot wait, so
   // each port has its own copy of the ONU table, which takes the ONU writes
-  // of its port. At 4,096 bits the wrapper keeps it in flops.
+  // of its port. Its 4,096 bits are at the wrapper's flop limit, but one
+  // register file is much smaller than that many flops.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fallback
     logic                       write;
     logic [FALLBACK_ADDR_W-1:0] write_address;
@@ -575,8 +576,9 @@ module gdb_regs_store
     end
 
     gdb_ram_1r1w_mask #(
-        .DEPTH(FALLBACK_WORDS),
-        .WIDTH(WORD_W)
+        .DEPTH        (FALLBACK_WORDS),
+        .WIDTH        (WORD_W),
+        .FLOP_MAX_BITS(0)
     ) u_ram (
         .i_clk       (i_clk),
         .i_sleep     (sleep),
