@@ -420,12 +420,16 @@ module gdb_regs_store
   // The wake sweep waits for the walk and the copy on the shared copy.
   assign o_power_ready = !i_sweep && !i_walk_onu_read && !onu_copy_read;
 
-  // ONU copies: solver, placer, then walk, copy, wake sweep and host
+  // ONU copies: solver, placer, then walk, copy, wake sweep and host. A read
+  // address that comes straight from a port is held at zero between reads.
   always_comb begin
     for (int read = 0; read < READ_PORTS; read++) begin
       onu_read[read]         = i_onu_read[read];
-      onu_read_address[read] = onu_address(
-          i_onu_port[read], i_active_bank[i_onu_port[read]], i_onu_index[read]);
+      onu_read_address[read] = '0;
+      if (i_onu_read[read]) begin
+        onu_read_address[read] = onu_address(
+            i_onu_port[read], i_active_bank[i_onu_port[read]], i_onu_index[read]);
+      end
     end
 
     onu_read[ONU_SHARED] = i_walk_onu_read || onu_copy_read || i_power_read || host_read_onu;
@@ -525,9 +529,10 @@ module gdb_regs_store
     logic [SCAN_ADDR_W-1:0] write_address;
     logic [SCAN_ADDR_W-1:0] read_address;
 
-    // The address is held at zero between reads. This keeps the macro inputs
-    // still while the scan index moves, and puts a gate between the input
-    // port and the macro, which the hold check of this unit on its own needs.
+    // The address is held at zero between reads, as for the solver and
+    // placer copies. This keeps the macro inputs still while the scan index
+    // moves, and puts a gate between the input port and the macro, which the
+    // hold check of this unit on its own needs.
     assign read_address = i_scan_read[port] ? {i_active_bank[port], i_scan_index[port]} : '0;
 
     always_comb begin
@@ -564,6 +569,11 @@ module gdb_regs_store
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fallback
     logic                       write;
     logic [FALLBACK_ADDR_W-1:0] write_address;
+    logic [FALLBACK_ADDR_W-1:0] read_address;
+
+    // Held at zero between reads, as in the scan copies
+    assign read_address = i_fallback_read[port] ?
+        {i_active_bank[port], i_fallback_index[port][ONU_W-1:LANE_SEL_W]} : '0;
 
     always_comb begin
       if (i_sweep) begin
@@ -583,7 +593,7 @@ module gdb_regs_store
         .i_clk       (i_clk),
         .i_sleep     (sleep),
         .i_read      (i_fallback_read[port]),
-        .i_read_addr ({i_active_bank[port], i_fallback_index[port][ONU_W-1:LANE_SEL_W]}),
+        .i_read_addr (read_address),
         .o_read_data (fallback_rdata[port]),
         .i_write     (write),
         .i_write_addr(write_address),
