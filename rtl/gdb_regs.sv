@@ -102,14 +102,10 @@ module gdb_regs
     output logic [                15:0] o_phase_read_free,
     output logic [                 7:0] o_phase_read_slots,
 
-    // Solver window scans and grant output fallback reads, one of each per
-    // port, data one cycle later
-    input  logic                   [NUM_PORTS-1:0]               i_scan_read_valid,
-    input  logic                   [NUM_PORTS-1:0][WINDOW_W-1:0] i_scan_read_index,
-    output gdb_pkg::window_entry_t [NUM_PORTS-1:0]               o_scan_read_data,
-    input  logic                   [NUM_PORTS-1:0]               i_fallback_read_valid,
-    input  logic                   [NUM_PORTS-1:0][   ONU_W-1:0] i_fallback_read_onu,
-    output gdb_pkg::onu_entry_t    [NUM_PORTS-1:0]               o_fallback_read_entry,
+    // Grant output fallback reads, one per port, data one cycle later
+    input  logic                [NUM_PORTS-1:0]            i_fallback_read_valid,
+    input  logic                [NUM_PORTS-1:0][ONU_W-1:0] i_fallback_read_onu,
+    output gdb_pkg::onu_entry_t [NUM_PORTS-1:0]            o_fallback_read_entry,
 
     // ONU live state
     input  logic               [LIVE_READ_PORTS-1:0]             i_live_read_valid,
@@ -441,9 +437,6 @@ module gdb_regs
       .i_window_port      (i_window_read_port),
       .i_window_index     (i_window_read_index),
       .o_window_data      (o_window_read_data),
-      .i_scan_read        (i_scan_read_valid),
-      .i_scan_index       (i_scan_read_index),
-      .o_scan_data        (o_scan_read_data),
       .i_fallback_read    (i_fallback_read_valid),
       .i_fallback_index   (i_fallback_read_onu),
       .o_fallback_data    (o_fallback_read_entry),
@@ -776,7 +769,7 @@ module gdb_regs
   a_no_reads_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sweeping_r |-> !i_sla_read_valid && !(|i_onu_read_valid) && !i_window_read_valid &&
-                     !(|i_scan_read_valid) && !(|i_fallback_read_valid) && !i_phase_read_valid)
+                     !(|i_fallback_read_valid) && !i_phase_read_valid)
   else $error("gdb_regs: table read during the initialization sweep");
 
   a_no_write_in_walk :
@@ -788,7 +781,7 @@ module gdb_regs
   a_active_tables_awake :
   assert property (@(posedge i_clk) i_rst_n && (sweeping_r || o_commit_active ||
                    i_sla_read_valid || (|i_onu_read_valid) || i_window_read_valid ||
-                   (|i_scan_read_valid) || (|i_fallback_read_valid) || power_read ||
+                   (|i_fallback_read_valid) || power_read ||
                    i_phase_read_valid) |-> !i_active_tables_sleep)
   else $error("gdb_regs: active table access while the active tables sleep");
 

@@ -58,11 +58,6 @@ module gdb_regs_store
     input  logic                   [  WINDOW_W-1:0]               i_window_index,
     output gdb_pkg::window_entry_t                                o_window_data,
 
-    // Solver window scans, one per port, data one cycle later
-    input  logic                   [NUM_PORTS-1:0]               i_scan_read,
-    input  logic                   [NUM_PORTS-1:0][WINDOW_W-1:0] i_scan_index,
-    output gdb_pkg::window_entry_t [NUM_PORTS-1:0]               o_scan_data,
-
     // Fallback reads, one per port, data one cycle later
     input  logic                [NUM_PORTS-1:0]            i_fallback_read,
     input  logic                [NUM_PORTS-1:0][ONU_W-1:0] i_fallback_index,
@@ -91,8 +86,6 @@ module gdb_regs_store
   localparam int unsigned ONU_WORDS = NUM_PORTS * 2 * (ONUS_PER_PORT / LANES);
   localparam int unsigned WINDOW_ADDR_W = PORT_W + 1 + WINDOW_W;
   localparam int unsigned WINDOW_WORDS = NUM_PORTS * 2 * WINDOWS_PER_PORT;
-  localparam int unsigned SCAN_ADDR_W = 1 + WINDOW_W;
-  localparam int unsigned SCAN_WORDS = 2 * WINDOWS_PER_PORT;
   localparam int unsigned FALLBACK_ADDR_W = 1 + ONU_WORD_W;
   localparam int unsigned FALLBACK_WORDS = 2 * (ONUS_PER_PORT / LANES);
   localparam int unsigned ONU_COPIES = 3;
@@ -156,7 +149,6 @@ module gdb_regs_store
   logic [             1:0]                   window_read;
   logic [             1:0][WINDOW_ADDR_W-1:0] window_read_address;
   logic [             1:0][      WORD_W-1:0] window_rdata;
-  logic [   NUM_PORTS-1:0][      WORD_W-1:0] scan_rdata;
   logic [   NUM_PORTS-1:0][      WORD_W-1:0] fallback_rdata;
   logic [   NUM_PORTS-1:0][  LANE_SEL_W-1:0] fallback_lane_r;
 
@@ -522,46 +514,6 @@ module gdb_regs_store
     );
   end
 
-  // The solver's scans of all ports run in the same cycles, so each port has
-  // a scan copy of its own windows, which takes the window writes of its port.
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_scan
-    logic                   write;
-    logic [SCAN_ADDR_W-1:0] write_address;
-    logic [SCAN_ADDR_W-1:0] read_address;
-
-    // The address is held at zero between reads, as for the solver and
-    // placer copies. This keeps the macro inputs still while the scan index
-    // moves, and puts a gate between the input port and the macro, which the
-    // hold check of this unit on its own needs.
-    assign read_address = i_scan_read[port] ? {i_active_bank[port], i_scan_index[port]} : '0;
-
-    always_comb begin
-      if (i_sweep) begin
-        write         = (32'(i_sweep_address) < SCAN_WORDS);
-        write_address = SCAN_ADDR_W'(i_sweep_address);
-      end else begin
-        write         = window_write && (window_write_address[WINDOW_ADDR_W-1-:PORT_W] ==
-                                         PORT_W'(port));
-        write_address = window_write_address[SCAN_ADDR_W-1:0];
-      end
-    end
-
-    gdb_ram_1r1w_mask #(
-        .DEPTH(SCAN_WORDS),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .i_clk       (i_clk),
-        .i_sleep     (sleep),
-        .i_read      (i_scan_read[port]),
-        .i_read_addr (read_address),
-        .o_read_data (scan_rdata[port]),
-        .i_write     (write),
-        .i_write_addr(write_address),
-        .i_write_data(window_wdata),
-        .i_write_mask(window_wmask)
-    );
-  end
-
   // The fallbacks of all ports stream in the same cycles and cannot wait, so
   // each port has its own copy of the ONU table, which takes the ONU writes
   // of its port. Its 4,096 bits are at the wrapper's flop limit, but one
@@ -571,7 +523,7 @@ module gdb_regs_store
     logic [FALLBACK_ADDR_W-1:0] write_address;
     logic [FALLBACK_ADDR_W-1:0] read_address;
 
-    // Held at zero between reads, as in the scan copies
+    // Held at zero between reads, as for the solver and placer copies
     assign read_address = i_fallback_read[port] ?
         {i_active_bank[port], i_fallback_index[port][ONU_W-1:LANE_SEL_W]} : '0;
 
@@ -621,7 +573,6 @@ module gdb_regs_store
     o_power_data = onu_lane(onu_rdata[ONU_SHARED], onu_lane_r[ONU_SHARED]);
     for (int port = 0; port < NUM_PORTS; port++) begin
       o_fallback_data[port] = onu_lane(fallback_rdata[port], fallback_lane_r[port]);
-      o_scan_data[port]     = gdb_pkg::window_entry_t'(scan_rdata[port]);
     end
     o_window_data      = gdb_pkg::window_entry_t'(window_rdata[WINDOW_PLACER]);
     o_walk_onu_data    = 32'(o_power_data);
@@ -670,8 +621,7 @@ module gdb_regs_store
 
   a_no_reads_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_sweep |-> !(|onu_read) && !(|window_read) && !(|i_scan_read) &&
-                               !(|i_fallback_read))
+                   i_sweep |-> !(|onu_read) && !(|window_read) && !(|i_fallback_read))
   else $error("gdb_regs_store: table read during the initialization sweep");
 `endif
 

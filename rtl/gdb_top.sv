@@ -334,7 +334,6 @@ module gdb_top
   logic           [         PORT_W-1:0]                        entitle_answer_port;
   logic           [        ALLOC_W-1:0]                        entitle_answer_alloc;
   logic                                                        ingress_enable;
-  window_entry_t  [              P-1:0]                        scan_read_data;
   logic                                                        sleep_work;
   logic           [              P-1:0]                        commit_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -400,8 +399,6 @@ module gdb_top
     host_read_data[TARGET_ACTIVITY]   = activity_read_data;
   end
 
-  // The solver takes its reserved capacity from the phase table, so the
-  // window scan read ports stay idle and their data has no reader.
   gdb_regs #(
       .NUM_PORTS        (NUM_PORTS),
       .FRAME_WORDS      (FRAME_WORDS),
@@ -471,9 +468,6 @@ module gdb_top
       .i_phase_read_frame     (phase_read_frame),
       .o_phase_read_free      (phase_read_free),
       .o_phase_read_slots     (phase_read_slots),
-      .i_scan_read_valid      ('0),
-      .i_scan_read_index      ('0),
-      .o_scan_read_data       (scan_read_data),
       .i_fallback_read_valid  (grant_onu_read),
       .i_fallback_read_onu    (grant_onu_index),
       .o_fallback_read_entry  (grant_onu_entry),

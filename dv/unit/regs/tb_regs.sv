@@ -389,9 +389,6 @@ module tb_regs;
   logic [PHASE_W-1:0] phase_read_frame;
   logic [15:0] phase_read_free;
   logic [7:0] phase_read_slots;
-  logic [P-1:0] scan_read_valid;
-  logic [P-1:0][WINDOW_W-1:0] scan_read_index;
-  window_entry_t [P-1:0] scan_read_data;
   logic [P-1:0] fallback_read_valid;
   logic [P-1:0][ONU_W-1:0] fallback_read_onu;
   onu_entry_t [P-1:0] fallback_read_entry;
@@ -488,9 +485,6 @@ module tb_regs;
       .i_phase_read_frame     (phase_read_frame),
       .o_phase_read_free      (phase_read_free),
       .o_phase_read_slots     (phase_read_slots),
-      .i_scan_read_valid      (scan_read_valid),
-      .i_scan_read_index      (scan_read_index),
-      .o_scan_read_data       (scan_read_data),
       .i_fallback_read_valid  (fallback_read_valid),
       .i_fallback_read_onu    (fallback_read_onu),
       .o_fallback_read_entry  (fallback_read_entry),
@@ -637,7 +631,7 @@ module tb_regs;
 
   always_comb begin
     readers_enabled = sla_read_valid || (|onu_read_valid) || window_read_valid ||
-                      (|scan_read_valid) || (|fallback_read_valid) || power_read_valid ||
+                      (|fallback_read_valid) || power_read_valid ||
                       phase_read_valid;
     active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled);
     shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active);
@@ -1117,8 +1111,6 @@ module tb_regs;
     phase_read_valid      = 1'b0;
     phase_read_port       = '0;
     phase_read_frame      = '0;
-    scan_read_valid       = '0;
-    scan_read_index       = '0;
     fallback_read_valid   = '0;
     fallback_read_onu     = '0;
     live_read_valid       = '0;
@@ -1727,13 +1719,11 @@ module tb_regs;
     expect_equal(entry_errors, 0, "wake sweep entries around the swap");
   endtask
 
-  // Scan and fallback reads of every port beside the shared reads. The scans
-  // of the four ports overlap, and the fallback reads meet the wake sweep.
+  // Placer window reads and fallback reads of every port beside the shared
+  // reads, and both through a commit
   task automatic test_port_reads();
-    int scan_errors, window_errors, fallback_errors, onu_errors;
+    int window_errors, fallback_errors, onu_errors;
     int power_errors, ready_errors, power_taken;
-    int scan_offset [P];
-    int scan_index  [P];
     int fallback_onu[P];
     int window_port, window_index;
     int onu_port [2];
@@ -1759,48 +1749,24 @@ module tb_regs;
       commit_and_check(port, "tables of a disabled port for the per-port reads");
     end
 
-    // Scans that start together, then staggered, then at random indices,
-    // beside placer reads of random ports
-    scan_errors   = 0;
+    // Placer reads of random ports and windows
     window_errors = 0;
-    for (int round = 0; round < 3; round++) begin
-      for (int port = 0; port < P; port++) scan_offset[port] = (round == 0) ? 0 : 21 * port;
-      for (int t = 0; t < WINDOWS_PER_PORT + 21 * (P - 1); t++) begin
-        for (int port = 0; port < P; port++) begin
-          scan_index[port] = t - scan_offset[port];
-          if ((scan_index[port] >= WINDOWS_PER_PORT) || (scan_index[port] < 0)) begin
-            scan_index[port] = -1;
-          end else if (round == 2) begin
-            scan_index[port] = $urandom_range(0, WINDOWS_PER_PORT - 1);
-          end
-          scan_read_valid[port] = (scan_index[port] >= 0);
-          scan_read_index[port] = WINDOW_W'(scan_index[port]);
-        end
-        window_port       = $urandom_range(0, P - 1);
-        window_index      = $urandom_range(0, WINDOWS_PER_PORT - 1);
-        window_read_valid = ((t % 3) != 2);
-        window_read_port  = PORT_W'(window_port);
-        window_read_index = WINDOW_W'(window_index);
-        step();
-        for (int port = 0; port < P; port++) begin
-          if ((scan_index[port] >= 0) && (64'(scan_read_data[port]) !== {
-                  model[port].window[scan_index[port]][1], model[port].window[scan_index[port]][0]
-              })) begin
-            scan_errors++;
-          end
-        end
-        if (window_read_valid && (64'(window_read_data) !== {
-                model[window_port].window[window_index][1],
-                model[window_port].window[window_index][0]
-            })) begin
-          window_errors++;
-        end
+    for (int t = 0; t < 3 * WINDOWS_PER_PORT; t++) begin
+      window_port       = $urandom_range(0, P - 1);
+      window_index      = $urandom_range(0, WINDOWS_PER_PORT - 1);
+      window_read_valid = ((t % 3) != 2);
+      window_read_port  = PORT_W'(window_port);
+      window_read_index = WINDOW_W'(window_index);
+      step();
+      if (window_read_valid && (64'(window_read_data) !== {
+              model[window_port].window[window_index][1],
+              model[window_port].window[window_index][0]
+          })) begin
+        window_errors++;
       end
-      scan_read_valid   = '0;
-      window_read_valid = 1'b0;
     end
-    expect_equal(scan_errors, 0, "window scans of overlapping ports");
-    expect_equal(window_errors, 0, "placer window reads beside the scans");
+    window_read_valid = 1'b0;
+    expect_equal(window_errors, 0, "placer window reads of every port");
 
     // Fallback reads of random ports in every cycle, each on its port's own
     // copy, beside both datapath ONU reads and a wake sweep over every port
@@ -1861,7 +1827,7 @@ module tb_regs;
     expect_equal(ready_errors, 0, "wake sweep read taken in every cycle without a walk or copy");
     expect_equal(power_taken, P * ONUS_PER_PORT, "wake sweep reads taken");
 
-    // Scan and fallback reads through a commit give the old bank up to the
+    // Window and fallback reads through a commit give the old bank up to the
     // swap cycle and the new one from the bank swap pulse on
     old_window = {model[1].window[5][1], model[1].window[5][0]};
     old_onu    = model[1].onu[9];
@@ -1871,28 +1837,31 @@ module tb_regs;
     write_word(port_base(1) + OFF_COMMIT, 1);
     done            = 0;
     swapped         = 0;
-    scan_errors     = 0;
+    window_errors   = 0;
     fallback_errors = 0;
     fork
       begin
         while (!done) begin
           bit new_bank;
-          scan_read_valid[1]     = 1'b1;
-          scan_read_index[1]     = 5;
+          // The placer reads every other cycle, which leaves the window
+          // copy room to run.
+          window_read_valid      = !window_read_valid;
+          window_read_port       = 1;
+          window_read_index      = 5;
           fallback_read_valid[1] = 1'b1;
           fallback_read_onu[1]   = 9;
           swapped                = swapped || bank_swap[1];
           new_bank               = swapped;
           step();
-          if (64'(scan_read_data[1]) !== (new_bank ?
-              {model[1].window[5][1], model[1].window[5][0]} : old_window)) begin
-            scan_errors++;
+          if (window_read_valid && (64'(window_read_data) !== (new_bank ?
+              {model[1].window[5][1], model[1].window[5][0]} : old_window))) begin
+            window_errors++;
           end
           if (32'(fallback_read_entry[1]) !== (new_bank ? model[1].onu[9] : old_onu)) begin
             fallback_errors++;
           end
         end
-        scan_read_valid     = '0;
+        window_read_valid   = 1'b0;
         fallback_read_valid = '0;
       end
       begin
@@ -1903,7 +1872,7 @@ module tb_regs;
       end
     join
     expect_true(swapped, "bank swap seen by the per-port reads");
-    expect_equal(scan_errors, 0, "scan reads around the swap");
+    expect_equal(window_errors, 0, "placer window reads around the swap");
     expect_equal(fallback_errors, 0, "fallback reads around the swap");
   endtask
 

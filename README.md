@@ -115,7 +115,6 @@ check that is not run and every weakness that is known. CI passes with them.
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
 | Top-level tests for ranging, the traffic monitor and power wake (test plan rows 3.34 to 3.36) are not written | Their units have unit tests. `test_leftover_fill_overhead` could not be shown to reach an ONU without a grant of its own. The fill charge of such an ONU is checked on the reference model (its self-test, worked example 3) and by the random solves of the solver unit test, not by a directed test of the RTL |
 | Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
-| The register unit keeps the solver's window scan read ports and the second copy of the window table | No unit reads them since the solver takes its reserved capacity from the phase table. The top level ties the ports idle, and the specification no longer lists them. They go with the rework of the table storage |
 | `rtl/gdb_ingress_port.sv` holds about 660 lines of logic | It is over the house limit of about 600 lines, and the poll sweep should move into a module of its own |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
 | Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
