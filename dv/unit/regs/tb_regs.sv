@@ -742,6 +742,15 @@ module tb_regs;
           copy_open[port]       = 1;
           copy_swap_cycle[port] = cycle;
           active_assured[port]  = model[port].assured_allocs();
+
+          // The phase table of the new bank, from the check made before the
+          // commit request, for every swap whichever test made it
+          active_phase_log2[port]   = model[port].phase_log2;
+          active_phase_filled[port] = model[port].phase_filled;
+          for (int n = 0; n < (1 << model[port].phase_log2); n++) begin
+            active_phase_free[port][n]  = model[port].phase_free[n];
+            active_phase_slots[port][n] = model[port].phase_slots[n];
+          end
           expect_equal(assured_allocs[port], active_assured[port], $sformatf(
                        "assured allocations of port %0d from the swap", port));
         end else if (assured_allocs[port] != active_assured[port]) begin
@@ -996,15 +1005,7 @@ module tb_regs;
     wait_commit(port, state, error, entry);
     expect_equal(state, (model[port].error == 0) ? 2 : 3, {what, ": commit state"});
     expect_equal(error, model[port].error, {what, ": error code"});
-    if (model[port].error == 0) begin
-      active_eqd_max[port] = model[port].settings[2][16:0];
-      active_phase_log2[port] = model[port].phase_log2;
-      active_phase_filled[port] = model[port].phase_filled;
-      for (int n = 0; n < (1 << model[port].phase_log2); n++) begin
-        active_phase_free[port][n]  = model[port].phase_free[n];
-        active_phase_slots[port][n] = model[port].phase_slots[n];
-      end
-    end
+    if (model[port].error == 0) active_eqd_max[port] = model[port].settings[2][16:0];
     outcome_count[model[port].error]++;
     expect_equal(assured_allocs[port], active_assured[port], {what, ": assured allocations"});
     expect_equal(entry, model[port].entry, {what, ": failing entry"});
