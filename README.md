@@ -94,8 +94,38 @@ this tree. Each names the make target that measured it.
 | Same, a tenth of the allocations active | at most 6% | 5.22% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +14.3 ps (second timing run: setup +393 ps, hold +32 ps) | `make synth` |
-| Size of `gdb_top` after synthesis | none | 1,146,907 cells, 267,548 flops, 240 RAM macros, 235,621 um2 | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +41.4 ps (second timing run: hold +32.0 ps, setup -2,296.8 ps on the unbuffered write-mask nets of the table RAMs, see Known issues) | `make synth` |
+| Size of `gdb_top` after synthesis | none | 577,647 cells, 110,057 flops, 266 RAM macros, 158,503 um2 | `make synth` |
+
+## Size by unit
+
+The table below gives the size of `gdb_top` and of each unit built on its
+own, before and after the ONU and window tables moved from flops into
+register-file RAMs (specification, section 6.11). The "before" column was
+measured on the tree before that change, and the "after" column on this
+tree, which also holds the phase table of the solve. Units whose RTL did
+not change were not synthesized again. All figures come from `make synth`
+(`TOP=<unit>`, or `TOP=units`), as cells, flops, RAM macros and area in um2.
+
+| Build | Before | After |
+| --- | --- | --- |
+| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 577,647 / 110,057 / 266 / 158,503 |
+| `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 149,661 / 26,335 / 122 / 58,238 |
+| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,436 / 7,292 / 4 / 6,042 |
+| `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
+| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | unchanged |
+| `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
+| `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
+| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | unchanged |
+| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | unchanged |
+| `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
+| `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
+| `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
+
+In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
+tables 14 register files, the fallback ONU copies 4 and the phase table 8.
+Before the change the ONU and window tables took 24 flop arrays of 4,096
+bits and 32 of 2,048 bits.
 
 ## Known issues
 
@@ -104,9 +134,11 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been reworked, and `make synth TOP=gdb_solver` gives +94.5 ps in the path reports and +64.5 ps in the layout estimate, where the worst path runs from the list completion input to the walk start output under the unit's port budgets. `gdb_top` has not been synthesized again since, and layout has not been run on it |
+| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been reworked, and `make synth TOP=gdb_solver` gives +94.5 ps in the path reports and +64.5 ps in the layout estimate, where the worst path runs from the list completion input to the walk start output under the unit's port budgets. `gdb_top` synthesized again after the table storage change passes on the layout estimate (+41.4 ps, worst path in the report ingress), and its path reports show -187.3 ps in the commit walk's placement step and -30.1 ps in the traffic monitor. Layout has not been run on it |
 | Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
-| `gdb_regs` is about 60% of the area | The ONU and window tables are kept as 128 x 32 and 64 x 64 flop arrays per copy and bank, at exactly the 4,096-bit limit of the RAM wrappers, so 56 copies of a 128 x 32 array are flops |
+| The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged single-port RAM cannot serve them, and one-read one-write RAMs of their size would take as many macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
+| The write-mask nets of the ONU and window RAMs have a large fan-out | A host write of one ONU entry or one window word sets the same mask bit for every tile of every copy, so one net drives up to 256 macro pins. OpenSTA on the synthesis netlist, which has no buffers on these nets, reports -2,296.8 ps of setup slack on them for `gdb_top` and -2,405.5 ps for `gdb_regs`. The synthesis layout estimate buffers them and meets the clock, and layout has not been run |
+| No test streams four full fallback lists at once | Design review row T1. Each port's fallback reads its own ONU copy, as before the storage change, and `tb_regs` reads all four copies in every cycle, but no top-level test misses the deadlines of four ports together |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. No equivalence proof has been run |
 | Placer formal proofs are bounded at depths 13 and 17, and the placer's absence of truncation under the free capacity is not proved | The runs did not converge, or did not pass depth 12 in ten minutes. Simulation checks the property through the placer's assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
