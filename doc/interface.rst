@@ -1334,10 +1334,10 @@ waits, except the wake sweep, which waits for its ready (section 5.8).
 
 The ONU and window tables are held in the RAMs of the following table.
 Each is a one-read one-write RAM and holds both banks of all four ports,
-except the fallback copies, which hold those of one port. The
-read port serves the readers in the order given, the first first, and a
-reader that cannot wait has a copy of its own. Every copy of a table takes
-every write of that table, for its ports, in the same cycle.
+except the fallback copies, which hold those of one port. The read port
+serves the readers in the order given, the first first, and a reader that
+cannot wait has a copy of its own. Every copy of a table takes every write
+of that table, for its ports, in the same cycle.
 
 .. table:: ONU and window RAMs
 
@@ -1362,8 +1362,8 @@ fields of the ONU entry (section 6.1) as
 A window word holds one window entry as ``window_entry_t``, with host word
 0 in bits 31:0 and host word 1 in bits 63:32, at address
 ``{port, bank, window}``. A fallback copy holds the ONU table of one port
-at address ``{bank, onu[6:2]}``. Writes of one entry or host word use the write
-mask of the RAM, so the other bits of the word keep their value.
+at address ``{bank, onu[6:2]}``. Writes of one entry or host word use the
+write mask of the RAM, so the other bits of the word keep their value.
 
 The fallbacks of the four ports stream at one list entry per cycle in the
 same cycles, and each must end within the 256 cycles that the deadline rule
@@ -1405,9 +1405,8 @@ the ONU writes of that port.
 A host read of the ONU table uses the shared ONU copy in a cycle in which
 no walk, copy or wake sweep read takes it. The walk takes each ONU entry in
 the cycle after its read, so the other readers of the shared copy do not
-disturb it. A host read of the window table
-uses window copy 0 in a cycle in which neither the placer nor the
-background copy reads it.
+disturb it. A host read of the window table uses window copy 0 in a cycle
+in which neither the placer nor the background copy reads it.
 
 No word is read and written in the same cycle. Datapath reads address the
 active bank and every write but the sweep's addresses a shadow bank. The
@@ -1422,15 +1421,16 @@ The SLA table stays one set of single-port RAMs per port and bank, as five
 32-bit columns of 512 words and the circuit-emulation size column. Its
 datapath reader is the credit engine, which cannot wait, and the commit
 walk reads the shadow bank of a port in the same cycles, which cannot wait
-either. One merged single-port RAM cannot serve both reads, and
-one-read one-write RAMs of its size take more macros than the single-port
-ones.
+either. One merged RAM of either kind cannot serve both reads, and two
+merged copies in register files would take 192 macros against the 96
+single-port ones.
 
 The following state stays in flops, because it is read by many units in
 every cycle: the settings and profiles of both banks, the per-allocation
 enable and assured bits, and the ONU live state, which has seven read
 ports (solver, placer, the four fallbacks and the wake sweep) besides its
 writers.
+
 7. Reports, hints and active lists
 ==================================
 

@@ -136,7 +136,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | --- | --- |
 | Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been reworked, and `make synth TOP=gdb_solver` gives +94.5 ps in the path reports and +64.5 ps in the layout estimate, where the worst path runs from the list completion input to the walk start output under the unit's port budgets. `gdb_top` synthesized again after the table storage change passes on the layout estimate (+41.4 ps, worst path in the report ingress), and its path reports show -187.3 ps in the commit walk's placement step and -30.1 ps in the traffic monitor. Layout has not been run on it |
 | Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
-| The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged single-port RAM cannot serve them, and one-read one-write RAMs of their size would take as many macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
+| The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | The write-mask nets of the ONU and window RAMs have a large fan-out | A host write of one ONU entry or one window word sets the same mask bit for every tile of every copy, so one net drives up to 256 macro pins. OpenSTA on the synthesis netlist, which has no buffers on these nets, reports -2,296.8 ps of setup slack on them for `gdb_top` and -2,405.5 ps for `gdb_regs`. The synthesis layout estimate buffers them and meets the clock, and layout has not been run |
 | No test streams four full fallback lists at once | Design review row T1. Each port's fallback reads its own ONU copy, as before the storage change, and `tb_regs` reads all four copies in every cycle, but no top-level test misses the deadlines of four ports together |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. No equivalence proof has been run |
