@@ -458,7 +458,12 @@ wait longer.
    Sweep                 Any access during the initialization sweep waits until the sweep ends
                          (section 17)
    Shadow read           A read of the SLA, ONU or window table of port p waits while p's
-                         commit walk or background copy runs (section 6.4)
+                         commit walk runs and from p's swap until p's background copy ends,
+                         the time p waits for the copies of other ports included
+                         (section 6.4)
+   Shared read port      A read of the ONU or window table also waits in every cycle in which
+                         a reader of higher priority takes the read port of its RAM
+                         (section 6.11)
    Live write            A write of the ONU live state of port p waits while ``i_solve_busy``
                          of p is high, which ends at p's deadline at the latest (section 8),
                          and while ``i_live_hold`` of p is high after p's list completion
@@ -766,8 +771,9 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_wake_write_awake``       in     [P-1:0]          1 wake (doze and sleep only), 0 clear
    ``i_power_read_valid``       in     1                Wake sweep read of one ONU
    ``o_power_read_ready``       out    1                Read taken. Low during the initialization sweep
-                                                        and in a cycle in which the fallback of port
-                                                        ``i_power_read_port`` reads (section 6.9)
+                                                        and in a cycle in which the commit walk or
+                                                        the background copy reads the ONU table
+                                                        (section 6.11)
    ``i_power_read_port``        in     2                Port of the read
    ``i_power_read_onu``         in     7                ONU of the read
    ``o_power_read_entry``       out    ``onu_entry_t``  Active ONU entry, from the cycle after the read
@@ -780,12 +786,14 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_shadow_tables_sleep``    in     1                Sleep of the shadow table banks
    ===========================  =====  ===============  ====================================================
 
-The wake sweep reads ONU copy 2 of the active bank, which it shares with
-the fallback reads of the grant output, and has a live read port of its
-own (section 6.9). It never waits for a solver or placer read. A fallback
-read cannot wait, so a sweep read of port p is not taken in a cycle in
-which the fallback of p reads, and the sweep of p takes one cycle more for
-each such read. A read in the swap cycle of its port returns the old bank, like the
+The wake sweep reads the active bank in the shared ONU copy, which serves
+the commit walk, the background copy and host reads as well, and has a
+live read port of its own (section 6.11). It never waits for a solver,
+placer or fallback read. A sweep read is not taken in a cycle in which the
+commit walk or the background copy reads the ONU table, and the sweep
+takes one cycle more for each such read. A walk reads the ONU table at
+most ``ONUS_PER_PORT + ALLOCS_PER_PORT + WINDOWS_PER_PORT`` (704) times and
+a copy 32 times. A read in the swap cycle of its port returns the old bank, like the
 datapath reads (section 6.4). The live state returned is the one at the
 start of the read cycle, without a write of that cycle.
 
@@ -796,11 +804,13 @@ ONU or window table. A transfer that the decoder answers with an error of
 section 5.1 (unmapped, read-only or partial table write) does not count.
 A shadow write refused while the commit is busy does count.
 
-Every RAM of a table bank takes the sleep input of its group. The active
-banks of all ports take ``i_active_tables_sleep`` and the shadow banks take
-``i_shadow_tables_sleep``, and a bank changes group at its swap. The
-register unit accesses the table RAMs in the cases of the following
-table, and the group's sleep input must be low in each of their cycles.
+The SLA columns of a bank take the sleep input of the bank's group. The
+active banks of all ports take ``i_active_tables_sleep`` and the shadow
+banks take ``i_shadow_tables_sleep``, and a bank changes group at its swap.
+The ONU, window and fallback RAMs hold both banks of their ports (section
+6.11), so each of them sleeps only while both inputs are high. The register unit
+accesses the table RAMs in the cases of the following table, and the
+group's sleep input must be low in each of their cycles.
 The unit asserts this for every case, and the RAM wrapper fails any access
 to a sleeping RAM. The last column gives the condition of section 14.4
 that keeps the group awake.
@@ -832,12 +842,13 @@ Each port has an active and a shadow bank of its configuration: the port
 settings, four burst profiles, the ONU table, the window table and the SLA
 table. The datapath reads only the active bank and the host writes only the
 shadow bank. A commit checks the port's shadow bank as a whole and, if it
-passes, makes it active at the port's next frame start. Each table bank is
-its own RAM instance, split into 32-bit columns, so host writes, the
-commit and datapath reads never contend for one RAM. The ONU table has
-three copies in each bank and the window table two, which serve the read
-ports of section 6.9. A write goes to every copy. The settings and
-profiles of both banks are held in flops.
+passes, makes it active at the port's next frame start. The SLA table of
+each bank of each port is its own set of single-port RAMs, split into
+32-bit columns. The ONU and window tables of all ports and both banks are
+held in one-read one-write RAMs, one copy per reader, each addressed by
+port, bank and index, so a bank swap changes one address bit of the port
+(section 6.11). The settings and profiles of both banks are held in flops,
+because every unit reads the active ones of all ports in every cycle.
 
 6.1 Table entries
 -----------------
@@ -1020,9 +1031,9 @@ cycle in which it makes the two checks, so the writes take no cycle of
 their own. It ends within its slot of 10,000 cycles: at the default sizes
 and with 128 frame phases it reads about 9,100 entries. The copy reads the
 active SLA table in cycles in which the SLA read port does not read the
-port, the ONU table in cycles in which the solver's ONU read does not, and
-the window table in cycles in which the placer's window read does not
-(section 6.9). Copies of different ports run one at a time (section 6.8), and
+port, the ONU table in cycles in which the walk of another port does not
+read it, and the window table in cycles in which the placer's window read
+does not (section 6.11). Copies of different ports run one at a time (section 6.8), and
 the timing of a copy is given there. The settings, the profiles, the
 per-allocation enable and assured bits, the count A of section 6.7 and
 the phase count of section 6.10 are moved in the swap cycle.
@@ -1214,9 +1225,11 @@ is then on the SLA stream in cycle ``s + 4 + a``, and window w, if it sends
 a word, is on the latency-critical stream in cycle ``s + 4 + w``. The last
 word leaves in cycle ``s + 515``, and the commit status reads done from
 cycle ``s + 516``. Each datapath read of the port's SLA table during the
-copy delays the SLA words that follow by one cycle, and each placer read
-of its window table delays the window words that follow in the same way. A copy ends with its last word, which is SLA entry 511 unless
-window reads have delayed the window words past it. Every word of a swap
+copy delays the SLA words that follow by one cycle. Each placer read of the
+window table and each host write of a window word of another port delays
+the window words that follow in the same way (section 6.11). A copy ends with its last word, which is SLA
+entry 511 unless these reads and writes have delayed the window words past
+it. Every word of a swap
 comes after the port's ``o_bank_swap`` pulse, so a receiver can clear the
 latency-critical bits of the port at the pulse.
 
@@ -1241,20 +1254,22 @@ streams, and the receivers are reset with the register unit.
 
 The datapath reads the active bank through the read ports of the following
 table. A shared read port (count 1) takes one read per cycle, with a port
-number, and reads the RAM of that port. A per-port read port exists once
-for each port and reads only the RAM of its port. P is ``NUM_PORTS``, and
-the latency is given in cycles.
+number. A per-port read port exists once for each port. P is
+``NUM_PORTS``, the latency is given in cycles, and the RAMs are those of
+sections 6.10 and 6.11.
 
 .. table:: Active table read ports
 
    =========================  =======  ==================  ======================  ========
    Read port                  Count    Reader              RAM read                Latency
    =========================  =======  ==================  ======================  ========
-   ``i_sla_read_*``           1        Credit engine       SLA columns             2
+   ``i_sla_read_*``           1        Credit engine       SLA columns of the      2
+                                                           port's active bank
    ``i_onu_read_*[0]``        1        Solver              ONU copy 0              1
    ``i_onu_read_*[1]``        1        Placer              ONU copy 1              1
-   ``i_fallback_read_*[p]``   P        Grant output        ONU copy 2              1
-   ``i_power_read_*``         1        Wake sweep          ONU copy 2              1
+   ``i_fallback_read_*[p]``   P        Grant output        Fallback copy of the    1
+                                                           port
+   ``i_power_read_*``         1        Wake sweep          Shared ONU copy         1
    ``i_window_read_*``        1        Placer              Window copy 0           1
    ``i_phase_read_*``         1        Solver              Phase table             1
    =========================  =======  ==================  ======================  ========
@@ -1275,18 +1290,6 @@ returns a whole ``sla_entry_t``. The phase read port is given in section
    ===========================  =====  ============================  ===========================================
 
 The data of a read is valid after the latency of its port and is held
-until the next read of the same RAM. A read in the swap cycle of its port returns
-the old bank (section 6.4). Every reader takes its data at the fixed
-latency and none of them waits, except the wake sweep.
-
-Reads of different RAMs never meet, so the fallback reads of all ports
-can run in the same cycles, beside the placer's reads. Two requests meet on
-one RAM in two cases. The background copy reads the SLA columns and copy 0
-of the ONU and window tables only in cycles in which the port's datapath
-read of that RAM is idle (section 6.4). The fallback and the wake sweep
-share ONU copy 2 of a port, and the fallback read is served. A wake sweep
-read of port p is not taken in a cycle in which the fallback of p reads
-(section 5.8).
 
 6.10 Phase table
 ----------------
@@ -1342,6 +1345,112 @@ port returns the old bank, like the other datapath reads.
    ``o_phase_read_free``       out    16      ``F0`` of phase ``n mod 2^L``, the cycle after
    ``o_phase_read_slots``      out    8       ``WS`` of the same entry
    ==========================  =====  ======  ==============================================
+
+until the next read of the same RAM. A read in the swap cycle of its port
+returns the old bank (section 6.4). Every reader takes its data at the fixed latency and none of them
+waits, except the wake sweep, which waits for its ready (section 5.8).
+
+6.11 Table RAMs
+---------------
+
+The ONU and window tables are held in the RAMs of the following table.
+Each is a one-read one-write RAM and holds both banks of all four ports,
+except the fallback copies, which hold those of one port. The read port
+serves the readers in the order given, the first first, and a reader that
+cannot wait has a copy of its own. Every copy of a table takes every write
+of that table, for its ports, in the same cycle.
+
+.. table:: ONU and window RAMs
+
+   ==============  ===========  ======================================  ======================================
+   RAM             Words x      Readers, in priority order              Storage
+                   bits
+   ==============  ===========  ======================================  ======================================
+   ONU copy 0      256 x 64     Solver                                  2 x ``fakeregfile_128x64``
+   ONU copy 1      256 x 64     Placer                                  2 x ``fakeregfile_128x64``
+   Shared ONU      256 x 64     Commit walk, background copy, wake      2 x ``fakeregfile_128x64``
+                                sweep, host
+   Fallback copy   64 x 64      Fallback of the port                    1 x ``fakeregfile_64x64`` per port
+   Window copy 0   512 x 64     Placer, background copy, host           4 x ``fakeregfile_128x64``
+   Window copy 1   512 x 64     Commit walk                             4 x ``fakeregfile_128x64``
+   ==============  ===========  ======================================  ======================================
+
+An ONU word holds the entries of four ONUs of one port and bank. Its
+address is ``{port, bank, onu[6:2]}``, and the entry of ONU o is in bits
+``16 * o[1:0] + 15`` down to ``16 * o[1:0]``. A stored entry holds the
+fields of the ONU entry (section 6.1) as
+``{enable, wake_log2, wake_phase, profile}`` in bits 14:0, and bit 15 is 0.
+A window word holds one window entry as ``window_entry_t``, with host word
+0 in bits 31:0 and host word 1 in bits 63:32, at address
+``{port, bank, window}``. A fallback copy holds the ONU table of one port
+at address ``{bank, onu[6:2]}``. Writes of one entry or host word use the
+write mask of the RAM, so the other bits of the word keep their value.
+
+The fallbacks of the four ports stream at one list entry per cycle in the
+same cycles, and each must end within the 256 cycles that the deadline rule
+leaves before the frame end (section 6.5). One shared read port would need
+up to 1,024 cycles for four full lists, so each port has a fallback copy of
+its own. A fallback copy is 4,096 bits, at which the RAM wrapper would use
+flops, but it is placed in a register file, which is much smaller.
+
+Each port has one bank bit, which is 0 after reset and changes in the swap
+cycle. A datapath read addresses the active bank with the bank bit of the
+read cycle, so a read in the swap cycle returns the old bank. Host reads,
+host writes, the walk and the writes of the background copy address the
+shadow bank.
+
+The write port of a table serves, in this order:
+
+1. the initialization sweep, which writes 0 to every word of every copy
+   (both banks of all ports) in its first 256 (ONU), 512 (window) or 64
+   (fallback) cycles. Host accesses wait until the sweep ends
+   (section 5.1), so no host write meets it,
+2. a host write of an ONU entry or a window word of port p, which is
+   refused while p's commit is busy (section 6.4),
+3. a write of the background copy.
+
+The background copy reads a whole word of the new active bank, four ONU
+entries or one window, and writes it whole to the same address in the new
+shadow bank of every copy in the next cycle. It reads the shared ONU copy
+in the cycles in which the commit walk of another port does not, so the
+ONU table of a port copies in 32 reads and waits for at most 704 walk
+reads. It reads window copy 0 in the cycles in which the placer does not.
+The placer reads each window of a port at most once per placement, so
+placer reads delay a window copy by at most 256 cycles per frame. A copy
+word whose write meets a host write is held for one cycle and written in
+the next, and the copy of that table makes no read in the cycle of the
+meeting. The latency-critical words of section 6.8 are sent in the cycle
+in which their window word is written. The fallback copy of a port takes
+the ONU writes of that port.
+
+A host read of the ONU table uses the shared ONU copy in a cycle in which
+no walk, copy or wake sweep read takes it. The walk takes each ONU entry in
+the cycle after its read, so the other readers of the shared copy do not
+disturb it. A host read of the window table uses window copy 0 in a cycle
+in which neither the placer nor the background copy reads it.
+
+No word is read and written in the same cycle. Datapath reads address the
+active bank and every write but the sweep's addresses a shadow bank. The
+walk of p never runs during the copy of p, host writes of p are refused
+while p is busy, and host reads of p wait while p's walk or copy runs.
+
+A reset during a copy ends it, and the initialization sweep that follows
+clears both banks of every port. The held copy word and the bank bits are
+reset.
+
+The SLA table stays one set of single-port RAMs per port and bank, as five
+32-bit columns of 512 words and the circuit-emulation size column. Its
+datapath reader is the credit engine, which cannot wait, and the commit
+walk reads the shadow bank of a port in the same cycles, which cannot wait
+either. One merged RAM of either kind cannot serve both reads, and two
+merged copies in register files would take 192 macros against the 96
+single-port ones.
+
+The following state stays in flops, because it is read by many units in
+every cycle: the settings and profiles of both banks, the per-allocation
+enable and assured bits, and the ONU live state, which has seven read
+ports (solver, placer, the four fallbacks and the wake sweep) besides its
+writers.
 
 7. Reports, hints and active lists
 ==================================
@@ -2669,7 +2778,8 @@ and leaves ``stamp`` and ``used`` unchanged. A debit of an entry with
 
 Each port's credit RAM takes one lookup or debit per cycle, and each
 operation reads its entry in the cycle it is taken and writes it 3 cycles
-later. Requests that meet are resolved as given in the following table.
+later. The ports keep RAMs of their own, because a lookup of one port and a
+debit of another are taken in the same cycle. Requests that meet are resolved as given in the following table.
 
 .. table:: Credit collisions
 
@@ -3048,8 +3158,10 @@ from the last good one, and streams it to the port's framer.
 11.1 List buffers
 -----------------
 
-A list is good when its build was complete at the deadline. The last good
-list of a port is the good list published most recently. The free buffer is
+Each port has two list buffers of its own, because the framer streams of
+the four ports read their buffers in the same cycles. A list is good when
+its build was complete at the deadline. The last good list of a port is the
+good list published most recently. The free buffer is
 the buffer that does not hold the last good list, and after reset, when
 there is no good list, it is buffer 0.
 
@@ -3282,8 +3394,9 @@ cutoff cycle, and the reference model needs no cycle timing to know them.
 The solver starts the walk of p only while ``o_settled[p]`` is high
 (section 8.1).
 
-Access to a port's estimate RAM has the priority solver, then monitor, then
-host. Because the monitor is held while its port's Gather phase runs, the
+Each port has an estimate RAM of its own, because the usage events of the
+four ports are applied in the same cycles. Access to a port's estimate RAM
+has the priority solver, then monitor, then host. Because the monitor is held while its port's Gather phase runs, the
 solver and the monitor never contend for one RAM. A solver lookup names the
 port and the allocation, and the estimate E (all 24 bits) is on
 ``o_lookup_estimate`` in the next cycle. A host read waits for a cycle in
@@ -3802,11 +3915,11 @@ the initialization sweep ends. The groups are listed in the following table.
    Credit              Credit RAMs                        Credit engine enabled
    Estimate            Estimate RAMs                      Traffic monitor or solver enabled
    Work                Solver work RAM                    Solver enabled
-   Active tables       Active SLA, ONU, profile, window   Solver, credit engine, placer or grant output
-                       banks, phase table                 enabled, a commit or copy runs, or a wake
-                                                          sweep (section 14.2) runs
-   Shadow tables       Shadow banks                       A host access to a shadow table waits or
-                                                          runs, or a commit or copy runs
+   Active tables       Active SLA banks, the phase        Solver, credit engine, placer or grant output
+                       table, and the table RAMs of       enabled, a commit or copy runs, or a wake
+                       section 6.11                       sweep (section 14.2) runs
+   Shadow tables       Shadow SLA banks, and the table    A host access to a shadow table waits or
+                       RAMs of section 6.11               runs, or a commit or copy runs
    Lists               Grant list buffers                 Placer, grant output or burst supervisor
                                                           enabled
    Supervisor          Per-ONU burst counters             Burst supervisor enabled
@@ -4076,8 +4189,10 @@ unmatched supervisor event, a malformed usage event, a dropped ranging
 event) are pulsed one per cycle in the cycles that follow, so every error
 is counted once.
 
-The per-ONU counters are read through the supervisor window of the port
-(section 5.2), entry o holding ONU o in the words of the following table.
+Each port keeps its per-ONU counters in a RAM of its own, because the
+burst events of the four ports are matched in the same cycles. The per-ONU
+counters are read through the supervisor window of the port (section 5.2),
+entry o holding ONU o in the words of the following table.
 
 .. table:: Supervisor window entry
 

@@ -96,8 +96,38 @@ this tree. Each names the make target that measured it.
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +14.3 ps (second timing run: setup +393 ps, hold +32 ps) | `make synth` |
-| Size of `gdb_top` after synthesis | none | 1,146,907 cells, 267,548 flops, 240 RAM macros, 235,621 um2 | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +41.4 ps (second timing run: hold +32.0 ps, setup -2,296.8 ps on the unbuffered write-mask nets of the table RAMs, see Known issues) | `make synth` |
+| Size of `gdb_top` after synthesis | none | 577,647 cells, 110,057 flops, 266 RAM macros, 158,503 um2 | `make synth` |
+
+## Size by unit
+
+The table below gives the size of `gdb_top` and of each unit built on its
+own, before and after the ONU and window tables moved from flops into
+register-file RAMs (specification, section 6.11). The "before" column was
+measured on the tree before that change, and the "after" column on this
+tree, which also holds the phase table of the solve. Units whose RTL did
+not change were not synthesized again. All figures come from `make synth`
+(`TOP=<unit>`, or `TOP=units`), as cells, flops, RAM macros and area in um2.
+
+| Build | Before | After |
+| --- | --- | --- |
+| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 577,647 / 110,057 / 266 / 158,503 |
+| `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 149,661 / 26,335 / 122 / 58,238 |
+| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,436 / 7,292 / 4 / 6,042 |
+| `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
+| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | unchanged |
+| `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
+| `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
+| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | unchanged |
+| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | unchanged |
+| `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
+| `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
+| `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
+
+In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
+tables 14 register files, the fallback ONU copies 4 and the phase table 8.
+Before the change the ONU and window tables took 24 flop arrays of 4,096
+bits and 32 of 2,048 bits.
 
 ## Known issues
 
@@ -106,9 +136,11 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been pipelined, and `make synth TOP=gdb_solver` gives +147.4 ps in the path reports and +193.3 ps in the layout estimate (second timing run: setup +442.5 ps, hold +28.8 ps). `gdb_top` has not been synthesized again since, and layout has not been run on it |
+| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been pipelined, and `make synth TOP=gdb_solver` gives +147.4 ps in the path reports and +193.3 ps in the layout estimate (second timing run: setup +442.5 ps, hold +28.8 ps). `gdb_top` synthesized again after the table storage change passes on the layout estimate (+41.4 ps, worst path in the report ingress), and its path reports show -187.3 ps in the commit walk's placement step and -30.1 ps in the traffic monitor. Layout has not been run on it |
 | Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
-| `gdb_regs` is about 60% of the area | The ONU and window tables are kept as 128 x 32 and 64 x 64 flop arrays per copy and bank, at exactly the 4,096-bit limit of the RAM wrappers, so 56 copies of a 128 x 32 array are flops |
+| The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
+| The write-mask nets of the ONU and window RAMs have a large fan-out | A host write of one ONU entry or one window word sets the same mask bit for every tile of every copy, so one net drives up to 256 macro pins. OpenSTA on the synthesis netlist, which has no buffers on these nets, reports -2,296.8 ps of setup slack on them for `gdb_top` and -2,405.5 ps for `gdb_regs`. The synthesis layout estimate buffers them and meets the clock, and layout has not been run |
+| No test streams four full fallback lists at once | Design review row T1. Each port's fallback reads its own ONU copy, as before the storage change, and `tb_regs` reads all four copies in every cycle, but no top-level test misses the deadlines of four ports together |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
@@ -117,5 +149,4 @@ check that is not run and every weakness that is known. CI passes with them.
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
-| The register unit keeps the solver's window scan read ports and the second copy of the window table | No unit reads them since the solver takes its reserved capacity from the phase table. The top level ties the ports idle, and the specification no longer lists them. They go with the rework of the table storage |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
