@@ -112,6 +112,7 @@ module gdb_regs_walk
   logic                   [             17:0] profile_overhead_r[PROFILES_PER_PORT];
   logic                   [             17:0] h_max_r;
   logic                   [             17:0] split_reserve_r;
+  logic                   [             17:0] poll_size_r;
   logic                   [        SUM_W-1:0] poll_load_r;
   logic                                       discovery_on;
   logic                   [             17:0] discovery_words;
@@ -133,6 +134,7 @@ module gdb_regs_walk
   logic                   [             17:0] place_offset;
   logic                                       place_load;
   logic                                       place_step;
+  logic                                       step_first_r;
   logic                   [             17:0] serial_start_r;
   logic                   [             17:0] serial_end_r;
   // A placed start has passed the frame check, so it fits a word position.
@@ -344,6 +346,7 @@ module gdb_regs_walk
       end
       h_max_r         <= '0;
       split_reserve_r <= '0;
+      poll_size_r     <= '0;
       poll_load_r     <= '0;
     end else if (step_r == STEP_SETTINGS) begin
       logic [17:0] largest;
@@ -358,7 +361,9 @@ module gdb_regs_walk
     end else if (step_r == STEP_ONU) begin
       // min_grant is at least 1 here, so the reserve never wraps
       split_reserve_r <= h_max_r + 18'(i_cfg.mgmt_words) + 18'(i_cfg.min_grant) - 18'd1;
-      poll_load_r <= SUM_W'(i_cfg.poll_slots) * SUM_W'(poll_size);
+      poll_size_r     <= poll_size;
+    end else if (step_r == STEP_SLA) begin
+      poll_load_r <= SUM_W'(i_cfg.poll_slots) * SUM_W'(poll_size_r);
     end
   end
 
@@ -539,21 +544,19 @@ module gdb_regs_walk
   // Discovery placement
   // ===========================================================================
 
+  // A pass loads its candidate in the first cycle of its step, from
+  // registers only, so the step decision stays off the candidate sum. The
+  // first window of the pass reaches the compare two cycles later.
+  assign place_load = step_first_r && place_step;
+
   always_comb begin
-    place_load   = 1'b0;
     place_offset = 18'(i_cfg.ranging_offset);
     place_size   = 18'(i_cfg.ranging_size);
-    if (step_start && (step_nxt == STEP_SERIAL)) begin
-      place_load   = 1'b1;
+    if (step_r == STEP_SERIAL) begin
       place_offset = 18'(i_cfg.serial_offset);
       place_size   = 18'(i_cfg.serial_size);
-    end else if (step_start && (step_nxt == STEP_RANGING)) begin
-      place_load = 1'b1;
-    end else if (step_start && (step_nxt == STEP_RANGING_AGAIN)) begin
-      place_load   = 1'b1;
+    end else if (step_r == STEP_RANGING_AGAIN) begin
       place_offset = serial_end_r;
-    end else if (step_r == STEP_SERIAL) begin
-      place_size = 18'(i_cfg.serial_size);
     end
   end
 
@@ -574,10 +577,12 @@ module gdb_regs_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      step_first_r    <= 1'b0;
       serial_start_r  <= '0;
       serial_end_r    <= '0;
       ranging_start_r <= '0;
     end else begin
+      step_first_r <= step_start;
       if ((step_r == STEP_SERIAL) && drained) begin
         serial_start_r <= candidate;
         serial_end_r   <= candidate_end;
