@@ -1434,6 +1434,14 @@ active bank and every write but the sweep's addresses a shadow bank. The
 walk of p never runs during the copy of p, host writes of p are refused
 while p is busy, and host reads of p wait while p's walk or copy runs.
 
+Every RAM registers its write port, so a write reaches the macros in the
+cycle after the write port serves it, in every copy alike, and a write
+taken while the RAM is awake completes whatever its sleep input is then.
+No word is read in that later cycle either. A host read waits for one
+cycle when its word was written in the cycle before, which can happen only
+after the last word of the initialization sweep or of a copy. The walk,
+the copy and the datapath never read a word in the cycle after its write.
+
 A reset during a copy ends it, and the initialization sweep that follows
 clears both banks of every port. The held copy word and the bank bits are
 reset.

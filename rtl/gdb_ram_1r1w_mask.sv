@@ -9,6 +9,7 @@ module gdb_ram_1r1w_mask #(
     localparam int unsigned ADDR_W        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_sleep,
     input  logic              i_read,
     input  logic [ADDR_W-1:0] i_read_addr,
@@ -94,6 +95,34 @@ module gdb_ram_1r1w_mask #(
   assign read_access  = i_read && !i_sleep;
   assign write_access = i_write && !i_sleep;
 
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+
+  // A write reaches the array one cycle after the port takes it, so each
+  // copy of a table drives only the pins of its own tiles. The stage is kept
+  // so that synthesis merges neither the stages of several copies nor the
+  // equal bits of a mask. A write taken while awake completes whatever the
+  // sleep input does in the next cycle.
+  (* keep *)logic              write_r;
+  (* keep *)logic [ADDR_W-1:0] write_addr_r;
+  (* keep *)logic [ WIDTH-1:0] write_data_r;
+  (* keep *)logic [ WIDTH-1:0] write_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+    end else begin
+      write_r <= write_access;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_addr_r <= i_write_addr;
+    write_data_r <= i_write_data;
+    write_mask_r <= i_write_mask;
+  end
+
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
     logic [WIDTH-1:0] memory[DEPTH];
@@ -101,8 +130,8 @@ module gdb_ram_1r1w_mask #(
     // Write port
     always_ff @(posedge i_clk) begin
       for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-        if (write_access && i_write_mask[bit_index]) begin
-          memory[i_write_addr][bit_index] <= i_write_data[bit_index];
+        if (write_r && write_mask_r[bit_index]) begin
+          memory[write_addr_r][bit_index] <= write_data_r[bit_index];
         end
       end
     end
@@ -137,18 +166,18 @@ module gdb_ram_1r1w_mask #(
     // Address split
     if (ROWS > 1) begin : g_rows
       assign read_row         = i_read_addr[ADDR_W-1:MACRO_ADDR_W];
-      assign write_row        = i_write_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign write_row        = write_addr_r[ADDR_W-1:MACRO_ADDR_W];
       assign macro_read_addr  = i_read_addr[MACRO_ADDR_W-1:0];
-      assign macro_write_addr = i_write_addr[MACRO_ADDR_W-1:0];
+      assign macro_write_addr = write_addr_r[MACRO_ADDR_W-1:0];
     end else begin : g_one
       assign read_row         = '0;
       assign write_row        = '0;
       assign macro_read_addr  = MACRO_ADDR_W'(i_read_addr);
-      assign macro_write_addr = MACRO_ADDR_W'(i_write_addr);
+      assign macro_write_addr = MACRO_ADDR_W'(write_addr_r);
     end
 
-    assign padded_write_data = PADDED_W'(i_write_data);
-    assign padded_write_mask = PADDED_W'(i_write_mask);
+    assign padded_write_data = PADDED_W'(write_data_r);
+    assign padded_write_mask = PADDED_W'(write_mask_r);
 
     // Read row select
     always_ff @(posedge i_clk) begin
@@ -177,7 +206,7 @@ module gdb_ram_1r1w_mask #(
       logic write_enable;
 
       assign read_enable  = read_access && (read_row == ROW_W'(tile_row));
-      assign write_enable = write_access && (write_row == ROW_W'(tile_row));
+      assign write_enable = write_r && (write_row == ROW_W'(tile_row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic [MACRO_WIDTH-1:0] write_data;
@@ -262,6 +291,11 @@ module gdb_ram_1r1w_mask #(
   a_write_known :
   assert property (@(posedge i_clk) i_write |-> !$isunknown(i_write_addr))
   else $error("gdb_ram_1r1w_mask: write address unknown");
+
+  a_no_read_of_staged_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   read_access && write_r |-> (i_read_addr != write_addr_r))
+  else $error("gdb_ram_1r1w_mask: read of word %0d in the cycle it is written", i_read_addr);
 `endif
 
 endmodule

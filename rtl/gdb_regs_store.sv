@@ -162,6 +162,12 @@ module gdb_regs_store
   logic [      WORD_W-1:0]                   window_wdata;
   logic [      WORD_W-1:0]                   window_wmask;
 
+  // Writes as they reach the RAMs, one cycle after the write port
+  logic                                      onu_write_r;
+  logic [  ONU_ADDR_W-1:0]                   onu_write_address_r;
+  logic                                      window_write_r;
+  logic [WINDOW_ADDR_W-1:0]                  window_write_address_r;
+
   // Lane of each ONU read
   logic [  ONU_COPIES-1:0][  LANE_SEL_W-1:0] onu_lane_r;
 
@@ -174,6 +180,8 @@ module gdb_regs_store
   logic                                      host_read_onu;
   logic                                      host_read_window;
   logic                                      host_read_pending_r;
+  logic                                      host_onu_landing;
+  logic                                      host_window_landing;
   logic [   PORT_W-1:0]                      host_port;
   logic                                      host_bank;
   logic [       31:0]                        host_wdata;
@@ -221,20 +229,38 @@ module gdb_regs_store
 
   // Writes are refused for the whole commit of their port, so the host never
   // waits for them. Reads wait for the port's walk and copy and for every
-  // reader of higher priority on their RAM.
+  // reader of higher priority on their RAM. A read also waits while its word
+  // is being written into the RAMs, which can follow the last word of the
+  // initialization sweep or of a copy.
   assign host_refused = host_table && i_request.write && i_commit_busy[host_port];
   assign host_write = host_table && i_request.write && !i_commit_busy[host_port] && !i_sweep;
   assign host_read_onu = host_onu && !i_request.write && !host_read_pending_r &&
                          !i_read_hold[host_port] && !i_walk_onu_read && !onu_copy_read &&
-                         !i_power_read;
+                         !i_power_read && !host_onu_landing;
   assign host_read_window = host_window && !i_request.write && !host_read_pending_r &&
-                            !i_read_hold[host_port] && !i_window_read && !window_copy_read;
+                            !i_read_hold[host_port] && !i_window_read && !window_copy_read &&
+                            !host_window_landing;
+
+  assign host_onu_landing = onu_write_r && (onu_write_address_r == onu_address(
+      host_port, host_bank, ONU_W'(i_request.index)
+  ));
+  assign host_window_landing = window_write_r && (window_write_address_r == window_address(
+      host_port, host_bank, WINDOW_W'(i_request.index)
+  ));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      host_read_pending_r <= 1'b0;
+      host_read_pending_r    <= 1'b0;
+      onu_write_r            <= 1'b0;
+      onu_write_address_r    <= '0;
+      window_write_r         <= 1'b0;
+      window_write_address_r <= '0;
     end else begin
-      host_read_pending_r <= host_read_onu || host_read_window;
+      host_read_pending_r    <= host_read_onu || host_read_window;
+      onu_write_r            <= onu_write;
+      onu_write_address_r    <= onu_write_address;
+      window_write_r         <= window_write;
+      window_write_address_r <= window_write_address;
     end
   end
 
@@ -486,6 +512,7 @@ module gdb_regs_store
         .WIDTH(WORD_W)
     ) u_ram (
         .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
         .i_sleep     (sleep),
         .i_read      (onu_read[copy]),
         .i_read_addr (onu_read_address[copy]),
@@ -503,6 +530,7 @@ module gdb_regs_store
         .WIDTH(WORD_W)
     ) u_ram (
         .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
         .i_sleep     (sleep),
         .i_read      (window_read[copy]),
         .i_read_addr (window_read_address[copy]),
@@ -543,6 +571,7 @@ module gdb_regs_store
         .FLOP_MAX_BITS(0)
     ) u_ram (
         .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
         .i_sleep     (sleep),
         .i_read      (i_fallback_read[port]),
         .i_read_addr (read_address),

@@ -13,6 +13,7 @@ module tb_gdb_ram_1r1w_mask;
   localparam int unsigned RANDOM_W = 128;
 
   logic               clk;
+  logic               rst_n;
   int unsigned        cycles;
   int unsigned        cycle;
   wire         [31:0] lane_passed    [LANES];
@@ -23,6 +24,12 @@ module tb_gdb_ram_1r1w_mask;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
   end
 
   always @(posedge clk) begin
@@ -72,6 +79,7 @@ module tb_gdb_ram_1r1w_mask;
         .WIDTH(WIDTH)
     ) u_dut (
         .i_clk       (clk),
+        .i_rst_n     (rst_n),
         .i_sleep     (sleep),
         .i_read      (read),
         .i_read_addr (read_addr),
@@ -112,7 +120,9 @@ module tb_gdb_ram_1r1w_mask;
     end
 
     // Model: a read takes the word before a write to the same address in
-    // the same cycle, and its data holds until the next read
+    // the same cycle, and its data holds until the next read. A write reaches
+    // the array one cycle late, so the stimulus never reads a word in the
+    // cycle after its write.
     always @(posedge clk) begin
       if (expected_valid) begin
         check(read_data === expected, $sformatf("read data %h, expected %h", read_data, expected));
@@ -133,46 +143,47 @@ module tb_gdb_ram_1r1w_mask;
     // in eight aimed at the address being written
     always @(posedge clk) begin
       logic [ADDR_W-1:0] next_write_addr;
+      logic [ADDR_W-1:0] next_read_addr;
       read  <= 1'b0;
       write <= 1'b0;
-      case (phase)
-        FILL: begin
-          write      <= 1'b1;
-          write_addr <= ADDR_W'(fill_index);
-          write_data <= WIDTH'(random_word());
-          write_mask <= '1;
-          fill_index <= fill_index + 1;
-          if (fill_index == DEPTH - 1) begin
-            phase <= RANDOM;
-          end
-        end
-        RANDOM: begin
-          if (sleep_left != 0) begin
-            sleep_left <= sleep_left - 1;
-            sleep      <= (sleep_left > 1);
-          end else if ($urandom_range(0, 499) == 0) begin
-            sleep_left <= $urandom_range(2, 20);
-            sleep      <= 1'b1;
-          end else begin
-            next_write_addr = ADDR_W'($urandom_range(0, DEPTH - 1));
-            write <= ($urandom_range(0, 99) < 50);
-            write_addr <= next_write_addr;
+      if (rst_n) begin
+        case (phase)
+          FILL: begin
+            write      <= 1'b1;
+            write_addr <= ADDR_W'(fill_index);
             write_data <= WIDTH'(random_word());
-            write_mask <= ($urandom_range(0, 3) == 0) ? '1 : WIDTH'(random_word());
-            read <= ($urandom_range(0, 99) < 60);
-            read_addr <= ($urandom_range(
-                0, 7
-            ) == 0) ? next_write_addr : ADDR_W'($urandom_range(
-                0, DEPTH - 1
-            ));
+            write_mask <= '1;
+            fill_index <= fill_index + 1;
+            if (fill_index == DEPTH - 1) begin
+              phase <= RANDOM;
+            end
           end
-          if (cycle >= cycles) begin
-            phase <= DONE;
+          RANDOM: begin
+            if (sleep_left != 0) begin
+              sleep_left <= sleep_left - 1;
+              sleep      <= (sleep_left > 1);
+            end else if ($urandom_range(0, 499) == 0) begin
+              sleep_left <= $urandom_range(2, 20);
+              sleep      <= 1'b1;
+            end else begin
+              next_write_addr = ADDR_W'($urandom_range(0, DEPTH - 1));
+              write <= ($urandom_range(0, 99) < 50);
+              write_addr <= next_write_addr;
+              write_data <= WIDTH'(random_word());
+              write_mask <= ($urandom_range(0, 3) == 0) ? '1 : WIDTH'(random_word());
+              next_read_addr = ($urandom_range(0, 7) == 0) ? next_write_addr :
+                  ADDR_W'($urandom_range(0, DEPTH - 1));
+              read <= ($urandom_range(0, 99) < 60) && !(write && (next_read_addr == write_addr));
+              read_addr <= next_read_addr;
+            end
+            if (cycle >= cycles) begin
+              phase <= DONE;
+            end
           end
-        end
-        default: begin
-        end
-      endcase
+          default: begin
+          end
+        endcase
+      end
     end
 
     assign lane_passed[lane]     = passed;
