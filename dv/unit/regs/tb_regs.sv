@@ -1166,6 +1166,18 @@ module tb_regs;
     int waits;
     longint start_cycle;
 
+    // A window read held through the sweep addresses the last swept word,
+    // which reaches the RAMs in the first cycle after the sweep.
+    rst_n = 1'b0;
+    drive_idle();
+    step(3);
+    rst_n = 1'b1;
+    step(100);
+    apb(0, port_base(P - 1) + OFF_WINDOW + 8 * (WINDOWS_PER_PORT - 1) + 4, 0, 0, data, error,
+        waits);
+    expect_true(!error && (data === 32'h0), "last swept window word read after the sweep");
+    expect_equal(waits, SWEEP - 100 + 2, "wait states of a table read after the sweep");
+
     rst_n = 1'b0;
     drive_idle();
     step(3);
