@@ -96,8 +96,8 @@ this tree. Each names the make target that measured it.
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +41.4 ps (second timing run: hold +32.0 ps, setup -2,296.8 ps on the unbuffered write-mask nets of the table RAMs, see Known issues) | `make synth` |
-| Size of `gdb_top` after synthesis | none | 577,647 cells, 110,057 flops, 266 RAM macros, 158,503 um2 | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +86.6 ps (path reports +89.7 ps, second timing run: setup +554.4 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
+| Size of `gdb_top` after synthesis | none | 592,148 cells, 112,145 flops, 266 RAM macros, 159,880 um2 | `make synth` |
 
 ## Size by unit
 
@@ -105,14 +105,15 @@ The table below gives the size of `gdb_top` and of each unit built on its
 own, before and after the ONU and window tables moved from flops into
 register-file RAMs (specification, section 6.11). The "before" column was
 measured on the tree before that change, and the "after" column on this
-tree, which also holds the phase table of the solve. Units whose RTL did
-not change were not synthesized again. All figures come from `make synth`
-(`TOP=<unit>`, or `TOP=units`), as cells, flops, RAM macros and area in um2.
+tree, which also holds the phase table of the solve and the registered
+write ports of the table RAMs. Units whose RTL did not change were not
+synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
+`TOP=units`), as cells, flops, RAM macros and area in um2.
 
 | Build | Before | After |
 | --- | --- | --- |
-| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 577,647 / 110,057 / 266 / 158,503 |
-| `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 149,661 / 26,335 / 122 / 58,238 |
+| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 592,148 / 112,145 / 266 / 159,880 |
+| `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
 | `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,436 / 7,292 / 4 / 6,042 |
 | `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
 | `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | unchanged |
@@ -126,8 +127,9 @@ not change were not synthesized again. All figures come from `make synth`
 
 In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
 tables 14 register files, the fallback ONU copies 4 and the phase table 8.
-Before the change the ONU and window tables took 24 flop arrays of 4,096
-bits and 32 of 2,048 bits.
+The write stages of these nine ONU, window and fallback RAMs hold 1,227
+flops. Before the change the ONU and window tables took 24 flop arrays of
+4,096 bits and 32 of 2,048 bits.
 
 ## Known issues
 
@@ -136,10 +138,10 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` is thin and rests on the synthesis layout estimate | `make synth` passes on the layout estimate (+14.3 ps), which a trial run through placement and clock tree matched on four units. The synthesis path reports, which assume unbuffered fan-out, showed -379 ps in the solver's level stage and -125 ps in the traffic monitor's estimate update. The level stage has since been pipelined, and `make synth TOP=gdb_solver` gives +147.4 ps in the path reports and +193.3 ps in the layout estimate (second timing run: setup +442.5 ps, hold +28.8 ps). `gdb_top` synthesized again after the table storage change passes on the layout estimate (+41.4 ps, worst path in the report ingress), and its path reports show -187.3 ps in the commit walk's placement step and -30.1 ps in the traffic monitor. Layout has not been run on it |
+| Timing margin of `gdb_top` is thin and layout has not been run | `make synth` passes with +86.6 ps on the layout estimate and +89.7 ps in the synthesis path reports, which assume unbuffered fan-out. The worst paths are in the report ingress (ONU RAM read data and poll summary) and the solver's level stage (+104.5 ps), and the register unit's worst is +141.5 ps in the ONU live state. Under 90 ps is little for the wire that layout adds. The commit walk's placement step and poll load, which showed -187.3 ps in `gdb_top` and -261.8 ps in `gdb_regs`, now load from registers, and the walk's worst path in `gdb_regs` is +452.8 ps. `make synth TOP=gdb_regs` gives +143.8 ps on the layout estimate and +71.9 ps in the path reports (second timing run: setup +557.4 ps, hold +23.0 ps) |
 | Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
-| The write-mask nets of the ONU and window RAMs have a large fan-out | A host write of one ONU entry or one window word sets the same mask bit for every tile of every copy, so one net drives up to 256 macro pins. OpenSTA on the synthesis netlist, which has no buffers on these nets, reports -2,296.8 ps of setup slack on them for `gdb_top` and -2,405.5 ps for `gdb_regs`. The synthesis layout estimate buffers them and meets the clock, and layout has not been run |
+| No test holds a host table read at the end of a copy | The table RAMs take a write one cycle after their write port, so a host read of a word waits for one cycle when that word was written in the cycle before, which can follow the last word of the initialization sweep or of a copy. `tb_regs` checks a window read held through the sweep, and the RAM wrapper asserts in every test that no word is read in the cycle it is written, but no test reads the last word of a copy in the cycle after the copy ends |
 | No test streams four full fallback lists at once | Design review row T1. Each port's fallback reads its own ONU copy, as before the storage change, and `tb_regs` reads all four copies in every cycle, but no top-level test misses the deadlines of four ports together |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
