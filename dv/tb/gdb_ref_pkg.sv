@@ -143,6 +143,7 @@ package gdb_ref_pkg;
   `include "gdb_ref_port.sv"
   `include "gdb_ref_build.sv"
   `include "gdb_ref_model.sv"
+  `include "gdb_ref_commit.sv"
   `include "gdb_check_invariants.sv"
 
   /* verilator lint_on WIDTHEXPAND */
