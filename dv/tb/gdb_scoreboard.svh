@@ -34,6 +34,7 @@ class gdb_scoreboard;
   longint lists_matched[NUM_PORTS];
   longint fallbacks_seen[NUM_PORTS];
   longint lists_missing[NUM_PORTS];
+  longint lists_empty[NUM_PORTS];
   longint reports_taken[NUM_PORTS];
   longint events_taken[NUM_PORTS];
   longint hints_taken;
@@ -212,13 +213,26 @@ class gdb_scoreboard;
     model.frame_sync(p, sample_cycle);
     sync_ticks[p].push_back(sample_tick);
     if (sync_ticks[p].size() > 8) void'(sync_ticks[p].pop_front());
-    if (expect_lists[p] && armed[p] && !started_in_frame[p] && building[p] == null) begin
+    if (expect_lists[p] && armed[p] && !started_in_frame[p] && building[p] == null &&
+        empty_list_expected(p)) begin
+      lists_empty[p]++;
+    end else if (expect_lists[p] && armed[p] && !started_in_frame[p] && building[p] == null) begin
       lists_missing[p]++;
       tally.fail($sformatf(
                  "port %0d: no list published in the frame before cycle %0d", p, sample_cycle));
     end
     armed[p] = expect_lists[p];
     started_in_frame[p] = 0;
+  endfunction
+
+  // A list with no entry to stream gives no transfer, so a frame without a
+  // list passes when the model's list of that deadline is empty
+  function bit empty_list_expected(int unsigned p);
+    gdb_ref_build item;
+    item = model.build[p];
+    if (item == null || !item.deadline_seen) return 0;
+    if (!item.resolved) return item.has_solve && item.complete_list.grants.size() == 0;
+    return !item.has_solve && item.fallback_list.grants.size() == 0;
   endfunction
 
   // Where the port's frame stands at this edge
