@@ -14,6 +14,7 @@ class gdb_ref_model;
   localparam int unsigned DECISION_LATENCY = 5;
   localparam int unsigned LEVEL_CYCLES = 90;
   localparam int unsigned ROTATION_CYCLES = 2;
+  localparam longint unsigned SLOT_NOT_STARTED = 64'h1000_0000_0000_0000;
 
   int unsigned     num_ports;
   int unsigned     frame_words;
@@ -51,8 +52,19 @@ class gdb_ref_model;
   int              copy_last;
   bit              copy_waiting;
 
-  // Activation offers, one at a time over the ports
+  // Activation offers, one at a time over the ports. The offer waits for a
+  // cycle in which its port's report stream is ready and carries no word.
   int              offer_last;
+  int              offer_port;
+  int unsigned     offer_alloc;
+  longint          activations;
+  bit              in_hold            [];
+  bit              report_free        [];
+  longint          report_free_cycle;
+
+  // Commit walks hold one slot each, queued ports lowest first
+  longint          slot_end;
+  int unsigned     slot_queue         [$];
 
   // Last cycle of the write-back of the latest queued solve, and the cycles
   // in which the testbench held the solver's grant records
@@ -84,6 +96,8 @@ class gdb_ref_model;
     good_valid = new[num_ports];
     good_tables = new[num_ports];
     last_sync = new[num_ports];
+    in_hold = new[num_ports];
+    report_free = new[num_ports];
     foreach (port[p]) port[p] = new(p, allocs, onus);
     reset();
   endfunction
@@ -120,6 +134,13 @@ class gdb_ref_model;
     copy_last = -1;
     copy_waiting = 0;
     offer_last = -1;
+    offer_port = -1;
+    offer_alloc = 0;
+    foreach (in_hold[p]) in_hold[p] = 0;
+    foreach (report_free[p]) report_free[p] = 1;
+    report_free_cycle = -1;
+    slot_end = -1;
+    slot_queue.delete();
     solver_free = -1;
     hold_start = -1;
     hold_end = -1;
@@ -136,9 +157,30 @@ class gdb_ref_model;
     port[p].copy_all();
   endfunction
 
+  // A request accepted in this cycle walks from it when the slot is free and
+  // nobody is queued. A rejected request comes without tables and only takes
+  // the slot. The swap waits for the end of the slot.
   function void commit(int p, gdb_ref_tables tables, longint unsigned cycle);
-    port[p].pending = tables.copy();
-    port[p].pending_cycle = cycle;
+    port[p].pending = (tables != null) ? tables.copy() : null;
+    port[p].pending_cycle = SLOT_NOT_STARTED;
+    if (slot_queue.size() == 0 && slot_end < longint'(cycle)) start_walk(p, longint'(cycle));
+    else slot_queue.push_back(p);
+  endfunction
+
+  function void start_walk(int p, longint cycle);
+    slot_end = cycle + longint'(commit_walk_cycles) - 1;
+    if (port[p].pending != null) port[p].pending_cycle = cycle;
+    note($sformatf("port %0d commit walk from cycle %0d", p, cycle));
+  endfunction
+
+  // The freed slot goes to the lowest queued port in the same cycle
+  function void next_walk(longint t);
+    int lowest;
+    if (slot_queue.size() == 0 || t <= slot_end) return;
+    lowest = 0;
+    foreach (slot_queue[i]) if (slot_queue[i] < slot_queue[lowest]) lowest = i;
+    start_walk(slot_queue[lowest], t);
+    slot_queue.delete(lowest);
   endfunction
 
   function void bank_swapped(int p, longint unsigned cycle);
@@ -318,14 +360,21 @@ class gdb_ref_model;
     hint_checks.delete();
 
     // Strobes of the cycle come before the words accepted in it
+    next_walk(t);
     foreach (port[p]) begin
-      if (port[p].pending != null && !port[p].in_sync && t >= longint'(port[p].pending_cycle)) begin
+      if (port[p].pending != null && !port[p].in_sync &&
+          t >= longint'(port[p].pending_cycle + commit_walk_cycles)) begin
         swap(p);
       end
     end
     foreach (port[p]) if (frame_start[p]) on_frame_start(p, t);
+    foreach (port[p]) begin
+      if (cutoff[p]) in_hold[p] = 1;
+      if (!port[p].in_sync) in_hold[p] = 0;
+    end
     foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
     foreach (port[p]) if (deadline[p]) on_deadline(p, t);
+    foreach (port[p]) if (deadline[p]) end_hold(p, t);
     copy_step(t);
 
     if (waiting.size() != 0) begin
@@ -479,6 +528,7 @@ class gdb_ref_model;
       REF_REPORT: apply_report(event_item);
       REF_USAGE:  apply_usage(event_item);
       REF_SWEEP:  apply_sweep(event_item);
+      REF_ACTIVATION: activate(event_item.port, int'(event_item.data));
       default:    ;
     endcase
   endfunction
@@ -582,36 +632,69 @@ class gdb_ref_model;
     else if (target < estimate && !full) estimate = estimate - ((estimate - target) >> shift);
     state.estimate[word.alloc] = estimate;
 
-    // Written at the end of leave + 2, offered two cycles later. Events held by
+    // Written at the end of leave + 3, offered two cycles later. Events held by
     // a freeze are all written before it ends, so their offers compete at once.
     if (estimate / 16 > 0) begin
       if (!state.marked[word.alloc]) begin
-        state.mark_ready[word.alloc] = (longint'(event_item.cycle) < now) ? now + 1 : leave + 4;
+        state.mark_ready[word.alloc] = (longint'(event_item.cycle) < now) ? now + 1 : leave + 5;
         state.mark_count++;
       end
       state.marked[word.alloc] = 1;
     end
   endfunction
 
-  // One activation a cycle, ports in turn, lowest marked allocation first
+  // One activation a cycle, ports in turn, lowest marked allocation first,
+  // from released ports only. The offer is taken in the first cycle in which
+  // its port's report stream is ready and idle, and waits in the FIFO with
+  // the held reports when its port is frozen by then.
   function void offer_activation(longint t);
-    for (int k = 1; k <= num_ports; k++) begin
-      int          p;
-      gdb_ref_port state;
-      p = (offer_last + k) % num_ports;
-      state = port[p];
-      if (state.frozen || state.mark_count == 0) continue;
-      foreach (state.marked[a]) begin
-        if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
-          state.marked[a] = 0;
-          state.mark_count--;
-          offer_last = p;
-          if (!state.linked[a] && state.tables.sla[a].enable && !state.copy_reporting[a]) begin
-            state.link(a, 0);
+    if (offer_port < 0) begin
+      for (int k = 1; k <= num_ports && offer_port < 0; k++) begin
+        int          p;
+        gdb_ref_port state;
+        p = (offer_last + k) % num_ports;
+        state = port[p];
+        if (state.frozen || in_hold[p] || state.mark_count == 0) continue;
+        foreach (state.marked[a]) begin
+          if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
+            state.marked[a] = 0;
+            state.mark_count--;
+            offer_last  = p;
+            offer_port  = p;
+            offer_alloc = a;
+            break;
           end
-          return;
         end
       end
+    end
+    if (offer_port < 0 || (report_free_cycle == t && !report_free[offer_port])) return;
+
+    if (port[offer_port].frozen) begin
+      gdb_ref_event_t event_item;
+      event_item = empty_event(REF_ACTIVATION, offer_port, t);
+      event_item.data = 64'(offer_alloc);
+      hold(event_item);
+    end else begin
+      activate(offer_port, offer_alloc);
+    end
+    offer_port = -1;
+  endfunction
+
+  function void activate(int p, int unsigned a);
+    gdb_ref_port state;
+    state = port[p];
+    activations++;
+    if (!state.linked[a] && state.tables.sla[a].enable && !state.copy_reporting[a]) begin
+      state.link(a, 0);
+    end
+  endfunction
+
+  // Marks wait through the hold from the cutoff to the deadline and are
+  // offered from two cycles after it
+  function void end_hold(int p, longint t);
+    in_hold[p] = 0;
+    foreach (port[p].marked[a]) begin
+      if (port[p].marked[a] && port[p].mark_ready[a] < t + 2) port[p].mark_ready[a] = t + 2;
     end
   endfunction
 

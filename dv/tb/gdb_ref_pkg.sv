@@ -89,7 +89,8 @@ package gdb_ref_pkg;
     REF_HINT,
     REF_SYNC,
     REF_COMMAND,
-    REF_BURST
+    REF_BURST,
+    REF_ACTIVATION
   } gdb_ref_event_kind_e;
 
   typedef struct {

@@ -944,10 +944,10 @@ module tb_ref_model;
     check_value(model.port[0].estimate[220], 192, "estimate: two full grants");
     model.advance(7);
     check_value(model.port[0].estimate[220], 152, "estimate: partly used grant");
-    // Taken at 5, leaves the FIFO at 6, written at the end of 8, offered at 10
-    model.advance(9);
-    check(!model.port[0].linked[220], "estimate: no activation before its offer");
+    // Taken at 5, leaves the FIFO at 6, written at the end of 9, offered at 11
     model.advance(10);
+    check(!model.port[0].linked[220], "estimate: no activation before its offer");
+    model.advance(11);
     check(model.port[0].linked[220], "estimate: activation links");
     // Malformed: used above granted
     usage.value_a = 4;
@@ -1244,20 +1244,18 @@ module tb_ref_model;
     check(ring_index(model, 2) == 0 && ring_index(model, 1) == 1, {
           name, ": activation after the held report"});
 
-    // Frame 2: the usage event of 226 comes after the write-back and before
-    // the publication, the report of 232 after it
+    // Frame 2: the usage event of 226 comes between the cutoff and the
+    // deadline, the report of 232 after it. The mark waits for two cycles
+    // after the deadline, so the report links first either way.
     cutoff = frame_cycle(2, CUTOFF);
     usage.alloc = 226;
     model.burst_event(0, usage, cutoff + 500);
     model.report(0, make_report(232, 40, 1), cutoff + 520);
+    run_to(model, frame_cycle(2, DEADLINE + 1));
+    check(ring_index(model, 3) < 0, {name, ": no activation before the deadline ends the hold"});
     run_to(model, frame_cycle(2, DEADLINE + 10));
-    if (estimate_writeback) begin
-      check(ring_index(model, 3) >= 0 && ring_index(model, 3) < ring_index(model, 4), {
-            name, ": activation in acceptance order"});
-    end else begin
-      check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 3), {
-            name, ": activation after the publication"});
-    end
+    check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 3), {
+          name, ": activation after the deadline"});
   endfunction
 
   // Records held past the deadline: the freeze waits for the publication,
