@@ -146,11 +146,27 @@ class gdb_reg_model;
              input logic [3:0] strobe = 4'hF);
     apb.write(address, data, error, strobe);
     if (apb.timed_out) tally.fail($sformatf("apb: write of %h never completed", address));
+    if (error) write_refused(address);
   endtask
+
+  // Cover points of refused writes: any PSLVERR, and a refused write to a
+  // port's shadow bank or commit register
+  function void write_refused(logic [APB_ADDR_W-1:0] address);
+    logic [APB_ADDR_W-1:0] offset;
+    scoreboard.coverage.malformed(MALFORMED_APB_ERROR);
+    if (address < PORT_FIRST) return;
+    offset = (address - PORT_FIRST) % PORT_STRIDE;
+    if (offset <= SUPERVISION || offset == COMMIT ||
+        (offset >= PROFILE_TABLE && offset < PROFILE_TABLE + 4 * PROFILES_PER_PORT) ||
+        (offset >= ONU_TABLE && offset < LIVE_STATE) || offset >= SLA_TABLE) begin
+      scoreboard.coverage.commit_seen(COMMIT_ITEM_REFUSED_WRITE);
+    end
+  endfunction
 
   task read(logic [APB_ADDR_W-1:0] address, output logic [31:0] data, output bit error);
     apb.read(address, data, error);
     if (apb.timed_out) tally.fail($sformatf("apb: read of %h never completed", address));
+    if (error) scoreboard.coverage.malformed(MALFORMED_APB_ERROR);
   endtask
 
   // A write that the test expects to succeed
@@ -276,7 +292,9 @@ class gdb_reg_model;
       result.refused = 1;
       return;
     end
+    scoreboard.coverage.commit_request(scoreboard.frame_phase(port));
     if (expect_pass) post_commit(port, result.request_cycle);
+    else post_commit_slot(port, result.request_cycle);
     wait_commit(port, result);
     if (result.passed) commit_passed(port);
   endtask
@@ -310,6 +328,7 @@ class gdb_reg_model;
         break;
       end
       if (status.done) begin
+        if (!status.passed) scoreboard.coverage.commit_rejected(status.code);
         result.done       = 1;
         result.state      = status.state;
         result.passed     = status.passed;
@@ -321,6 +340,17 @@ class gdb_reg_model;
     end
     result.timed_out = 1;
   endtask
+
+  // A commit that the test expects to be rejected still holds the walk slot
+  function void post_commit_slot(int unsigned port, longint cycle);
+    gdb_host_event host_event;
+    host_event        = new();
+    host_event.kind   = HOST_COMMIT;
+    host_event.port   = port;
+    host_event.tables = null;
+    host_event.cycle  = cycle;
+    scoreboard.post(host_event);
+  endfunction
 
   function void post_commit(int unsigned port, longint cycle);
     gdb_host_event host_event;
@@ -372,6 +402,7 @@ class gdb_reg_model;
       setups[port].live[onu].mgmt_req = mgmt_req;
       setups[port].live[onu].awake    = wake && (power == POWER_DOZE || power == POWER_SLEEP);
       post_live(port, onu, 1, data, apb.last_edge);
+      if (setups[port].live[onu].awake) scoreboard.coverage.power_seen(POWER_AWAKE_BY_HOST);
     end
   endtask
 
@@ -413,6 +444,7 @@ class gdb_reg_model;
   task range_onu(int unsigned port, int unsigned onu, output bit error);
     gdb_host_event host_event;
     write(port_base(port) + RANGING_COMMAND, 32'(onu), error);
+    if (error) scoreboard.coverage.discovery(DISCOVERY_QUEUE_FULL);
     if (!error) begin
       host_event       = new();
       host_event.kind  = HOST_RANGING;

@@ -20,6 +20,7 @@ class gdb_scoreboard;
   gdb_list_observer observers[$];
   gdb_host_event host_events[$];
   gdb_tb_coverage coverage;
+  gdb_tb_sampler sampler;
 
   // Knobs
   bit compare_on = 1;
@@ -49,6 +50,7 @@ class gdb_scoreboard;
   bit started_in_frame[NUM_PORTS];
   bit armed[NUM_PORTS];
   bit in_reset = 1;
+  longint cycles_out_of_reset;
   int unsigned last_tag[NUM_PORTS];
   int unsigned fallback_run[NUM_PORTS];
 
@@ -58,6 +60,7 @@ class gdb_scoreboard;
   longint sample_tick;
   bit sample_sync[NUM_PORTS];
   bit sample_report[NUM_PORTS];
+  bit sample_report_free[NUM_PORTS];
   report_t sample_report_word[NUM_PORTS];
   bit sample_event[NUM_PORTS];
   burst_event_t sample_event_word[NUM_PORTS];
@@ -78,6 +81,7 @@ class gdb_scoreboard;
     invariants = invariant_checker;
     tally      = result;
     coverage   = new();
+    sampler    = new(coverage, model);
   endfunction
 
   function void post(gdb_host_event host_event);
@@ -104,6 +108,7 @@ class gdb_scoreboard;
     foreach (ports[p]) begin
       sample_sync[p] = ports[p].frame_sync === 1'b1;
       sample_report[p] = ports[p].report_valid === 1'b1 && ports[p].report_ready === 1'b1;
+      sample_report_free[p] = ports[p].report_valid !== 1'b1 && ports[p].report_ready === 1'b1;
       sample_report_word[p] = ports[p].report_data;
       sample_event[p] = ports[p].burst_event_valid === 1'b1 && ports[p].burst_event_ready === 1'b1;
       sample_event_word[p] = ports[p].burst_event_data;
@@ -133,9 +138,12 @@ class gdb_scoreboard;
     if (!sample_rst_n) begin
       if (!in_reset) enter_reset();
       foreach (sync_before[p]) sync_before[p] = sample_sync[p];
+      cycles_out_of_reset = 0;
       return;
     end
     in_reset = 0;
+    cycles_out_of_reset++;
+    sampler.ahead_of_step(sample_sync, sync_before);
 
     // Host effects completed at or before this edge
     while (host_events.size() != 0 && host_events[0].cycle <= sample_cycle) begin
@@ -151,12 +159,16 @@ class gdb_scoreboard;
       if (sample_report[p]) begin
         model.report(p, sample_report_word[p], sample_cycle);
         reports_taken[p]++;
-        coverage.report(p, frame_phase(p), (last_tag[p] - sample_report_word[p].rx_tag) & 15);
+        coverage.report(p, frame_phase(p), (last_tag[p] - sample_report_word[p].rx_tag) & 15,
+                        model.port[p].frozen);
+        sampler.report(p, sample_report_word[p]);
       end
       for (int s = STREAM_REPORT; s <= STREAM_GRANT; s++) begin
-        if (sample_stall[p][s]) coverage.stall(stream_e'(s));
+        if (sample_stall[p][s]) coverage.stall(stream_e'(s), cycles_out_of_reset <= INIT_SWEEP_CYCLES);
       end
+      if (sample_stall[p][STREAM_EVENT]) coverage.monitor(MONITOR_FIFO_FULL);
       if (sample_event[p]) begin
+        sampler.burst_event(p, sample_event_word[p]);
         model.burst_event(p, sample_event_word[p], sample_cycle);
         events_taken[p]++;
       end
@@ -169,10 +181,15 @@ class gdb_scoreboard;
       model.hint(sample_hint_word, sample_cycle);
       hints_taken++;
       hint_coverage(sample_hint_word);
+      sampler.hint(sample_hint_word);
     end
-    if (sample_hint_stall) coverage.stall(STREAM_HINT);
+    if (sample_hint_stall) coverage.stall(STREAM_HINT, cycles_out_of_reset <= INIT_SWEEP_CYCLES);
 
+    // Activations are taken only in cycles with no report word
+    foreach (ports[p]) model.report_free[p] = sample_report_free[p];
+    model.report_free_cycle = sample_cycle;
     model.advance(sample_cycle);
+    sampler.behind_step(sample_cycle);
   endfunction
 
   function void enter_reset();
@@ -199,7 +216,7 @@ class gdb_scoreboard;
       end
       HOST_COMMIT: begin
         model.commit(host_event.port, host_event.tables, host_event.cycle);
-        invariants.reconfigured(host_event.port);
+        if (host_event.tables != null) invariants.reconfigured(host_event.port);
       end
       HOST_RANGING: begin
         model.ranging_command(host_event.port, host_event.onu, host_event.cycle);
@@ -211,6 +228,7 @@ class gdb_scoreboard;
   // A port that expects lists must start one in every frame once armed
   function void frame_sync_seen(int unsigned p);
     model.frame_sync(p, sample_cycle);
+    sampler.frame_start(p);
     sync_ticks[p].push_back(sample_tick);
     if (sync_ticks[p].size() > 8) void'(sync_ticks[p].pop_front());
     if (expect_lists[p] && armed[p] && !started_in_frame[p] && building[p] == null &&
@@ -336,6 +354,7 @@ class gdb_scoreboard;
       end
     end
 
+    sampler.list(list, expected);
     receivers[p].play(list);
     foreach (observers[i]) observers[i].observe_list(list, expected);
   endfunction

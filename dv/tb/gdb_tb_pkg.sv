@@ -19,6 +19,7 @@ package gdb_tb_pkg;
   `include "gdb_burst_receiver.svh"
   `include "gdb_hint_source.svh"
   `include "gdb_tb_coverage.svh"
+  `include "gdb_tb_sampler.svh"
   `include "gdb_scoreboard.svh"
   `include "gdb_reg_model.svh"
   `include "gdb_env.svh"
