@@ -23,6 +23,7 @@ package gdb_tb_pkg;
   `include "gdb_scoreboard.svh"
   `include "gdb_reg_model.svh"
   `include "gdb_env.svh"
+  `include "gdb_rand_config.svh"
   `include "gdb_test_base.svh"
 
 endpackage

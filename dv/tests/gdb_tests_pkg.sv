@@ -50,6 +50,7 @@ package gdb_tests_pkg;
   `include "test_leftover_fill_overhead.svh"
   `include "test_deadline_in_grant_phase.svh"
   `include "test_circuit_emulation_sizes.svh"
+  `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -91,6 +92,7 @@ package gdb_tests_pkg;
     test_leftover_fill_overhead       leftover_fill_overhead;
     test_deadline_in_grant_phase      deadline_in_grant_phase;
     test_circuit_emulation_sizes      circuit_emulation_sizes;
+    test_random                       random_banks;
 
     case (name)
       "test_end_to_end": begin
@@ -244,6 +246,10 @@ package gdb_tests_pkg;
       "test_circuit_emulation_sizes": begin
         circuit_emulation_sizes = new();
         return circuit_emulation_sizes;
+      end
+      "test_random": begin
+        random_banks = new();
+        return random_banks;
       end
       default: return null;
     endcase
