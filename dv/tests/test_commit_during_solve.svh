@@ -2,17 +2,25 @@
 // test_commit_during_solve.svh : commits requested around and inside a solve
 // =============================================================================
 
+// The first requests fall around the cutoff. The others are placed so that
+// the end of the 10,000-cycle walk slot lands a few cycles before, at or
+// after a frame start, which decides the frame of the swap.
+
 class test_commit_during_solve extends gdb_test_base;
+
+  localparam int unsigned COMMIT_SLOT = 10000;
 
   function new();
     super.new("test_commit_during_solve");
-    watchdog_cycles = 40 * FRAME_WORDS;
+    watchdog_cycles = 60 * FRAME_WORDS;
   endfunction
 
   virtual task body();
     commit_result_t result;
     gdb_port_setup  setup;
-    int             offsets    [4] = '{-1, 0, 40, 3000};
+    int             offsets    [9] = '{-1, 0, 40, 3000, -6, -5, -4, -3, -2};
+    int unsigned    position;
+    longint         request_edge;
     bit             error;
     int unsigned    count;
     bit             in_sync;
@@ -36,14 +44,16 @@ class test_commit_during_solve extends gdb_test_base;
         end
       end
 
-      // Request inside the solve
-      env.wait_position(0, cutoff + offsets[i]);
+      // Request inside the solve, or ending its slot next to a frame start
+      position = i < 4 ? cutoff + offsets[i] : FRAME_WORDS - COMMIT_SLOT + offsets[i];
+      env.wait_position(0, position);
       env.regs.write(env.regs.port_base(0) + env.regs.COMMIT, 32'h1, error);
       check(!error, "commit request refused");
-      env.regs.post_commit(0, env.apb.last_edge);
+      request_edge = env.apb.last_edge;
+      env.regs.post_commit(0, request_edge);
 
       env.regs.read_port_status(0, count, in_sync, solve_busy);
-      if (offsets[i] >= 0 && offsets[i] < 1000) begin
+      if (i < 4 && offsets[i] >= 0 && offsets[i] < 1000) begin
         check(solve_busy, $sformatf("no solve running %0d cycles after the cutoff", offsets[i]));
       end
 
@@ -59,11 +69,13 @@ class test_commit_during_solve extends gdb_test_base;
       env.regs.commit_passed(0);
       env.regs.read_event_count(0, env.regs.EVENT_REFUSED_WRITE, refused);
       check(refused == 1, $sformatf("%0d refused writes counted, 1 expected", refused));
+      $display("commit %0d requested at position %0d, request edge %0d", i, position,
+               request_edge);
       env.wait_frames(0, 1);
     end
 
     env.wait_frames(0, 2);
-    check_lists(0, 10);
+    check_lists(0, 20);
   endtask
 
 endclass
