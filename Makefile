@@ -72,6 +72,10 @@ TOP_TEST_LIST := dv/tests/tests.f
 TOP_TEST_TOP  := tb_top
 TESTS         := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.svh))))
 
+# The random test runs on fixed seeds, a few frames each
+RANDOM_SEEDS  := 1 2 3 4 5 6
+TESTS         := $(filter-out test_random,$(TESTS)) $(addprefix test_random@,$(RANDOM_SEEDS))
+
 # Tests that fail on a listed known issue (README, Known issues). They still
 # run, and each failure is printed, but it does not fail the target.
 KNOWN_FAILING := test_target_activity
@@ -464,13 +468,23 @@ include dv/coverage.mk
 # Long stability run
 # -----------------------------------------------------------------------------
 
+# The fixed-window check of test_target_stability and the random test, each
+# over STABILITY_FRAMES frames. The random test keeps committing new banks
+# at random positions throughout.
 STABILITY_FRAMES  ?= 10000
 STABILITY_TIMEOUT ?= 3600
+STABILITY_RANDOM_TIMEOUT ?= 21600
+STABILITY_RESULTS := $(BUILD)/test/top/test_target_stability.result \
+                     $(BUILD)/test/top/test_random@$(SEED).result
 
 .PHONY: stability
 
 stability:
+	@rm -f $(STABILITY_RESULTS)
 	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(STABILITY_TIMEOUT) \
 	  TEST_ARGS_test_target_stability=+FRAMES=$(STABILITY_FRAMES) \
 	  $(BUILD)/test/top/test_target_stability.result
-	@$(call summarize,test,$(BUILD)/test/top/test_target_stability.result,)
+	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(STABILITY_RANDOM_TIMEOUT) \
+	  TEST_ARGS_test_random=+FRAMES=$(STABILITY_FRAMES) \
+	  $(BUILD)/test/top/test_random@$(SEED).result
+	@$(call summarize,test,$(STABILITY_RESULTS),)
