@@ -151,12 +151,14 @@ def function_lines(path, function):
     return lines
 
 
-def read_waivers(path, rtl_files, errors, entries):
+def read_waivers(path, rtl_files, errors, entries, cover_waivers):
     """Returns {file: {line: reason}} from the waiver file.
 
     Every waiver of a file other than ifndef-SYNTHESIS is also added to
     entries as (waiver line, file, lines), to find those that no longer
-    hide anything.
+    hide anything. A waiver whose first word is "cover" excludes the cover
+    bins whose name matches its second word, where * matches any text, and
+    is added to cover_waivers as (waiver line, pattern, reason).
     """
     waived = {}
     if not os.path.isfile(path):
@@ -172,6 +174,9 @@ def read_waivers(path, rtl_files, errors, entries):
                 errors.append(f"{path}:{number}: a waiver needs a file, a range and a reason")
                 continue
             pattern, extent, reason = words
+            if pattern == "cover":
+                cover_waivers.append((number, extent, reason.strip()))
+                continue
             names = [name for name in rtl_files if fnmatch.fnmatch(name, pattern)]
             if not names:
                 errors.append(f"{path}:{number}: {pattern} names no RTL file")
@@ -324,7 +329,8 @@ def main():
     errors = []
     rtl_files = sorted(glob.glob("rtl/*.sv"))
     entries = []
-    waived = read_waivers(arguments.waivers, rtl_files, errors, entries)
+    cover_waivers = []
+    waived = read_waivers(arguments.waivers, rtl_files, errors, entries, cover_waivers)
     out = []
 
     # Runs
@@ -424,18 +430,38 @@ def main():
     # Cover points of the testbenches
     out.append("")
     groups = {}
+    patterns = [(number, re.compile(re.escape(pattern).replace(r"\*", ".*") + "$"), reason)
+                for number, pattern, reason in cover_waivers]
+    used = set()
+    excluded = {}
     for (kind, name, point), count in cover_points.items():
         group = point.rsplit(".", 1)[0] if kind == "covergroup" else f"{kind} {name}"
         groups.setdefault(group, []).append((point, count))
+        for number, pattern, reason in patterns:
+            if pattern.match(point):
+                used.add(number)
+                if count:
+                    out.append(f"Waiver {arguments.waivers}:{number} excludes {point},"
+                               f" which was hit")
+                else:
+                    excluded[point] = reason
+    for number, pattern, reason in patterns:
+        if number not in used:
+            errors.append(f"{arguments.waivers}:{number}: the cover waiver names no bin")
     hit_bins = sum(1 for count in cover_points.values() if count)
-    out.append(f"Cover points: {hit_bins} of {len(cover_points)} bins hit")
+    missed_bins = len(cover_points) - hit_bins - len(excluded)
+    out.append(f"Cover points: {hit_bins} of {len(cover_points)} bins hit, {len(excluded)}"
+               f" excluded, {missed_bins} missed")
     for group in sorted(groups):
         bins = groups[group]
-        missed = sorted(point.rsplit(".", 1)[-1] for point, count in bins if not count)
-        text = f"  {group:<48} {len(bins) - len(missed):>3}/{len(bins):<3}"
+        missed = sorted(point.rsplit(".", 1)[-1] for point, count in bins
+                        if not count and point not in excluded)
+        text = f"  {group:<48} {sum(1 for _, count in bins if count):>3}/{len(bins):<3}"
         if missed:
             text += " missed " + " ".join(missed)[:200]
         out.append(text)
+    for point in sorted(excluded):
+        out.append(f"  excluded {point}: {excluded[point]}")
 
     # Figures
     line_figure = percent(totals[0], totals[1])
