@@ -24,6 +24,7 @@ class gdb_rand_port_config;
 
   rand int unsigned cutoff;
   rand int unsigned deadline;
+  rand int unsigned solve_room;
   rand int unsigned eqd_max;
   rand int unsigned min_grant;
   rand int unsigned report_words;
@@ -87,10 +88,11 @@ class gdb_rand_port_config;
 
   constraint c_timing {
     cutoff inside {[3000 : FRAME_WORDS - GRANTS_PER_LIST - 6000]};
-    deadline >= cutoff + 6000;
+    solve_room inside {[6000 : FRAME_WORDS - GRANTS_PER_LIST - 3000]};
+    deadline == cutoff + solve_room;
     deadline <= FRAME_WORDS - GRANTS_PER_LIST;
     cutoff dist {[3000 : 12000] :/ 2, [12001 : 28000] :/ 2, [28001 : 32624] :/ 1};
-    deadline - cutoff dist {6000 :/ 1, [6001 : 9000] :/ 2, [9001 : 35624] :/ 2};
+    solve_room dist {6000 :/ 1, [6001 : 9000] :/ 2, [9001 : 35624] :/ 2};
   }
 
   constraint c_sizes {

@@ -12,13 +12,13 @@ class test_commit_during_solve extends gdb_test_base;
 
   function new();
     super.new("test_commit_during_solve");
-    watchdog_cycles = 60 * FRAME_WORDS;
+    watchdog_cycles = 80 * FRAME_WORDS;
   endfunction
 
   virtual task body();
     commit_result_t result;
     gdb_port_setup  setup;
-    int             offsets    [9] = '{-1, 0, 40, 3000, -6, -5, -4, -3, -2};
+    int             offsets    [12] = '{-1, 0, 40, 3000, 0, 1, 2, 3, 4, 5, 6, 7};
     int unsigned    position;
     longint         request_edge;
     bit             error;
@@ -75,7 +75,7 @@ class test_commit_during_solve extends gdb_test_base;
     end
 
     env.wait_frames(0, 2);
-    check_lists(0, 20);
+    check_lists(0, 28);
   endtask
 
 endclass

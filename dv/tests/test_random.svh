@@ -66,7 +66,7 @@ class test_random extends gdb_test_base;
 
     // A third of the requests end their walk slot next to a frame start
     if (any_position && env.model.port[port].in_sync) begin
-      position = $urandom_range(2) == 0 ? FRAME_WORDS - COMMIT_SLOT - $urandom_range(8) :
+      position = $urandom_range(2) == 0 ? FRAME_WORDS - COMMIT_SLOT + $urandom_range(8) :
           $urandom_range(FRAME_WORDS - 1);
       env.wait_position(port, position);
     end else begin
