@@ -16,6 +16,32 @@ typedef enum int {
   ROLE_LC
 } alloc_role_e;
 
+typedef enum int {
+  BAND_CUTOFF,
+  BAND_SOLVE_ROOM,
+  BAND_EQD_MAX,
+  BAND_MIN_GRANT,
+  BAND_MGMT_WORDS,
+  BAND_WAKE_THRESHOLD,
+  BAND_POLL_SLOTS,
+  BAND_DISCOVERY,
+  BAND_ONUS,
+  BAND_ALLOCS,
+  BAND_FIXED,
+  BAND_CIRCUIT,
+  BAND_LC,
+  BAND_REPORTING,
+  BAND_SILENT,
+  BAND_ROGUE,
+  BAND_DOZE,
+  BAND_SLEEP,
+  BAND_OFF,
+  BAND_UNRANGED,
+  BAND_LOAD,
+  BAND_FAULT,
+  BANDS
+} band_e;
+
 class gdb_rand_port_config;
 
   // ===========================================================================
@@ -64,6 +90,10 @@ class gdb_rand_port_config;
   // Planted fault, 0 for none, else the check the fault aims at
   rand int unsigned fault;
 
+  // Bounds of the weighted bands
+  int unsigned      low           [BANDS];
+  int unsigned      high          [BANDS];
+
   // Knobs
   int unsigned      faulty_pct    = 0;
   int               keep_eqd_max  = -1;  // eqd_max of the active bank to keep
@@ -86,23 +116,41 @@ class gdb_rand_port_config;
   // Constraints
   // ===========================================================================
 
+  // Weighted bands are drawn in pre_randomize and bound the fields here,
+  // because dist over several ranges is not solved alike by the simulators
+  constraint c_bands {
+    cutoff inside {[low[BAND_CUTOFF] : high[BAND_CUTOFF]]};
+    solve_room inside {[low[BAND_SOLVE_ROOM] : high[BAND_SOLVE_ROOM]]};
+    min_grant inside {[low[BAND_MIN_GRANT] : high[BAND_MIN_GRANT]]};
+    mgmt_words inside {[low[BAND_MGMT_WORDS] : high[BAND_MGMT_WORDS]]};
+    wake_threshold inside {[low[BAND_WAKE_THRESHOLD] : high[BAND_WAKE_THRESHOLD]]};
+    poll_slots inside {[low[BAND_POLL_SLOTS] : high[BAND_POLL_SLOTS]]};
+    discovery_period inside {[low[BAND_DISCOVERY] : high[BAND_DISCOVERY]]};
+    onus inside {[low[BAND_ONUS] : high[BAND_ONUS]]};
+    allocs inside {[low[BAND_ALLOCS] : high[BAND_ALLOCS]]};
+    fixed_windows inside {[low[BAND_FIXED] : high[BAND_FIXED]]};
+    circuit_windows inside {[low[BAND_CIRCUIT] : high[BAND_CIRCUIT]]};
+    lc_windows inside {[low[BAND_LC] : high[BAND_LC]]};
+    reporting_pct inside {[low[BAND_REPORTING] : high[BAND_REPORTING]]};
+    silent_pct inside {[low[BAND_SILENT] : high[BAND_SILENT]]};
+    rogue_pct inside {[low[BAND_ROGUE] : high[BAND_ROGUE]]};
+    doze_pct inside {[low[BAND_DOZE] : high[BAND_DOZE]]};
+    sleep_pct inside {[low[BAND_SLEEP] : high[BAND_SLEEP]]};
+    off_pct inside {[low[BAND_OFF] : high[BAND_OFF]]};
+    unranged_pct inside {[low[BAND_UNRANGED] : high[BAND_UNRANGED]]};
+    load_most inside {[low[BAND_LOAD] : high[BAND_LOAD]]};
+    fault inside {[low[BAND_FAULT] : high[BAND_FAULT]]};
+  }
+
   constraint c_timing {
-    cutoff inside {[3000 : FRAME_WORDS - GRANTS_PER_LIST - 6000]};
-    solve_room inside {[6000 : FRAME_WORDS - GRANTS_PER_LIST - 3000]};
     deadline == cutoff + solve_room;
     deadline <= FRAME_WORDS - GRANTS_PER_LIST;
-    cutoff dist {[3000 : 12000] :/ 2, [12001 : 28000] :/ 2, [28001 : 32624] :/ 1};
-    solve_room dist {6000 :/ 1, [6001 : 9000] :/ 2, [9001 : 35624] :/ 2};
   }
 
   constraint c_sizes {
-    eqd_max dist {0 :/ 1, [1 : 255] :/ 3, [256 : 4095] :/ 4, [4096 : 20000] :/ 2,
-                  [20001 : 70000] :/ 1};
-    min_grant dist {1 :/ 1, [2 : 16] :/ 3, [17 : 64] :/ 1};
+    eqd_max inside {[low[BAND_EQD_MAX] : high[BAND_EQD_MAX]]};
     report_words inside {[1 : 8]};
-    mgmt_words dist {0 :/ 1, [1 : 16] :/ 3};
     probe_words inside {[1 : 64]};
-    wake_threshold dist {0 :/ 1, [1 : 4096] :/ 2, [4097 : 200000] :/ 1};
     burst_tolerance inside {[0 : 32]};
     ranging_timeout inside {[0 : 16]};
   }
@@ -110,12 +158,10 @@ class gdb_rand_port_config;
   constraint c_polls {
     poll_log2 inside {[0 : 8]};
     assured_poll_log2 <= poll_log2;
-    poll_slots dist {0 :/ 1, [1 : 8] :/ 2, [9 : 48] :/ 2};
     stale_frames inside {[1 : 32]};
   }
 
   constraint c_discovery {
-    discovery_period dist {0 :/ 2, [1 : 4] :/ 1, [5 : 16] :/ 1};
     serial_size inside {[16 : 900]};
     ranging_size inside {[16 : 900]};
     serial_offset inside {[0 : FRAME_WORDS - 2000]};
@@ -123,41 +169,68 @@ class gdb_rand_port_config;
   }
 
   constraint c_population {
-    onus inside {[1 : onus_most]};
-    onus dist {[1 : 8] :/ 2, [9 : 64] :/ 3, [65 : 128] :/ 1};
-    allocs inside {[1 : allocs_most]};
     allocs >= fixed_windows + circuit_windows + lc_windows + 1;
-    allocs dist {[1 : 32] :/ 2, [33 : 160] :/ 3, [161 : 512] :/ 1};
-    fixed_windows dist {0 :/ 2, [1 : 8] :/ 3, [9 : 24] :/ 1};
-    circuit_windows dist {0 :/ 3, [1 : 4] :/ 1};
-    lc_windows dist {0 :/ 2, [1 : 6] :/ 3, [7 : 16] :/ 1};
     assured_pct inside {[0 : 60]};
     non_assured_pct inside {[0 : 100]};
     assured_pct + non_assured_pct <= 100;
-    reporting_pct dist {100 :/ 2, [50 : 99] :/ 2, [0 : 49] :/ 1};
-    silent_pct dist {0 :/ 2, [1 : 30] :/ 1};
-    rogue_pct dist {0 :/ 3, [1 : 10] :/ 1};
-    doze_pct dist {0 :/ 2, [1 : 20] :/ 1};
-    sleep_pct dist {0 :/ 2, [1 : 20] :/ 1};
-    off_pct dist {0 :/ 3, [1 : 10] :/ 1};
-    unranged_pct dist {0 :/ 3, [1 : 10] :/ 1};
     adjacent_pct inside {[0 : 50]};
-    load_most dist {0 :/ 1, [1 : 200] :/ 3, [201 : 3000] :/ 2};
   }
 
-  constraint c_fault {
-    fault inside {[0 : gdb_ref_commit::CODE_SLOTS]};
-    (faulty_pct == 0) -> fault == 0;
-    (faulty_pct == 100) -> fault != 0;
-    (faulty_pct != 0 && faulty_pct != 100) -> fault dist {0 :/ (100 - faulty_pct),
-                                                          [1 : 21] :/ faulty_pct};
-  }
-
-  constraint c_keep_eqd {(keep_eqd_max >= 0) -> eqd_max == keep_eqd_max;}
 
   function new(int unsigned port_index = 0);
-    port    = port_index;
+    port  = port_index;
     rules = new();
+  endfunction
+
+  // ===========================================================================
+  // Bands
+  // ===========================================================================
+
+  // One of the ranges, picked with the given weights
+  function void band(band_e field, int unsigned ranges[$], int unsigned weights[$]);
+    int unsigned total;
+    int unsigned roll;
+    total = 0;
+    foreach (weights[i]) total += weights[i];
+    roll = $urandom_range(total - 1);
+    foreach (weights[i]) begin
+      if (roll < weights[i]) begin
+        low[field]  = ranges[2*i];
+        high[field] = ranges[2*i+1];
+        return;
+      end
+      roll -= weights[i];
+    end
+  endfunction
+
+  function void pre_randomize();
+    band(BAND_CUTOFF, '{3000, 12000, 12001, 28000, 28001, 32624}, '{2, 2, 1});
+    band(BAND_SOLVE_ROOM, '{6000, 6000, 6001, 9000, 9001, 35624}, '{1, 2, 2});
+    band(BAND_EQD_MAX, '{0, 0, 1, 255, 256, 4095, 4096, 20000, 20001, 70000}, '{1, 3, 4, 2, 1});
+    if (keep_eqd_max >= 0) band(BAND_EQD_MAX, '{keep_eqd_max, keep_eqd_max}, '{1});
+    band(BAND_MIN_GRANT, '{1, 1, 2, 16, 17, 64}, '{1, 3, 1});
+    band(BAND_MGMT_WORDS, '{0, 0, 1, 16}, '{1, 3});
+    band(BAND_WAKE_THRESHOLD, '{0, 0, 1, 4096, 4097, 200000}, '{1, 2, 1});
+    band(BAND_POLL_SLOTS, '{0, 0, 1, 8, 9, 48}, '{1, 2, 2});
+    band(BAND_DISCOVERY, '{0, 0, 1, 4, 5, 16}, '{2, 1, 1});
+    band(BAND_ONUS, '{1, 8, 9, 64, 65, ONUS_PER_PORT}, '{2, 3, 1});
+    band(BAND_ALLOCS, '{1, 32, 33, 160, 161, ALLOCS_PER_PORT}, '{2, 3, 1});
+    band(BAND_FIXED, '{0, 0, 1, 8, 9, 24}, '{2, 3, 1});
+    band(BAND_CIRCUIT, '{0, 0, 1, 4}, '{3, 1});
+    band(BAND_LC, '{0, 0, 1, 6, 7, 16}, '{2, 3, 1});
+    band(BAND_REPORTING, '{100, 100, 50, 99, 0, 49}, '{2, 2, 1});
+    band(BAND_SILENT, '{0, 0, 1, 30}, '{2, 1});
+    band(BAND_ROGUE, '{0, 0, 1, 10}, '{3, 1});
+    band(BAND_DOZE, '{0, 0, 1, 20}, '{2, 1});
+    band(BAND_SLEEP, '{0, 0, 1, 20}, '{2, 1});
+    band(BAND_OFF, '{0, 0, 1, 10}, '{3, 1});
+    band(BAND_UNRANGED, '{0, 0, 1, 10}, '{3, 1});
+    band(BAND_LOAD, '{0, 0, 1, 200, 201, 3000}, '{1, 3, 2});
+    band(BAND_FAULT, '{0, 0, 1, gdb_ref_commit::CODE_SLOTS}, '{100 - faulty_pct, faulty_pct});
+    if (high[BAND_ONUS] > onus_most) high[BAND_ONUS] = onus_most;
+    if (low[BAND_ONUS] > high[BAND_ONUS]) low[BAND_ONUS] = high[BAND_ONUS];
+    if (high[BAND_ALLOCS] > allocs_most) high[BAND_ALLOCS] = allocs_most;
+    if (low[BAND_ALLOCS] > high[BAND_ALLOCS]) low[BAND_ALLOCS] = high[BAND_ALLOCS];
   endfunction
 
   // ===========================================================================
@@ -606,6 +679,19 @@ endclass
 // Traffic of one frame
 // =============================================================================
 
+typedef enum int {
+  TRAFFIC_CHANGE,
+  TRAFFIC_LOAD,
+  TRAFFIC_BACKPRESSURE,
+  TRAFFIC_STALL,
+  TRAFFIC_REPORT_GAP,
+  TRAFFIC_EVENT_GAP,
+  TRAFFIC_LOSS,
+  TRAFFIC_LATE,
+  TRAFFIC_USAGE,
+  TRAFFIC_BANDS
+} traffic_band_e;
+
 class gdb_rand_traffic;
 
   rand int unsigned change_pct;  // allocations whose load is drawn again
@@ -619,20 +705,53 @@ class gdb_rand_traffic;
   rand int unsigned loss_pct;
   rand int unsigned late_pct;
   rand int unsigned usage_pct;
+  rand int unsigned late_words;
+
+  int unsigned low [TRAFFIC_BANDS];
+  int unsigned high[TRAFFIC_BANDS];
 
   constraint c_traffic {
-    change_pct dist {0 :/ 2, [1 : 20] :/ 3, [21 : 100] :/ 1};
-    load_most dist {[0 : 100] :/ 2, [101 : 1500] :/ 2, [1501 : 6000] :/ 1};
+    change_pct inside {[low[TRAFFIC_CHANGE] : high[TRAFFIC_CHANGE]]};
+    load_most inside {[low[TRAFFIC_LOAD] : high[TRAFFIC_LOAD]]};
     idle_pct inside {[0 : 100]};
     hint_pct inside {[0 : 100]};
-    backpressure_pct dist {0 :/ 3, [1 : 40] :/ 1};
-    stall_cycles dist {0 :/ 3, [1 : 200] :/ 1};
-    report_gap_pct dist {0 :/ 3, [1 : 50] :/ 1};
-    event_gap_pct dist {0 :/ 3, [1 : 50] :/ 1};
-    loss_pct dist {0 :/ 4, [1 : 10] :/ 1};
-    late_pct dist {0 :/ 4, [1 : 20] :/ 1};
-    usage_pct dist {100 :/ 2, [0 : 99] :/ 1};
+    backpressure_pct inside {[low[TRAFFIC_BACKPRESSURE] : high[TRAFFIC_BACKPRESSURE]]};
+    stall_cycles inside {[low[TRAFFIC_STALL] : high[TRAFFIC_STALL]]};
+    report_gap_pct inside {[low[TRAFFIC_REPORT_GAP] : high[TRAFFIC_REPORT_GAP]]};
+    event_gap_pct inside {[low[TRAFFIC_EVENT_GAP] : high[TRAFFIC_EVENT_GAP]]};
+    loss_pct inside {[low[TRAFFIC_LOSS] : high[TRAFFIC_LOSS]]};
+    late_pct inside {[low[TRAFFIC_LATE] : high[TRAFFIC_LATE]]};
+    late_words inside {[1 : 64]};
+    usage_pct inside {[low[TRAFFIC_USAGE] : high[TRAFFIC_USAGE]]};
   }
+
+  function void band(traffic_band_e field, int unsigned ranges[$], int unsigned weights[$]);
+    int unsigned total;
+    int unsigned roll;
+    total = 0;
+    foreach (weights[i]) total += weights[i];
+    roll = $urandom_range(total - 1);
+    foreach (weights[i]) begin
+      if (roll < weights[i]) begin
+        low[field]  = ranges[2*i];
+        high[field] = ranges[2*i+1];
+        return;
+      end
+      roll -= weights[i];
+    end
+  endfunction
+
+  function void pre_randomize();
+    band(TRAFFIC_CHANGE, '{0, 0, 1, 20, 21, 100}, '{2, 3, 1});
+    band(TRAFFIC_LOAD, '{0, 100, 101, 1500, 1501, 6000}, '{2, 2, 1});
+    band(TRAFFIC_BACKPRESSURE, '{0, 0, 1, 40}, '{3, 1});
+    band(TRAFFIC_STALL, '{0, 0, 1, 200}, '{3, 1});
+    band(TRAFFIC_REPORT_GAP, '{0, 0, 1, 50}, '{3, 1});
+    band(TRAFFIC_EVENT_GAP, '{0, 0, 1, 50}, '{3, 1});
+    band(TRAFFIC_LOSS, '{0, 0, 1, 10}, '{4, 1});
+    band(TRAFFIC_LATE, '{0, 0, 1, 20}, '{4, 1});
+    band(TRAFFIC_USAGE, '{100, 100, 0, 99}, '{2, 1});
+  endfunction
 
   // New loads and stream behaviour of one port for the coming frame
   function void apply(gdb_env env, int unsigned port, gdb_rand_port_config bank);
@@ -650,6 +769,7 @@ class gdb_rand_traffic;
     env.receivers[port].event_gap_pct    = event_gap_pct;
     env.receivers[port].loss_pct         = loss_pct;
     env.receivers[port].late_pct         = late_pct;
+    env.receivers[port].late_words       = late_words;
     env.hints.hint_pct                   = hint_pct;
   endfunction
 
