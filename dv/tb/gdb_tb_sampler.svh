@@ -61,10 +61,12 @@ class gdb_tb_sampler;
       event_seen[p]     = 0;
       usage_open[p]     = 0;
 
-      // A pulse is judged by where the timer stands when it arrives
+      // A pulse is judged by where the timer stands when it arrives. The
+      // model holds the position of the cycle before, and the pulse is in
+      // place when the next cycle after this one is position 0.
       if (sync[p] && !sync_before[p]) begin
         if (!state.tables.cfg.enable) coverage.malformed(MALFORMED_SYNC_DISABLED);
-        else if (state.in_sync && state.position == model.frame_words - 1) begin
+        else if (state.in_sync && state.position == model.frame_words - 2) begin
           coverage.timing(TIMING_PULSE_IN_PLACE);
         end else if (state.in_sync) begin
           coverage.timing(TIMING_MISPLACED_PULSE);
