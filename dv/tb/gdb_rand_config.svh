@@ -645,7 +645,8 @@ class gdb_rand_port_config;
   // ===========================================================================
 
   // Entries past the new counts are written disabled, so a smaller bank
-  // clears what an earlier one left in the shadow.
+  // clears what an earlier one left in the shadow. The live state is left
+  // alone, because the walk checks the state written before the commit.
   function void apply(gdb_port_setup setup, gdb_onu_population population);
     int unsigned onus_written;
     int unsigned allocs_written;
@@ -654,7 +655,6 @@ class gdb_rand_port_config;
     setup.shadow   = tables.copy();
     setup.shadow.cfg.serial_start  = '0;
     setup.shadow.cfg.ranging_start = '0;
-    for (int unsigned o = 0; o < onus; o++) setup.live[o] = live[o];
     setup.onus_used   = onus_written;
     setup.allocs_used = allocs_written;
     foreach (population.behaviour[o]) begin
