@@ -2,9 +2,10 @@
 // test_commit_during_solve.svh : commits requested around and inside a solve
 // =============================================================================
 
-// The first requests fall around the cutoff. The others are placed so that
-// the end of the 10,000-cycle walk slot lands a few cycles before, at or
-// after a frame start, which decides the frame of the swap.
+// The first requests fall around the cutoff. A request made at position
+// FRAME_WORDS - 10,000 + o ends its walk slot about o + 5 cycles after the
+// next frame start strobe, so the others land from four cycles before the
+// strobe to three after it, which decides the frame of the swap.
 
 class test_commit_during_solve extends gdb_test_base;
 
@@ -18,7 +19,7 @@ class test_commit_during_solve extends gdb_test_base;
   virtual task body();
     commit_result_t result;
     gdb_port_setup  setup;
-    int             offsets    [12] = '{-1, 0, 40, 3000, 0, 1, 2, 3, 4, 5, 6, 7};
+    int             offsets    [12] = '{-1, 0, 40, 3000, -9, -8, -7, -6, -5, -4, -3, -2};
     int unsigned    position;
     longint         request_edge;
     bit             error;

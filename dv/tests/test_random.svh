@@ -64,9 +64,11 @@ class test_random extends gdb_test_base;
     code = rules.check(setup.shadow, setup.live, entry);
     env.regs.write_tables(port);
 
-    // A third of the requests end their walk slot next to a frame start
+    // A third of the requests end their walk slot within four cycles of a
+    // frame start strobe. The slot of a request made at position
+    // FRAME_WORDS - COMMIT_SLOT + o ends about o + 5 cycles after the strobe.
     if (any_position && env.model.port[port].in_sync) begin
-      position = $urandom_range(2) == 0 ? FRAME_WORDS - COMMIT_SLOT + $urandom_range(8) :
+      position = $urandom_range(2) == 0 ? FRAME_WORDS - COMMIT_SLOT - 9 + $urandom_range(8) :
           $urandom_range(FRAME_WORDS - 1);
       env.wait_position(port, position);
     end else begin
