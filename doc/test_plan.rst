@@ -146,8 +146,10 @@ test covers.
                                                  code and first failing entry, requests that meet a busy
                                                  commit, and the active bank stays as it was
    3.3   ``test_commit_during_solve``            Commits requested one cycle before the cutoff, at it, and 40    Corner case             exists
-                                                 and 3,000 cycles after it pass, refuse shadow writes, and
-                                                 the lists stay equal to the model
+                                                 and 3,000 cycles after it, and eight requests whose walk slot
+                                                 ends from a few cycles before a frame start to a few after
+                                                 it, pass, refuse shadow writes, and the lists stay equal to
+                                                 the model
    3.4   ``test_shadow_write_during_commit``     Shadow writes between commit request and copy end get PSLVERR   R7                      exists
    3.5   ``test_commit_moves_allocation``        A linked allocation moved to another ONU gets nothing, is       S3                      exists
                                                  unlinked and relinks under its new ONU
@@ -213,7 +215,15 @@ test covers.
                                                  the awake flag, unit enables and RAM sleep
    3.37  ``test_circuit_emulation_sizes``        E1 circuit windows of period 1 to 128 are granted at their      Requirements            exists
                                                  exact size, and a window one word short is rejected
+   3.38  ``test_random``                         Random banks on one to four ports, faulty banks rejected with   Sections 6 to 16        exists
+                                                 the code and entry of the commit-check model, new banks
+                                                 committed at random positions, and random traffic in every
+                                                 frame, with every list compared with the model
    ====  ======================================  ==============================================================  ======================  ========
+
+Test 3.38 runs in ``make test`` on seeds 1 to 6 for four frames each, and
+in ``make stability`` for 10,000 frames. Its stimulus is described in
+section 3.1.
 
 The checks of the ranging, traffic monitor and power units named by rows
 3.34 to 3.36 are made today only by their unit tests ``tb_discovery``,
@@ -229,6 +239,60 @@ so it covers the fill charge of design review row S1 only weakly. The fill
 charge is checked directly on the reference model by example 3 of section
 8.12 in ``tb_ref_model``, and on the solver by the random solves of
 ``tb_solver`` against its model.
+
+3.1 Random stimulus
+~~~~~~~~~~~~~~~~~~~
+
+The random test draws a bank per port from ``gdb_rand_port_config``. The
+class holds scalar random fields only, and ``post_randomize`` builds the
+tables from them, because array constraints are not portable between the
+simulators. Its constraints and the table builder are given in the
+following table.
+
+.. table:: Random bank
+
+   ========================  ====================================================================
+   Part                      Drawn
+   ========================  ====================================================================
+   Timing                    Cutoff 3,000 to 32,624, deadline 6,000 or more after it, at most
+                             38,624
+   Sizes                     ``eqd_max`` 0 to 70,000 (kept over later commits of the port),
+                             ``min_grant``, report, management and probe words, stale frames,
+                             wake threshold, burst tolerance, ranging time-out
+   Polls                     ``poll_log2`` 0 to 8, ``assured_poll_log2`` not above it, 0 to 48
+                             poll slots
+   Discovery                 Period 0 to 16, windows of 16 to 900 words at random offsets
+   Profiles                  Four profiles, each with an overhead of at least one word
+   ONUs                      1 to 128, random profile, wake period 1 to 256 frames and phase,
+                             live delay up to ``eqd_max``, a share unranged, and shares in doze,
+                             sleep and off. A share of them is silent or rogue
+   Allocations               1 to 512 on random ONUs in a shuffled order: fixed, circuit-
+                             emulation and latency-critical window owners, assured, assured with
+                             sharing, non-assured and best-effort, with random rates, depths,
+                             weights, reporting bits and loads
+   Windows                   Up to 24 fixed (period up to 128 frames), 4 circuit-emulation
+                             (period up to 16) and 16 latency-critical windows in start order,
+                             with random gaps and a share placed back to back
+   ========================  ====================================================================
+
+The builder then repairs the bank until the commit-check model of
+``dv/tb/gdb_ref_commit.sv`` passes it. It halves the assured rates, then
+the poll slots, then drops windows, and drops discovery when it finds no
+gap. A share of the draws (30 percent for later commits, 15 percent for
+extra commits at the start) then plants one fault aimed at one of the 21
+checks. The expected code and entry are computed by the model from the
+whole shadow bank and the live state that the walk sees, so a fault that
+an earlier check catches is judged correctly.
+
+The first commit of a port is made while the port is out of sync, at the
+position that ``align_commit`` picks. Later commits of an in-sync port are
+requested at random positions, a third of them so that the walk slot ends
+within eight cycles of a frame start. Traffic is drawn again for every
+port and frame from ``gdb_rand_traffic``: the share of allocations whose
+load changes, the loads, the hint share, grant backpressure and stalls,
+gaps in the report and burst-event streams, lost and late bursts and the
+usage of silent allocations. Backpressure is left off on ports whose
+deadline lies in the last 3,000 words of the frame.
 
 4. Measured targets
 -------------------
@@ -250,14 +314,17 @@ the following table with the make target that runs them.
                                        percent of cycles with all allocations active, and 6 percent
                                        with a tenth
    4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
-                                       latency-critical allocation missed or moved
+                                       latency-critical allocation missed or moved. ``make
+                                       stability`` also runs ``test_random`` for 10,000 frames
    ====  ============================  ===============================================================  ==================  ========
 
 The figures of the latest ``make test`` run on this tree are given in the
 following table. ``make test`` runs test 4.4 for 12 frames only. The
 10,000-frame run of ``make stability`` was made once, before the last two
 RTL changes, and found no fixed or latency-critical grant missed or moved
-in 60,016 checks. ``make test`` gives the same lists after those changes.
+in 60,016 checks. ``make test`` gives the same lists after those changes. The
+10,000-frame run of ``test_random`` that ``make stability`` also makes has
+not been run.
 
 .. table:: Measured figures
 
@@ -333,25 +400,43 @@ grant-output properties also run as concurrent assertions in the unit tests
 ~~~~~~~~~~~~
 
 The figures of the latest ``make coverage`` run are given in the following
-table. The run merges the unit tests and the top-level tests over
-``rtl/*.sv`` and leaves out test 4.3, which fails on its known issue.
+table. The run merges the unit tests and the top-level tests, with
+``test_random`` on its six seeds, over ``rtl/*.sv`` and leaves out test
+4.3, which fails on its known issue. It took 3,739 s.
 
 .. table:: Coverage
 
-   ========================  ====================  ==========
-   Measure                   Measured              Target
-   ========================  ====================  ==========
-   Lines                     99.8 % (4107/4116)    90 %
-   Branches                  99.3 % (1323/1332)    90 %
-   Covergroup bins           59 of 64              All
-   ========================  ====================  ==========
+   ========================  ====================================  ==========
+   Measure                   Measured                              Target
+   ========================  ====================================  ==========
+   Lines                     99.9 % (4175/4181)                    90 %
+   Branches                  99.3 % (1351/1360)                    90 %
+   Covergroup bins           153 of 178 hit, 10 excluded           All
+   ========================  ====================================  ==========
 
-Three of the bins missed cross the grant kinds dynamic, serial-number and
-ranging with the fallback mark. They cannot be hit, because a fallback
-list holds window entries only, and they are not yet excluded. The other
-two are backpressure on the burst-event and hint streams, which no test
-applies. Cover points 6.1, 6.2, 6.4 and 6.6 to 6.10 have no covergroup
-yet.
+The 15 bins missed are given in the following table.
+
+.. table:: Bins missed
+
+   ==========================================  =================================================================
+   Bin                                         Reason
+   ==========================================  =================================================================
+   Pulse in place (6.1)                        Sampled one cycle late in that run, which also counted every
+                                               pulse in place as misplaced. The sampler was corrected after the
+                                               run, which has not been repeated
+   Long pulse, disable in mid-frame (6.1)      No top-level test drives either. ``tb_frame_timer`` does
+   Swap within 64 cycles of the slot end       The requests of test 3.3 all ended their slot after the strobe
+   (6.2)                                       in that run. Their positions were moved after it
+   Ranging out of range, time-out, full        No top-level test issues ranging commands (test 3.34 is
+   queue, command kept over a fallback (6.7),  planned). ``tb_discovery`` covers them
+   ``RANGING`` with no ranging (6.10)
+   List entries exhausted (6.4)                The slot rule keeps the work entries below 256 unless a port
+                                               has no window, no discovery and every extra slot taken
+   Event inside a discovery window (6.8)       The burst receiver model sends no supervisor event there
+   Burst-event and hint streams stalled,       The block's readies on these streams never fell while a word
+   monitor FIFO full, stall in the             was offered, and the report stream was never stalled during the
+   initialization sweep (6.9, 6.11)            sweep
+   ==========================================  =================================================================
 
 5.3 Mutants
 ~~~~~~~~~~~
@@ -367,38 +452,69 @@ equivalence proof has been run for it.
 ---------------
 
 The cover points below are counted by the covergroups of the top-level
-testbench in ``dv/tb/gdb_tb_coverage.svh``. A row marked exists has a
-covergroup that counts part of its bins, and a row marked planned has no
-covergroup yet.
+testbench in ``dv/tb/gdb_tb_coverage.svh``. They are sampled by
+``dv/tb/gdb_tb_sampler.svh`` from the words at the ports, from the register
+model's accesses, and from the reference model's state before and after
+each edge and as each list ends. ``make coverage`` counts the bins from the
+coverage data of the Verilator runs, and a bin is either hit or excluded
+by a line of ``dv/coverage_waivers.txt`` that gives its reason.
 
 .. table:: Cover points
 
-   ====  ======================  ======================================================================  ========
-   No.   Area                    Bins                                                                    Status
-   ====  ======================  ======================================================================  ========
-   6.1   Frame timing            Acquisition, pulse in place, misplaced pulse, long pulse, flywheel      planned
+   ====  ======================  ======================================================================  ==================================
+   No.   Area                    Bins                                                                    Covergroups
+   ====  ======================  ======================================================================  ==================================
+   6.1   Frame timing            Acquisition, pulse in place, misplaced pulse, long pulse, flywheel      ``frame_timing_cg``
                                  frames 1 to 3, sync loss, disable in mid-frame, cutoff equal to
                                  deadline, superframe count wrap
-   6.2   Commit                  Each rejection reason, commit request in each solve phase, shadow       planned
-                                 write refused, swap on a port without frame start
-   6.3   Reports and hints       Report in each phase of the freeze, tag distance 0 to 15, FIFO full     exists
-                                 with valid held, hint before and after the cutoff
-   6.4   Solve                   Tier served whole and partly, leftover fill, ONU skipped by the fill,   planned
-                                 list entries exhausted, rotation from a left-out allocation, ONU
-                                 mismatch in Gather, polls beyond ``poll_slots``
-   6.5   Fallback                One, two and three or more in a row, placeholder, window dropped by     exists
-                                 phase, by eligibility, and moved by an equalization-delay change
-   6.6   Power                   Each power state in and out of its wake window, awake set by report     planned
-                                 and by host, awake cleared by write-back, wake in a discovery frame
-   6.7   Discovery               Discovery frame with and without ranging, each ranging outcome,         planned
-                                 full ranging queue, command kept over a fallback
-   6.8   Burst supervisor        On time, late, lost by skip, by ``LOSS`` and by close, rogue start,     planned
-                                 end and idle energy, stale event, event inside a discovery window
-   6.9   Traffic monitor         Raise, lower, no change on a fully used grant, activation, FIFO full,   planned
+   6.2   Commit                  Each rejection code 1 to 21, commit request before the cutoff, in the   ``commit_code_cg``,
+                                 solve and after the deadline, shadow write refused, swap at a frame     ``commit_request_cg``,
+                                 start, swap on a port without sync, swap within 64 cycles of the end    ``commit_cg``
+                                 of the walk slot, walk queued behind another port
+   6.3   Reports and hints       Report in each frame phase and port, while the ingress is frozen and    ``report_cg``, ``hint_cg``,
+                                 not, tag distance 0 to 15, FIFO full with valid held, hint before and   ``stall_cg``
+                                 after the cutoff
+   6.4   Solve                   Non-assured and best-effort tiers served whole and at a level,          ``solve_cg``
+                                 leftover fill, ONU skipped by the fill, list entries exhausted, extra
+                                 slots exhausted, ONU mismatch in Gather, polls beyond ``poll_slots``
+   6.5   Fallback                One, two and three or more in a row, placeholder, window dropped by     ``fallback_cg``,
+                                 phase, by eligibility, and moved by an equalization-delay change, each  ``fallback_entry_cg``,
+                                 grant kind with and without the fallback mark                           ``grant_cg``
+   6.6   Power                   Each power state in and out of its wake window, awake set by report     ``power_state_cg``, ``power_cg``
+                                 and by host, awake cleared, wake in a discovery frame
+   6.7   Discovery               Discovery frame with and without ranging, each ranging outcome, full    ``discovery_cg``
+                                 ranging queue, command kept over a fallback
+   6.8   Burst supervisor        On time, late, lost by skip, by ``LOSS`` and by close, rogue start,     ``supervisor_cg``
+                                 rogue end and idle energy, stale event, event inside a discovery
+                                 window
+   6.9   Traffic monitor         Raise, lower, no change on a fully used grant, activation, FIFO full,   ``monitor_cg``
                                  events held during Gather
-   6.10  Malformed input         Every row of the malformed-input table                                  planned
-   6.11  Streams                 Backpressure on every stream, ready low during the initialization       exists
+   6.10  Malformed input         Every row of the malformed-input table                                  ``malformed_cg``
+   6.11  Streams                 Backpressure on every stream, and a stall within the initialization     ``stall_cg``
                                  sweep
-   6.12  Reset                   Reset in each solve phase, APB access and stream word in the first      exists
-                                 cycle after reset
-   ====  ======================  ======================================================================  ========
+   6.12  Reset                   Reset in each frame phase, APB access in the first cycle after reset    ``reset_cg``
+   ====  ======================  ======================================================================  ==================================
+
+The bins excluded are given in the following table with their reasons.
+
+.. table:: Excluded bins
+
+   ======================================================  ==================================================================
+   Bin                                                     Reason
+   ======================================================  ==================================================================
+   Dynamic, serial-number and ranging grants with the      A fallback list holds window entries only
+   fallback mark (``grant_cg``)
+   Cutoff equal to deadline (6.1)                          Commit check 1 keeps the deadline 6,000 words after the cutoff.
+                                                           ``tb_frame_timer`` sets them equal
+   Superframe count wrap (6.1)                             It takes 65,536 frames, more than any top-level run.
+                                                           ``tb_frame_timer`` wraps the count
+   Report and hint allocation, hint port, event ONU and    The fields cannot leave their ranges at the default sizes
+   usage allocation out of range (6.10)
+   ======================================================  ==================================================================
+
+Several bins are sampled from the model rather than the ports. An outcome
+of the burst supervisor is attributed to the event taken in the same edge,
+so a burst lost by a frame close is counted when the event of the next
+frame closes it. The fill skipping an ONU is inferred from the final
+state of the model's solve, and the ranging outcomes from changes of the
+model's ranging result.

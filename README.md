@@ -79,7 +79,7 @@ repository root, which is also the command to use by hand:
 | `make formal` | The SymbiYosys proofs of `dv/formal/` |
 | `make coverage` | Line and branch coverage of the RTL with Verilator over the unit and top-level tests |
 | `make synth` | Synthesis of `gdb_top` (or `TOP=<unit>`) at the slow corner and 311.04 MHz, with a second timing run for hold (not in CI) |
-| `make stability` | The 10,000-frame run of `test_target_stability` (not in CI) |
+| `make stability` | The 10,000-frame runs of `test_target_stability` and of `test_random` on seed 1 (not in CI) |
 
 ## Measured results
 
@@ -93,7 +93,7 @@ this tree. Each names the make target that measured it.
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 22.08% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 6.58% (missed) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gives the same lists) | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4175 of 4181), branches 99.3% (1351 of 1360) | `make coverage` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +14.3 ps (second timing run: setup +393 ps, hold +32 ps) | `make synth` |
 | Size of `gdb_top` after synthesis | none | 1,146,907 cells, 267,548 flops, 240 RAM macros, 235,621 um2 | `make synth` |
 
@@ -111,11 +111,11 @@ check that is not run and every weakness that is known. CI passes with them.
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. No equivalence proof has been run |
 | Placer formal proofs are bounded at depths 13 and 17, and the placer's absence of truncation under the free capacity is not proved | The runs did not converge, or did not pass depth 12 in ten minutes. Simulation checks the property through the placer's assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 4,700 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
-| The reference model approximates the end of a port's write-back | The specification makes the order of monitor activations and reports after a solve depend on the cycle the write-back ends, which no port shows. The model computes it from the cycle figures of the solve, and a report and an activation that land between the model's cycle and the block's can be ordered differently |
-| The model cannot predict the swap frame when a frame start falls inside a commit walk | The specification bounds the walk at 10,000 cycles but does not give its length, and the configuration copy can be delayed by datapath reads. The tests keep commits away from frame starts |
+| The reference model still approximates the release of activations after a late write-back | Activations are released two cycles after the deadline and taken only in cycles without a report word, which the model follows exactly. A solve whose write-back ends after the deadline, or one abandoned in Gather at the deadline, delays the release to the cycle after the solver's busy falls, which no port shows, and the model takes that cycle from its cycle figures of the solve. The tests that force a missed deadline reach this case |
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
 | Top-level tests for ranging, the traffic monitor and power wake (test plan rows 3.34 to 3.36) are not written | Their units have unit tests. `test_leftover_fill_overhead` could not be shown to reach an ONU without a grant of its own. The fill charge of such an ONU is checked on the reference model (its self-test, worked example 3) and by the random solves of the solver unit test, not by a directed test of the RTL |
-| Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
+| Cover points | 153 of 178 covergroup bins were hit in `make coverage`, 10 are excluded with their reasons in `dv/coverage_waivers.txt`, and 15 were missed (test plan, section 5.2). The run counted every frame pulse in place as misplaced, because the sampler read the timer one cycle late. The sampler was corrected afterwards and the run was not repeated. No top-level test issues ranging commands, stalls the burst-event or hint stream, drives a long sync pulse or disables a port in mid-frame |
+| `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | `rtl/gdb_ingress_port.sv` holds about 660 lines of logic | It is over the house limit of about 600 lines, and the poll sweep should move into a module of its own |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
 | Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
