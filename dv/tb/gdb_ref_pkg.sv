@@ -89,7 +89,8 @@ package gdb_ref_pkg;
     REF_HINT,
     REF_SYNC,
     REF_COMMAND,
-    REF_BURST
+    REF_BURST,
+    REF_ACTIVATION
   } gdb_ref_event_kind_e;
 
   typedef struct {
@@ -143,6 +144,7 @@ package gdb_ref_pkg;
   `include "gdb_ref_port.sv"
   `include "gdb_ref_build.sv"
   `include "gdb_ref_model.sv"
+  `include "gdb_ref_commit.sv"
   `include "gdb_check_invariants.sv"
 
   /* verilator lint_on WIDTHEXPAND */

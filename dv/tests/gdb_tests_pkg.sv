@@ -60,6 +60,7 @@ package gdb_tests_pkg;
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_burst_event_onu_range.svh"
   `include "test_ranging_limit_during_commit.svh"
+  `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -111,6 +112,7 @@ package gdb_tests_pkg;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_burst_event_onu_range         burst_event_onu_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
+    test_random                        random_banks;
 
     case (name)
       "test_end_to_end": begin
@@ -304,6 +306,10 @@ package gdb_tests_pkg;
       "test_ranging_limit_during_commit": begin
         ranging_limit_during_commit = new();
         return ranging_limit_during_commit;
+      end
+      "test_random": begin
+        random_banks = new();
+        return random_banks;
       end
       default: return null;
     endcase

@@ -79,7 +79,7 @@ repository root, which is also the command to use by hand:
 | `make formal` | The SymbiYosys proofs of `dv/formal/` |
 | `make coverage` | Line and branch coverage of the RTL with Verilator over the unit and top-level tests |
 | `make synth` | Synthesis of `gdb_top` (or `TOP=<unit>`) at the slow corner and 311.04 MHz, with a second timing run for hold (not in CI) |
-| `make stability` | The 10,000-frame run of `test_target_stability` (not in CI) |
+| `make stability` | The 10,000-frame runs of `test_target_stability` and of `test_random` on seed 1 (not in CI) |
 | `make equivalence` | eqy on mutant M02 against the original Gather, with the two ONU charges compared as their sum (not in CI) |
 
 ## Measured results
@@ -146,9 +146,9 @@ check that is not run and every weakness that is known. CI passes with them.
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
-| The reference model links a monitor activation in the cycle it is offered | The block takes an activation only in a cycle in which the port's report valid is low, so an activation offered while reports stream can follow reports that the model puts after it. Activations are offered from two cycles after the deadline, and the case has not been seen to change a list in the tests run |
-| The model cannot predict the swap frame when a frame start falls inside a commit walk | The specification bounds the walk at 10,000 cycles but does not give its length, and the configuration copy can be delayed by datapath reads. The tests keep commits away from frame starts |
+| The reference model still approximates the release of activations after a late write-back | Activations are released two cycles after the deadline and taken only in cycles without a report word, which the model follows exactly. A solve whose write-back ends after the deadline, or one abandoned in Gather at the deadline, delays the release to the cycle after the solver's busy falls, which no port shows, and the model takes that cycle from its cycle figures of the solve. The tests that force a missed deadline reach this case |
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
-| Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
+| Cover points | 153 of 178 covergroup bins were hit in `make coverage`, 10 are excluded with their reasons in `dv/coverage_waivers.txt`, and 15 were missed (test plan, section 5.2). The run counted every frame pulse in place as misplaced, because the sampler read the timer one cycle late. The sampler was corrected afterwards and the run was not repeated. No top-level test issues ranging commands, stalls the burst-event or hint stream, drives a long sync pulse or disables a port in mid-frame |
+| `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
