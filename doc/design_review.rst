@@ -1,14 +1,15 @@
 Design review
 =============
 
-The architecture was reviewed twice before its RTL was written, by
-reviewers who had no part in it and worked from the requirements and the
-architecture alone. Each review worked concrete cases through the design
-and recomputed its budgets, and reported only faults it could show with a
-failing case. Every fault was fixed in the architecture, and the fixes are
-part of the specification. The column "Covered by" names the top-level
-tests, unit tests and formal proofs that exist and check each fix. The
-test plan describes each of them.
+The architecture was reviewed twice before its RTL was written, and each
+later change of the architecture (the solve sequence and the table storage)
+once before its RTL, by reviewers who had no part in it and worked from the
+requirements and the written design alone. Each review worked concrete
+cases through the design and recomputed its budgets, and reported only
+faults it could show with a failing case. Each fault was fixed in the
+specification, or the table gives the reason for no change. The column
+"Covered by" names the top-level tests, unit tests and formal proofs that
+exist and check each fix. The test plan describes each of them.
 
 1. First review
 ---------------
@@ -71,10 +72,10 @@ are listed in the following table.
    ====  ========  ============================================================  ============================================================  ======================================
    Row   Severity  Failing case                                                  Fix                                                           Covered by
    ====  ========  ============================================================  ============================================================  ======================================
-   S1    High      The leftover fill gave words to an ONU whose overhead had     Before the fill serves an ONU with no grant in the frame,     ``test_leftover_fill_overhead``
-                   been handed back, so its burst carried an overhead that no    its overhead and management words are taken from the          (weak), ``tb_solver`` random solves,
-                   budget held and the frame overran                             leftover, and the ONU is skipped if less than one minimum     ``tb_ref_model`` example 3 (model
-                                                                                 grant would remain. The pool is signed                        only). Partly covered
+   S1    High      The leftover fill gave words to an ONU whose overhead had     Before the fill serves an ONU with no grant in the frame,     ``test_fill_charge_without_grant``
+                   been handed back, so its burst carried an overhead that no    its overhead and management words are taken from the          (a model counter shows the case in
+                   budget held and the frame overran                             leftover, and the ONU is skipped if less than one minimum     every list), ``tb_solver`` random
+                                                                                 grant would remain. The pool is signed                        solves, ``tb_ref_model`` example 3
    S2    High      The lead-in of ``EQD_MAX`` at the frame start cost about 8    Each port has a receive offset ``eqd_max``. A burst received  ``test_receive_offset_reach``,
                    percent of the frame at 1 km and left no frame at all for     at r carries the start ``r + eqd_max - eqd``, so every        ``test_target_efficiency``
                    20 km                                                         receive position is usable and there is no lead-in
