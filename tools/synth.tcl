@@ -3,13 +3,13 @@
 # =============================================================================
 
 # Run as: gatesyn tools/synth.tcl top=T list=F.f sdc=S.sdc out=DIR
-#         [libs=.. lefs=.. dont_use=.. threads=N]
+#         [libs=.. lefs=.. dont_use=.. threads=N params=.. rules=.. stages=DIR]
 
 # -----------------------------------------------------------------------------
 # Arguments
 # -----------------------------------------------------------------------------
 
-array set option {libs {} lefs {} dont_use {} threads 1}
+array set option {libs {} lefs {} dont_use {} threads 1 params {} rules {} stages {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     puts stderr "synth.tcl: word not of the form name=value: $word"
@@ -62,14 +62,29 @@ if {[llength $option(dont_use)] > 0} {
 set_thread_count $option(threads)
 set_reset_inputs i_rst_n
 
-read_rtl -top $top -ignore_assertions {*}[list_files $option(list)]
+# Reduced builds set top parameters as NAME=VALUE words. Design rules are
+# given for builds that go on to an equivalence check.
+set parameters {}
+foreach parameter $option(params) {
+  lappend parameters -parameter $parameter
+}
+if {[llength $option(rules)] > 0} {
+  set_design_rules {*}$option(rules)
+}
+
+read_rtl -top $top -ignore_assertions {*}$parameters {*}[list_files $option(list)]
 read_sdc $option(sdc)
 
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 
-synthesize -effort medium
+# The stages guide the equivalence checker and leave the netlist as it is.
+if {$option(stages) ne ""} {
+  synthesize -effort medium -stages $option(stages)
+} else {
+  synthesize -effort medium
+}
 
 # -----------------------------------------------------------------------------
 # Reports

@@ -64,3 +64,57 @@ tools-versions:
 	@$(SIMULATOR) --version 2>&1 | head -n 1
 	@laypnr -version 2>&1 | head -n 1
 	@eqcheck --version 2>&1 | head -n 1
+
+# -----------------------------------------------------------------------------
+# Synthesis for layout
+# -----------------------------------------------------------------------------
+
+# Registers store the value of their source, never its complement, and the
+# inner stages are kept to guide the equivalence check. Neither changes the
+# timing of the netlist.
+# $(1) top, $(2) file list, $(3) constraints, $(4) output folder,
+# $(5) stages folder, $(6) top parameters as NAME=VALUE
+SYNTH_LAYOUT_RUN = $(call SYNTH_RUN,$(1),$(2),$(3),$(4)) stages=$(5) \
+                   "params=$(6)" rules=-same_polarity
+
+# -----------------------------------------------------------------------------
+# Router
+# -----------------------------------------------------------------------------
+
+# The stock flow runs the router in place of OpenROAD, which takes the same
+# command line and scripts. The virtual clock of the port delays follows the
+# built tree from the floorplan on (tools/layout_clocks.tcl), as the
+# constraints intend. Left at its synthesis figure of 800 ps, it put 540 ps
+# of hold at the outputs of a unit whose tree reached 210 ps at the fast
+# corner. The flow's PNR_ALIGN_VIRTUAL_CLOCKS=1 was set and had no effect.
+ROUTER     := laypnr
+ROUTER_EXE  = $(shell command -v $(ROUTER))
+
+LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(ROUTER_EXE) \
+                    POST_FLOORPLAN_TCL=$(abspath tools/layout_clocks.tcl)
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+
+EQUIVALENCE := eqcheck
+
+# Word-level reference of the RTL. The macros and the clock gate cell stay
+# black boxes and are compared at their pins.
+# $(1) top, $(2) file list, $(3) reference file, $(4) top parameters
+EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
+                $(addprefix --lib ,$(SYNTH_LIBS)) \
+                $(addprefix --blackbox ,$(CELL_NAMES) $(MACRO_NAMES)) \
+                --findings $(3).found -o $(3) $(addprefix -G ,$(4)) -f $(2)
+
+# The job file is written by tools/equivalence.sh, which runs the check in
+# the folder given. $(1) folder, $(2) top, $(3) wall budget in seconds
+EQUIV_RUN = bash tools/equivalence.sh $(1) $(2) $(3) "$(SYNTH_LIBS)"
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+
+# Timing checks and specify paths are off, so the cells act at zero delay.
+# $(1) file list, $(2) top, $(3) seed
+GATE_SIM_RUN = $(SIMULATOR) sim -nospecify -f $(1) --top $(2) --seed $(3)
