@@ -459,6 +459,7 @@ $(BUILD)/mutants/%.result: force
 	fi
 
 include dv/coverage.mk
+include syn/layout.mk
 
 # -----------------------------------------------------------------------------
 # Long stability run

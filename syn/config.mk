@@ -1,0 +1,57 @@
+# =============================================================================
+# config.mk : layout of one scheduler unit on ASAP7
+# =============================================================================
+
+# The layout make file sets LAYOUT_TOP, LAYOUT_NETLIST, LAYOUT_MACROS and
+# LAYOUT_SYN_DIR for each unit, so one configuration serves every unit and
+# gdb_top.
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(LAYOUT_TOP)
+export DESIGN_NICKNAME     = $(LAYOUT_TOP)
+
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE            = $(LAYOUT_SYN_DIR)/gdb_top.sdc
+
+# -----------------------------------------------------------------------------
+# Corners and macros
+# -----------------------------------------------------------------------------
+
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDITIONAL_LEFS     = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The SRAM macros have no layout of their own in the platform.
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   ?= $(or $(LAYOUT_UTILIZATION),45)
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY      ?= $(or $(LAYOUT_DENSITY),0.60)
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+# Repair aims a little past zero so that the routed parasitics, which differ
+# from the placement estimate, do not bring a met path back below it.
+export SETUP_SLACK_MARGIN  = 20
+export HOLD_SLACK_MARGIN   = 20
+
+# -----------------------------------------------------------------------------
+# Hooks
+# -----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(LAYOUT_SYN_DIR)/layout_report.tcl

@@ -1,0 +1,209 @@
+# =============================================================================
+# layout.mk : layout, equivalence and gate-level runs of the units
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+
+LAYOUT_DIR     := $(BUILD)/pnr
+LAYOUT_CONFIG  := syn/config.mk
+LAYOUT_CHECK   := syn/check_layout.py
+LAYOUT_JOBS    ?= 2
+LAYOUT_CORES   ?= 2
+LAYOUT_TIMEOUT ?= 7200
+EQUIV_BUDGET   ?= 1800
+EQUIV_TIMEOUT  ?= 2400
+
+# Units taken by default. The others join once their RTL is settled.
+LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
+                gdb_grant_output gdb_power
+UNITS        ?= $(LAYOUT_UNITS)
+
+# A unit that does not fit at full size is taken at a reduced size, with
+# top parameters as NAME=VALUE words in LAYOUT_PARAMS_<unit>. The README
+# gives the size taken for each unit.
+
+# Floorplan settings that differ from syn/config.mk, as NAME=VALUE words in
+# LAYOUT_FLOORPLAN_<unit>.
+
+layout_empty     :=
+layout_space     := $(layout_empty) $(layout_empty)
+layout_params    = $(LAYOUT_PARAMS_$(1))
+layout_floorplan = $(LAYOUT_FLOORPLAN_$(1))
+layout_results   = $(LAYOUT_DIR)/$(1)/flow/results/asap7/$(1)/base
+layout_reports   = $(LAYOUT_DIR)/$(1)/flow/reports/asap7/$(1)/base
+layout_logs      = $(LAYOUT_DIR)/$(1)/flow/logs/asap7/$(1)/base
+
+LAYOUT_RESULTS := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /layout.result,$(UNITS)))
+EQUIV_RESULTS  := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /equivalence.result,$(UNITS)))
+GATE_RESULTS   := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate.result,$(UNITS)))
+
+# -----------------------------------------------------------------------------
+# Entry points
+# -----------------------------------------------------------------------------
+
+.PHONY: pnr equivalence gate-level layout-results equivalence-results gate-results
+
+pnr:
+	@rm -f $(LAYOUT_RESULTS)
+	@$(MAKE) --no-print-directory -j$(LAYOUT_JOBS) -k layout-results
+	@first=1; \
+	for unit in $(UNITS); do \
+	  summary=$(LAYOUT_DIR)/$$unit/summary.txt; \
+	  if [[ -f $$summary ]]; then \
+	    if ((first)); then head -n 1 $$summary; first=0; fi; \
+	    tail -n +2 $$summary; \
+	  fi; \
+	done | tee $(LAYOUT_DIR)/summary.txt
+	@$(call summarize,pnr,$(LAYOUT_RESULTS))
+
+equivalence:
+	@rm -f $(EQUIV_RESULTS)
+	@$(MAKE) --no-print-directory -j$(LAYOUT_JOBS) -k equivalence-results
+	@$(call summarize,pnr,$(EQUIV_RESULTS))
+
+gate-level:
+	@rm -f $(GATE_RESULTS)
+	@$(MAKE) --no-print-directory -j$(LAYOUT_JOBS) -k gate-results
+	@$(call summarize,pnr,$(GATE_RESULTS))
+
+layout-results: $(LAYOUT_RESULTS)
+equivalence-results: $(EQUIV_RESULTS)
+gate-results: $(GATE_RESULTS)
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout
+# -----------------------------------------------------------------------------
+
+# The netlist comes from the same synthesis script as make synth, with the
+# stages kept for the equivalence check. The flow takes it as it is, and
+# reads the macros that it holds. The stock flow runs in a make of its own,
+# which must not see the settings of this one.
+$(LAYOUT_DIR)/%/layout.result: force
+	@rm -rf $(LAYOUT_DIR)/$* && mkdir -p $(LAYOUT_DIR)/$*/synth
+	@folder=$(LAYOUT_DIR)/$*; \
+	stages=$$folder/synth/stages; \
+	if ! timeout $(SYNTH_TIMEOUT) $(call SYNTH_LAYOUT_RUN,$*,rtl/$*.f,$(SYNTH_SDC),$$folder/synth,$$stages,$(call layout_params,$*)) \
+	     > $$folder/synth.log 2>&1 < /dev/null; then \
+	  echo "fail: synthesis stopped, see $$folder/synth.log" > $@; \
+	  exit 0; \
+	fi; \
+	macros="$$(grep -o -w -E '$(subst $(layout_space),|,$(MACRO_NAMES))' $$folder/synth/$*.v | sort -u | tr '\n' ' ')"; \
+	started=$$(date +%s); \
+	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS timeout $(LAYOUT_TIMEOUT) \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
+	  WORK_HOME=$(abspath $(LAYOUT_DIR)/$*/flow) NUM_CORES=$(LAYOUT_CORES) \
+	  LAYOUT_TOP=$* LAYOUT_NETLIST=$(abspath $(LAYOUT_DIR)/$*/synth/$*.v) \
+	  LAYOUT_SYN_DIR=$(abspath syn) LAYOUT_MACROS="$$macros" \
+	  $(call layout_floorplan,$*) $(LAYOUT_FLOW_TOOLS) \
+	  > $$folder/flow.log 2>&1 < /dev/null; \
+	status=$$?; \
+	echo "$* $$(( $$(date +%s) - started )) s" > $$folder/flow.time; \
+	if [[ $$status -eq 124 ]]; then \
+	  echo "fail: layout timed out after $(LAYOUT_TIMEOUT) s, see $$folder/flow.log" > $@; \
+	elif [[ $$status -ne 0 ]]; then \
+	  echo "fail: layout stopped with exit $$status, see $$folder/flow.log" > $@; \
+	elif python3 $(LAYOUT_CHECK) --top $* \
+	       --reports $(call layout_reports,$*) --logs $(call layout_logs,$*) \
+	       --results $(call layout_results,$*) --out $$folder/summary.txt \
+	       > $$folder/check.log 2>&1; then \
+	  echo pass > $@; \
+	else \
+	  echo "fail: $$(tail -n 1 $$folder/check.log)" > $@; \
+	fi
+
+# -----------------------------------------------------------------------------
+# Equivalence of the routed netlist
+# -----------------------------------------------------------------------------
+
+# The checker runs in a folder of its own with its inputs one folder below.
+# Only its exit 0 passes: no answer within the budget is a failure.
+$(LAYOUT_DIR)/%/equivalence.result: force
+	@folder=$(LAYOUT_DIR)/$*/equivalence; \
+	rm -rf $$folder && mkdir -p $$folder/in; \
+	routed=$(call layout_results,$*)/6_final.v; \
+	if [[ ! -f $$routed || ! -d $(LAYOUT_DIR)/$*/synth/stages ]]; then \
+	  echo "fail: no routed netlist or stages, run make pnr first" > $@; \
+	  exit 0; \
+	fi; \
+	cp $$routed $$folder/in/net.v; \
+	cp -r $(LAYOUT_DIR)/$*/synth/stages $$folder/in/stages; \
+	if ! timeout $(SYNTH_TIMEOUT) $(call EQUIV_REF_RUN,$*,rtl/$*.f,$$folder/in/ref.v,$(call layout_params,$*)) \
+	     > $$folder/reference.log 2>&1 < /dev/null; then \
+	  echo "fail: no reference, see $$folder/reference.log" > $@; \
+	  exit 0; \
+	fi; \
+	started=$$(date +%s); \
+	timeout $(EQUIV_TIMEOUT) $(call EQUIV_RUN,$$folder,$*,$(EQUIV_BUDGET)) > $$folder/run.log 2>&1 < /dev/null; \
+	status=$$?; \
+	seconds=$$(( $$(date +%s) - started )); \
+	case $$status in \
+	  0) echo pass > $@ ;; \
+	  1) echo "fail: not equivalent after $$seconds s, see $$folder/run.log" > $@ ;; \
+	  2) echo "fail: no answer after $$seconds s, see $$folder/run.log" > $@ ;; \
+	  124) echo "fail: timed out after $(EQUIV_TIMEOUT) s, see $$folder/run.log" > $@ ;; \
+	  *) echo "fail: exit $$status after $$seconds s, see $$folder/run.log" > $@ ;; \
+	esac
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+
+GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_RESET_CHECK := dv/gate/reset_check.py
+GATE_RESET_CYCLES ?= 16
+GATE_WATCH_CYCLES ?= 256
+
+# Unit tests that also run on the synthesized netlist. Their testbenches
+# instantiate the unit at its default size and reach no signal inside it.
+GATE_UNIT_TESTS ?= gdb_power:power
+
+gate_unit_test = $(patsubst $(1):%,%,$(filter $(1):%,$(GATE_UNIT_TESTS)))
+
+# The netlist of make pnr starts from unknown values. A generated testbench
+# holds the inputs at zero through reset and fails if any one-bit output is
+# unknown after it. Where a unit test is listed, it then runs on the same
+# netlist in place of the RTL of the unit.
+$(LAYOUT_DIR)/%/gate.result: force
+	@folder=$(LAYOUT_DIR)/$*/gate; \
+	netlist=$(LAYOUT_DIR)/$*/synth/$*.v; \
+	rm -rf $$folder && mkdir -p $$folder; \
+	if [[ ! -f $$netlist ]]; then \
+	  echo "fail: no netlist, run make pnr first" > $@; \
+	  exit 0; \
+	fi; \
+	if ! python3 $(GATE_RESET_CHECK) --netlist $$netlist --top $* \
+	       --reset-cycles $(GATE_RESET_CYCLES) --watch-cycles $(GATE_WATCH_CYCLES) \
+	       --out $$folder/tb_reset_$*.sv > $$folder/generate.log 2>&1; then \
+	  echo "fail: no reset testbench, see $$folder/generate.log" > $@; \
+	  exit 0; \
+	fi; \
+	{ cat $(MACRO_LIST); printf '%s\n' $(GATE_CELL_MODELS) $$netlist $$folder/tb_reset_$*.sv; } \
+	  > $$folder/reset.f; \
+	timeout $(TEST_TIMEOUT) $(call GATE_SIM_RUN,$$folder/reset.f,tb_reset_$*,$(SEED)) \
+	  > $$folder/reset.log 2>&1 < /dev/null; \
+	status=$$?; \
+	if [[ $$status -ne 0 ]] || ! grep -q -E '^tb_reset_$*: [1-9][0-9]* passed, 0 failed$$' $$folder/reset.log; then \
+	  echo "fail: reset from unknown values, exit $$status, see $$folder/reset.log" > $@; \
+	  exit 0; \
+	fi; \
+	test=$(call gate_unit_test,$*); \
+	if [[ -z $$test ]]; then \
+	  echo pass > $@; \
+	  exit 0; \
+	fi; \
+	unit_files="$$(grep -v -E '_pkg\.sv$$|^-f' rtl/$*.f | tr '\n' ' ')"; \
+	{ cat $(MACRO_LIST); printf '%s\n' $(GATE_CELL_MODELS) $$netlist; \
+	  grep -v -x -F -f <(printf '%s\n' $$unit_files) dv/unit/$$test/test.f | grep -v '^-f'; } \
+	  > $$folder/test.f; \
+	timeout $(TEST_TIMEOUT) $(call GATE_SIM_RUN,$$folder/test.f,tb_$$test,$(SEED)) \
+	  > $$folder/test.log 2>&1 < /dev/null; \
+	status=$$?; \
+	line="$$(grep -E "^tb_$$test: [0-9]+ passed, [0-9]+ failed$$" $$folder/test.log | tail -n 1)"; \
+	if [[ $$status -ne 0 || -z "$$line" || ! "$$line" =~ ' 0 failed'$$ ]]; then \
+	  echo "fail: unit test $$test on the netlist, exit $$status, $${line:-no result line}, see $$folder/test.log" > $@; \
+	else \
+	  echo pass > $@; \
+	fi
