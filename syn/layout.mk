@@ -12,6 +12,7 @@ LAYOUT_CHECK   := syn/check_layout.py
 LAYOUT_JOBS    ?= 2
 LAYOUT_CORES   ?= 2
 LAYOUT_TIMEOUT ?= 7200
+LAYOUT_MAX_CELLS := 40000
 EQUIV_BUDGET   ?= 1800
 EQUIV_TIMEOUT  ?= 2400
 
@@ -20,12 +21,17 @@ LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
                 gdb_grant_output gdb_power
 UNITS        ?= $(LAYOUT_UNITS)
 
-# A unit that does not fit at full size is taken at a reduced size, with
-# top parameters as NAME=VALUE words in LAYOUT_PARAMS_<unit>. The README
-# gives the size taken for each unit.
+# A block of more than 40,000 cells after synthesis is not laid out whole.
+# gdb_top is taken unit by unit, and a unit that does not fit at full size is
+# taken at a reduced size, with top parameters as NAME=VALUE words in
+# LAYOUT_PARAMS_<unit>. The README gives the size taken for each unit.
 
 # Floorplan settings that differ from syn/config.mk, as NAME=VALUE words in
 # LAYOUT_FLOORPLAN_<unit>.
+
+# The discovery unit has 1,845 ports for about 3,000 cells, and at the
+# common utilization its edge holds 1,296 pin positions, and at 25% 1,704.
+LAYOUT_FLOORPLAN_gdb_discovery := LAYOUT_UTILIZATION=20
 
 layout_empty     :=
 layout_space     := $(layout_empty) $(layout_empty)
@@ -89,6 +95,14 @@ $(LAYOUT_DIR)/%/layout.result: force
 	  echo "fail: synthesis stopped, see $$folder/synth.log" > $@; \
 	  exit 0; \
 	fi; \
+	cells="$$(awk 'NR == 2 { print $$4 }' $$folder/synth/summary.txt)"; \
+	if [[ -z "$$cells" ]]; then \
+	  echo "fail: no cell count in $$folder/synth/summary.txt" > $@; \
+	  exit 0; \
+	elif (( cells > $(LAYOUT_MAX_CELLS) )); then \
+	  echo "fail: $$cells cells after synthesis, over $(LAYOUT_MAX_CELLS); take it at a reduced size (LAYOUT_PARAMS_$*)" > $@; \
+	  exit 0; \
+	fi; \
 	macros="$$(grep -o -w -E '$(subst $(layout_space),|,$(MACRO_NAMES))' $$folder/synth/$*.v | sort -u | tr '\n' ' ')"; \
 	started=$$(date +%s); \
 	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS timeout $(LAYOUT_TIMEOUT) \
@@ -138,6 +152,7 @@ $(LAYOUT_DIR)/%/equivalence.result: force
 	timeout $(EQUIV_TIMEOUT) $(call EQUIV_RUN,$$folder,$*,$(EQUIV_BUDGET)) > $$folder/run.log 2>&1 < /dev/null; \
 	status=$$?; \
 	seconds=$$(( $$(date +%s) - started )); \
+	echo "$* $$seconds s" > $$folder/time.txt; \
 	case $$status in \
 	  0) echo pass > $@ ;; \
 	  1) echo "fail: not equivalent after $$seconds s, see $$folder/run.log" > $@ ;; \
@@ -158,35 +173,56 @@ GATE_WATCH_CYCLES ?= 256
 
 # Unit tests that also run on the synthesized netlist. Their testbenches
 # instantiate the unit at its default size and reach no signal inside it.
-GATE_UNIT_TESTS ?= gdb_power:power
+GATE_UNIT_TESTS ?= gdb_power:power gdb_top:top_smoke
+
+# A block that is too large for layout keeps the netlist of make pnr, or
+# else that of make synth is taken.
+gate_netlist = $(firstword $(wildcard $(LAYOUT_DIR)/$(1)/synth/$(1).v $(BUILD)/synth/$(1)/$(1).v) \
+                 $(LAYOUT_DIR)/$(1)/synth/$(1).v)
 
 gate_unit_test = $(patsubst $(1):%,%,$(filter $(1):%,$(GATE_UNIT_TESTS)))
 
-# The netlist of make pnr starts from unknown values. A generated testbench
-# holds the inputs at zero through reset and fails if any one-bit output is
-# unknown after it. Where a unit test is listed, it then runs on the same
-# netlist in place of the RTL of the unit.
+# The synthesized netlist starts from unknown values. A generated testbench
+# holds the inputs at zero through reset and lists every output that is
+# unknown on the last reset cycle or after it. It runs on the RTL first. The
+# outputs that the RTL leaves unknown come from registers without a reset
+# (data words, qualified by a known valid), and the netlist may leave those
+# unknown too, but no other. Where a unit test is listed, it then runs on
+# the same netlist in place of the RTL of the unit.
 $(LAYOUT_DIR)/%/gate.result: force
 	@folder=$(LAYOUT_DIR)/$*/gate; \
-	netlist=$(LAYOUT_DIR)/$*/synth/$*.v; \
-	rm -rf $$folder && mkdir -p $$folder; \
+	netlist=$(call gate_netlist,$*); \
+	rm -rf $$folder && mkdir -p $$folder/rtl; \
 	if [[ ! -f $$netlist ]]; then \
-	  echo "fail: no netlist, run make pnr first" > $@; \
+	  echo "fail: no netlist, run make pnr or make synth first" > $@; \
 	  exit 0; \
 	fi; \
 	if ! python3 $(GATE_RESET_CHECK) --netlist $$netlist --top $* \
 	       --reset-cycles $(GATE_RESET_CYCLES) --watch-cycles $(GATE_WATCH_CYCLES) \
-	       --out $$folder/tb_reset_$*.sv > $$folder/generate.log 2>&1; then \
+	       --out $$folder/tb_reset_$*.sv > $$folder/generate.log 2>&1 || \
+	   ! python3 $(GATE_RESET_CHECK) --netlist $$netlist --top $* \
+	       --reset-cycles $(GATE_RESET_CYCLES) --watch-cycles $(GATE_WATCH_CYCLES) \
+	       --params "$(call layout_params,$*)" \
+	       --out $$folder/rtl/tb_reset_$*.sv >> $$folder/generate.log 2>&1; then \
 	  echo "fail: no reset testbench, see $$folder/generate.log" > $@; \
 	  exit 0; \
 	fi; \
+	{ cat $(MACRO_LIST) rtl/$*.f; echo $$folder/rtl/tb_reset_$*.sv; } > $$folder/reset_rtl.f; \
 	{ cat $(MACRO_LIST); printf '%s\n' $(GATE_CELL_MODELS) $$netlist $$folder/tb_reset_$*.sv; } \
 	  > $$folder/reset.f; \
-	timeout $(TEST_TIMEOUT) $(call GATE_SIM_RUN,$$folder/reset.f,tb_reset_$*,$(SEED)) \
-	  > $$folder/reset.log 2>&1 < /dev/null; \
-	status=$$?; \
-	if [[ $$status -ne 0 ]] || ! grep -q -E '^tb_reset_$*: [1-9][0-9]* passed, 0 failed$$' $$folder/reset.log; then \
-	  echo "fail: reset from unknown values, exit $$status, see $$folder/reset.log" > $@; \
+	for run in reset_rtl reset; do \
+	  timeout $(TEST_TIMEOUT) $(call GATE_SIM_RUN,$$folder/$$run.f,tb_reset_$*,$(SEED)) \
+	    > $$folder/$$run.log 2>&1 < /dev/null; \
+	  status=$$?; \
+	  if [[ $$status -ne 0 ]] || ! grep -q -E '^tb_reset_$*: [1-9][0-9]* passed, [0-9]+ failed$$' $$folder/$$run.log; then \
+	    echo "fail: $$run run stopped with exit $$status, see $$folder/$$run.log" > $@; \
+	    exit 0; \
+	  fi; \
+	  grep -E '^unknown output ' $$folder/$$run.log | awk '{ print $$3 }' | sort > $$folder/$$run.unknown; \
+	done; \
+	extra="$$(comm -13 $$folder/reset_rtl.unknown $$folder/reset.unknown | tr '\n' ' ')"; \
+	if [[ -n "$$extra" ]]; then \
+	  echo "fail: unknown after reset in the netlist alone: $$extra, see $$folder/reset.log" > $@; \
 	  exit 0; \
 	fi; \
 	test=$(call gate_unit_test,$*); \

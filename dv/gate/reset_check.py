@@ -9,7 +9,8 @@ The testbench holds every input at zero and the reset low, releases the
 reset and then checks every output on every cycle. Each output that is
 unknown on the last reset cycle or after it counts as one failure, once. The
 ports are read from the top module of the netlist, which the synthesis
-writes in plain Verilog-2001 form.
+writes in plain Verilog-2001 form. With --params the same testbench sets
+top parameters, so that it can also run on the RTL of a reduced build.
 """
 
 import argparse
@@ -46,7 +47,7 @@ def read_ports(path, top):
     return [(name.strip("\\ "),) + ports[name.strip("\\ ")] for name in order]
 
 
-def write_testbench(top, ports, reset_cycles, watch_cycles):
+def write_testbench(top, ports, reset_cycles, watch_cycles, params):
     bench = f"tb_reset_{top}"
     lines = [
         "// " + "=" * 77,
@@ -71,9 +72,13 @@ def write_testbench(top, ports, reset_cycles, watch_cycles):
             lines.append(f"  wire  [{width - 1}:0] {name};")
             outputs.append(name)
     connections = ",\n".join(f"      .{name}({name})" for name, _, _ in ports)
+    overrides = ""
+    if params:
+        values = ", ".join(f".{name}({value})" for name, value in params)
+        overrides = f" #({values})"
     lines += [
         "",
-        f"  {top} u_dut (",
+        f"  {top}{overrides} u_dut (",
         connections,
         "  );",
         "",
@@ -119,15 +124,18 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--reset-cycles", type=int, default=16)
     parser.add_argument("--watch-cycles", type=int, default=256)
+    parser.add_argument("--params", default="", help="NAME=VALUE words")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    params = [tuple(word.split("=", 1)) for word in args.params.split()]
     try:
         ports = read_ports(args.netlist, args.top)
     except (OSError, ValueError) as error:
         print(f"reset_check.py: {error}", file=sys.stderr)
         return 1
     with open(args.out, "w") as stream:
-        stream.write(write_testbench(args.top, ports, args.reset_cycles, args.watch_cycles))
+        stream.write(write_testbench(args.top, ports, args.reset_cycles, args.watch_cycles,
+                                     params))
     return 0
 
 
