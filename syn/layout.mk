@@ -230,8 +230,9 @@ $(LAYOUT_DIR)/%/gate.result: force
 	  echo pass > $@; \
 	  exit 0; \
 	fi; \
-	unit_files="$$(grep -v -E '_pkg\.sv$$|^-f' rtl/$*.f | tr '\n' ' ')"; \
-	{ cat $(MACRO_LIST); printf '%s\n' $(GATE_CELL_MODELS) $$netlist; \
+	packages="$$(grep -E '_pkg\.sv$$' rtl/$*.f | tr '\n' ' ')"; \
+	unit_files="$$(grep -v -E '^-f' rtl/$*.f | tr '\n' ' ')"; \
+	{ cat $(MACRO_LIST); printf '%s\n' $(GATE_CELL_MODELS) $$packages $$netlist; \
 	  grep -v -x -F -f <(printf '%s\n' $$unit_files) dv/unit/$$test/test.f | grep -v '^-f'; } \
 	  > $$folder/test.f; \
 	timeout $(TEST_TIMEOUT) $(call GATE_SIM_RUN,$$folder/test.f,tb_$$test,$(SEED)) \
