@@ -26,6 +26,9 @@ UNITS        ?= $(LAYOUT_UNITS)
 # taken at a reduced size, with top parameters as NAME=VALUE words in
 # LAYOUT_PARAMS_<unit>. The README gives the size taken for each unit.
 
+# The traffic monitor is over the limit at four ports.
+LAYOUT_PARAMS_gdb_traffic_monitor := NUM_PORTS=2
+
 # Floorplan settings that differ from syn/config.mk, as NAME=VALUE words in
 # LAYOUT_FLOORPLAN_<unit>.
 
