@@ -80,6 +80,9 @@ repository root, which is also the command to use by hand:
 | `make coverage` | Line and branch coverage of the RTL with Verilator over the unit and top-level tests |
 | `make synth` | Synthesis of `gdb_top` (or `TOP=<unit>`) at the slow corner and 311.04 MHz, with a second timing run for hold (not in CI) |
 | `make stability` | The 10,000-frame run of `test_target_stability` (not in CI) |
+| `make pnr` | Synthesis and layout of each unit of `UNITS` on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
+| `make equivalence` | Equivalence of each routed netlist of `make pnr` with its RTL (not in CI) |
+| `make gate-level` | The synthesized netlist of each unit from unknown values through reset, compared with the RTL, and the unit tests of `GATE_UNIT_TESTS` on the netlist (not in CI) |
 
 ## Measured results
 
@@ -96,6 +99,61 @@ this tree. Each names the make target that measured it.
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4107 of 4116), branches 99.3% (1323 of 1332) | `make coverage` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +14.3 ps (second timing run: setup +393 ps, hold +32 ps) | `make synth` |
 | Size of `gdb_top` after synthesis | none | 1,146,907 cells, 267,548 flops, 240 RAM macros, 235,621 um2 | `make synth` |
+
+## Layout
+
+`gdb_top` is far past the 40,000 cells that one layout run takes, so it is
+laid out unit by unit, each unit at full size where it fits and at a reduced
+size, from its own parameters, where it does not. `make pnr` synthesizes
+each unit as `make synth` does, takes the netlist through the stock OpenROAD
+flow scripts for ASAP7 with `syn/config.mk`, and fails the unit on any miss
+that `syn/check_layout.py` finds in the flow's reports. One configuration and
+one constraint file (`syn/gdb_top.sdc`) serve every unit, with no timing
+exception. Setup and hold are timed at the slow (WC) and fast (BC) corners of
+the platform at 3,215 ps, and every port that a path reaches has its own
+minimum and maximum delay. From the floorplan on, the virtual clock of the
+port delays follows the built tree, so the ports of a unit are timed against
+neighbours clocked as its own registers are. The tools of each step are
+listed in `tools/README.rst`.
+
+The table below gives the figures of `make pnr`, except the last column,
+which `make equivalence` measured. Cells are the instances after layout
+without fill cells, tap cells and macros, and slacks are in ps.
+
+| Unit | Size taken | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Routed nets | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gdb_frame_timer` | Full | 317 | 0 | +1491.5 | +45.6 | +1815.4 | +20.3 | 0 | 351 of 351 | Equivalent (6 s) |
+| `gdb_discovery` | Full | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | 0 | 4,662 of 4,662 | Equivalent (9 s) |
+| `gdb_burst_supervisor` | Full | 23,787 | 4 | Not timed | Not timed | Not timed | Not timed | 719 (missed) | All, 79 of the violations are shorts | Equivalent (47 s) |
+| `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
+| `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
+| `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
+
+`gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
+drawn at 20% utilization instead of 45% to give the pins room. The router
+leaves 719 violations at the macro pins of `gdb_burst_supervisor`, and the
+extraction then refuses the layout, so the flow times no slack for it (see the
+known issues). Its cell count comes from a diagnostic run with a corrected
+macro abstract, and its equivalence was proved on the routed netlist that
+holds the violations. No path of the six units misses timing, so no path goes
+back to the RTL. The units that are being changed (`gdb_regs`, `gdb_solver`,
+`gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor`) have not
+been laid out, and the known issues give their sizes.
+
+`make gate-level` started the synthesized netlist of each of the six units
+from unknown values, held the inputs at zero through 16 reset cycles and
+checked every output for 256 cycles after, on the netlist and on the RTL under
+the same testbench. Every output that the RTL sets at reset was known in the
+netlist. The outputs left unknown in both are words and indexes of registers
+without a reset, each qualified by a valid that is known. They are
+`o_ranging_onu`, `o_live_onu` and `o_live_eqd` of `gdb_discovery`, the read
+and write ports, indexes and entries of `gdb_placer`, and `o_grant_data`,
+`o_grant_last`, `o_grant_fallback`, `o_onu_read_index` and
+`o_supervisor_entry` of `gdb_grant_output`. The unit test of `gdb_power`
+passed on its netlist (374,989 checks). The netlist of `gdb_top` from `make synth` (1,148,588 cells) left reset the same way, with `o_grant_data`,
+`o_grant_last` and `o_grant_fallback` unknown in both. `top_smoke` fails on
+that netlist, as a known issue states, and passes on it with one line of the
+testbench changed.
 
 ## Known issues
 
@@ -117,5 +175,11 @@ check that is not run and every weakness that is known. CI passes with them.
 | Top-level tests for ranging, the traffic monitor and power wake (test plan rows 3.34 to 3.36) are not written | Their units have unit tests. `test_leftover_fill_overhead` could not be shown to reach an ONU without a grant of its own. The fill charge of such an ONU is checked on the reference model (its self-test, worked example 3) and by the random solves of the solver unit test, not by a directed test of the RTL |
 | Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
 | `rtl/gdb_ingress_port.sv` holds about 660 lines of logic | It is over the house limit of about 600 lines, and the poll sweep should move into a module of its own |
-| `make pnr`, equivalence of the routed netlist, the gate-level test and hold at the fast corner have not been run | These are release steps and are not built yet |
+| `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
+| `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | A trial run of `gdb_credit_engine` at the current RTL left 2,384 router violations, 1,351 of them against the power stripes. The other two will meet the same fault |
+| `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL is being changed. At the current RTL, synthesis gives 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits), 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`) and `gdb_regs` was not measured alone. `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (1,148,588 cells) is not laid out whole |
+| Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners (router warning LPN-0102), so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
+| `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
+| `top_smoke` fails on the netlist of `gdb_top` with 0 grants streamed, 1 expected (`make gate-level`, 9 passed, 1 failed) | The testbench starts the framer with a blocking assignment of `sync_running` on a rising clock edge, and `i_frame_sync` follows it at once, so the frame timer's flops race the testbench on that edge. The RTL happens to take the pulse. In the netlist the timer never starts: the status of `gdb_frame_timer` differs from that of its RTL from the first sync on, with only that unit's netlist in an RTL `gdb_top`. With the assignment made nonblocking, in a copy of the testbench, the test passes on the RTL and on the whole netlist (15 passed, 0 failed). The testbench has not been changed here |
+| Gate-level scope | Every unit of the table and `gdb_top` (the netlist of `make synth` at the current RTL) leave reset with every output that the RTL sets known (`make gate-level`). The unit tests on netlists are `gdb_power`, which passes, and `top_smoke` on `gdb_top`, which fails as the row above states. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). No test runs on a routed netlist |
 | Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
