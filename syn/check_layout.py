@@ -3,13 +3,7 @@
 # check_layout.py : pass or fail of a routed unit from the flow's reports
 # =============================================================================
 
-"""Reads the reports of one run of the layout flow and fails on any miss.
-
-A unit passes when every signal net is routed, the router reports no DRC
-violation, setup and hold slack are not negative at every corner, and every
-used port has both a minimum and a maximum delay. A report or figure that is
-missing or cannot be read is a failure.
-"""
+"""Pass or fail of a routed unit from the reports of the layout flow."""
 
 import argparse
 import json

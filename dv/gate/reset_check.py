@@ -3,15 +3,7 @@
 # reset_check.py : testbench of a netlist's outputs after reset from unknowns
 # =============================================================================
 
-"""Writes a testbench that starts a netlist from unknown values.
-
-The testbench holds every input at zero and the reset low, releases the
-reset and then checks every output on every cycle. Each output that is
-unknown on the last reset cycle or after it counts as one failure, once. The
-ports are read from the top module of the netlist, which the synthesis
-writes in plain Verilog-2001 form. With --params the same testbench sets
-top parameters, so that it can also run on the RTL of a reduced build.
-"""
+"""Testbench of a netlist's outputs after reset from unknown values."""
 
 import argparse
 import re
@@ -22,6 +14,8 @@ RESET = "i_rst_n"
 HALF_PERIOD_NS = 1.6075
 
 
+# The synthesis writes the top module in plain Verilog-2001 form, with the
+# port order in the header and one declaration per port.
 def read_ports(path, top):
     with open(path) as stream:
         text = stream.read()
