@@ -46,7 +46,7 @@ layout_logs      = $(LAYOUT_DIR)/$(1)/flow/logs/asap7/$(1)/base
 
 LAYOUT_RESULTS := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /layout.result,$(UNITS)))
 EQUIV_RESULTS  := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /equivalence.result,$(UNITS)))
-GATE_RESULTS   := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate.result,$(UNITS)))
+GATE_RESULTS    = $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate-$(GATE_FROM).result,$(UNITS)))
 
 # -----------------------------------------------------------------------------
 # Entry points
@@ -178,10 +178,14 @@ GATE_WATCH_CYCLES ?= 256
 # instantiate the unit at its default size and reach no signal inside it.
 GATE_UNIT_TESTS ?= gdb_power:power gdb_top:top_smoke
 
-# A block that is too large for layout keeps the netlist of make pnr, or
-# else that of make synth is taken.
-gate_netlist = $(firstword $(wildcard $(LAYOUT_DIR)/$(1)/synth/$(1).v $(BUILD)/synth/$(1)/$(1).v) \
-                 $(LAYOUT_DIR)/$(1)/synth/$(1).v)
+# GATE_FROM=routed takes the routed netlist of make pnr. Otherwise a block
+# takes the synthesized netlist of make pnr, or that of make synth where it
+# is too large for layout.
+GATE_FROM ?= synth
+
+gate_netlist = $(if $(filter routed,$(GATE_FROM)),$(call layout_results,$(1))/6_final.v,\
+                 $(firstword $(wildcard $(LAYOUT_DIR)/$(1)/synth/$(1).v $(BUILD)/synth/$(1)/$(1).v) \
+                 $(LAYOUT_DIR)/$(1)/synth/$(1).v))
 
 gate_unit_test = $(patsubst $(1):%,%,$(filter $(1):%,$(GATE_UNIT_TESTS)))
 
@@ -192,8 +196,8 @@ gate_unit_test = $(patsubst $(1):%,%,$(filter $(1):%,$(GATE_UNIT_TESTS)))
 # (data words, qualified by a known valid), and the netlist may leave those
 # unknown too, but no other. Where a unit test is listed, it then runs on
 # the same netlist in place of the RTL of the unit.
-$(LAYOUT_DIR)/%/gate.result: force
-	@folder=$(LAYOUT_DIR)/$*/gate; \
+$(LAYOUT_DIR)/%/gate-$(GATE_FROM).result: force
+	@folder=$(LAYOUT_DIR)/$*/gate-$(GATE_FROM); \
 	netlist=$(call gate_netlist,$*); \
 	rm -rf $$folder && mkdir -p $$folder/rtl; \
 	if [[ ! -f $$netlist ]]; then \
