@@ -82,7 +82,7 @@ repository root, which is also the command to use by hand:
 | `make stability` | The 10,000-frame run of `test_target_stability` (not in CI) |
 | `make pnr` | Synthesis and layout of each unit of `UNITS` on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
 | `make equivalence` | Equivalence of each routed netlist of `make pnr` with its RTL (not in CI) |
-| `make gate-level` | The synthesized netlist of each unit from unknown values through reset, compared with the RTL, and the unit tests of `GATE_UNIT_TESTS` on the netlist (not in CI) |
+| `make gate-level` | The synthesized netlist of each unit (`GATE_FROM=routed`: the routed one) from unknown values through reset, compared with the RTL, and the unit tests of `GATE_UNIT_TESTS` on the netlist (not in CI) |
 
 ## Measured results
 
@@ -155,6 +155,11 @@ passed on its netlist (374,989 checks). The netlist of `gdb_top` from `make synt
 that netlist, as a known issue states, and passes on it with one line of the
 testbench changed.
 
+`make gate-level GATE_FROM=routed` ran the same check on the routed netlists
+of the six units, with the same outputs unknown in the netlist and the RTL,
+and the unit test of `gdb_power` passed on its routed netlist (374,989
+checks).
+
 ## Known issues
 
 The list below holds every test that fails, every missed target, every
@@ -181,5 +186,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners (router warning LPN-0102), so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | `top_smoke` fails on the netlist of `gdb_top` with 0 grants streamed, 1 expected (`make gate-level`, 9 passed, 1 failed) | The testbench starts the framer with a blocking assignment of `sync_running` on a rising clock edge, and `i_frame_sync` follows it at once, so the frame timer's flops race the testbench on that edge. The RTL happens to take the pulse. In the netlist the timer never starts: the status of `gdb_frame_timer` differs from that of its RTL from the first sync on, with only that unit's netlist in an RTL `gdb_top`. With the assignment made nonblocking, in a copy of the testbench, the test passes on the RTL and on the whole netlist (15 passed, 0 failed). The testbench has not been changed here |
-| Gate-level scope | Every unit of the table and `gdb_top` (the netlist of `make synth` at the current RTL) leave reset with every output that the RTL sets known (`make gate-level`). The unit tests on netlists are `gdb_power`, which passes, and `top_smoke` on `gdb_top`, which fails as the row above states. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). No test runs on a routed netlist |
+| Gate-level scope | Every unit of the table and `gdb_top` (the netlist of `make synth` at the current RTL) leave reset with every output that the RTL sets known (`make gate-level`). The unit tests on netlists are `gdb_power`, which passes, and `top_smoke` on `gdb_top`, which fails as the row above states. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the unit tests only that of `gdb_power` has run on a routed netlist |
 | Open specification questions | Whether a sleeping ONU's wake during a configuration copy goes to the copied ONU or the one in the active SLA entry, which profiles the supervisor uses when a commit lands while a frame is checked, and whether the ONU field of a usage event is range-checked in reduced builds |
