@@ -6,15 +6,15 @@
 # Settings
 # -----------------------------------------------------------------------------
 
-LAYOUT_DIR     := $(BUILD)/pnr
-LAYOUT_CONFIG  := syn/config.mk
-LAYOUT_CHECK   := syn/check_layout.py
-LAYOUT_JOBS    ?= 2
-LAYOUT_CORES   ?= 2
-LAYOUT_TIMEOUT ?= 7200
+LAYOUT_DIR       := $(BUILD)/pnr
+LAYOUT_CONFIG    := syn/config.mk
+LAYOUT_CHECK     := syn/check_layout.py
+LAYOUT_JOBS      ?= 2
+LAYOUT_CORES     ?= 2
+LAYOUT_TIMEOUT   ?= 7200
 LAYOUT_MAX_CELLS := 40000
-EQUIV_BUDGET   ?= 1800
-EQUIV_TIMEOUT  ?= 2400
+EQUIV_BUDGET     ?= 1800
+EQUIV_TIMEOUT    ?= 2400
 
 # Units taken by default. The others join once their RTL is settled.
 LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
@@ -55,7 +55,7 @@ GATE_RESULTS    = $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate-$(GATE_FROM).resu
 .PHONY: pnr equivalence gate-level layout-results equivalence-results gate-results
 
 pnr:
-	@rm -f $(LAYOUT_RESULTS)
+	@rm -f $(LAYOUT_RESULTS) && mkdir -p $(LAYOUT_DIR)
 	@$(MAKE) --no-print-directory -j$(LAYOUT_JOBS) -k layout-results
 	@first=1; \
 	for unit in $(UNITS); do \
