@@ -15,6 +15,7 @@ LAYOUT_TIMEOUT   ?= 7200
 LAYOUT_MAX_CELLS := 40000
 EQUIV_BUDGET     ?= 1800
 EQUIV_TIMEOUT    ?= 2400
+GATE_FROM        ?= synth
 
 # Units taken by default. The others join once their RTL is settled.
 LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
@@ -46,7 +47,7 @@ layout_logs      = $(LAYOUT_DIR)/$(1)/flow/logs/asap7/$(1)/base
 
 LAYOUT_RESULTS := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /layout.result,$(UNITS)))
 EQUIV_RESULTS  := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /equivalence.result,$(UNITS)))
-GATE_RESULTS    = $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate-$(GATE_FROM).result,$(UNITS)))
+GATE_RESULTS   := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate-$(GATE_FROM).result,$(UNITS)))
 
 # -----------------------------------------------------------------------------
 # Entry points
@@ -181,8 +182,6 @@ GATE_UNIT_TESTS ?= gdb_power:power gdb_top:top_smoke
 # GATE_FROM=routed takes the routed netlist of make pnr. Otherwise a block
 # takes the synthesized netlist of make pnr, or that of make synth where it
 # is too large for layout.
-GATE_FROM ?= synth
-
 gate_netlist = $(if $(filter routed,$(GATE_FROM)),$(call layout_results,$(1))/6_final.v,\
                  $(firstword $(wildcard $(LAYOUT_DIR)/$(1)/synth/$(1).v $(BUILD)/synth/$(1)/$(1).v) \
                  $(LAYOUT_DIR)/$(1)/synth/$(1).v))
