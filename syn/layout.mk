@@ -182,9 +182,9 @@ GATE_UNIT_TESTS ?= gdb_power:power gdb_top:top_smoke
 # GATE_FROM=routed takes the routed netlist of make pnr. Otherwise a block
 # takes the synthesized netlist of make pnr, or that of make synth where it
 # is too large for layout.
-gate_netlist = $(if $(filter routed,$(GATE_FROM)),$(call layout_results,$(1))/6_final.v,\
+gate_netlist = $(strip $(if $(filter routed,$(GATE_FROM)),$(call layout_results,$(1))/6_final.v,\
                  $(firstword $(wildcard $(LAYOUT_DIR)/$(1)/synth/$(1).v $(BUILD)/synth/$(1)/$(1).v) \
-                 $(LAYOUT_DIR)/$(1)/synth/$(1).v))
+                 $(LAYOUT_DIR)/$(1)/synth/$(1).v)))
 
 gate_unit_test = $(patsubst $(1):%,%,$(filter $(1):%,$(GATE_UNIT_TESTS)))
 
