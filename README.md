@@ -183,7 +183,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
 | `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | A trial run of `gdb_credit_engine` at the current RTL left 2,384 router violations, 1,351 of them against the power stripes. The other two will meet the same fault |
 | `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL is being changed. At the current RTL, synthesis gives 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits), 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`) and `gdb_regs` was not measured alone. `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (1,148,588 cells) is not laid out whole |
-| Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners (router warning LPN-0102), so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
+| Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | `top_smoke` fails on the netlist of `gdb_top` with 0 grants streamed, 1 expected (`make gate-level`, 9 passed, 1 failed) | The testbench starts the framer with a blocking assignment of `sync_running` on a rising clock edge, and `i_frame_sync` follows it at once, so the frame timer's flops race the testbench on that edge. The RTL happens to take the pulse. In the netlist the timer never starts: the status of `gdb_frame_timer` differs from that of its RTL from the first sync on, with only that unit's netlist in an RTL `gdb_top`. With the assignment made nonblocking, in a copy of the testbench, the test passes on the RTL and on the whole netlist (15 passed, 0 failed). The testbench has not been changed here |
 | Gate-level scope | Every unit of the table and `gdb_top` (the netlist of `make synth` at the current RTL) leave reset with every output that the RTL sets known (`make gate-level`). The unit tests on netlists are `gdb_power`, which passes, and `top_smoke` on `gdb_top`, which fails as the row above states. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the unit tests only that of `gdb_power` has run on a routed netlist |
