@@ -181,7 +181,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | Cover points | 59 of 64 covergroup bins are hit. Three of the missed bins cannot occur (non-window grant kinds crossed with the fallback mark) and are not yet excluded, and no test stalls the burst-event or hint stream. Several cover points of the test plan have no covergroup yet |
 | `rtl/gdb_ingress_port.sv` holds about 660 lines of logic | It is over the house limit of about 600 lines, and the poll sweep should move into a module of its own |
 | `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
-| `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | A trial run of `gdb_credit_engine` at the current RTL left 2,384 router violations, 1,351 of them against the power stripes. The other two will meet the same fault |
+| `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | Trial runs at the current RTL left 2,384 router violations in `gdb_credit_engine`, 1,351 of them against the power stripes, and 1,256 in `gdb_traffic_monitor` at `NUM_PORTS=2`, 801 of them against the power stripes. `gdb_report_ingress` will meet the same fault |
+| The equivalence job gives no answer for `gdb_traffic_monitor` at `NUM_PORTS=2` | In the trial, the job of `make equivalence` ended with exit 2 after 1,057 s, and a second try with the reset named (`i_rst_n` low for one cycle) ended with exit 2 at its budget of 1,500 s. The checker suggests `golden_x: dont_care` (the reference has two findings of x) and `unset_registers: chosen_after_reset`, which have not been tried. The reset check of the same netlist passed |
 | `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL is being changed. At the current RTL, synthesis gives 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits), 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`) and `gdb_regs` was not measured alone. `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (1,148,588 cells) is not laid out whole |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
