@@ -289,10 +289,10 @@ $(BUILD)/formal/%.result: force
 EQUIVALENCE_MUTANT := M02
 EQUIVALENCE_CONFIG := dv/formal/fv_gather_charges.eqy
 
-.PHONY: equivalence
+.PHONY: mutant-equivalence
 
-equivalence:
-	@folder=$(BUILD)/equivalence/$(EQUIVALENCE_MUTANT); \
+mutant-equivalence:
+	@folder=$(BUILD)/mutant-equivalence/$(EQUIVALENCE_MUTANT); \
 	rm -rf $$folder $$folder.result; \
 	mkdir -p $$folder/gold; \
 	cp -r rtl dv $$folder/gold/; \
@@ -313,7 +313,7 @@ equivalence:
 	    echo "fail: not proved, exit $$status after $$seconds s, see $$folder/eqy.log" > $$folder.result; \
 	  fi; \
 	fi; \
-	echo "equivalence $(EQUIVALENCE_MUTANT): $$(cat $$folder.result)"; \
+	echo "mutant-equivalence $(EQUIVALENCE_MUTANT): $$(cat $$folder.result)"; \
 	[[ "$$(cat $$folder.result)" == pass ]]
 
 # -----------------------------------------------------------------------------
@@ -431,7 +431,7 @@ MUTANT_JOBS    ?= $(JOBS)
 # Survivors waived, at most two, each with its reason.
 # M02: the solver uses the guaranteed and the sharing ONU charges only as
 # their sum when it forms the sharing pool, so moving a charge from one to the
-# other changes no output. make equivalence runs eqy on it and does not close
+# other changes no output. make mutant-equivalence runs eqy on it and does not close
 # (README, Known issues).
 MUTANT_WAIVED  := M02
 MUTANT_TIMEOUT ?= 600
@@ -504,6 +504,7 @@ $(BUILD)/mutants/%.result: force
 	fi
 
 include dv/coverage.mk
+include syn/layout.mk
 
 # -----------------------------------------------------------------------------
 # Long stability run

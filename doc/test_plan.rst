@@ -535,7 +535,7 @@ to its own copy of the tree, and ran the unit test named for it. 29 were
 killed. Mutant M02 survived and is waived with its reason, which is that
 the solver uses the guaranteed and the sharing ONU charges only as their
 sum, so moving a charge from one to the other changes no output.
-``make equivalence`` runs eqy on it and leaves the partition of the charge
+``make mutant-equivalence`` runs eqy on it and leaves the partition of the charge
 sum undecided, so no equivalence proof has been completed (Mutants,
 section 4).
 
