@@ -323,7 +323,7 @@ module tb_top_smoke;
     check((rdata[24] == 1'b1) && (rdata[16:0] == 17'(EQD)), "live state of the ONU");
 
     // Frame 1 starts one cycle after the first pulse
-    sync_running = 1'b1;
+    sync_running <= 1'b1;
     wait (frames == 1 && position == REPORT_POSITION);
     @(posedge i_clk);
     report_valid[PORT]       <= 1'b1;
