@@ -56,7 +56,13 @@ together. The whole block runs on one 311.04 MHz clock, so one cycle is one
 - Polling of idle allocations, latency-critical hints, a traffic monitor
   for non-reporting allocations, discovery and ranging, ONU power states,
   and burst supervision with counters and interrupts.
-- Explicit unit enables and RAM sleep, with activity counters.
+- Explicit unit enables and RAM sleep, with activity counters. A solve
+  reads one entry of a per-phase charge table that the commit writes, so
+  the work of a frame scales with the active allocations.
+- ONU and window tables in one-read one-write register files that hold
+  every port and both banks, with one copy for each reader that cannot
+  wait. A commit holds a fixed walk slot, so the swap frame follows from
+  the request cycle.
 
 The specification is `doc/interface.rst`. The review findings and the tests
 that cover them are in `doc/design_review.rst`, and the test plan is
@@ -202,10 +208,12 @@ check that is not run and every weakness that is known. CI passes with them.
 | Item | Reason |
 | --- | --- |
 | Timing margin of `gdb_top` is thin and layout has not been run | `make synth` passes with +86.6 ps on the layout estimate and +89.7 ps in the synthesis path reports, which assume unbuffered fan-out. The worst paths are in the report ingress (ONU RAM read data and poll summary) and the solver's level stage (+104.5 ps), and the register unit's worst is +141.5 ps in the ONU live state. Under 90 ps is little for the wire that layout adds. The commit walk's placement step and poll load, which showed -187.3 ps in `gdb_top` and -261.8 ps in `gdb_regs`, now load from registers, and the walk's worst path in `gdb_regs` is +452.8 ps. `make synth TOP=gdb_regs` gives +143.8 ps on the layout estimate and +71.9 ps in the path reports (second timing run: setup +557.4 ps, hold +23.0 ps) |
-| Reset feeds logic as data | Stream readies are gated by `i_rst_n` so that they are low in the first reset cycle, and the FIFOs gate valid and ready the same way. Synthesis times these paths from the reset input through its unbuffered tree (about -1.9 ns to the placer, -0.5 ns to the burst-event readies in the path reports). A registered reset, or an exception once the reset tree is built, has not been settled |
+| Reset input timing rests on an assumed synchronizer placement | `i_rst_n` reaches only flop resets and one gate at each stream ready, `o_grant_valid`, the APB response and `o_irq`, and `syn/gdb_top.sdc` gives it an input delay of a tenth of the period, on the assumption that the reset synchronizer sits at the block's edge. The reset tree is left to layout, which has not been run on `gdb_top` |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | No test holds a host table read at the end of a copy | The table RAMs take a write one cycle after their write port, so a host read of a word waits for one cycle when that word was written in the cycle before, which can follow the last word of the initialization sweep or of a copy. `tb_regs` checks a window read held through the sweep, and the RAM wrapper asserts in every test that no word is read in the cycle it is written, but no test reads the last word of a copy in the cycle after the copy ends |
 | No test streams four full fallback lists at once | Design review row T1. Each port's fallback reads its own ONU copy, as before the storage change, and `tb_regs` reads all four copies in every cycle, but no top-level test misses the deadlines of four ports together |
+| `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
+| Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make mutant-equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
@@ -217,8 +225,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
 | `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | Trial runs at the current RTL left 2,384 router violations in `gdb_credit_engine`, 1,351 of them against the power stripes, and 1,256 in `gdb_traffic_monitor` at `NUM_PORTS=2`, 801 of them against the power stripes. `gdb_report_ingress` will meet the same fault |
 | The equivalence job gives no answer for `gdb_traffic_monitor` at `NUM_PORTS=2` | In the trial, the job of `make equivalence` ended with exit 2 after 1,057 s, and a second try with the reset named (`i_rst_n` low for one cycle) ended with exit 2 at its budget of 1,500 s. The checker suggests `golden_x: dont_care` (the reference has two findings of x) and `unset_registers: chosen_after_reset`, which have not been tried. The reset check of the same netlist passed |
-| `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL is being changed. At the current RTL, synthesis gives 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits), 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`) and `gdb_regs` was not measured alone. `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (1,148,588 cells) is not laid out whole |
+| `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use the register file macro of the row above |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
-| `top_smoke` fails on the netlist of `gdb_top` with 0 grants streamed, 1 expected (`make gate-level`, 9 passed, 1 failed) | The testbench starts the framer with a blocking assignment of `sync_running` on a rising clock edge, and `i_frame_sync` follows it at once, so the frame timer's flops race the testbench on that edge. The RTL happens to take the pulse. In the netlist the timer never starts: the status of `gdb_frame_timer` differs from that of its RTL from the first sync on, with only that unit's netlist in an RTL `gdb_top`. With the assignment made nonblocking, in a copy of the testbench, the test passes on the RTL and on the whole netlist (15 passed, 0 failed). The testbench has not been changed here |
-| Gate-level scope | Every unit of the table and `gdb_top` (the netlist of `make synth` at the current RTL) leave reset with every output that the RTL sets known (`make gate-level`). The unit tests on netlists are `gdb_power`, which passes, and `top_smoke` on `gdb_top`, which fails as the row above states. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the unit tests only that of `gdb_power` has run on a routed netlist |
+| `top_smoke` has not run on the current netlist of `gdb_top` | On the netlist before the table storage change it failed (`make gate-level`, 9 passed, 1 failed), because the testbench started the framer with a blocking assignment on a rising clock edge and the frame timer's flops raced it. The assignment is now nonblocking, and the test passes on the RTL. With the same change in a copy of the testbench it passed on that earlier netlist (15 passed, 0 failed). The gate-level run has not been repeated on the current netlist |
+| Gate-level scope | Every unit of the layout table, and `gdb_top` as synthesized before the table storage change, leave reset with every output that the RTL sets known (`make gate-level`). The unit tests on netlists are `gdb_power`, which passes, and `top_smoke` on `gdb_top`, as the row above states. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the unit tests only that of `gdb_power` has run on a routed netlist |
