@@ -387,8 +387,8 @@ stability`` also makes has not been run.
 
 Tests 4.1 and 4.3 were run again, each by its own ``make test`` rule, after
 the solver took its reserved capacity from the phase table. The other
-figures are from the last full run, which took 18 unit tests and 38
-top-level tests.
+figures are from the last full ``make test`` run, which took 19 unit tests
+and 54 top-level runs (49 tests, ``test_random`` on six seeds).
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
@@ -490,41 +490,40 @@ properties also run as concurrent assertions in ``tb_placer`` through
 
 The figures of the latest ``make coverage`` run are given in the following
 table. The run merges the unit tests and the top-level tests, with
-``test_random`` on its six seeds, over ``rtl/*.sv`` and leaves out test
-4.3, which fails on its known issue. It took 3,739 s.
+``test_random`` on its six seeds, over ``rtl/*.sv``. It took 847 s on the
+CI machine.
 
 .. table:: Coverage
 
    ========================  ====================================  ==========
    Measure                   Measured                              Target
    ========================  ====================================  ==========
-   Lines                     99.9 % (4175/4181)                    90 %
-   Branches                  99.3 % (1351/1360)                    90 %
-   Covergroup bins           153 of 178 hit, 10 excluded           All
+   Lines                     99.8 % (4303/4312)                    90 %
+   Branches                  99.4 % (1401/1410)                    90 %
+   Covergroup bins           154 of 178 hit, 10 excluded           All
    ========================  ====================================  ==========
 
-The 15 bins missed are given in the following table.
+The 14 bins missed are given in the following table. No top-level test of
+this run reaches them, and each is listed among the known issues.
 
 .. table:: Bins missed
 
    ==========================================  =================================================================
    Bin                                         Reason
    ==========================================  =================================================================
-   Pulse in place (6.1)                        Sampled one cycle late in that run, which also counted every
-                                               pulse in place as misplaced. The sampler was corrected after the
-                                               run, which has not been repeated
-   Long pulse, disable in mid-frame (6.1)      No top-level test drives either. ``tb_frame_timer`` does
-   Swap within 64 cycles of the slot end       The requests of test 3.3 all ended their slot after the strobe
-   (6.2)                                       in that run. Their positions were moved after it
-   Ranging out of range, time-out, full        No top-level test issues ranging commands (test 3.34 is
-   queue, command kept over a fallback (6.7),  planned). ``tb_discovery`` covers them
-   ``RANGING`` with no ranging (6.10)
-   List entries exhausted (6.4)                The slot rule keeps the work entries below 256 unless a port
+   Long pulse, disable in mid-frame,           No top-level test drives them. ``tb_frame_timer`` drives the
+   misplaced pulse (frame timing)              long pulse and the disable
+   Loss without a match, ``RANGING`` with no   No top-level test sends these malformed inputs
+   ranging, stale tag, misplaced sync
+   (malformed inputs)
+   Monitor FIFO full (traffic monitor)         The usage events of the tests never fill the FIFO
+   List entries exhausted (solve)              The slot rule keeps the work entries below 256 unless a port
                                                has no window, no discovery and every extra slot taken
-   Event inside a discovery window (6.8)       The burst receiver model sends no supervisor event there
    Burst-event and hint streams stalled,       The block's readies on these streams never fell while a word
-   monitor FIFO full, stall in the             was offered, and the report stream was never stalled during the
-   initialization sweep (6.9, 6.11)            sweep
+   stall in the initialization sweep           was offered, and the report stream was never stalled during the
+   (stalls)                                    sweep
+   Event inside a discovery window, stale      The burst receiver model sends no supervisor event there, and
+   list (supervisor)                           no test lets a list go stale
    ==========================================  =================================================================
 
 5.3 Mutants
