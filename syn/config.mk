@@ -2,9 +2,9 @@
 # config.mk : layout of one scheduler unit on ASAP7
 # =============================================================================
 
-# The layout make file sets LAYOUT_TOP, LAYOUT_NETLIST, LAYOUT_MACROS and
-# LAYOUT_SYN_DIR for each unit, so one configuration serves every unit and
-# gdb_top.
+# The layout make file sets LAYOUT_TOP, LAYOUT_NETLIST, LAYOUT_MACROS,
+# LAYOUT_SYN_DIR, LAYOUT_LEF_DIR and LAYOUT_FIXED_MACROS for each unit, so one
+# configuration serves every unit and gdb_top.
 
 # -----------------------------------------------------------------------------
 # Design
@@ -25,7 +25,11 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export ADDITIONAL_LEFS     = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# A macro of LAYOUT_FIXED_MACROS takes the corrected abstract in
+# LAYOUT_LEF_DIR and keeps the platform's Liberty view.
+layout_lef = $(if $(filter $(1),$(LAYOUT_FIXED_MACROS)),$(LAYOUT_LEF_DIR),$(PLATFORM_DIR)/lef)/$(1).lef
+
+export ADDITIONAL_LEFS     = $(foreach macro,$(LAYOUT_MACROS),$(call layout_lef,$(macro)))
 export ADDITIONAL_LIBS     = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # The SRAM macros have no layout of their own in the platform.

@@ -9,6 +9,7 @@
 LAYOUT_DIR       := $(BUILD)/pnr
 LAYOUT_CONFIG    := syn/config.mk
 LAYOUT_CHECK     := syn/check_layout.py
+LAYOUT_ABSTRACT  := syn/fix_macro_abstract.py
 LAYOUT_JOBS      ?= 2
 LAYOUT_CORES     ?= 2
 LAYOUT_TIMEOUT   ?= 7200
@@ -29,6 +30,11 @@ UNITS        ?= $(LAYOUT_UNITS)
 
 # The traffic monitor is over the limit at four ports.
 LAYOUT_PARAMS_gdb_traffic_monitor := NUM_PORTS=2
+
+# Macros whose abstract the layout takes from a corrected copy, written at
+# run time into the unit's folder. The power stripes of the platform's
+# register file abstract crowd its pins (fix_macro_abstract.py).
+LAYOUT_FIXED_MACROS := fakeregfile_128x64
 
 # Floorplan settings that differ from syn/config.mk, as NAME=VALUE words in
 # LAYOUT_FLOORPLAN_<unit>.
@@ -108,12 +114,22 @@ $(LAYOUT_DIR)/%/layout.result: force
 	  exit 0; \
 	fi; \
 	macros="$$(grep -o -w -E '$(subst $(layout_space),|,$(MACRO_NAMES))' $$folder/synth/$*.v | sort -u | tr '\n' ' ')"; \
+	mkdir -p $$folder/lef; \
+	for macro in $$macros; do \
+	  if [[ " $(LAYOUT_FIXED_MACROS) " == *" $$macro "* ]] && \
+	     ! python3 $(LAYOUT_ABSTRACT) --platform $(FLOW_HOME)/platforms/asap7/lef/$$macro.lef \
+	         --out $$folder/lef/$$macro.lef >> $$folder/abstract.log 2>&1; then \
+	    echo "fail: no corrected abstract of $$macro, see $$folder/abstract.log" > $@; \
+	    exit 0; \
+	  fi; \
+	done; \
 	started=$$(date +%s); \
 	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS timeout $(LAYOUT_TIMEOUT) \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
 	  WORK_HOME=$(abspath $(LAYOUT_DIR)/$*/flow) NUM_CORES=$(LAYOUT_CORES) \
 	  LAYOUT_TOP=$* LAYOUT_NETLIST=$(abspath $(LAYOUT_DIR)/$*/synth/$*.v) \
 	  LAYOUT_SYN_DIR=$(abspath syn) LAYOUT_MACROS="$$macros" \
+	  LAYOUT_LEF_DIR=$(abspath $(LAYOUT_DIR)/$*/lef) LAYOUT_FIXED_MACROS="$(LAYOUT_FIXED_MACROS)" \
 	  $(call layout_floorplan,$*) $(LAYOUT_FLOW_TOOLS) \
 	  > $$folder/flow.log 2>&1 < /dev/null; \
 	status=$$?; \

@@ -156,6 +156,21 @@ port delays follows the built tree, so the ports of a unit are timed against
 neighbours clocked as its own registers are. The tools of each step are
 listed in `tools/README.rst`.
 
+The platform's abstract of the register file macro `fakeregfile_128x64`
+starts its M4 power stripes 24 nm from the M4 signal pins on its left edge,
+closer than the 40 nm that M4 needs at a convex corner, and the router's
+access to those pins then meets the stripes. `make pnr` therefore takes the
+abstract of that macro from a copy that `syn/fix_macro_abstract.py` writes
+into the unit's build folder at run time. In the copy the 88 VDD and VSS
+stripes run from 0.100 um to 8.260 um, the inset of the macro's M4
+obstruction, instead of from 0.048 um to 8.312 um, and nothing else is
+changed. The Liberty view stays the platform's. The script refuses a platform
+abstract whose size, pins, stripes or obstruction differ from what it
+expects, so a changed platform stops the layout instead of being patched.
+Because the macro has no layout of its own, the abstract is the only record of
+its stripes, and a real register file in its place must keep the same
+clearance.
+
 The table below gives the figures of `make pnr`, except the last column,
 which `make equivalence` measured. Cells are the instances after layout
 without fill cells, tap cells and macros, and slacks are in ps.
