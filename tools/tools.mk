@@ -107,9 +107,19 @@ EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
                 $(addprefix --blackbox ,$(CELL_NAMES) $(MACRO_NAMES)) \
                 --findings $(3).found -o $(3) $(addprefix -G ,$(4)) -f $(2)
 
+# Job lines that one unit adds, separated by semicolons, in EQUIV_KEYS_<top>.
+#
+# The reference of the traffic monitor at two ports holds an x where the
+# estimate is read at a port index past the two lanes, which only the reduced
+# size allows. Under golden_x: free the job gave no answer twice, with and
+# without the reset named, so this unit takes that x as a free choice, as
+# the reference's findings call for. The checker names the key on its pass
+# line.
+EQUIV_KEYS_gdb_traffic_monitor := golden_x: dont_care
+
 # The job file is written by tools/equivalence.sh, which runs the check in
 # the folder given. $(1) folder, $(2) top, $(3) wall budget in seconds
-EQUIV_RUN = bash tools/equivalence.sh $(1) $(2) $(3) "$(SYNTH_LIBS)"
+EQUIV_RUN = bash tools/equivalence.sh $(1) $(2) $(3) "$(SYNTH_LIBS)" "$(EQUIV_KEYS_$(2))"
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation
