@@ -20,7 +20,7 @@ GATE_FROM        ?= synth
 
 # Units taken by default. The others join once their RTL is settled.
 LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
-                gdb_grant_output gdb_power gdb_credit_engine
+                gdb_grant_output gdb_power gdb_credit_engine gdb_traffic_monitor
 UNITS        ?= $(LAYOUT_UNITS)
 
 # A block of more than 40,000 cells after synthesis is not laid out whole.
@@ -28,7 +28,7 @@ UNITS        ?= $(LAYOUT_UNITS)
 # taken at a reduced size, with top parameters as NAME=VALUE words in
 # LAYOUT_PARAMS_<unit>. The README gives the size taken for each unit.
 
-# The traffic monitor is over the limit at four ports.
+# The traffic monitor is over the limit at four ports (44,804 cells).
 LAYOUT_PARAMS_gdb_traffic_monitor := NUM_PORTS=2
 
 # Macros whose abstract the layout takes from a corrected copy, written at

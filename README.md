@@ -179,24 +179,25 @@ without fill cells, tap cells and macros, and slacks are in ps.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_frame_timer` | Full | 317 | 0 | +1491.5 | +45.6 | +1815.4 | +20.3 | 0 | 351 of 351 | Equivalent (6 s) |
 | `gdb_discovery` | Full | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | 0 | 4,662 of 4,662 | Equivalent (9 s) |
-| `gdb_burst_supervisor` | Full | 23,787 | 4 | Not timed | Not timed | Not timed | Not timed | 719 (missed) | All, 79 of the violations are shorts | Equivalent (47 s) |
+| `gdb_burst_supervisor` | Full | 26,665 | 4 | +471.0 | +18.2 | +791.5 | +18.6 | 0 | 28,098 of 28,098 | Equivalent (20 s) |
 | `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
 | `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
 | `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
+| `gdb_credit_engine` | Full | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | 0 | 10,221 of 10,221 | Equivalent (8 s) |
+| `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,563 | 8 | +778.6 | +19.8 | +943.3 | +20.1 | 0 | 25,798 of 25,798 | Equivalent (40 s), x of the reference free |
 
 `gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
-drawn at 20% utilization instead of 45% to give the pins room. The router
-leaves 719 violations at the macro pins of `gdb_burst_supervisor`, and the
-extraction then refuses the layout, so the flow times no slack for it (see the
-known issues). Its cell count comes from a diagnostic run with a corrected
-macro abstract, and its equivalence was proved on the routed netlist that
-holds the violations. No path of the six units misses timing, so no path goes
-back to the RTL. The units that are being changed (`gdb_regs`, `gdb_solver`,
-`gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor`) have not
-been laid out, and the known issues give their sizes.
+drawn at 20% utilization instead of 45% to give the pins room. The
+traffic monitor has 44,804 cells after synthesis at its full size of four
+ports, so it is laid out at two ports. `gdb_burst_supervisor`,
+`gdb_credit_engine` and `gdb_traffic_monitor` take the corrected register file
+abstract, and their macro pins route with no violation. No path of the eight
+units misses timing, so no path goes back to the RTL. `gdb_regs`,
+`gdb_solver` and `gdb_report_ingress` have not been laid out, and the known
+issues give their sizes.
 
-`make gate-level` started the synthesized netlist of each of the six units
-from unknown values, held the inputs at zero through 16 reset cycles and
+`make gate-level` started the synthesized netlist of each unit of the layout
+table from unknown values, held the inputs at zero through 16 reset cycles and
 checked every output for 256 cycles after, on the netlist and on the RTL under
 the same testbench. Every output that the RTL sets at reset was known in the
 netlist. The outputs left unknown in both are words and indexes of registers
@@ -204,14 +205,18 @@ without a reset, each qualified by a valid that is known. They are
 `o_ranging_onu`, `o_live_onu` and `o_live_eqd` of `gdb_discovery`, the read
 and write ports, indexes and entries of `gdb_placer`, and `o_grant_data`,
 `o_grant_last`, `o_grant_fallback`, `o_onu_read_index` and
-`o_supervisor_entry` of `gdb_grant_output`. The unit test of `gdb_power`
+`o_supervisor_entry` of `gdb_grant_output`, `o_entitle`, `o_entitle_port`,
+`o_entitle_alloc` and `o_host_read_data` of `gdb_credit_engine`, and
+`o_lookup_estimate` and `o_host_read_data` of `gdb_traffic_monitor`. The
+estimate has no valid of its own and is taken in the cycle after a lookup.
+`gdb_burst_supervisor` leaves no output unknown. The unit test of `gdb_power`
 passed on its netlist (374,989 checks). The netlist of `gdb_top` from `make synth` (1,148,588 cells) left reset the same way, with `o_grant_data`,
 `o_grant_last` and `o_grant_fallback` unknown in both. `top_smoke` fails on
 that netlist, as a known issue states, and passes on it with one line of the
 testbench changed.
 
 `make gate-level GATE_FROM=routed` ran the same check on the routed netlists
-of the six units, with the same outputs unknown in the netlist and the RTL,
+of the eight units, with the same outputs unknown in the netlist and the RTL,
 and the unit test of `gdb_power` passed on its routed netlist (374,989
 checks).
 
@@ -237,10 +242,9 @@ check that is not run and every weakness that is known. CI passes with them.
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
-| `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
-| `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | Trial runs at the current RTL left 2,384 router violations in `gdb_credit_engine`, 1,351 of them against the power stripes, and 1,256 in `gdb_traffic_monitor` at `NUM_PORTS=2`, 801 of them against the power stripes. `gdb_report_ingress` will meet the same fault |
-| The equivalence job gives no answer for `gdb_traffic_monitor` at `NUM_PORTS=2` | In the trial, the job of `make equivalence` ended with exit 2 after 1,057 s, and a second try with the reset named (`i_rst_n` low for one cycle) ended with exit 2 at its budget of 1,500 s. The checker suggests `golden_x: dont_care` (the reference has two findings of x) and `unset_registers: chosen_after_reset`, which have not been tried. The reset check of the same netlist passed |
-| `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use the register file macro of the row above |
+| `gdb_report_ingress` uses the register file macro whose abstract `make pnr` corrects (96 copies at the current RTL) | The corrected abstract removed every router violation at the macro pins of `gdb_burst_supervisor`, `gdb_credit_engine` and `gdb_traffic_monitor`, which left 719, 2,384 and 1,256 on the platform's abstract. The report ingress has not been laid out with it |
+| The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 40 s. The netlist is not compared where the reference is x |
+| `gdb_regs`, `gdb_solver` and `gdb_report_ingress` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 44,546 cells for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use `fakeregfile_128x64`, whose abstract `make pnr` corrects, and its fallback copies use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | `top_smoke` has not run on the current netlist of `gdb_top` | On the netlist before the table storage change it failed (`make gate-level`, 9 passed, 1 failed), because the testbench started the framer with a blocking assignment on a rising clock edge and the frame timer's flops raced it. The assignment is now nonblocking, and the test passes on the RTL. With the same change in a copy of the testbench it passed on that earlier netlist (15 passed, 0 failed). The gate-level run has not been repeated on the current netlist |
