@@ -179,12 +179,12 @@ without fill cells, tap cells and macros, and slacks are in ps.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_frame_timer` | Full | 317 | 0 | +1491.5 | +45.6 | +1815.4 | +20.3 | 0 | 351 of 351 | Equivalent (6 s) |
 | `gdb_discovery` | Full | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | 0 | 4,662 of 4,662 | Equivalent (9 s) |
-| `gdb_burst_supervisor` | Full | 26,665 | 4 | +471.0 | +18.2 | +791.5 | +18.6 | 0 | 28,098 of 28,098 | Equivalent (20 s) |
+| `gdb_burst_supervisor` | Full | 26,665 | 4 | +471.0 | +18.2 | +791.5 | +18.6 | 0 | 28,098 of 28,098 | Equivalent (66 s) |
 | `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
 | `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
 | `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
-| `gdb_credit_engine` | Full | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | 0 | 10,221 of 10,221 | Equivalent (8 s) |
-| `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,563 | 8 | +778.6 | +19.8 | +943.3 | +20.1 | 0 | 25,798 of 25,798 | Equivalent (40 s), x of the reference free |
+| `gdb_credit_engine` | Full | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | 0 | 10,221 of 10,221 | Equivalent (25 s) |
+| `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,563 | 8 | +778.6 | +19.8 | +943.3 | +20.1 | 0 | 25,798 of 25,798 | Equivalent (52 s), x of the reference free |
 
 `gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
 drawn at 20% utilization instead of 45% to give the pins room. The
@@ -243,7 +243,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | `gdb_report_ingress` uses the register file macro whose abstract `make pnr` corrects (96 copies at the current RTL) | The corrected abstract removed every router violation at the macro pins of `gdb_burst_supervisor`, `gdb_credit_engine` and `gdb_traffic_monitor`, which left 719, 2,384 and 1,256 on the platform's abstract. The report ingress has not been laid out with it |
-| The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 40 s. The netlist is not compared where the reference is x |
+| The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_regs`, `gdb_solver` and `gdb_report_ingress` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 44,546 cells for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use `fakeregfile_128x64`, whose abstract `make pnr` corrects, and its fallback copies use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
