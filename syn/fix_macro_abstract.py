@@ -17,8 +17,8 @@ import sys
 # so they end 24 nm from the M4 signal pins at the left edge (0 to 0.024 um).
 # M4 wants 40 nm at a convex corner, and the router's pin access meets the
 # stripes there. The copy ends every stripe at the 0.1 um inset of the M4
-# obstruction instead. Nothing else is changed, and the platform's Liberty
-# view still serves the macro.
+# obstruction instead. Apart from two comment lines at the head nothing else
+# is changed, and the platform's Liberty view still serves the macro.
 MACRO         = "fakeregfile_128x64"
 SIZE          = (8.360, 33.600)
 PIN_LAYER     = "M4"

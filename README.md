@@ -163,8 +163,9 @@ access to those pins then meets the stripes. `make pnr` therefore takes the
 abstract of that macro from a copy that `syn/fix_macro_abstract.py` writes
 into the unit's build folder at run time. In the copy the 88 VDD and VSS
 stripes run from 0.100 um to 8.260 um, the inset of the macro's M4
-obstruction, instead of from 0.048 um to 8.312 um, and nothing else is
-changed. The Liberty view stays the platform's. The script refuses a platform
+obstruction, instead of from 0.048 um to 8.312 um. Apart from two comment
+lines at its head, nothing else is changed. The Liberty view stays the
+platform's. The script refuses a platform
 abstract whose size, pins, stripes or obstruction differ from what it
 expects, so a changed platform stops the layout instead of being patched.
 Because the macro has no layout of its own, the abstract is the only record of
