@@ -192,7 +192,8 @@ drawn at 20% utilization instead of 45% to give the pins room. The
 traffic monitor has 44,804 cells after synthesis at its full size of four
 ports, so it is laid out at two ports. `gdb_burst_supervisor`,
 `gdb_credit_engine` and `gdb_traffic_monitor` take the corrected register file
-abstract, and their macro pins route with no violation. No path of the eight
+abstract, and their macro pins route with no violation, where the platform's
+abstract left 719, 2,384 and 1,256 router violations. No path of the eight
 units misses timing, so no path goes back to the RTL. `gdb_regs`,
 `gdb_solver` and `gdb_report_ingress` have not been laid out, and the known
 issues give their sizes.
@@ -243,7 +244,6 @@ check that is not run and every weakness that is known. CI passes with them.
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
-| `gdb_report_ingress` uses the register file macro whose abstract `make pnr` corrects (96 copies at the current RTL) | The corrected abstract removed every router violation at the macro pins of `gdb_burst_supervisor`, `gdb_credit_engine` and `gdb_traffic_monitor`, which left 719, 2,384 and 1,256 on the platform's abstract. The report ingress has not been laid out with it |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_regs`, `gdb_solver` and `gdb_report_ingress` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 44,546 cells for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use `fakeregfile_128x64`, whose abstract `make pnr` corrects, and its fallback copies use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
