@@ -1632,20 +1632,21 @@ frame.
                                                        the cycle in which it was taken
    Marked in cycle c or later, or marked earlier and   Not offered before cycle d + 2. From then on the marked
    not yet offered                                     allocations of p are offered one at a time, lowest index
-                                                       first (section 12.4). Each is taken in the first cycle in
-                                                       which it is offered, ``o_report_ready[p]`` is high and
-                                                       ``i_report_valid[p]`` is low. So they follow every held
-                                                       word and every report of p accepted before that cycle
+                                                       first (section 12.4), whether or not p is still frozen.
+                                                       Each is taken in the first cycle in which it is offered,
+                                                       ``o_report_ready[p]`` is high and ``i_report_valid[p]``
+                                                       is low, and is applied after every word of p accepted
+                                                       before that cycle
    ==================================================  ==========================================================
 
-The release is tied to the deadline, which the ports show, and not to the
-end of the write-back, which they do not. The marks also wait while p's
-``busy`` is high. The cutoff rule of section 6.5 leaves 6,000 cycles
-between the cutoff and the deadline, and four coincident solves complete
-their lists in about 5,400 (section 8.11), so ``busy`` normally falls
-before cycle d. A solve whose write-back ends after cycle d, or one
-abandoned in Gather at the deadline, delays the release to the cycle after
-``busy`` falls, which the ports do not show.
+The release of the marks depends only on the deadline and on p's report
+stream, which the ports show. It does not wait for ``busy``, so it is the
+same when the write-back ends after cycle d and when a solve abandoned in
+Gather at the deadline still walks. An activation taken while p is still
+frozen waits in the FIFO behind the held words and is applied in its place
+once the freeze ends. Note that the monitor has one offer for all ports, so
+while an offer of p waits for room in p's FIFO, the marks of the other
+ports wait as well.
 
 7.6 Active lists
 ----------------
@@ -3435,13 +3436,15 @@ it is held until the ingress takes it, even if the port is frozen in the
 meantime. When a report and an activation of one port reach the ingress
 FIFO in the same cycle, the report is written first (section 7.11).
 
-A port is released when its ``busy`` is low and it is outside its hold,
-which runs from its cutoff cycle through its deadline cycle. The marks of
-a port that is not released wait and compete from the first cycle in which
-it is released, normally the cycle after its deadline. The allocations
-marked during a freeze are therefore offered lowest index first from two
-cycles after the deadline, and the ingress applies them after every word it
-held (section 7.5). A port that leaves sync or is reset ends its hold.
+A port is released when it is outside its hold, which runs from its
+cutoff cycle through its deadline cycle. The marks of a port in its hold
+wait and compete from the cycle after its deadline, so the allocations
+marked during the hold are offered lowest index first from two cycles
+after the deadline. The solver's ``busy`` plays no part. An offer taken
+while the ingress is still frozen waits in the FIFO, and the ingress
+applies it after every word it held (section 7.5). A port that leaves sync
+ends its hold in the same way, so its marks are offered from two cycles
+after the first cycle without sync. Reset ends every hold.
 
 12.5 What the solver reads
 --------------------------
