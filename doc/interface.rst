@@ -3258,6 +3258,36 @@ is that of the last good list.
    ``fallback``     1
    ===============  ===========================================================
 
+The entries are evaluated in index order, up to eight streamed entries
+ahead of the word on ``o_grant_data[p]``. A write of the ONU live state of
+p that lands while the fallback streams therefore takes effect part way
+through the list: the entries of the written ONU up to some index are
+evaluated with the old value, and the later ones with the new value. The
+``eqd``, ``power`` and ``awake`` fields count alike, so the write can change
+a streamed ``start`` or whether an entry is streamed at all. Let w be the
+cycle in which a host write ends with ``PREADY``, or the cycle after a
+ranging or awake write is applied. The limits of the switch are given in
+the following table.
+
+.. table:: Live-state write during a fallback stream
+
+   ===============================================================  =================================
+   Entry of the written ONU                                         Value used
+   ===============================================================  =================================
+   Up to the last entry streamed in cycle w or before               Old
+   After that, up to the eighth entry streamed after cycle w        Old or new, switching only once
+   After the eighth entry streamed after cycle w                    New
+   ===============================================================  =================================
+
+The host write hold of section 5.5 ends when the solve is abandoned, so a
+live-state write of p that waits at p's deadline lands at the start of the
+fallback stream. A host that needs one value throughout a fallback list
+must not write the live state of p between p's deadline and the end of p's
+stream, and must have no such write waiting at the deadline. With
+``i_grant_ready[p]`` held high the stream ends within the bound of section
+11.2. Ranging and awake writes are not held during the stream, so they can
+still split a fallback list.
+
 11.5 Governing list
 -------------------
 
