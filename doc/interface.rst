@@ -3530,7 +3530,6 @@ The ports of ``gdb_traffic_monitor`` are given in the following table. P is
    ``i_sleep``                  in     1                   Sleep of the estimate group (section 14.4)
    ``o_active``                 out    1                   The unit needs its enable in this cycle
    ``i_frame_status``           in     [P-1:0]             ``frame_status_t`` of each port
-   ``i_busy``                   in     [P-1:0]             Solver ``busy``, the ingress freeze
    ``i_gather_busy``            in     [P-1:0]             Solver ``gather_busy``, the event hold
    ``o_settled``                out    [P-1:0]             Events taken before the cutoff are written
    ``i_usage_valid``            in     [P-1:0]             Usage event from the burst-event router

@@ -945,7 +945,6 @@ module gdb_top
       .i_sleep             (sleep_estimate),
       .o_active            (monitor_active),
       .i_frame_status      (frame_status),
-      .i_busy              (solver_busy),
       .i_gather_busy       (gather_busy),
       .o_settled           (monitor_settled),
       .i_usage_valid       (usage_valid),

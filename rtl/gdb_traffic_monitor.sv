@@ -24,7 +24,6 @@ module gdb_traffic_monitor
     output logic                                        o_active,
     // Frame timing and solver status
     input  frame_status_t [NUM_PORTS-1:0]               i_frame_status,
-    input  logic          [NUM_PORTS-1:0]               i_busy,
     input  logic          [NUM_PORTS-1:0]               i_gather_busy,
     output logic          [NUM_PORTS-1:0]               o_settled,
     // Usage events from the burst-event router
@@ -539,9 +538,11 @@ module gdb_traffic_monitor
   endfunction
 
   // Activation hold of every port, from its cutoff through its deadline
-  // Marks wait for the deadline, which the ports show, rather than for the
-  // end of the write-back, so the order of activations and reports does not
-  // depend on the solve's length.
+  // Marks wait for the deadline, which the ports show, and never for the end
+  // of the write-back. An offer taken while the ingress is still frozen waits
+  // in its FIFO behind the held words, so the order does not depend on the
+  // solve's length. The cutoff strobe itself holds the port in its own cycle,
+  // before the register follows.
   logic [NUM_PORTS-1:0] hold_r;
   logic [NUM_PORTS-1:0] hold_nxt;
 
@@ -586,7 +587,7 @@ module gdb_traffic_monitor
       first_member[port] = member_bits & ~(member_seen << 1);
       more_in_group[port] = (member_bits & (member_seen << 1)) != '0;
       first_alloc[port] = alloc_number(first_group[port], first_member[port]);
-      candidate[port] = (summary_r[port] != '0) && !i_busy[port] && !hold_r[port];
+      candidate[port] = (summary_r[port] != '0) && !hold_r[port] && !i_frame_status[port].cutoff;
     end
   end
 
@@ -710,7 +711,8 @@ module gdb_traffic_monitor
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_hold_assert
     a_no_offer_in_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     offer_load |-> !(choice_one_hot[port] && hold_r[port]))
+                     offer_load |-> !(choice_one_hot[port]
+                                      && (hold_r[port] || i_frame_status[port].cutoff)))
     else $error("gdb_traffic_monitor: port %0d offered between its cutoff and deadline", port);
   end
 

@@ -112,7 +112,6 @@ module tb_traffic_monitor;
   logic                                      extra_enable;
   logic                                      active;
   frame_status_t [      P-1:0]               frame_status;
-  logic          [      P-1:0]               busy_r;
   logic          [      P-1:0]               gather_busy_r;
   logic          [      P-1:0]               cutoff;
   logic          [      P-1:0]               deadline;
@@ -163,7 +162,7 @@ module tb_traffic_monitor;
   int unsigned                               settle_most;
   int unsigned                               full_cycles;
   bit                                        activated          [P] [A];
-  logic          [      P-1:0]               busy_before;
+  logic          [      P-1:0]               held_before;
   bit                                        offer_before;
 
   // ===========================================================================
@@ -188,7 +187,6 @@ module tb_traffic_monitor;
       .i_sleep             (!enable),
       .o_active            (active),
       .i_frame_status      (frame_status),
-      .i_busy              (busy_r | cutoff),
       .i_gather_busy       (gather_busy_r | cutoff),
       .o_settled           (settled),
       .i_usage_valid       (usage_valid),
@@ -254,7 +252,7 @@ module tb_traffic_monitor;
       took = '0;
       lookup_check = 0;
       offer_before = 0;
-      busy_before = '0;
+      held_before = '0;
       hold = '0;
       for (int port = 0; port < P; port++) begin
         seen_errors[port] = 0;
@@ -305,15 +303,15 @@ module tb_traffic_monitor;
         end
       end
 
-      // Activations. An offer is made only for a port that was released in
-      // the cycle before, neither frozen nor between its cutoff and its
-      // deadline, and may then wait through a freeze.
+      // Activations. An offer is made only for a port that was outside the
+      // hold from its cutoff through its deadline in the cycle before, and
+      // may then wait through a freeze. The solver's busy plays no part.
       if (activate_valid && !offer_before) begin
-        check(!busy_before[activate_port], $sformatf(
+        check(!held_before[activate_port], $sformatf(
               "activation of port %0d offered while it is held", activate_port));
       end
       offer_before = activate_valid && !activate_ready;
-      busy_before  = busy_r | cutoff | hold;
+      held_before  = cutoff | hold;
       hold         = (hold | cutoff) & ~deadline;
       if (activate_valid && activate_ready) begin
         activations_seen++;
@@ -424,7 +422,6 @@ module tb_traffic_monitor;
     @(negedge clk);
     cutoff        = ports;
     gather_busy_r = gather_busy_r | ports;
-    busy_r        = busy_r | ports;
     @(negedge clk);
     cutoff = '0;
     for (int port = 0; port < P; port++) begin
@@ -450,18 +447,16 @@ module tb_traffic_monitor;
           end
         end
         repeat (($urandom_range(0, 3) == 0) ? $urandom_range(0, 300) : 0) @(negedge clk);
-        gather_busy_r[port] = 1'b0;
-        repeat ($urandom_range(0, 300)) @(negedge clk);
 
-        // The deadline mostly follows the end of the freeze, and sometimes
-        // comes first, after a missed deadline
+        // The deadline mostly follows the Gather phase, and sometimes comes
+        // first, when a solve abandoned in Gather walks on past it
         if ($urandom_range(0, 3) == 0) begin
           pulse_deadline(port);
           repeat ($urandom_range(0, 40)) @(negedge clk);
-          busy_r[port] = 1'b0;
+          gather_busy_r[port] = 1'b0;
         end else begin
-          busy_r[port] = 1'b0;
-          repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 200)) @(negedge clk);
+          gather_busy_r[port] = 1'b0;
+          repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 500)) @(negedge clk);
           pulse_deadline(port);
         end
       end
@@ -499,6 +494,83 @@ module tb_traffic_monitor;
     @(negedge clk);
     host_valid    = 1'b0;
     host_check_on = 0;
+  endtask
+
+  // ===========================================================================
+  // Release at the deadline
+  // ===========================================================================
+
+  task automatic send_usage(int unsigned port, int unsigned alloc);
+    burst_event_t word;
+    word         = '0;
+    word.kind    = EVENT_USAGE;
+    word.alloc   = ALLOC_W'(alloc);
+    word.value_a = 16'd400;
+    word.value_b = 24'd400;
+    @(negedge clk);
+    usage_valid[port] = 1'b1;
+    usage_event[port] = word;
+    @(posedge clk);
+    while (!took[port]) @(posedge clk);
+    @(negedge clk);
+    usage_valid[port] = 1'b0;
+  endtask
+
+  // Marks of a port held through its cutoff are offered two cycles after its
+  // deadline, while its solve is still busy. With in_gather the Gather phase
+  // of an abandoned solve also runs past the deadline, and the marks come
+  // from before the cutoff, held back by an ingress that takes no offer, so
+  // allocation 0 is taken in the hold and allocation 1 waits. Otherwise both
+  // are marked after the Gather phase, during the write-back.
+  task automatic late_release(int unsigned port, bit in_gather);
+    int unsigned waited;
+    bit          offered;
+    drain();
+    if (in_gather) begin
+      activate_rate = 0;
+      @(negedge clk);
+      send_usage(port, 0);
+      send_usage(port, 1);
+      repeat (20) @(negedge clk);
+      check(activate_valid && (activate_port == PORT_W'(port)),
+            "an offer waits for the ingress before the cutoff");
+    end
+    @(negedge clk);
+    cutoff        = P'(1) << port;
+    gather_busy_r = cutoff;
+    @(negedge clk);
+    cutoff        = '0;
+    activate_rate = 100;
+    waited        = 0;
+    while (!settled[port] && (waited < SETTLE_LIMIT)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!in_gather) begin
+      gather_busy_r[port] = 1'b0;
+      send_usage(port, 0);
+      send_usage(port, 1);
+    end
+    repeat (40) @(negedge clk);
+    check(!activate_valid, $sformatf("port %0d offered in its hold", port));
+
+    // Deadline sampled at the next rising edge, offer two edges later
+    pulse_deadline(port);
+    check(!activate_valid, "offer in the cycle after the deadline");
+    @(negedge clk);
+    offered = activate_valid && (activate_port == PORT_W'(port));
+    check(offered && (activate_alloc == ALLOC_W'(in_gather)), $sformatf(
+          "port %0d: no offer two cycles after the deadline", port));
+    // The ingress takes every offer at once here, so the next follows
+    if (!in_gather) begin
+      @(negedge clk);
+      check(activate_valid && (activate_alloc == ALLOC_W'(1)), $sformatf(
+            "port %0d: allocation 1 not offered next", port));
+    end
+    repeat (50) @(negedge clk);
+    gather_busy_r = '0;
+    drain();
+    check_activations();
   endtask
 
   // ===========================================================================
@@ -588,7 +660,6 @@ module tb_traffic_monitor;
     activate_rate     = 100;
     cutoff            = '0;
     deadline          = '0;
-    busy_r            = '0;
     gather_busy_r     = '0;
     copy_valid        = 1'b0;
     copy_port         = '0;
@@ -672,12 +743,10 @@ module tb_traffic_monitor;
       @(negedge clk);
       cutoff        = 4'b0001 << (round % P);
       gather_busy_r = cutoff;
-      busy_r        = cutoff;
       @(negedge clk);
       cutoff = '0;
       repeat (150) @(negedge clk);
       gather_busy_r = '0;
-      busy_r        = '0;
       pulse_deadline(round % P);
       run_solve(4'b0001 << (round % P), 10);
     end
@@ -685,6 +754,12 @@ module tb_traffic_monitor;
     drain();
     compare_all(5);
     check_activations();
+
+    // Release while the solve is still busy after the deadline
+    hot_allocs = 0;
+    for (int port = 0; port < P; port++) begin
+      late_release(port, port[0]);
+    end
 
     // Host reads under traffic, checked only for the answer bound
     hot_allocs   = 8;
@@ -702,14 +777,12 @@ module tb_traffic_monitor;
     repeat (300) @(negedge clk);
     cutoff        = 4'b0010;
     gather_busy_r = 4'b0010;
-    busy_r        = 4'b0010;
     @(negedge clk);
     cutoff = '0;
     repeat (200) @(negedge clk);
     do_reset(3);
     cutoff        = '0;
     deadline      = '0;
-    busy_r        = '0;
     gather_busy_r = '0;
     lookup_valid  = 1'b0;
     host_valid    = 1'b0;
