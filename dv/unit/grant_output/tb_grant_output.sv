@@ -760,6 +760,123 @@ module tb_grant_output;
     solving_on = 1;
   endtask
 
+  // A live-state write that lands while a fallback streams switches the
+  // entries of its ONU from the old to the new value once, in index order.
+  // Entries streamed up to the cycle of the write keep the old value, and at
+  // most eight entries streamed after it do, since no more are evaluated
+  // ahead of the stream. With hold_ready the framer takes nothing until after
+  // the write.
+  task automatic live_write_case(int port, bit hold_ready);
+    localparam int unsigned ENTRIES = 60;
+    localparam int unsigned ONU = 5;
+    int unsigned rx_position     [ENTRIES];
+    int unsigned old_eqd;
+    int unsigned new_eqd;
+    int unsigned streamed_before;
+    int unsigned old_count;
+    bit          switched;
+    bit          ok;
+
+    solving_on = 0;
+    while (worker_busy || (jobs.size() > 0)) step();
+    supervisor_percent  = 0;
+    ready_percent[port] = 100;
+    while (busy || !stream_settled(port)) step();
+    if (port_cfg[port].eqd_max < 2) port_cfg[port].eqd_max = EQD_W'(1000);
+    old_eqd = 0;
+    new_eqd = int'(port_cfg[port].eqd_max);
+
+    // Good list of window entries of one ONU
+    while (!frame_status[port].cutoff) step();
+    step(2);
+    solve_start = 1'b1;
+    solve_port  = PORT_W'(port);
+    step();
+    solve_start = 1'b0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      list_entry_t entry;
+      entry              = random_entry();
+      entry.grant.kind   = GRANT_WINDOW;
+      entry.grant.onu    = ONU_W'(ONU);
+      entry.grant.size   = WORD_W'($urandom_range(500, 1));
+      entry.placeholder  = 1'b0;
+      entry.period_log2  = '0;
+      entry.phase        = '0;
+      rx_position[index] = int'(entry.rx_position);
+      list_write         = 1'b1;
+      list_write_port    = PORT_W'(port);
+      list_write_index   = ENTRY_W'(index);
+      list_write_entry   = entry;
+      do @(posedge clk); while (!list_write_ready);
+      step();
+      list_write = 1'b0;
+    end
+    list_done       = 1'b1;
+    list_done_port  = PORT_W'(port);
+    list_done_count = COUNT_W'(ENTRIES);
+    step();
+    list_done = 1'b0;
+
+    // Missed deadline in the next frame, with the ONU eligible
+    build_by_hand(port, 0, 0);
+    while (!stream_settled(port)) step();
+    onu_table[port][ONU].enable  = 1'b1;
+    live_table[port][ONU].ranged = 1'b1;
+    live_table[port][ONU].power  = POWER_ACTIVE;
+    live_table[port][ONU].eqd    = EQD_W'(old_eqd);
+    capture_mode[port]           = 1;
+    ready_hold[port]             = hold_ready;
+    ready_percent[port]          = 50;
+    while (!frame_status[port].deadline) step();
+    if (hold_ready) begin
+      step(40);
+    end else begin
+      while (captured[port].size() < 12) step();
+    end
+
+    // The write lands in this cycle, and the read at its end sees it
+    live_table[port][ONU].eqd = EQD_W'(new_eqd);
+    step();
+    streamed_before  = captured[port].size();
+    ready_hold[port] = 0;
+    while (captured[port].size() < ENTRIES) step();
+    step(20);
+
+    ok        = (captured[port].size() == ENTRIES);
+    switched  = 0;
+    old_count = 0;
+    for (int index = 0; ok && (index < ENTRIES); index++) begin
+      int unsigned start;
+      start = int'(captured[port][index].grant.start);
+      if (!switched && (start == int'(START_W'(rx_position[index] + int'(port_cfg[port].eqd_max)
+                                                 - old_eqd)))) begin
+        old_count++;
+      end else if (start == int'(START_W'(rx_position[index] + int'(port_cfg[port].eqd_max)
+                                          - new_eqd))) begin
+        switched = 1;
+      end else begin
+        ok = 0;
+      end
+    end
+    $display("live write case: %0d entries streamed before the write, %0d with the old value",
+             streamed_before, old_count);
+    expect_true(ok && (old_count >= streamed_before) && (old_count <= streamed_before + 8),
+                $sformatf(
+                "live write during a fallback: %0d before, %0d old, consistent %0b",
+                streamed_before,
+                old_count,
+                ok
+                ));
+
+    capture_mode[port] = 0;
+    captured[port].delete();
+    expected_streams[port].delete();
+    lists_received[port] = lists_expected[port];
+    ready_percent[port]  = 70;
+    supervisor_percent   = 30;
+    solving_on           = 1;
+  endtask
+
   // Sync loss with a build open abandons it, and the port publishes nothing
   // until a new frame governs.
   task automatic sync_case();
@@ -854,6 +971,8 @@ module tb_grant_output;
     late_case();
     sync_case();
     stop_case();
+    live_write_case(3, 1);
+    live_write_case(3, 0);
     miss_percent = 30;
     for (int port = 0; port < PORTS; port++) ready_percent[port] = 40;
     wait_frames(30);
