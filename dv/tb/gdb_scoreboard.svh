@@ -166,7 +166,12 @@ class gdb_scoreboard;
       for (int s = STREAM_REPORT; s <= STREAM_GRANT; s++) begin
         if (sample_stall[p][s]) coverage.stall(stream_e'(s), cycles_out_of_reset <= INIT_SWEEP_CYCLES);
       end
-      if (sample_stall[p][STREAM_EVENT]) coverage.monitor(MONITOR_FIFO_FULL);
+      // Only a usage word at the head finds the usage FIFO full. The sweep
+      // holds every ready low with the FIFO empty.
+      if (sample_stall[p][STREAM_EVENT] && cycles_out_of_reset > INIT_SWEEP_CYCLES &&
+          sample_event_word[p].kind == EVENT_USAGE) begin
+        coverage.monitor(MONITOR_FIFO_FULL);
+      end
       if (sample_event[p]) begin
         sampler.burst_event(p, sample_event_word[p]);
         model.burst_event(p, sample_event_word[p], sample_cycle);
