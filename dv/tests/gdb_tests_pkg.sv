@@ -60,6 +60,7 @@ package gdb_tests_pkg;
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_burst_event_onu_range.svh"
   `include "test_ranging_limit_during_commit.svh"
+  `include "test_stream_stalls.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -112,6 +113,7 @@ package gdb_tests_pkg;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_burst_event_onu_range         burst_event_onu_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
+    test_stream_stalls                 stream_stalls;
     test_random                        random_banks;
 
     case (name)
@@ -306,6 +308,10 @@ package gdb_tests_pkg;
       "test_ranging_limit_during_commit": begin
         ranging_limit_during_commit = new();
         return ranging_limit_during_commit;
+      end
+      "test_stream_stalls": begin
+        stream_stalls = new();
+        return stream_stalls;
       end
       "test_random": begin
         random_banks = new();
