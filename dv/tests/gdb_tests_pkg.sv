@@ -61,6 +61,7 @@ package gdb_tests_pkg;
   `include "test_burst_event_onu_range.svh"
   `include "test_ranging_limit_during_commit.svh"
   `include "test_stream_stalls.svh"
+  `include "test_table_read_at_copy_end.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -114,6 +115,7 @@ package gdb_tests_pkg;
     test_burst_event_onu_range         burst_event_onu_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
     test_stream_stalls                 stream_stalls;
+    test_table_read_at_copy_end        table_read_at_copy_end;
     test_random                        random_banks;
 
     case (name)
@@ -312,6 +314,10 @@ package gdb_tests_pkg;
       "test_stream_stalls": begin
         stream_stalls = new();
         return stream_stalls;
+      end
+      "test_table_read_at_copy_end": begin
+        table_read_at_copy_end = new();
+        return table_read_at_copy_end;
       end
       "test_random": begin
         random_banks = new();
