@@ -62,6 +62,7 @@ package gdb_tests_pkg;
   `include "test_ranging_limit_during_commit.svh"
   `include "test_stream_stalls.svh"
   `include "test_table_read_at_copy_end.svh"
+  `include "test_list_entries_exhausted.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -116,6 +117,7 @@ package gdb_tests_pkg;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
     test_stream_stalls                 stream_stalls;
     test_table_read_at_copy_end        table_read_at_copy_end;
+    test_list_entries_exhausted        list_entries_exhausted;
     test_random                        random_banks;
 
     case (name)
@@ -318,6 +320,10 @@ package gdb_tests_pkg;
       "test_table_read_at_copy_end": begin
         table_read_at_copy_end = new();
         return table_read_at_copy_end;
+      end
+      "test_list_entries_exhausted": begin
+        list_entries_exhausted = new();
+        return list_entries_exhausted;
       end
       "test_random": begin
         random_banks = new();
