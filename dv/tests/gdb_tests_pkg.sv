@@ -63,6 +63,7 @@ package gdb_tests_pkg;
   `include "test_stream_stalls.svh"
   `include "test_table_read_at_copy_end.svh"
   `include "test_list_entries_exhausted.svh"
+  `include "test_fallback_four_ports.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -118,6 +119,7 @@ package gdb_tests_pkg;
     test_stream_stalls                 stream_stalls;
     test_table_read_at_copy_end        table_read_at_copy_end;
     test_list_entries_exhausted        list_entries_exhausted;
+    test_fallback_four_ports           fallback_four_ports;
     test_random                        random_banks;
 
     case (name)
@@ -324,6 +326,10 @@ package gdb_tests_pkg;
       "test_list_entries_exhausted": begin
         list_entries_exhausted = new();
         return list_entries_exhausted;
+      end
+      "test_fallback_four_ports": begin
+        fallback_four_ports = new();
+        return fallback_four_ports;
       end
       "test_random": begin
         random_banks = new();
