@@ -25,6 +25,7 @@ class gdb_scoreboard;
   // Knobs
   bit compare_on = 1;
   bit invariants_on = 1;
+  bit own_compare[NUM_PORTS];  // the test checks this port's lists itself
   bit expect_lists[NUM_PORTS];  // a missing list in a frame fails
   bit fallback_allowed[NUM_PORTS];
   int unsigned keep_lists = 64;  // history kept per port
@@ -338,13 +339,13 @@ class gdb_scoreboard;
                    list.describe()
                    ));
       end else begin
-        compare_list(list, expected);
+        if (!own_compare[p]) compare_list(list, expected);
         expected_history[p].push_back(expected);
         if (expected_history[p].size() > keep_lists) void'(expected_history[p].pop_front());
       end
     end
 
-    if (invariants_on && expected != null) begin
+    if (invariants_on && !own_compare[p] && expected != null) begin
       int unsigned messages_before;
       int          found;
       messages_before = invariants.messages.size();
