@@ -141,9 +141,9 @@ findings are listed in the following table.
                    read port. Four frame-aligned ports that miss their           register file, so the four fallbacks read in parallel at one  port in every cycle and through a
                    deadlines together need up to 1,024 cycles for four full      entry per cycle as before. A swap during a late fallback      commit),
                    lists against the 256 that the deadline rule leaves, so       stream is unchanged: the fallback reads the ONU entry as it   ``test_fallback_missed_deadline``,
-                   the last lists miss their frame                               stands (section 11.4)                                         ``test_fallback_reevaluates_windows``.
-                                                                                                                                               Partly, no test streams four full
-                                                                                                                                               fallback lists at once
+                   the last lists miss their frame                               stands (section 11.4)                                         ``test_fallback_reevaluates_windows``,
+                                                                                                                                               ``test_fallback_four_ports`` (four
+                                                                                                                                               full fallback lists at once)
    T2    Medium    The plan did not say what happens to a host table write       No change. Every host access waits with ``PREADY`` low until  ``tb_regs`` (a table write set up
                    that meets the initialization sweep on the write port, so     the sweep ends (section 5.1), so no host write meets the      in the first cycle after reset and
                    a write in the first cycles after reset could be lost         sweep. The plan says so, and the unit asserts that no host    read back), assertion

@@ -263,6 +263,21 @@ test covers.
                                                  the code and entry of the commit-check model, new banks
                                                  committed at random positions, and random traffic in every
                                                  frame, with every list compared with the model
+   3.46  ``test_stream_stalls``                  Report, burst-event, usage and hint words offered through       Sections 12, 15, 17     exists
+                                                 reset and the sweep wait 512 cycles and are taken and counted
+                                                 in cycle 512, and 48 usage events sent at the cutoff fill the
+                                                 usage FIFO after 32 and leave the estimates equal to the model
+   3.47  ``test_table_read_at_copy_end``         A window read held through the sweep reads the swept word one   Section 6.11            exists
+                                                 cycle late, and ONU and SLA reads held through a copy, with
+                                                 and without a queued walk of another port, read the copied
+                                                 words
+   3.48  ``test_list_entries_exhausted``         300 backlogged allocations with no window, discovery, assured   Section 8.3.5           exists
+                                                 rate or poll slot fill all 256 work entries and lists of 256
+                                                 entries, and the others are left out
+   3.49  ``test_fallback_four_ports``            Four frame-aligned ports with lists of 256 entries that end in  T1, section 11          exists
+                                                 64 windows miss the latest deadline together, each fallback
+                                                 ends within e + 8 cycles, activations are offered two cycles
+                                                 after the deadline, and a delay write lands mid-stream
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -277,9 +292,24 @@ in ``make stability`` for 10,000 frames. Its stimulus is described in
 section 3.1.
 
 The commit accepts no deadline that four queued solves can miss, so tests
-3.16 to 3.19 force each missed deadline through a testbench hook. The hook
-holds the solver's record ready and the placer's record valid low for the
-chosen frames, and the reference model is told of each hold.
+3.16 to 3.19 and 3.49 force each missed deadline through a testbench hook.
+The hook holds the solver's record ready and the placer's record valid low
+for the chosen frames, and the reference model is told of each hold.
+
+Test 3.47 sets up a read of the window word that the sweep writes last in
+the first cycle after reset. The read must return 0 after 514 wait states,
+the two of a table read held through the sweep and one more because its
+word was written in the cycle before. In the copy cases a read is held
+until the copy ends and must return the copied word, but the ports do not
+show that it was served in the cycle right after the last copy word.
+
+Test 3.49 runs without burst events, because a supervisor read of the
+buffer being streamed lengthens the stream. Port 0 writes the delay of one
+window ONU after 20 entries of its fallback have streamed. The entries of
+that ONU must take the old delay up to the write, the new one from the
+ninth entry after it and change once in between (specification, section
+11.4). The test checks that list itself, and the other lists are compared
+with the model.
 
 Test 3.15 could not be shown to reach an ONU that had no grant of its own.
 Test 3.40 reaches that case of design review row S1 in every solve. The

@@ -210,15 +210,12 @@ check that is not run and every weakness that is known. CI passes with them.
 | Timing margin of `gdb_top` is thin and layout has not been run | `make synth` passes with +86.6 ps on the layout estimate and +89.7 ps in the synthesis path reports, which assume unbuffered fan-out. The worst paths are in the report ingress (ONU RAM read data and poll summary) and the solver's level stage (+104.5 ps), and the register unit's worst is +141.5 ps in the ONU live state. Under 90 ps is little for the wire that layout adds. The commit walk's placement step and poll load, which showed -187.3 ps in `gdb_top` and -261.8 ps in `gdb_regs`, now load from registers, and the walk's worst path in `gdb_regs` is +452.8 ps. `make synth TOP=gdb_regs` gives +143.8 ps on the layout estimate and +71.9 ps in the path reports (second timing run: setup +557.4 ps, hold +23.0 ps) |
 | Reset input timing rests on an assumed synchronizer placement | `i_rst_n` reaches only flop resets and one gate at each stream ready, `o_grant_valid`, the APB response and `o_irq`, and `syn/gdb_top.sdc` gives it an input delay of a tenth of the period, on the assumption that the reset synchronizer sits at the block's edge. The reset tree is left to layout, which has not been run on `gdb_top` |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
-| No test holds a host table read at the end of a copy | The table RAMs take a write one cycle after their write port, so a host read of a word waits for one cycle when that word was written in the cycle before, which can follow the last word of the initialization sweep or of a copy. `tb_regs` checks a window read held through the sweep, and the RAM wrapper asserts in every test that no word is read in the cycle it is written, but no test reads the last word of a copy in the cycle after the copy ends |
-| No test streams four full fallback lists at once | Design review row T1. Each port's fallback reads its own ONU copy, as before the storage change, and `tb_regs` reads all four copies in every cycle, but no top-level test misses the deadlines of four ports together |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make mutant-equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
-| The reference model still approximates the release of activations after a late write-back | Activations are released two cycles after the deadline and taken only in cycles without a report word, which the model follows exactly. A solve whose write-back ends after the deadline, or one abandoned in Gather at the deadline, delays the release to the cycle after the solver's busy falls, which no port shows, and the model takes that cycle from its cycle figures of the solve. The tests that force a missed deadline reach this case |
-| A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
+| The reference model ends the hold of usage events later than the block | The model places the end of a Gather phase with its own cycle figures, which put 65 cycles before the walk, while the solver starts the walk two cycles after its phase read (specification, section 8.1). In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way, but the `held_in_gather` bin of the traffic monitor is sampled from the model's hold and can count an event that the block did not hold |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
