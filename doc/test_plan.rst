@@ -533,8 +533,12 @@ CI machine.
    Covergroup bins           154 of 178 hit, 10 excluded           All
    ========================  ====================================  ==========
 
-The 14 bins missed are given in the following table. No top-level test of
-this run reaches them, and each is listed among the known issues.
+The 14 bins missed are given in the following table. Tests 3.46 and 3.48,
+added after that run, reach five of them. They hit those bins in
+``make coverage TESTS="test_stream_stalls test_table_read_at_copy_end
+test_list_entries_exhausted test_fallback_four_ports"``, which ran the new
+tests alone under Verilator. No top-level test reaches the other nine, and
+each is listed among the known issues.
 
 .. table:: Bins missed
 
@@ -546,11 +550,13 @@ this run reaches them, and each is listed among the known issues.
    Loss without a match, ``RANGING`` with no   No top-level test sends these malformed inputs
    ranging, stale tag, misplaced sync
    (malformed inputs)
-   Monitor FIFO full (traffic monitor)         The usage events of the tests never fill the FIFO
-   List entries exhausted (solve)              The slot rule keeps the work entries below 256 unless a port
-                                               has no window, no discovery and every extra slot taken
-   Burst-event and hint streams stalled,       The block's readies on these streams never fell while a word
-   stall in the initialization sweep           was offered, and the report stream was never stalled during the
+   Monitor FIFO full (traffic monitor)         Hit by test 3.46, which sends 48 usage events in the hold after
+                                               a cutoff
+   List entries exhausted (solve)              Hit by test 3.48. The slot rule keeps the work entries below
+                                               256 unless a port has no window, no discovery and every extra
+                                               slot taken, which that test sets up
+   Burst-event and hint streams stalled,       Hit by test 3.46. The hint ready is high from the end of the
+   stall in the initialization sweep           sweep on, so the test holds a word of every stream through the
    (stalls)                                    sweep
    Event inside a discovery window, stale      The burst receiver model sends no supervisor event there, and
    list (supervisor)                           no test lets a list go stale

@@ -217,7 +217,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model ends the hold of usage events later than the block | The model places the end of a Gather phase with its own cycle figures, which put 65 cycles before the walk, while the solver starts the walk two cycles after its phase read (specification, section 8.1). In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way, but the `held_in_gather` bin of the traffic monitor is sampled from the model's hold and can count an event that the block did not hold |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
-| Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
+| Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. `test_stream_stalls` and `test_list_entries_exhausted`, added since, hit the full FIFO, the exhausted entries and the three stall bins in `make coverage` over the new tests alone. No top-level test reaches the other nine yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
 | `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | Trial runs at the current RTL left 2,384 router violations in `gdb_credit_engine`, 1,351 of them against the power stripes, and 1,256 in `gdb_traffic_monitor` at `NUM_PORTS=2`, 801 of them against the power stripes. `gdb_report_ingress` will meet the same fault |
