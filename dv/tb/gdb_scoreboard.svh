@@ -25,6 +25,7 @@ class gdb_scoreboard;
   // Knobs
   bit compare_on = 1;
   bit invariants_on = 1;
+  bit own_compare[NUM_PORTS];  // the test checks this port's lists itself
   bit expect_lists[NUM_PORTS];  // a missing list in a frame fails
   bit fallback_allowed[NUM_PORTS];
   int unsigned keep_lists = 64;  // history kept per port
@@ -166,7 +167,12 @@ class gdb_scoreboard;
       for (int s = STREAM_REPORT; s <= STREAM_GRANT; s++) begin
         if (sample_stall[p][s]) coverage.stall(stream_e'(s), cycles_out_of_reset <= INIT_SWEEP_CYCLES);
       end
-      if (sample_stall[p][STREAM_EVENT]) coverage.monitor(MONITOR_FIFO_FULL);
+      // Only a usage word at the head finds the usage FIFO full. The sweep
+      // holds every ready low with the FIFO empty.
+      if (sample_stall[p][STREAM_EVENT] && cycles_out_of_reset > INIT_SWEEP_CYCLES &&
+          sample_event_word[p].kind == EVENT_USAGE) begin
+        coverage.monitor(MONITOR_FIFO_FULL);
+      end
       if (sample_event[p]) begin
         sampler.burst_event(p, sample_event_word[p]);
         model.burst_event(p, sample_event_word[p], sample_cycle);
@@ -333,13 +339,13 @@ class gdb_scoreboard;
                    list.describe()
                    ));
       end else begin
-        compare_list(list, expected);
+        if (!own_compare[p]) compare_list(list, expected);
         expected_history[p].push_back(expected);
         if (expected_history[p].size() > keep_lists) void'(expected_history[p].pop_front());
       end
     end
 
-    if (invariants_on && expected != null) begin
+    if (invariants_on && !own_compare[p] && expected != null) begin
       int unsigned messages_before;
       int          found;
       messages_before = invariants.messages.size();

@@ -60,6 +60,10 @@ package gdb_tests_pkg;
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_burst_event_onu_range.svh"
   `include "test_ranging_limit_during_commit.svh"
+  `include "test_stream_stalls.svh"
+  `include "test_table_read_at_copy_end.svh"
+  `include "test_list_entries_exhausted.svh"
+  `include "test_fallback_four_ports.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -112,6 +116,10 @@ package gdb_tests_pkg;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_burst_event_onu_range         burst_event_onu_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
+    test_stream_stalls                 stream_stalls;
+    test_table_read_at_copy_end        table_read_at_copy_end;
+    test_list_entries_exhausted        list_entries_exhausted;
+    test_fallback_four_ports           fallback_four_ports;
     test_random                        random_banks;
 
     case (name)
@@ -306,6 +314,22 @@ package gdb_tests_pkg;
       "test_ranging_limit_during_commit": begin
         ranging_limit_during_commit = new();
         return ranging_limit_during_commit;
+      end
+      "test_stream_stalls": begin
+        stream_stalls = new();
+        return stream_stalls;
+      end
+      "test_table_read_at_copy_end": begin
+        table_read_at_copy_end = new();
+        return table_read_at_copy_end;
+      end
+      "test_list_entries_exhausted": begin
+        list_entries_exhausted = new();
+        return list_entries_exhausted;
+      end
+      "test_fallback_four_ports": begin
+        fallback_four_ports = new();
+        return fallback_four_ports;
       end
       "test_random": begin
         random_banks = new();
