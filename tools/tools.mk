@@ -116,5 +116,8 @@ EQUIV_RUN = bash tools/equivalence.sh $(1) $(2) $(3) "$(SYNTH_LIBS)"
 # -----------------------------------------------------------------------------
 
 # Timing checks and specify paths are off, so the cells act at zero delay.
-# $(1) file list, $(2) top, $(3) seed
-GATE_SIM_RUN = $(SIMULATOR) sim -nospecify -f $(1) --top $(2) --seed $(3)
+# The thread cap holds a netlist run to its share of a shared machine.
+# $(1) file list, $(2) top, $(3) seed, $(4) plusargs
+GATE_SIM_THREADS ?= 3
+GATE_SIM_RUN      = $(SIMULATOR) sim -nospecify --threads $(GATE_SIM_THREADS) \
+                    --build-threads $(GATE_SIM_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
