@@ -119,6 +119,7 @@ module tb_top;
   // Tests that need a missed deadline set sys.record_hold. The solver's record
   // ready is then forced low, which stalls the running solve's grant records.
   // This hook is for the testbench only and is not a feature of the block.
+`ifndef GDB_NETLIST
   always @(sys.record_hold) begin
     if (sys.record_hold) begin
       force dut.u_solver.i_record_ready = '0;
@@ -128,6 +129,13 @@ module tb_top;
       release dut.u_placer.i_record_valid;
     end
   end
+`else
+  // The flat netlist keeps no solver or placer ports to force, so a test
+  // that asks for the hook fails here instead of running without its stall.
+  always @(posedge sys.record_hold) begin
+    $fatal(1, "tb_top: the record hold needs the solver's ports, which the netlist does not keep");
+  end
+`endif
 
   // ===========================================================================
   // Test selection and run
