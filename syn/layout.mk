@@ -49,6 +49,13 @@ LAYOUT_RESULTS := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /layout.result,$(UNITS)
 EQUIV_RESULTS  := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /equivalence.result,$(UNITS)))
 GATE_RESULTS   := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate-$(GATE_FROM).result,$(UNITS)))
 
+# Top-level tests that also run on the netlist of gdb_top when UNITS names
+# it, as <name> or <name>@<seed> with the plusargs of TEST_ARGS_<name>.
+GATE_TOP_TESTS   ?= test_end_to_end
+GATE_TOP_DIR     := $(LAYOUT_DIR)/gdb_top/gate-$(GATE_FROM)-top
+GATE_TOP_RESULTS := $(if $(filter gdb_top,$(UNITS)),\
+                      $(addprefix $(GATE_TOP_DIR)/,$(addsuffix .result,$(GATE_TOP_TESTS))))
+
 # -----------------------------------------------------------------------------
 # Entry points
 # -----------------------------------------------------------------------------
@@ -74,13 +81,13 @@ equivalence:
 	@$(call summarize,pnr,$(EQUIV_RESULTS))
 
 gate-level:
-	@rm -f $(GATE_RESULTS)
+	@rm -f $(GATE_RESULTS) $(GATE_TOP_RESULTS)
 	@$(MAKE) --no-print-directory -j$(LAYOUT_JOBS) -k gate-results
-	@$(call summarize,pnr,$(GATE_RESULTS))
+	@$(call summarize,pnr,$(GATE_RESULTS) $(GATE_TOP_RESULTS))
 
 layout-results: $(LAYOUT_RESULTS)
 equivalence-results: $(EQUIV_RESULTS)
-gate-results: $(GATE_RESULTS)
+gate-results: $(GATE_RESULTS) $(GATE_TOP_RESULTS)
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout
@@ -247,6 +254,44 @@ $(LAYOUT_DIR)/%/gate-$(GATE_FROM).result: force
 	line="$$(grep -E "^tb_$$test: [0-9]+ passed, [0-9]+ failed$$" $$folder/test.log | tail -n 1)"; \
 	if [[ $$status -ne 0 || -z "$$line" || ! "$$line" =~ ' 0 failed'$$ ]]; then \
 	  echo "fail: unit test $$test on the netlist, exit $$status, $${line:-no result line}, see $$folder/test.log" > $@; \
+	else \
+	  echo pass > $@; \
+	fi
+
+# The top-level testbench takes the netlist in place of the RTL of gdb_top,
+# with the seed, plusargs and result line of make test. The netlist is flat,
+# so the testbench is built without its fault hook (GDB_NETLIST), and a test
+# that stalls a solve through the hook fails on it.
+$(GATE_TOP_DIR)/%.result: force
+	@folder=$(GATE_TOP_DIR); \
+	netlist=$(call gate_netlist,gdb_top); \
+	mkdir -p $$folder && rm -f $$folder/$*.f $$folder/$*.log; \
+	if [[ ! -f $$netlist ]]; then \
+	  echo "fail: no netlist, run make synth first" > $@; \
+	  exit 0; \
+	fi; \
+	if ! grep -q -x -F -e '-f rtl/gdb_top.f' $(TOP_TEST_LIST); then \
+	  echo "fail: $(TOP_TEST_LIST) does not name rtl/gdb_top.f" > $@; \
+	  exit 0; \
+	fi; \
+	packages="$$(grep -E '_pkg\.sv$$' rtl/gdb_top.f | tr '\n' ' ')"; \
+	{ echo '+define+GDB_NETLIST'; \
+	  while read -r line; do \
+	    if [[ "$$line" == '-f rtl/gdb_top.f' ]]; then \
+	      printf '%s\n' $(GATE_CELL_MODELS) $$packages $$netlist; \
+	    else \
+	      echo "$$line"; \
+	    fi; \
+	  done < $(TOP_TEST_LIST); } > $$folder/$*.f; \
+	timeout $(TEST_TIMEOUT) $(call GATE_SIM_RUN,$$folder/$*.f,$(TOP_TEST_TOP),$(call test_seed,$*),\
+	  +TEST=$(call test_name,$*) $(TEST_ARGS_$(call test_name,$*))) \
+	  > $$folder/$*.log 2>&1 < /dev/null; \
+	status=$$?; \
+	line="$$(grep -E '^$(call test_name,$*): [0-9]+ passed, [0-9]+ failed$$' $$folder/$*.log | tail -n 1)"; \
+	if [[ $$status -eq 124 ]]; then \
+	  echo "fail: timed out after $(TEST_TIMEOUT) s, see $$folder/$*.log" > $@; \
+	elif [[ $$status -ne 0 || -z "$$line" || ! "$$line" =~ ' 0 failed'$$ || "$$line" =~ ': 0 passed' ]]; then \
+	  echo "fail: $* on the netlist, exit $$status, $${line:-no result line}, see $$folder/$*.log" > $@; \
 	else \
 	  echo pass > $@; \
 	fi
