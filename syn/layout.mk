@@ -50,8 +50,10 @@ EQUIV_RESULTS  := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /equivalence.result,$(U
 GATE_RESULTS   := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate-$(GATE_FROM).result,$(UNITS)))
 
 # Top-level tests that also run on the netlist of gdb_top when UNITS names
-# it, as <name> or <name>@<seed> with the plusargs of TEST_ARGS_<name>.
+# it, as <name> or <name>@<seed> with the plusargs of TEST_ARGS_<name>. A
+# netlist run takes about twenty times as long as the same test on the RTL.
 GATE_TOP_TESTS   ?= test_end_to_end
+GATE_TOP_TIMEOUT ?= 5400
 GATE_TOP_DIR     := $(LAYOUT_DIR)/gdb_top/gate-$(GATE_FROM)-top
 GATE_TOP_RESULTS := $(if $(filter gdb_top,$(UNITS)),\
                       $(addprefix $(GATE_TOP_DIR)/,$(addsuffix .result,$(GATE_TOP_TESTS))))
@@ -283,13 +285,13 @@ $(GATE_TOP_DIR)/%.result: force
 	      echo "$$line"; \
 	    fi; \
 	  done < $(TOP_TEST_LIST); } > $$folder/$*.f; \
-	timeout $(TEST_TIMEOUT) $(call GATE_SIM_RUN,$$folder/$*.f,$(TOP_TEST_TOP),$(call test_seed,$*),\
+	timeout $(GATE_TOP_TIMEOUT) $(call GATE_SIM_RUN,$$folder/$*.f,$(TOP_TEST_TOP),$(call test_seed,$*),\
 	  +TEST=$(call test_name,$*) $(TEST_ARGS_$(call test_name,$*))) \
 	  > $$folder/$*.log 2>&1 < /dev/null; \
 	status=$$?; \
 	line="$$(grep -E '^$(call test_name,$*): [0-9]+ passed, [0-9]+ failed$$' $$folder/$*.log | tail -n 1)"; \
 	if [[ $$status -eq 124 ]]; then \
-	  echo "fail: timed out after $(TEST_TIMEOUT) s, see $$folder/$*.log" > $@; \
+	  echo "fail: timed out after $(GATE_TOP_TIMEOUT) s, see $$folder/$*.log" > $@; \
 	elif [[ $$status -ne 0 || -z "$$line" || ! "$$line" =~ ' 0 failed'$$ || "$$line" =~ ': 0 passed' ]]; then \
 	  echo "fail: $* on the netlist, exit $$status, $${line:-no result line}, see $$folder/$*.log" > $@; \
 	else \
