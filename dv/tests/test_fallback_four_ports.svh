@@ -9,10 +9,9 @@
 // makes all four ports miss it together.
 //
 // The burst receivers send no events, because a supervisor read of the
-// buffer being streamed adds a cycle to the stream (section 11.2). In the
-// missed frame the test sends usage events of silent allocations in the hold
-// and writes the delay of one window ONU of port 0 while its fallback
-// streams.
+// buffer being streamed adds a cycle to the stream. In the missed frame the
+// test sends usage events of silent allocations in the hold and writes the
+// delay of one window ONU of port 0 while its fallback streams.
 class test_fallback_four_ports extends gdb_test_base;
 
   localparam int unsigned ONUS = 64;
@@ -90,7 +89,6 @@ class test_fallback_four_ports extends gdb_test_base;
   // Entries of the written ONU streamed in the cycle of the write or before
   // take the old delay, those more than eight entries after the last of
   // them take the new one, and those between switch once from old to new
-  // (section 11.4)
   function void live_write_list(gdb_grant_list list, gdb_ref_list expected);
     int          last_before;
     bit          switched;
