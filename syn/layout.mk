@@ -19,7 +19,7 @@ GATE_FROM        ?= synth
 
 # Units taken by default. The others join once their RTL is settled.
 LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
-                gdb_grant_output gdb_power
+                gdb_grant_output gdb_power gdb_solver
 UNITS        ?= $(LAYOUT_UNITS)
 
 # A block of more than 40,000 cells after synthesis is not laid out whole.

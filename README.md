@@ -168,6 +168,7 @@ without fill cells, tap cells and macros, and slacks are in ps.
 | `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
 | `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
 | `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
+| `gdb_solver` | Full | 41,319 | 4 | +440.1 | +32.7 | +796.8 | +18.1 | 0 | 43,461 of 43,461 | Equivalent (20 s) |
 
 `gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
 drawn at 20% utilization instead of 45% to give the pins room. The router
@@ -176,7 +177,7 @@ extraction then refuses the layout, so the flow times no slack for it (see the
 known issues). Its cell count comes from a diagnostic run with a corrected
 macro abstract, and its equivalence was proved on the routed netlist that
 holds the violations. No path of the six units misses timing, so no path goes
-back to the RTL. The units that are being changed (`gdb_regs`, `gdb_solver`,
+back to the RTL. The units that are being changed (`gdb_regs`,
 `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor`) have not
 been laid out, and the known issues give their sizes.
 
@@ -199,6 +200,15 @@ testbench changed.
 of the six units, with the same outputs unknown in the netlist and the RTL,
 and the unit test of `gdb_power` passed on its routed netlist (374,989
 checks).
+
+`gdb_solver` is laid out at full size, since synthesis for layout gives it
+35,909 cells. Its four `fakeregfile_128x64` macros routed with no violation
+at their pins. `make gate-level`, on the synthesized and on the routed
+netlist, left the same eleven outputs unknown in the netlist and the RTL:
+`o_debit`, `o_decision`, `o_entitle_alloc`, `o_estimate_alloc`,
+`o_onu_read_index`, `o_phase_read_frame`, `o_record`, `o_rotation_alloc`,
+`o_rotation_left_out`, `o_rotation_onu` and `o_writeback`, each qualified by
+a valid that is known.
 
 ## Known issues
 
@@ -225,7 +235,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
 | `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | Trial runs at the current RTL left 2,384 router violations in `gdb_credit_engine`, 1,351 of them against the power stripes, and 1,256 in `gdb_traffic_monitor` at `NUM_PORTS=2`, 801 of them against the power stripes. `gdb_report_ingress` will meet the same fault |
 | The equivalence job gives no answer for `gdb_traffic_monitor` at `NUM_PORTS=2` | In the trial, the job of `make equivalence` ended with exit 2 after 1,057 s, and a second try with the reset named (`i_rst_n` low for one cycle) ended with exit 2 at its budget of 1,500 s. The checker suggests `golden_x: dont_care` (the reference has two findings of x) and `unset_registers: chosen_after_reset`, which have not been tried. The reset check of the same netlist passed |
-| `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use the register file macro of the row above |
+| `gdb_regs`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use the register file macro of the row above |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | `top_smoke` has not run on the current netlist of `gdb_top` | On the netlist before the table storage change it failed (`make gate-level`, 9 passed, 1 failed), because the testbench started the framer with a blocking assignment on a rising clock edge and the frame timer's flops raced it. The assignment is now nonblocking, and the test passes on the RTL. With the same change in a copy of the testbench it passed on that earlier netlist (15 passed, 0 failed). The gate-level run has not been repeated on the current netlist |
