@@ -183,7 +183,7 @@ without fill cells, tap cells and macros, and slacks are in ps.
 | `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
 | `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
 | `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
-| `gdb_solver` | Full | 41,319 | 4 | +440.1 | +32.7 | +796.8 | +18.1 | 0 | 43,461 of 43,461 | Equivalent (20 s) |
+| `gdb_solver` | Full | 41,330 | 4 | +436.6 | +32.8 | +795.7 | +18.0 | 0 | 43,472 of 43,472 | Equivalent (146 s) |
 
 `gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
 drawn at 20% utilization instead of 45% to give the pins room. The router
@@ -218,7 +218,8 @@ checks).
 
 `gdb_solver` is laid out at full size, since synthesis for layout gives it
 35,909 cells. Its four `fakeregfile_128x64` macros routed with no violation
-at their pins. `make gate-level`, on the synthesized and on the routed
+at their pins with the platform's abstract as well as with the corrected
+copy, and the table gives the run with the copy. `make gate-level`, on the synthesized and on the routed
 netlist, left the same eleven outputs unknown in the netlist and the RTL:
 `o_debit`, `o_decision`, `o_entitle_alloc`, `o_estimate_alloc`,
 `o_onu_read_index`, `o_phase_read_frame`, `o_record`, `o_rotation_alloc`,
