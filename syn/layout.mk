@@ -31,6 +31,15 @@ UNITS        ?= $(LAYOUT_UNITS)
 # The traffic monitor is over the limit at four ports.
 LAYOUT_PARAMS_gdb_traffic_monitor := NUM_PORTS=2
 
+# The report ingress and the register unit are taken at one port. At 256
+# allocations the report ingress keeps its kept, demand, flight and hint
+# register files, and only its next-link RAM falls to flops. The register
+# unit keeps 512 allocations, below which the CE banks fall to flops, and at
+# 16 ONUs its ONU table copies fall to flops. Any size that keeps the ONU
+# table in register files is past twice the limit.
+LAYOUT_PARAMS_gdb_report_ingress := PORTS=1 ALLOCS=256 ONUS=16
+LAYOUT_PARAMS_gdb_regs           := NUM_PORTS=1 ONUS_PER_PORT=16
+
 # Macros whose abstract the layout takes from a corrected copy, written at
 # run time into the unit's folder. The power stripes of the platform's
 # register file abstract crowd its pins (fix_macro_abstract.py).
