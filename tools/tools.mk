@@ -117,6 +117,13 @@ EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
 # line.
 EQUIV_KEYS_gdb_traffic_monitor := golden_x: dont_care
 
+# The report ingress and the register unit, built at one port, read per-port
+# and per-ONU arrays past their end for numbers that do not exist at that
+# size, and their references hold x there. Under golden_x: free both jobs
+# gave no answer at the budget.
+EQUIV_KEYS_gdb_report_ingress := golden_x: dont_care
+EQUIV_KEYS_gdb_regs           := golden_x: dont_care
+
 # The job file is written by tools/equivalence.sh, which runs the check in
 # the folder given. $(1) folder, $(2) top, $(3) wall budget in seconds
 EQUIV_RUN = bash tools/equivalence.sh $(1) $(2) $(3) "$(SYNTH_LIBS)" "$(EQUIV_KEYS_$(2))"
