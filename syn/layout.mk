@@ -18,10 +18,10 @@ EQUIV_BUDGET     ?= 1800
 EQUIV_TIMEOUT    ?= 2400
 GATE_FROM        ?= synth
 
-# Units taken by default. The others join once their RTL is settled.
+# Units taken by default, which are every unit of gdb_top
 LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
                 gdb_grant_output gdb_power gdb_credit_engine gdb_traffic_monitor \
-                gdb_solver
+                gdb_solver gdb_report_ingress gdb_regs
 UNITS        ?= $(LAYOUT_UNITS)
 
 # A block of more than 40,000 cells after synthesis is not laid out whole.

@@ -187,6 +187,8 @@ without fill cells, tap cells and macros, and slacks are in ps.
 | `gdb_credit_engine` | Full | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | 0 | 10,221 of 10,221 | Equivalent (25 s) |
 | `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,563 | 8 | +778.6 | +19.8 | +943.3 | +20.1 | 0 | 25,798 of 25,798 | Equivalent (52 s), x of the reference free |
 | `gdb_solver` | Full | 41,330 | 4 | +436.6 | +32.8 | +795.7 | +18.0 | 0 | 43,472 of 43,472 | Equivalent (146 s) |
+| `gdb_report_ingress` | `PORTS=1 ALLOCS=256 ONUS=16` | 42,491 | 10 | +325.6 | +22.5 | +730.2 | +17.9 | 0 | 43,198 of 43,198 | Equivalent (61 s), x of the reference free |
+| `gdb_regs` | `NUM_PORTS=1 ONUS_PER_PORT=16` | 54,994 | 29 | +599.8 | +39.6 | +834.2 | +11.6 | 0 | 56,592 of 56,592 | Equivalent (67 s), x of the reference free |
 
 `gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
 drawn at 20% utilization instead of 45% to give the pins room. The
@@ -194,10 +196,8 @@ traffic monitor has 44,804 cells after synthesis at its full size of four
 ports, so it is laid out at two ports. `gdb_burst_supervisor`,
 `gdb_credit_engine` and `gdb_traffic_monitor` take the corrected register file
 abstract, and their macro pins route with no violation, where the platform's
-abstract left 719, 2,384 and 1,256 router violations. No path of the nine
-units misses timing, so no path goes back to the RTL. `gdb_regs`
-and `gdb_report_ingress` have not been laid out, and the known issues give
-their sizes.
+abstract left 719, 2,384 and 1,256 router violations. No path of the eleven
+units misses timing, so no path goes back to the RTL.
 
 `make gate-level` started the synthesized netlist of each unit of the layout
 table from unknown values, held the inputs at zero through 16 reset cycles and
@@ -226,12 +226,40 @@ checks).
 `gdb_solver` is laid out at full size, since synthesis for layout gives it
 35,909 cells. Its four `fakeregfile_128x64` macros routed with no violation
 at their pins with the platform's abstract as well as with the corrected
-copy, and the table gives the run with the copy. `make gate-level`, on the synthesized and on the routed
-netlist, left the same eleven outputs unknown in the netlist and the RTL:
-`o_debit`, `o_decision`, `o_entitle_alloc`, `o_estimate_alloc`,
-`o_onu_read_index`, `o_phase_read_frame`, `o_record`, `o_rotation_alloc`,
-`o_rotation_left_out`, `o_rotation_onu` and `o_writeback`, each qualified by
-a valid that is known.
+copy, and the table gives the run with the copy.
+
+`gdb_report_ingress` and `gdb_regs` are laid out at one port, with the sizes
+set in `syn/layout.mk`. The report ingress is taken at 256 allocations and
+16 ONUs, where synthesis for layout gives 36,971 cells. Its kept, demand,
+flight and hint RAMs stay in 10 `fakeregfile_128x64` macros, and its
+next-link RAM (256 words of 9 bits) falls under the 4,096 bits below which
+the RAM wrappers use flops. The register unit keeps its 512 allocations,
+because its CE banks fall to flops below that, and is taken at 16 ONUs, where
+synthesis for layout gives 35,064 cells and 29 macros (20 SLA, 4 CE, 2
+window, 2 phase and 1 fallback). Its three ONU table copies (8 words of 64
+bits each) are flops at that size. The ONU table stays in register files only
+with 256 ONUs or more over all ports, and the smallest such build
+(`NUM_PORTS=2`) has 84,870 cells. The synthesis step of `make pnr`, run alone,
+gave the sizes that were tried and refused: 40,073 cells for the report
+ingress at 32 ONUs and 256 allocations, 47,503 at 16 ONUs and 512
+allocations, and 42,934 for the register unit at one port and 32 ONUs. The
+routed register unit holds 54,994 cells against 35,064 after synthesis.
+The hold repair added 15,122 buffers to it after clock tree synthesis and
+global routing, and the placement 2,329 buffers at its ports. Every macro of
+the three units routed with no violation, `fakeregfile_64x64` included.
+
+`make gate-level`, on the synthesized and on the routed netlists of the
+three units, left no output unknown in a netlist that the RTL sets. In
+`gdb_solver` the outputs unknown in both are `o_debit`, `o_decision`,
+`o_entitle_alloc`, `o_estimate_alloc`, `o_onu_read_index`,
+`o_phase_read_frame`, `o_record`, `o_rotation_alloc`, `o_rotation_left_out`,
+`o_rotation_onu` and `o_writeback`, each qualified by a valid that is known.
+In `gdb_report_ingress` they are `o_written_onu` and `o_written_occupancy`,
+qualified by `o_written_valid`, and the RTL also leaves `o_hint_read_words`
+unknown. In `gdb_regs` they are the read data of the ONU, window, fallback
+and power ports (`o_onu_read_data`, `o_window_read_data`,
+`o_fallback_read_entry` and `o_power_read_entry`), which follow a read
+request by one cycle.
 
 ## Known issues
 
@@ -256,7 +284,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
-| `gdb_regs` and `gdb_report_ingress` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 279,511 cells for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use `fakeregfile_128x64`, whose abstract `make pnr` corrects, and its fallback copies use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
+| `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells |
+| The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port and per-ONU arrays past their end for numbers that do not exist at that size, which gives x. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 61 s and 67 s. The netlist is not compared where the reference is x |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | `top_smoke` has not run on the current netlist of `gdb_top` | On the netlist before the table storage change it failed (`make gate-level`, 9 passed, 1 failed), because the testbench started the framer with a blocking assignment on a rising clock edge and the frame timer's flops raced it. The assignment is now nonblocking, and the test passes on the RTL. With the same change in a copy of the testbench it passed on that earlier netlist (15 passed, 0 failed). The gate-level run has not been repeated on the current netlist |
