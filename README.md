@@ -240,7 +240,7 @@ window, 2 phase and 1 fallback). Its three ONU table copies (8 words of 64
 bits each) are flops at that size. The ONU table stays in register files only
 with 256 ONUs or more over all ports, and the smallest such build
 (`NUM_PORTS=2`) has 84,870 cells. The synthesis step of `make pnr`, run alone,
-gave the sizes that were tried and refused: 40,073 cells for the report
+gave these cell counts for the sizes that were tried and refused: 40,073 cells for the report
 ingress at 32 ONUs and 256 allocations, 47,503 at 16 ONUs and 512
 allocations, and 42,934 for the register unit at one port and 32 ONUs. The
 routed register unit holds 54,994 cells against 35,064 after synthesis.
@@ -284,7 +284,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
-| `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells |
+| `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port and per-ONU arrays past their end for numbers that do not exist at that size, which gives x. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 61 s and 67 s. The netlist is not compared where the reference is x |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
