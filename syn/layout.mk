@@ -18,9 +18,10 @@ EQUIV_BUDGET     ?= 1800
 EQUIV_TIMEOUT    ?= 2400
 GATE_FROM        ?= synth
 
-# Units taken by default. The others join once their RTL is settled.
+# Units taken by default, which are every unit of gdb_top
 LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
-                gdb_grant_output gdb_power gdb_credit_engine gdb_traffic_monitor
+                gdb_grant_output gdb_power gdb_credit_engine gdb_traffic_monitor \
+                gdb_solver gdb_report_ingress gdb_regs
 UNITS        ?= $(LAYOUT_UNITS)
 
 # A block of more than 40,000 cells after synthesis is not laid out whole.
@@ -30,6 +31,15 @@ UNITS        ?= $(LAYOUT_UNITS)
 
 # The traffic monitor is over the limit at four ports (44,804 cells).
 LAYOUT_PARAMS_gdb_traffic_monitor := NUM_PORTS=2
+
+# The report ingress and the register unit are taken at one port. At 256
+# allocations the report ingress keeps its kept, demand, flight and hint
+# register files, and only its next-link RAM falls to flops. The register
+# unit keeps 512 allocations, below which the CE banks fall to flops, and at
+# 16 ONUs its ONU table copies fall to flops. Any size that keeps the ONU
+# table in register files is past twice the limit.
+LAYOUT_PARAMS_gdb_report_ingress := PORTS=1 ALLOCS=256 ONUS=16
+LAYOUT_PARAMS_gdb_regs           := NUM_PORTS=1 ONUS_PER_PORT=16
 
 # Macros whose abstract the layout takes from a corrected copy, written at
 # run time into the unit's folder. The power stripes of the platform's
