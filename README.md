@@ -88,7 +88,7 @@ repository root, which is also the command to use by hand:
 | `make stability` | The 10,000-frame runs of `test_target_stability` and of `test_random` on seed 1 (not in CI) |
 | `make pnr` | Synthesis and layout of each unit of `UNITS` on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
 | `make equivalence` | Equivalence of each routed netlist of `make pnr` with its RTL (not in CI) |
-| `make gate-level` | The synthesized netlist of each unit (`GATE_FROM=routed`: the routed one) from unknown values through reset, compared with the RTL, and the unit tests of `GATE_UNIT_TESTS` on the netlist (not in CI) |
+| `make gate-level` | The synthesized netlist of each unit (`GATE_FROM=routed`: the routed one) from unknown values through reset, compared with the RTL, the unit tests of `GATE_UNIT_TESTS` on the netlist, and with `UNITS=gdb_top` the top-level tests of `GATE_TOP_TESTS` on the netlist of `make synth` (not in CI) |
 | `make mutant-equivalence` | eqy on mutant M02 against the original Gather, with the two ONU charges compared as their sum (not in CI) |
 
 ## Measured results
@@ -190,10 +190,28 @@ without a reset, each qualified by a valid that is known. They are
 and write ports, indexes and entries of `gdb_placer`, and `o_grant_data`,
 `o_grant_last`, `o_grant_fallback`, `o_onu_read_index` and
 `o_supervisor_entry` of `gdb_grant_output`. The unit test of `gdb_power`
-passed on its netlist (374,989 checks). The netlist of `gdb_top` from `make synth` (1,148,588 cells) left reset the same way, with `o_grant_data`,
-`o_grant_last` and `o_grant_fallback` unknown in both. `top_smoke` fails on
-that netlist, as a known issue states, and passes on it with one line of the
-testbench changed.
+passed on its netlist (374,989 checks).
+
+`make gate-level UNITS=gdb_top` takes the flat netlist of `gdb_top` from
+`make synth` on this tree (592,148 cells, 112,145 flops, 266 RAM macros). It
+left reset the same way as the units. Every output that the RTL sets was
+known from the last reset cycle on (2,048 checks passed on the netlist and
+on the RTL), and `o_grant_data`, `o_grant_last` and `o_grant_fallback` were
+unknown in both. The results of the tests on that netlist are given in the
+table below.
+
+| Test | Testbench | Result on the netlist | Result on the RTL |
+| --- | --- | --- | --- |
+| `top_smoke` | Unit test, one port and one grant | 15 passed, 0 failed | 15 passed, 0 failed |
+| `test_end_to_end` | Top-level, four ports, six frames of lists against the model | 115 passed, 0 failed | 115 passed, 0 failed |
+
+The netlist is flat, so the top-level testbench is built without the hook
+that holds the solver's record ready (`GDB_NETLIST`), and stops a test at
+its first request for a stall. Two tests stall a solve through the hook.
+`test_fallback_missed_deadline` stopped there on the netlist with exit 1 and
+no result line, and `test_ranging` has not been run on it. In a netlist copy with one gate of
+`o_grant_data` inverted, `top_smoke` failed on the grant word (14 passed,
+1 failed), so the netlist run does see the streamed grants.
 
 `make gate-level GATE_FROM=routed` ran the same check on the routed netlists
 of the six units, with the same outputs unknown in the netlist and the RTL,
@@ -228,5 +246,4 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use the register file macro of the row above |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
-| `top_smoke` has not run on the current netlist of `gdb_top` | On the netlist before the table storage change it failed (`make gate-level`, 9 passed, 1 failed), because the testbench started the framer with a blocking assignment on a rising clock edge and the frame timer's flops raced it. The assignment is now nonblocking, and the test passes on the RTL. With the same change in a copy of the testbench it passed on that earlier netlist (15 passed, 0 failed). The gate-level run has not been repeated on the current netlist |
-| Gate-level scope | Every unit of the layout table, and `gdb_top` as synthesized before the table storage change, leave reset with every output that the RTL sets known (`make gate-level`). The unit tests on netlists are `gdb_power`, which passes, and `top_smoke` on `gdb_top`, as the row above states. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the unit tests only that of `gdb_power` has run on a routed netlist |
+| Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end` has run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
