@@ -209,9 +209,9 @@ The netlist is flat, so the top-level testbench is built without the hook
 that holds the solver's record ready (`GDB_NETLIST`), and stops a test at
 its first request for a stall. Two tests stall a solve through the hook.
 `test_fallback_missed_deadline` stopped there on the netlist with exit 1 and
-no result line, and `test_ranging` has not been run on it. In a netlist copy with one gate of
-`o_grant_data` inverted, `top_smoke` failed on the grant word (14 passed,
-1 failed), so the netlist run does see the streamed grants.
+no result line, and `test_ranging` has not been run on it. In a netlist copy
+with one gate of `o_grant_data` inverted, `top_smoke` failed on the grant
+word (14 passed, 1 failed), so the netlist run does see the streamed grants.
 
 `make gate-level GATE_FROM=routed` ran the same check on the routed netlists
 of the six units, with the same outputs unknown in the netlist and the RTL,
