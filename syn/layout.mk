@@ -51,8 +51,9 @@ GATE_RESULTS   := $(addprefix $(LAYOUT_DIR)/,$(addsuffix /gate-$(GATE_FROM).resu
 
 # Top-level tests that also run on the netlist of gdb_top when UNITS names
 # it, as <name> or <name>@<seed> with the plusargs of TEST_ARGS_<name>. A
-# netlist run takes about twenty times as long as the same test on the RTL.
-GATE_TOP_TESTS   ?= test_end_to_end
+# netlist run takes fifteen to thirty times as long as the same test on the
+# RTL.
+GATE_TOP_TESTS   ?= test_end_to_end test_reset_mid_traffic
 GATE_TOP_TIMEOUT ?= 5400
 GATE_TOP_DIR     := $(LAYOUT_DIR)/gdb_top/gate-$(GATE_FROM)-top
 GATE_TOP_RESULTS := $(if $(filter gdb_top,$(UNITS)),\
