@@ -15,6 +15,8 @@ class gdb_framer;
   bit sync_on = 1;
   longint frame_start_tick;  // latest frame start driven
   longint frames_started;
+  int unsigned pulse_cycles = 1;  // high cycles of every frame pulse
+  longint extra_pulses[$];  // ticks of pulses outside the frame starts, ascending
 
   // Grant sink
   int unsigned backpressure_pct = 0;
@@ -87,15 +89,25 @@ class gdb_framer;
   // The pulse is driven one edge ahead, so the block samples it at the edge
   // whose tick is the frame start.
   task drive_sync();
+    int unsigned pulse_left;
+    pulse_left = 0;
     forever begin
       longint next_tick;
       @(posedge bus.i_clk);
       next_tick = tick() + 1;
+      while (extra_pulses.size() != 0 && extra_pulses[0] < next_tick) void'(extra_pulses.pop_front());
       if (sync_on && next_tick >= phase && ((next_tick - phase) % frame_words) == 0) begin
         frame_start_tick = next_tick;
         frames_started++;
+        pulse_left = pulse_cycles > 1 ? pulse_cycles - 1 : 0;
         bus.frame_sync <= 1'b1;
         population.frame_arrivals();
+      end else if (pulse_left != 0) begin
+        pulse_left--;
+        bus.frame_sync <= 1'b1;
+      end else if (extra_pulses.size() != 0 && extra_pulses[0] == next_tick) begin
+        void'(extra_pulses.pop_front());
+        bus.frame_sync <= 1'b1;
       end else begin
         bus.frame_sync <= 1'b0;
       end
