@@ -125,11 +125,7 @@ class gdb_tb_sampler;
           coverage.malformed(MALFORMED_RANGING_IDLE);
         end
       end
-      default: begin
-        if (state.supervisor.started && state.supervisor.in_discovery(word.value_a)) begin
-          coverage.supervisor(SUPERVISOR_IN_DISCOVERY);
-        end
-      end
+      default: ;
     endcase
   endfunction
 
@@ -221,9 +217,18 @@ class gdb_tb_sampler;
         default: ;
       endcase
     end
+    // The event's own frame decides, which the model has loaded by now
+    if (state.supervisor.started && state.supervisor.list != null &&
+        (state.supervisor.check_frame & ((1 << TAG_W) - 1)) == word.rx_tag &&
+        state.supervisor.in_discovery(word.value_a)) begin
+      coverage.supervisor(SUPERVISOR_IN_DISCOVERY);
+    end
+
+    // A loss with a stale tag is a stale event, not an unmatched loss
     if (error) begin
-      if (word.kind == EVENT_LOSS) coverage.malformed(MALFORMED_LOSS_UNMATCHED);
-      else begin
+      if (word.kind == EVENT_LOSS && state.supervisor.tagged_frame(word.rx_tag, state.count) >= 0) begin
+        coverage.malformed(MALFORMED_LOSS_UNMATCHED);
+      end else begin
         coverage.malformed(MALFORMED_STALE_TAG);
         coverage.supervisor(SUPERVISOR_STALE);
       end
