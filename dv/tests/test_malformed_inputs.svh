@@ -6,7 +6,7 @@ class test_malformed_inputs extends gdb_test_base;
 
   function new();
     super.new("test_malformed_inputs");
-    watchdog_cycles = 14 * FRAME_WORDS;
+    watchdog_cycles = 20 * FRAME_WORDS;
   endfunction
 
   function burst_event_t event_word(event_kind_e kind, int unsigned alloc, int unsigned value_a,
@@ -30,6 +30,12 @@ class test_malformed_inputs extends gdb_test_base;
     hint_t               hint;
     burst_event_t        word;
     longint              now;
+    gdb_ref_supervisor   supervisor;
+    int unsigned         tag;
+    int unsigned         errors;
+    longint              expected_start;
+    int unsigned         expected_onu;
+    longint              tolerance;
 
     reset_and_wait();
     env.receivers[0].events_on = 0;
@@ -100,8 +106,84 @@ class test_malformed_inputs extends gdb_test_base;
     repeat (4) @(posedge env.sys.i_clk);
     check(env.apb_bus.irq === 1'b0, "irq high with every bit masked");
 
+    // ===========================================================================
+    // Ranging, supervisor and frame sync rows
+    // ===========================================================================
+
+    // The model's counts are cleared to match the reads above
+    void'(env.model.read_event_count(0, env.regs.EVENT_EVENT_ERROR));
+    void'(env.model.read_event_count(0, env.regs.EVENT_SYNC_ERROR));
+    check_port_events(0, 16'h1010, "before the supervisor rows");
+
+    // The cutoff has closed the frame before, so the supervisor checks this
+    // frame from its first burst
+    env.wait_position(0, cutoff + 4000);
+    supervisor = env.model.port[0].supervisor;
+    tag = env.model.superframe(0);
+    check(supervisor.started && supervisor.check_frame == tag,
+          $sformatf("model supervisor on frame %0d, frame %0d expected", supervisor.check_frame, tag
+          ));
+
+    // A ranging result with no ranging in progress
+    env.receivers[0].event_queue.push_back(event_word(EVENT_RANGING, 0, 0, 40));
+
+    // Starts tagged four frames ahead and for the closed frame before
+    word = event_word(EVENT_START, 1, 30000, 0);
+    word.rx_tag = TAG_W'(tag + 4);
+    env.receivers[0].event_queue.push_back(word);
+    word.rx_tag = TAG_W'(tag - 1);
+    env.receivers[0].event_queue.push_back(word);
+
+    // A loss one word beyond the tolerance behind the first expected burst
+    // matches nothing, because that burst can still be the loss. The same
+    // loss in place loses the burst.
+    tolerance = env.setups[0].active.cfg.burst_tolerance;
+    check(supervisor.burst_onu.size() != 0, "the frame has no burst to lose");
+    if (supervisor.burst_onu.size() != 0) begin
+      expected_start = supervisor.burst_start[0];
+      expected_onu   = supervisor.burst_onu[0];
+    end else begin
+      expected_start = 0;
+      expected_onu   = ONUS_PER_PORT - 1;
+    end
+    word         = event_word(EVENT_LOSS, 0, expected_start + tolerance + 1, 0);
+    word.onu     = ONU_W'(expected_onu);
+    env.receivers[0].event_queue.push_back(word);
+    word.value_a = WORD_W'(expected_start);
+    env.receivers[0].event_queue.push_back(word);
+    env.wait_cycles(100);
+    check(env.receivers[0].event_queue.size() == 0, "burst events still queued");
+    env.regs.read_event_count(0, env.regs.EVENT_EVENT_ERROR, errors);
+    check(errors == 4, $sformatf(
+          "%0d burst-event errors counted for a ranging result, two stale starts and a loss, 4 expected",
+          errors));
+    check(env.model.read_event_count(0, env.regs.EVENT_EVENT_ERROR) == 4,
+          "model counts other than 4 burst-event errors");
+
+    // A single pulse in mid-frame and a long one at the frame end. The long
+    // one starts a cycle early, so it is misplaced and the wrap under it has
+    // no pulse. The frame list check pauses over the pulse in mid-frame.
+    env.scoreboard.expect_lists[0] = 0;
+    env.framers[0].extra_pulses.push_back(env.position_tick(0, cutoff + 8000));
+    env.wait_position(0, cutoff + 8100);
+    env.scoreboard.expect_lists[0] = 1;
+    env.regs.read_event_count(0, env.regs.EVENT_SYNC_ERROR, count);
+    check(count == 1, $sformatf("%0d sync errors after a pulse in mid-frame, 1 expected", count));
+    check(env.model.read_event_count(0, env.regs.EVENT_SYNC_ERROR) == 1,
+          "model counts other than 1 sync error");
+    env.framers[0].pulse_cycles = 2;
+    env.framers[0].extra_pulses.push_back(env.framers[0].frame_of(env.sys.edges_total) +
+                                          FRAME_WORDS - 1);
     env.wait_frames(0, 1);
-    check_lists(0, 4);
+    env.wait_cycles(10);
+    env.framers[0].pulse_cycles = 1;
+    env.regs.read_event_count(0, env.regs.EVENT_SYNC_ERROR, count);
+    check(count == 2, $sformatf("%0d sync errors after an early long pulse, 2 expected", count));
+    check(env.model.read_event_count(0, env.regs.EVENT_SYNC_ERROR) == 2,
+          "model counts other than 2 sync errors");
+    check_port_events(0, 16'h1030, "after an early long pulse");
+    check(env.model.port[0].in_sync, "model lost sync after two pulses out of place");
+    check_lists(0, 5);
   endtask
 
 endclass
