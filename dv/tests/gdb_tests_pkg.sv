@@ -60,6 +60,8 @@ package gdb_tests_pkg;
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_burst_event_onu_range.svh"
   `include "test_ranging_limit_during_commit.svh"
+  `include "test_frame_sync_pulses.svh"
+  `include "test_supervisor_discovery_window.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -112,6 +114,8 @@ package gdb_tests_pkg;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_burst_event_onu_range         burst_event_onu_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
+    test_frame_sync_pulses             frame_sync_pulses;
+    test_supervisor_discovery_window   supervisor_discovery_window;
     test_random                        random_banks;
 
     case (name)
@@ -306,6 +310,14 @@ package gdb_tests_pkg;
       "test_ranging_limit_during_commit": begin
         ranging_limit_during_commit = new();
         return ranging_limit_during_commit;
+      end
+      "test_frame_sync_pulses": begin
+        frame_sync_pulses = new();
+        return frame_sync_pulses;
+      end
+      "test_supervisor_discovery_window": begin
+        supervisor_discovery_window = new();
+        return supervisor_discovery_window;
       end
       "test_random": begin
         random_banks = new();
