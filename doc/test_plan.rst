@@ -215,8 +215,10 @@ test covers.
    3.31  ``test_sync_loss``                      Sync loss on one port while another runs, its counts and        Section 4               exists
                                                  interrupts, and acquisition of a moved frame
    3.32  ``test_malformed_inputs``               Reports and hints with reserved bits, burst events of           Section 16              exists
-                                                 reserved kinds and malformed usage events are dropped and
-                                                 counted, with their interrupts
+                                                 reserved kinds, malformed usage events, a ranging result with
+                                                 no ranging, starts tagged ahead and for a closed frame, a loss
+                                                 one word past the tolerance and two misplaced sync pulses are
+                                                 dropped and counted, with their interrupts
    3.33  ``test_burst_supervisor``               Bursts as granted, lost bursts, late starts and energy after    Section 15              exists
                                                  the last burst, counted per ONU, and frame close
    3.34  ``test_ranging``                        Serial-number windows every second frame, placed behind a       Section 13              exists
@@ -263,6 +265,15 @@ test covers.
                                                  the code and entry of the commit-check model, new banks
                                                  committed at random positions, and random traffic in every
                                                  frame, with every list compared with the model
+   3.46  ``test_frame_sync_pulses``              Pulses three cycles long from the acquisition on count once, a  Section 4               exists
+                                                 pulse in mid-frame and one rising a cycle early count as sync
+                                                 errors without moving the frame, and a port disabled by a
+                                                 commit in sync holds its count, ignores pulses and supervisor
+                                                 events and takes the first pulse after it is enabled again
+   3.47  ``test_supervisor_discovery_window``    Starts, ends, losses and idle energy inside the serial-number   Section 15              exists
+                                                 window, on its first and last words included, and inside a
+                                                 ranging window are dropped without a count, and idle energy one
+                                                 word outside the serial-number window is rogue
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -275,6 +286,13 @@ no top-level test sends an ONU out of range.
 Test 3.45 runs in ``make test`` on seeds 1 to 6 for four frames each, and
 in ``make stability`` for 10,000 frames. Its stimulus is described in
 section 3.1.
+
+The framer model can hold its pulse for several cycles and add pulses at
+given cycles, which tests 3.32 and 3.46 use. The scoreboard expects one
+list between two pulses, so these tests pause that check over a pulse in
+mid-frame. Test 3.46 disables a port only through a commit, whose swap
+waits for the port's frame start, so a disable in mid-frame is left to
+``tb_frame_timer``.
 
 The commit accepts no deadline that four queued solves can miss, so tests
 3.16 to 3.19 force each missed deadline through a testbench hook. The hook
@@ -511,19 +529,12 @@ this run reaches them, and each is listed among the known issues.
    ==========================================  =================================================================
    Bin                                         Reason
    ==========================================  =================================================================
-   Long pulse, disable in mid-frame,           No top-level test drives them. ``tb_frame_timer`` drives the
-   misplaced pulse (frame timing)              long pulse and the disable
-   Loss without a match, ``RANGING`` with no   No top-level test sends these malformed inputs
-   ranging, stale tag, misplaced sync
-   (malformed inputs)
    Monitor FIFO full (traffic monitor)         The usage events of the tests never fill the FIFO
    List entries exhausted (solve)              The slot rule keeps the work entries below 256 unless a port
                                                has no window, no discovery and every extra slot taken
    Burst-event and hint streams stalled,       The block's readies on these streams never fell while a word
    stall in the initialization sweep           was offered, and the report stream was never stalled during the
    (stalls)                                    sweep
-   Event inside a discovery window, stale      The burst receiver model sends no supervisor event there, and
-   list (supervisor)                           no test lets a list go stale
    ==========================================  =================================================================
 
 5.3 Mutants
@@ -596,6 +607,10 @@ The bins excluded are given in the following table with their reasons.
    fallback mark (``grant_cg``)
    Cutoff equal to deadline (6.1)                          Commit check 1 keeps the deadline 6,000 words after the cutoff.
                                                            ``tb_frame_timer`` sets them equal
+   Disable in mid-frame (6.1)                              An in-sync port takes a new enable only at a bank swap in its
+                                                           frame start cycle (specification, section 6.4). Test 3.46
+                                                           disables a port that way, and ``tb_frame_timer`` drops the
+                                                           enable in mid-frame
    Superframe count wrap (6.1)                             It takes 65,536 frames, more than any top-level run.
                                                            ``tb_frame_timer`` wraps the count
    Report and hint allocation, hint port, event ONU and    The fields cannot leave their ranges at the default sizes
@@ -605,6 +620,9 @@ The bins excluded are given in the following table with their reasons.
 Several bins are sampled from the model rather than the ports. An outcome
 of the burst supervisor is attributed to the event taken in the same edge,
 so a burst lost by a frame close is counted when the event of the next
-frame closes it. The fill skipping an ONU is inferred from the final
-state of the model's solve, and the ranging outcomes from changes of the
-model's ranging result.
+frame closes it. An event inside a discovery window is judged after the
+model has taken it, against the list of the event's own frame, and a loss
+with a stale tag counts as a stale event, not as a loss without a match.
+The fill skipping an ONU is inferred from the final state of the model's
+solve, and the ranging outcomes from changes of the model's ranging
+result.
