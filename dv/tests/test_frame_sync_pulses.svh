@@ -66,20 +66,41 @@ class test_frame_sync_pulses extends gdb_test_base;
     check_sync_errors(LONG_PORT, 2, "pulse a cycle early");
   endtask
 
-  // The swap waits for a frame start, so the timer stops at the start of a
-  // frame. Pulses are then ignored without a count, the count is held and
-  // supervisor events are dropped. Enabled again, the port swaps at the end
-  // of the walk slot and takes the first pulse, with the count carried on.
+  // Holds back the pulse of one frame start and sends it a cycle late
+  task late_pulse(int unsigned port, longint frame_start);
+    env.framers[port].extra_pulses.push_back(frame_start + 1);
+    while (env.sys.edges_total < frame_start - 4) @(posedge env.sys.i_clk);
+    env.framers[port].sync_on = 0;
+    while (env.sys.edges_total < frame_start + 4) @(posedge env.sys.i_clk);
+    env.framers[port].sync_on = 1;
+    check(!env.model.port[port].tables.cfg.enable, $sformatf(
+          "port %0d not disabled at the frame start of tick %0d", port, frame_start));
+  endtask
+
+  // The swap waits for the frame start, which comes without a pulse, and the
+  // pulse a cycle late meets the swap cycle. The old bank is active in that
+  // cycle, so the pulse counts as misplaced, and the timer stops one word
+  // into the frame. Pulses are then ignored without a count, the count is
+  // held and supervisor events are dropped. Enabled again, the port swaps at
+  // the end of the walk slot and takes the first pulse, with the count
+  // carried on.
   task disable_and_enable();
     commit_result_t result;
     int unsigned    count;
     bit             in_sync;
     bit             busy;
+    longint         swap_start;
     check_sync_errors(DISABLED_PORT, 0, "before the disable");
     env.setups[DISABLED_PORT].shadow.cfg.enable = 1'b0;
     env.regs.write_settings(DISABLED_PORT);
-    env.commit(DISABLED_PORT, 1, result);
+    env.align_commit(DISABLED_PORT);
+    swap_start = env.framers[DISABLED_PORT].frame_of(env.sys.edges_total) + FRAME_WORDS;
+    fork
+      late_pulse(DISABLED_PORT, swap_start);
+    join_none
+    env.regs.commit(DISABLED_PORT, 1, result);
     check(result.passed, $sformatf("disable commit not passed, code %0d", result.code));
+    check_sync_errors(DISABLED_PORT, 2, "disable at a frame start without a pulse");
     env.regs.read_port_status(DISABLED_PORT, held_count, in_sync, busy);
     check(!in_sync, "port in sync after the disable");
     check(held_count == env.model.superframe(DISABLED_PORT), $sformatf(
