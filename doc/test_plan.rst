@@ -267,9 +267,10 @@ test covers.
                                                  frame, with every list compared with the model
    3.46  ``test_frame_sync_pulses``              Pulses three cycles long from the acquisition on count once, a  Section 4               exists
                                                  pulse in mid-frame and one rising a cycle early count as sync
-                                                 errors without moving the frame, and a port disabled by a
-                                                 commit in sync holds its count, ignores pulses and supervisor
-                                                 events and takes the first pulse after it is enabled again
+                                                 errors without moving the frame, a pulse a cycle late in the
+                                                 swap cycle of a disable still counts, and the disabled port
+                                                 holds its count, ignores pulses and supervisor events and
+                                                 takes the first pulse after it is enabled again
    3.47  ``test_supervisor_discovery_window``    Starts, ends, losses and idle energy inside the serial-number   Section 15              exists
                                                  window, on its first and last words included, and inside a
                                                  ranging window are dropped without a count, and idle energy one
@@ -290,9 +291,10 @@ section 3.1.
 The framer model can hold its pulse for several cycles and add pulses at
 given cycles, which tests 3.32 and 3.46 use. The scoreboard expects one
 list between two pulses, so these tests pause that check over a pulse in
-mid-frame. Test 3.46 disables a port only through a commit, whose swap
-waits for the port's frame start, so a disable in mid-frame is left to
-``tb_frame_timer``.
+mid-frame. A commit swaps the banks of an in-sync port in its frame start
+cycle, and the new enable is active from the next cycle, so test 3.46 stops
+the timer one word into a frame. ``tb_frame_timer`` drops the enable at
+other positions.
 
 The commit accepts no deadline that four queued solves can miss, so tests
 3.16 to 3.19 force each missed deadline through a testbench hook. The hook
@@ -607,10 +609,6 @@ The bins excluded are given in the following table with their reasons.
    fallback mark (``grant_cg``)
    Cutoff equal to deadline (6.1)                          Commit check 1 keeps the deadline 6,000 words after the cutoff.
                                                            ``tb_frame_timer`` sets them equal
-   Disable in mid-frame (6.1)                              An in-sync port takes a new enable only at a bank swap in its
-                                                           frame start cycle (specification, section 6.4). Test 3.46
-                                                           disables a port that way, and ``tb_frame_timer`` drops the
-                                                           enable in mid-frame
    Superframe count wrap (6.1)                             It takes 65,536 frames, more than any top-level run.
                                                            ``tb_frame_timer`` wraps the count
    Report and hint allocation, hint port, event ONU and    The fields cannot leave their ranges at the default sizes
