@@ -273,8 +273,8 @@ test covers.
                                                  takes the first pulse after it is enabled again
    3.47  ``test_supervisor_discovery_window``    Starts, ends, losses and idle energy inside the serial-number   Section 15              exists
                                                  window, on its first and last words included, and inside a
-                                                 ranging window are dropped without a count, and idle energy one
-                                                 word outside the serial-number window is rogue
+                                                 ranging window are dropped without a count, and idle energy
+                                                 one word outside the serial-number window is rogue
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
