@@ -523,8 +523,10 @@ CI machine.
    Covergroup bins           154 of 178 hit, 10 excluded           All
    ========================  ====================================  ==========
 
-The 14 bins missed are given in the following table. No top-level test of
-this run reaches them, and each is listed among the known issues.
+The run missed 14 bins. Nine of them, of the frame timing, the malformed
+inputs and the burst supervisor, are reached by tests 3.32, 3.46 and 3.47,
+which were added after it. The other five are given in the following table.
+No top-level test reaches them, and each is listed among the known issues.
 
 .. table:: Bins missed
 
