@@ -510,23 +510,21 @@ properties also run as concurrent assertions in ``tb_placer`` through
 
 The figures of the latest ``make coverage`` run are given in the following
 table. The run merges the unit tests and the top-level tests, with
-``test_random`` on its six seeds, over ``rtl/*.sv``. It took 847 s on the
-CI machine.
+``test_random`` on its six seeds, over ``rtl/*.sv``. It took 4,738 s with
+two jobs on a machine loaded by other work.
 
 .. table:: Coverage
 
    ========================  ====================================  ==========
    Measure                   Measured                              Target
    ========================  ====================================  ==========
-   Lines                     99.8 % (4303/4312)                    90 %
+   Lines                     99.9 % (4306/4312)                    90 %
    Branches                  99.4 % (1401/1410)                    90 %
-   Covergroup bins           154 of 178 hit, 10 excluded           All
+   Covergroup bins           163 of 178 hit, 10 excluded           All
    ========================  ====================================  ==========
 
-The run missed 14 bins. Nine of them, of the frame timing, the malformed
-inputs and the burst supervisor, are reached by tests 3.32, 3.46 and 3.47,
-which were added after it. The other five are given in the following table.
-No top-level test reaches them, and each is listed among the known issues.
+The 5 bins missed are given in the following table. No top-level test of
+this run reaches them, and each is listed among the known issues.
 
 .. table:: Bins missed
 

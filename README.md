@@ -103,7 +103,7 @@ this tree. Each names the make target that measured it.
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.22% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.22% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4303 of 4312), branches 99.4% (1401 of 1410), covergroup bins 154 of 178 hit, 10 excluded, 14 missed | `make coverage` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4306 of 4312), branches 99.4% (1401 of 1410), covergroup bins 163 of 178 hit, 10 excluded, 5 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +86.6 ps (path reports +89.7 ps, second timing run: setup +554.4 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
 | Size of `gdb_top` after synthesis | none | 592,148 cells, 112,145 flops, 266 RAM macros, 159,880 um2 | `make synth` |
@@ -220,7 +220,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The reference model still approximates the release of activations after a late write-back | Activations are released two cycles after the deadline and taken only in cycles without a report word, which the model follows exactly. A solve whose write-back ends after the deadline, or one abandoned in Gather at the deadline, delays the release to the cycle after the solver's busy falls, which no port shows, and the model takes that cycle from its cycle figures of the solve. The tests that force a missed deadline reach this case |
 | A live-state write that lands while a fallback list streams | Entries not yet read see the new value. The specification does not hold such writes, and the tests do not exercise the case |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
-| Cover points | `make coverage` hit 154 of 178 covergroup bins before the tests below were added, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. Of the 14 missed, the frame timing bins (long pulse, disable in mid-frame, misplaced pulse), four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync) and the supervisor bins (event inside a discovery window, stale event) are now reached by `test_frame_sync_pulses`, `test_malformed_inputs` and `test_supervisor_discovery_window`, as the sampler showed in simulator runs, but no `make coverage` run has counted them yet. The other 5 (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
+| Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
 | `gdb_credit_engine`, `gdb_traffic_monitor` and `gdb_report_ingress` use the same macro (16, 16 and 96 copies at the current RTL) | Trial runs at the current RTL left 2,384 router violations in `gdb_credit_engine`, 1,351 of them against the power stripes, and 1,256 in `gdb_traffic_monitor` at `NUM_PORTS=2`, 801 of them against the power stripes. `gdb_report_ingress` will meet the same fault |
