@@ -215,8 +215,10 @@ test covers.
    3.31  ``test_sync_loss``                      Sync loss on one port while another runs, its counts and        Section 4               exists
                                                  interrupts, and acquisition of a moved frame
    3.32  ``test_malformed_inputs``               Reports and hints with reserved bits, burst events of           Section 16              exists
-                                                 reserved kinds and malformed usage events are dropped and
-                                                 counted, with their interrupts
+                                                 reserved kinds, malformed usage events, a ranging result with
+                                                 no ranging, starts tagged ahead and for a closed frame, a loss
+                                                 one word past the tolerance and two misplaced sync pulses are
+                                                 dropped and counted, with their interrupts
    3.33  ``test_burst_supervisor``               Bursts as granted, lost bursts, late starts and energy after    Section 15              exists
                                                  the last burst, counted per ONU, and frame close
    3.34  ``test_ranging``                        Serial-number windows every second frame, placed behind a       Section 13              exists
@@ -278,6 +280,16 @@ test covers.
                                                  64 windows miss the latest deadline together, each fallback
                                                  ends within e + 8 cycles, activations are offered two cycles
                                                  after the deadline, and a delay write lands mid-stream
+   3.50  ``test_frame_sync_pulses``              Pulses three cycles long from the acquisition on count once, a  Section 4               exists
+                                                 pulse in mid-frame and one rising a cycle early count as sync
+                                                 errors without moving the frame, a pulse a cycle late in the
+                                                 swap cycle of a disable still counts, and the disabled port
+                                                 holds its count, ignores pulses and supervisor events and
+                                                 takes the first pulse after it is enabled again
+   3.51  ``test_supervisor_discovery_window``    Starts, ends, losses and idle energy inside the serial-number   Section 15              exists
+                                                 window, on its first and last words included, and inside a
+                                                 ranging window are dropped without a count, and idle energy
+                                                 one word outside the serial-number window is rogue
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -290,6 +302,14 @@ no top-level test sends an ONU out of range.
 Test 3.45 runs in ``make test`` on seeds 1 to 6 for four frames each, and
 in ``make stability`` for 10,000 frames. Its stimulus is described in
 section 3.1.
+
+The framer model can hold its pulse for several cycles and add pulses at
+given cycles, which tests 3.32 and 3.50 use. The scoreboard expects one
+list between two pulses, so these tests pause that check over a pulse in
+mid-frame. A commit swaps the banks of an in-sync port in its frame start
+cycle, and the new enable is active from the next cycle, so test 3.50 stops
+the timer one word into a frame. ``tb_frame_timer`` drops the enable at
+other positions.
 
 The commit accepts no deadline that four queued solves can miss, so tests
 3.16 to 3.19 and 3.49 force each missed deadline through a testbench hook.
@@ -520,47 +540,23 @@ properties also run as concurrent assertions in ``tb_placer`` through
 
 The figures of the latest ``make coverage`` run are given in the following
 table. The run merges the unit tests and the top-level tests, with
-``test_random`` on its six seeds, over ``rtl/*.sv``. It took 847 s on the
-CI machine.
+``test_random`` on its six seeds, over ``rtl/*.sv``. It took 4,738 s with
+two jobs on a machine loaded by other work.
 
 .. table:: Coverage
 
    ========================  ====================================  ==========
    Measure                   Measured                              Target
    ========================  ====================================  ==========
-   Lines                     99.8 % (4303/4312)                    90 %
+   Lines                     99.9 % (4306/4312)                    90 %
    Branches                  99.4 % (1401/1410)                    90 %
-   Covergroup bins           154 of 178 hit, 10 excluded           All
+   Covergroup bins           163 of 178 hit, 10 excluded           All
    ========================  ====================================  ==========
 
-The 14 bins missed are given in the following table. Tests 3.46 and 3.48,
-added after that run, reach five of them. They hit those bins in
-``make coverage TESTS="test_stream_stalls test_table_read_at_copy_end
-test_list_entries_exhausted test_fallback_four_ports"``, which ran the new
-tests alone under Verilator. No top-level test reaches the other nine, and
-each is listed among the known issues.
-
-.. table:: Bins missed
-
-   ==========================================  =================================================================
-   Bin                                         Reason
-   ==========================================  =================================================================
-   Long pulse, disable in mid-frame,           No top-level test drives them. ``tb_frame_timer`` drives the
-   misplaced pulse (frame timing)              long pulse and the disable
-   Loss without a match, ``RANGING`` with no   No top-level test sends these malformed inputs
-   ranging, stale tag, misplaced sync
-   (malformed inputs)
-   Monitor FIFO full (traffic monitor)         Hit by test 3.46, which sends 48 usage events in the hold after
-                                               a cutoff
-   List entries exhausted (solve)              Hit by test 3.48. The slot rule keeps the work entries below
-                                               256 unless a port has no window, no discovery and every extra
-                                               slot taken, which that test sets up
-   Burst-event and hint streams stalled,       Hit by test 3.46. The hint ready is high from the end of the
-   stall in the initialization sweep           sweep on, so the test holds a word of every stream through the
-   (stalls)                                    sweep
-   Event inside a discovery window, stale      The burst receiver model sends no supervisor event there, and
-   list (supervisor)                           no test lets a list go stale
-   ==========================================  =================================================================
+The bins that the earlier runs missed are reached by tests 3.46, 3.48,
+3.50 and 3.51 and the new phase of test 3.32 (frame timing, malformed
+inputs, supervisor events in a discovery window and on a stale list, the
+full usage FIFO, exhausted list entries and the stream stalls).
 
 5.3 Mutants
 ~~~~~~~~~~~
@@ -641,6 +637,9 @@ The bins excluded are given in the following table with their reasons.
 Several bins are sampled from the model rather than the ports. An outcome
 of the burst supervisor is attributed to the event taken in the same edge,
 so a burst lost by a frame close is counted when the event of the next
-frame closes it. The fill skipping an ONU is inferred from the final
-state of the model's solve, and the ranging outcomes from changes of the
-model's ranging result.
+frame closes it. An event inside a discovery window is judged after the
+model has taken it, against the list of the event's own frame, and a loss
+with a stale tag counts as a stale event, not as a loss without a match.
+The fill skipping an ONU is inferred from the final state of the model's
+solve, and the ranging outcomes from changes of the model's ranging
+result.

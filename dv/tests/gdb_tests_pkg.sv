@@ -64,6 +64,8 @@ package gdb_tests_pkg;
   `include "test_table_read_at_copy_end.svh"
   `include "test_list_entries_exhausted.svh"
   `include "test_fallback_four_ports.svh"
+  `include "test_frame_sync_pulses.svh"
+  `include "test_supervisor_discovery_window.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -120,6 +122,8 @@ package gdb_tests_pkg;
     test_table_read_at_copy_end        table_read_at_copy_end;
     test_list_entries_exhausted        list_entries_exhausted;
     test_fallback_four_ports           fallback_four_ports;
+    test_frame_sync_pulses             frame_sync_pulses;
+    test_supervisor_discovery_window   supervisor_discovery_window;
     test_random                        random_banks;
 
     case (name)
@@ -330,6 +334,14 @@ package gdb_tests_pkg;
       "test_fallback_four_ports": begin
         fallback_four_ports = new();
         return fallback_four_ports;
+      end
+      "test_frame_sync_pulses": begin
+        frame_sync_pulses = new();
+        return frame_sync_pulses;
+      end
+      "test_supervisor_discovery_window": begin
+        supervisor_discovery_window = new();
+        return supervisor_discovery_window;
       end
       "test_random": begin
         random_banks = new();

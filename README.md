@@ -103,7 +103,7 @@ this tree. Each names the make target that measured it.
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.22% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.22% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.8% (4303 of 4312), branches 99.4% (1401 of 1410), covergroup bins 154 of 178 hit, 10 excluded, 14 missed | `make coverage` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4306 of 4312), branches 99.4% (1401 of 1410), covergroup bins 163 of 178 hit, 10 excluded, 5 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +86.6 ps (path reports +89.7 ps, second timing run: setup +554.4 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
 | Size of `gdb_top` after synthesis | none | 592,148 cells, 112,145 flops, 266 RAM macros, 159,880 um2 | `make synth` |
@@ -299,7 +299,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model ends the hold of usage events later than the block | The model places the end of a Gather phase with its own cycle figures, which put 65 cycles before the walk, while the solver starts the walk two cycles after its phase read (specification, section 8.1). In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way, but the `held_in_gather` bin of the traffic monitor is sampled from the model's hold and can count an event that the block did not hold |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
-| Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. `test_stream_stalls` and `test_list_entries_exhausted`, added since, hit the full FIFO, the exhausted entries and the three stall bins in `make coverage` over the new tests alone. No top-level test reaches the other nine yet |
+| Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
