@@ -298,6 +298,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model ends the hold of usage events later than the block | The model places the end of a Gather phase with its own cycle figures, which put 65 cycles before the walk, while the solver starts the walk two cycles after its phase read (specification, section 8.1). In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way, but the `held_in_gather` bin of the traffic monitor is sampled from the model's hold and can count an event that the block did not hold |
+| The model drops supervisor events from the swap cycle of a port disable | The model's supervisor drops start, end, loss and idle-energy events as soon as the active bank has enable low, two cycles before the port leaves sync. The specification (section 4.4) stops the supervisor only in the cycle the port leaves sync. No test sends an event in those two cycles, so no difference has been seen. This was found by reading the model |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
