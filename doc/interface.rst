@@ -3670,8 +3670,10 @@ first cycle in which writes are accepted. The ranging stays in progress
 until it has an outcome, so a received result that waits for the end of a
 solve still keeps the next discovery frame from taking a command.
 
-Let T be ``port_cfg_t.ranging_timeout``, with 0 taken as 1. The outcome of
-a ranging in progress for ONU o is given in the following table.
+Let T be ``port_cfg_t.ranging_timeout`` of the active bank in the cycle of
+publication, with 0 taken as 1. A commit that changes ``ranging_timeout``
+while the ranging is in progress does not change its T. The outcome of a
+ranging in progress for ONU o is given in the following table.
 
 .. table:: Ranging outcome
 
