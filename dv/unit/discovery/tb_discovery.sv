@@ -18,7 +18,7 @@ class discovery_model;
   } outcome_e;
 
   int unsigned counter;
-  int unsigned queue        [$];
+  int unsigned queue            [$];
   bit          serial_open;
   bit          ranging_open;
   int unsigned ranging_onu;
@@ -29,33 +29,39 @@ class discovery_model;
   bit          received;
   int unsigned delay;
   int unsigned frames_left;
+  int unsigned published_frames;
 
   // Expected outcomes in order: outcome, ONU, shown delay
-  int unsigned outcome_kind [$];
-  int unsigned outcome_onu  [$];
-  int unsigned outcome_delay[$];
+  int unsigned outcome_kind     [$];
+  int unsigned outcome_onu      [$];
+  int unsigned outcome_delay    [$];
   int unsigned errors;
+
+  // Time-outs after a commit changed T
+  int unsigned changed_timeouts;
 
   function new();
     reset();
   endfunction
 
   function void reset();
-    counter       = 0;
-    queue         = {};
-    serial_open   = 0;
-    ranging_open  = 0;
-    ranging_onu   = 0;
-    taken         = 0;
-    in_progress   = 0;
-    onu           = 0;
-    received      = 0;
-    delay         = 0;
-    frames_left   = 0;
-    outcome_kind  = {};
-    outcome_onu   = {};
-    outcome_delay = {};
-    errors        = 0;
+    counter          = 0;
+    queue            = {};
+    serial_open      = 0;
+    ranging_open     = 0;
+    ranging_onu      = 0;
+    taken            = 0;
+    in_progress      = 0;
+    onu              = 0;
+    received         = 0;
+    delay            = 0;
+    frames_left      = 0;
+    published_frames = 0;
+    changed_timeouts = 0;
+    outcome_kind     = {};
+    outcome_onu      = {};
+    outcome_delay    = {};
+    errors           = 0;
   endfunction
 
   function bit command_ready();
@@ -103,10 +109,11 @@ class discovery_model;
 
     if (deadline && taken && !fallback) begin
       void'(queue.pop_front());
-      in_progress = 1;
-      onu         = ranging_onu;
-      received    = 0;
-      frames_left = (timeout == 0) ? 1 : timeout;
+      in_progress      = 1;
+      onu              = ranging_onu;
+      received         = 0;
+      frames_left      = (timeout == 0) ? 1 : timeout;
+      published_frames = frames_left;
     end else if (was_in_progress && was_received && live_ready) begin
       if (delay <= limit) begin
         outcome_kind.push_back(OUTCOME_DONE);
@@ -120,6 +127,7 @@ class discovery_model;
     end else if (frame_start && was_in_progress && !was_received && !match
                  && (frames_left == 0)) begin
       outcome_kind.push_back(OUTCOME_TIMEOUT);
+      if (((timeout == 0) ? 1 : timeout) != published_frames) changed_timeouts++;
       outcome_onu.push_back(onu);
       outcome_delay.push_back(0);
       in_progress = 0;
@@ -224,6 +232,7 @@ module tb_discovery;
   int unsigned    count            [PORTS];
   int unsigned    outcomes_seen    [PORTS];
   int unsigned    timeouts_seen;
+  int unsigned    changed_timeouts;
   int unsigned    ranges_seen;
   int unsigned    dones_seen;
   int unsigned    fallbacks_seen;
@@ -565,6 +574,10 @@ module tb_discovery;
     check(dones_seen > 10, $sformatf("ranging done seen %0d times", dones_seen));
     check(ranges_seen > 2, $sformatf("out of range seen %0d times", ranges_seen));
     check(timeouts_seen > 2, $sformatf("time-out seen %0d times", timeouts_seen));
+    changed_timeouts = 0;
+    for (int port = 0; port < PORTS; port++) changed_timeouts += model[port].changed_timeouts;
+    check(changed_timeouts > 0, $sformatf(
+          "time-out after a change of its T seen %0d times", changed_timeouts));
     check(refusals_seen > 0, "refused commands seen");
 
     $display("tb_discovery: %0d passed, %0d failed", passed, failed);
