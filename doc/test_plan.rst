@@ -65,8 +65,8 @@ listed in the following table.
                                        random faulty configurations, refused shadow writes during
                                        a commit, live-state hold-off and writer order, the read
                                        ports of the solver, placer, fallback and power unit
-                                       through a commit, every phase entry of the active bank after
-                                       each commit, configuration copies, counters and
+                                       through a commit, every phase entry of the active bank
+                                       after each commit, configuration copies, counters and
                                        interrupts, and reset in mid-commit. Host reads held by
                                        the readers of the shared table RAMs, a background copy
                                        whose words meet host writes of another port, a reset in
