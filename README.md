@@ -199,14 +199,16 @@ known from the last reset cycle on (2,048 checks passed on the netlist and
 on the RTL), and `o_grant_data`, `o_grant_last` and `o_grant_fallback` were
 unknown in both. The results of the tests on that netlist are given in the
 table below, next to those of the same tests on the RTL (`make test`). At
-one simulator thread on a loaded machine the two top-level tests took 23 and
-44 minutes on the netlist.
+one simulator thread on a loaded machine the two top-level tests of the
+default list took 23 and 44 minutes on the netlist, and `test_random` took
+35 minutes at three threads.
 
 | Test | Testbench | Result on the netlist | Result on the RTL |
 | --- | --- | --- | --- |
 | `top_smoke` | Unit test, one port and one grant | 15 passed, 0 failed | 15 passed, 0 failed |
 | `test_end_to_end` | Top-level, four ports, six frames of lists against the model | 115 passed, 0 failed | 115 passed, 0 failed |
 | `test_reset_mid_traffic` | Top-level, resets under traffic and register reads after them | 142 passed, 0 failed | 142 passed, 0 failed |
+| `test_random` on seed 1 (`GATE_TOP_TESTS=test_random@1`) | Top-level, random configurations of four ports and seven commits | 169 passed, 0 failed | 169 passed, 0 failed |
 
 The netlist is flat, so the top-level testbench is built without the hook
 that holds the solver's record ready (`GDB_NETLIST`), and stops a test at
@@ -249,4 +251,4 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_regs`, `gdb_solver`, `gdb_credit_engine`, `gdb_report_ingress` and `gdb_traffic_monitor` have not been laid out | Their RTL changed in this release while the layout flow was built. Before those changes, synthesis gave 4,819 cells for the credit engine (full size fits), 47,329 for the traffic monitor (23,862 with `NUM_PORTS=2`, which `make pnr` sets), 44,546 for the solver (41,192 with `PORTS=2` and 44,293 with `ONUS=64`, so neither fits) and 279,511 for the report ingress (79,952 with `PORTS=1 ALLOCS=128`). `gdb_regs` now has 150,630 cells (`make synth`). `make pnr` refuses a block of more than 40,000 cells and names `LAYOUT_PARAMS_<unit>` for a reduced size. `gdb_top` (592,148 cells) is not laid out whole. The ONU and window tables of `gdb_regs` use the register file macro of the row above |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
-| Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end` and `test_reset_mid_traffic` have run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
