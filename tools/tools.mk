@@ -8,8 +8,14 @@
 
 SIMULATOR := poppy
 
+# Threads of one run, the simulator's own choice when empty. One thread
+# each gave more frames per core than two when several long runs share the
+# machine.
+SIM_THREADS ?=
+
 # $(1) file list, $(2) top, $(3) seed, $(4) plusargs and extra sources
-SIM_RUN = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) $(4)
+SIM_RUN = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) \
+          $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS)) $(4)
 
 # Compiles and elaborates without running. $(1) file list, $(2) top
 SIM_BUILD = $(SIMULATOR) sim --lint-only -f $(1) --top $(2)
