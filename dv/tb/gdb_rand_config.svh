@@ -95,10 +95,12 @@ class gdb_rand_port_config;
   int unsigned      high          [BANDS];
 
   // Knobs
-  int unsigned      faulty_pct    = 0;
-  int               keep_eqd_max  = -1;  // eqd_max of the active bank to keep
-  int unsigned      allocs_most   = ALLOCS_PER_PORT;
-  int unsigned      onus_most     = ONUS_PER_PORT;
+  int unsigned      faulty_pct           = 0;
+  int               keep_eqd_max         = -1;  // eqd_max of the active bank to keep
+  int unsigned      allocs_most          = ALLOCS_PER_PORT;
+  int unsigned      onus_most            = ONUS_PER_PORT;
+  int unsigned      discovery_most       = 16;
+  int unsigned      ranging_timeout_most = 16;
 
   // Results
   int unsigned      port;
@@ -153,6 +155,7 @@ class gdb_rand_port_config;
     probe_words inside {[1 : 64]};
     burst_tolerance inside {[0 : 32]};
     ranging_timeout inside {[0 : 16]};
+    ranging_timeout <= ranging_timeout_most;
   }
 
   constraint c_polls {
@@ -229,6 +232,8 @@ class gdb_rand_port_config;
     band(BAND_FAULT, '{0, 0, 1, gdb_ref_commit::CODE_SLOTS}, '{100 - faulty_pct, faulty_pct});
     if (high[BAND_ONUS] > onus_most) high[BAND_ONUS] = onus_most;
     if (low[BAND_ONUS] > high[BAND_ONUS]) low[BAND_ONUS] = high[BAND_ONUS];
+    if (high[BAND_DISCOVERY] > discovery_most) high[BAND_DISCOVERY] = discovery_most;
+    if (low[BAND_DISCOVERY] > high[BAND_DISCOVERY]) low[BAND_DISCOVERY] = high[BAND_DISCOVERY];
     if (high[BAND_ALLOCS] > allocs_most) high[BAND_ALLOCS] = allocs_most;
     if (low[BAND_ALLOCS] > high[BAND_ALLOCS]) low[BAND_ALLOCS] = high[BAND_ALLOCS];
   endfunction

@@ -113,6 +113,43 @@ virtual class gdb_test_base extends gdb_list_observer;
     env.sys.record_hold = 1'b0;
   endtask
 
+  // Ranging result register and the live state of the last ranged ONU
+  // against the model. An outcome that falls inside the reads leaves the
+  // model ahead of what was read, so judged is then 0 and nothing is checked.
+  task check_ranging_result(int unsigned port, string label, output bit judged);
+    logic      [31:0] data;
+    logic      [31:0] expected_data;
+    onu_live_t        live;
+    onu_live_t        expected;
+    longint           outcomes;
+    int unsigned      onu;
+    bit               error;
+
+    outcomes = env.model.expected_event_total(port, EVENT_RANGING_DONE) +
+        env.model.expected_event_total(port, EVENT_RANGING_FAILED);
+    onu = env.model.port[port].ranging_onu;
+    expected = env.model.port[port].live[onu];
+    expected_data = env.model.expected_ranging_result(port);
+    env.regs.read_ok(env.regs.port_base(port) + env.regs.RANGING_RESULT, data);
+    env.regs.read_live(port, onu, live, error);
+    judged = outcomes == env.model.expected_event_total(port, EVENT_RANGING_DONE) +
+        env.model.expected_event_total(port, EVENT_RANGING_FAILED);
+    if (!judged) return;
+
+    check(data == expected_data, $sformatf(
+          "%s: port %0d RANGING_RESULT %h, model %h", label, port, data, expected_data));
+    check(!error && live.ranged == expected.ranged && live.eqd == expected.eqd, $sformatf(
+          "%s: port %0d ONU %0d ranged %0d delay %0d, model %0d and %0d",
+          label,
+          port,
+          onu,
+          live.ranged,
+          live.eqd,
+          expected.ranged,
+          expected.eqd
+          ));
+  endtask
+
   // Every armed port published and matched a list in the frames run
   function void check_lists(int unsigned port, longint least);
     check(env.scoreboard.lists_seen[port] >= least, $sformatf(

@@ -5,17 +5,54 @@
 class test_random extends gdb_test_base;
 
   localparam int unsigned COMMIT_SLOT = 10000;
+  localparam int unsigned SWEEP_WAITS = 512;
+  localparam int unsigned RANGING_QUEUE_DEPTH = 8;
+  localparam int unsigned EQD_FIELD_MOST = (1 << 17) - 1;
+  localparam int unsigned RANGING_VALUE_MOST = (1 << 24) - 1;
+  localparam logic [15:0] CHECKED_EVENTS = 16'h40C0;  // ranging done, failed, fallback
 
-  int unsigned         frames      = 4;
-  int unsigned         faulty_pct  = 30;
-  int unsigned         commit_pct  = 30;
-  bit                  anywhere    = 1;  // requests of in-sync ports at any position
+  // Runs this short favour discovery periods and ranging time-outs of at
+  // most two frames, so that rangings end within the run, and try a missed
+  // deadline more often, because most tries find another solve in the way
+  localparam int unsigned SHORT_RUN = 16;
+  localparam int unsigned SHORT_RUN_STALL_PCT = 20;
+
+  int unsigned         frames                        = 4;
+  int unsigned         faulty_pct                    = 30;
+  int unsigned         commit_pct                    = 30;
+  int unsigned         ranging_pct                   = 25;
+  int unsigned         live_pct                      = 30;
+  int unsigned         stall_pct                     = 8;
+  int unsigned         reset_pct                     = 8;
+  bit                  anywhere                      = 1;  // requests of in-sync ports at any position
   int unsigned         ports_used;
-  gdb_rand_port_config configs     [NUM_PORTS];
+  int unsigned         segments             [$];  // frames between resets
+  gdb_rand_port_config configs              [NUM_PORTS];
   gdb_ref_commit       rules;
+  int unsigned         running;
+  int unsigned         frames_done;
+
+  // Host accesses in flight, and the quiet time around a forced miss
+  int unsigned         host_busy;
+  bit                  stall_pending;
+  longint              quiet_until;
+  longint              outcomes_checked     [NUM_PORTS];
+
+  // Tallies
   int unsigned         commits_passed;
   int unsigned         commits_rejected;
-  int unsigned         running;
+  int unsigned         commands_taken;
+  int unsigned         commands_refused;
+  int unsigned         outcomes_judged;
+  int unsigned         outcome_kinds        [4];  // by the result's outcome field
+  longint              ranging_done;
+  longint              ranging_failed;
+  int unsigned         live_written;
+  int unsigned         live_refused;
+  int unsigned         stalls;
+  int unsigned         stalls_skipped;
+  int unsigned         event_checks;
+  int unsigned         event_checks_skipped;
 
   function new();
     super.new("test_random");
@@ -23,11 +60,17 @@ class test_random extends gdb_test_base;
   endfunction
 
   virtual function void build();
+    int unsigned length;
+
     void'($value$plusargs("FRAMES=%d", frames));
     void'($value$plusargs("FAULTY_PCT=%d", faulty_pct));
     void'($value$plusargs("COMMIT_PCT=%d", commit_pct));
+    void'($value$plusargs("RANGING_PCT=%d", ranging_pct));
+    void'($value$plusargs("LIVE_PCT=%d", live_pct));
+    void'($value$plusargs("RESET_PCT=%d", reset_pct));
+    if (frames <= SHORT_RUN) stall_pct = SHORT_RUN_STALL_PCT;
+    void'($value$plusargs("STALL_PCT=%d", stall_pct));
     if ($test$plusargs("COMMIT_ALIGNED")) anywhere = 0;
-    watchdog_cycles = (2 * longint'(frames) + 30) * FRAME_WORDS;
     env.scoreboard.keep_lists = 4;
 
     // Frame starts of the ports apart or together
@@ -35,6 +78,61 @@ class test_random extends gdb_test_base;
     foreach (env.framers[p]) begin
       env.framers[p].phase = $urandom_range(1) ? 64 + $urandom_range(FRAME_WORDS - 1) : 64;
     end
+
+    // Resets cut the run into segments, each configured afresh, with at
+    // most one reset in every four frames
+    length = 0;
+    for (int unsigned f = 0; f < frames; f++) begin
+      length++;
+      if (f + 1 < frames && segments.size() < frames / 4 && $urandom_range(99) < reset_pct) begin
+        segments.push_back(length);
+        length = 0;
+      end
+    end
+    segments.push_back(length);
+    watchdog_cycles = (3 * longint'(frames) + 30 + 8 * segments.size()) * FRAME_WORDS;
+
+    // The model says which lists are fallbacks, and every list is compared
+    if (stall_pct != 0) foreach (env.scoreboard.fallback_allowed[p]) env.scoreboard.fallback_allowed[p] = 1;
+  endfunction
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // No host access may start while a forced miss is pending, or while a
+  // fallback list that it caused can still stream, because a live-state
+  // write that lands in a fallback stream changes entries not yet read.
+  function bit quiet();
+    return stall_pending || env.sys.edges_total < quiet_until;
+  endfunction
+
+  function int unsigned position_now(int unsigned port);
+    return int'(env.framers[port].position_at(env.sys.edges_total));
+  endfunction
+
+  // A position ahead in the current frame, or -1 when little is left. A
+  // frame sync has just been driven when the position reads near the end.
+  function int later_position(int unsigned port);
+    int unsigned now;
+    now = position_now(port);
+    if (now + 64 >= FRAME_WORDS) now = 0;
+    if (now + 64 >= FRAME_WORDS - 16) return -1;
+    return $urandom_range(FRAME_WORDS - 16, now + 16);
+  endfunction
+
+  function longint ranging_outcomes(int unsigned port);
+    return env.model.expected_event_total(port, EVENT_RANGING_DONE) +
+        env.model.expected_event_total(port, EVENT_RANGING_FAILED);
+  endfunction
+
+  // The ONU is queued for ranging or being ranged
+  function bit ranging_busy(int unsigned port, int unsigned onu);
+    if (env.model.port[port].ranging_active && env.model.port[port].ranging_onu == onu) return 1;
+    foreach (env.model.port[port].ranging_queue[i]) begin
+      if (env.model.port[port].ranging_queue[i] == onu) return 1;
+    end
+    return 0;
   endfunction
 
   // ===========================================================================
@@ -46,20 +144,28 @@ class test_random extends gdb_test_base;
     bank = new(port);
     bank.faulty_pct = fault_share;
     if (env.setups[port].active.cfg.enable) bank.keep_eqd_max = env.setups[port].active.cfg.eqd_max;
+    if (frames <= SHORT_RUN && ranging_pct != 0) begin
+      bank.discovery_most = 2;
+      bank.ranging_timeout_most = 2;
+    end
     if (!bank.randomize()) fail($sformatf("port %0d: configuration not randomized", port));
     return bank;
   endfunction
 
   // The outcome is predicted from the shadow bank and the live state that
-  // the walk sees. A passed bank gets its live state written afterwards.
+  // the walk sees, which ranging and live writes may have changed. A passed
+  // bank gets its live state written afterwards, except on ONUs queued for
+  // ranging or being ranged.
   task commit(int unsigned port, gdb_rand_port_config bank, bit any_position);
     gdb_port_setup  setup;
     commit_result_t result;
     int unsigned    code;
     int unsigned    entry;
     int unsigned    position;
+    bit             error;
 
     setup = env.setups[port];
+    foreach (setup.live[o]) setup.live[o] = env.model.port[port].live[o];
     bank.apply(setup, env.populations[port]);
     code = rules.check(setup.shadow, setup.live, entry);
     env.regs.write_tables(port);
@@ -80,7 +186,11 @@ class test_random extends gdb_test_base;
     if (result.passed && code == 0) begin
       commits_passed++;
       for (int unsigned o = 0; o < bank.onus; o++) setup.live[o] = bank.live[o];
-      env.regs.write_all_live(port);
+      for (int unsigned o = 0; o < setup.onus_used; o++) begin
+        if (ranging_busy(port, o)) continue;
+        env.regs.write_live(port, o, setup.live[o], error);
+        if (error) fail($sformatf("port %0d: live state write of ONU %0d refused", port, o));
+      end
       configs[port] = bank;
     end else begin
       commits_rejected++;
@@ -115,14 +225,240 @@ class test_random extends gdb_test_base;
              result.passed ? "passed" : $sformatf("rejected %0d/%0d", result.code, result.entry));
   endfunction
 
+  // A faulty bank or two, then a legal one, on every port used, and lists
+  // expected from the second frame on. The ports are configured side by
+  // side.
+  task configure_port(int unsigned port);
+    while ($urandom_range(99) < faulty_pct / 2) commit(port, draw(port, 100), 0);
+    configs[port] = null;
+    for (int unsigned attempt = 0; attempt < 3 && configs[port] == null; attempt++) begin
+      commit(port, draw(port, 0), 0);
+    end
+    if (configs[port] == null) begin
+      fail($sformatf("port %0d: no legal bank was committed", port));
+      return;
+    end
+    env.report_each_frame[port] = $urandom_range(3) != 0;
+    env.seed_reports(port);
+    $display("port %0d: %s", port, configs[port].describe());
+  endtask
+
+  task configure_ports();
+    running = ports_used;
+    for (int unsigned p = 0; p < ports_used; p++) begin
+      fork
+        automatic int unsigned port = p;
+        begin
+          configure_port(port);
+          running--;
+        end
+      join_none
+    end
+    wait (running == 0);
+    env.hints.hints_on = 1;
+    for (int unsigned p = 0; p < ports_used; p++) begin
+      env.wait_frames(p, 2);
+      env.scoreboard.expect_lists[p] = 1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Live state and ranging
+  // ===========================================================================
+
+  // One write of the delay word or the power word of an ONU that no ranging
+  // touches, read back against the model. Delays above EQD_LIMIT must be
+  // refused.
+  task live_write(int unsigned port);
+    onu_live_t   live;
+    onu_live_t   expected;
+    longint      limit;
+    int unsigned onu;
+    int unsigned eqd;
+    bit          error;
+    bit          read_error;
+
+    onu = $urandom_range(configs[port].onus - 1);
+    if (ranging_busy(port, onu)) return;
+    if ($urandom_range(1)) begin
+      limit = env.model.eqd_limit(port);
+      eqd = ($urandom_range(99) < 85 || limit >= EQD_FIELD_MOST) ? $urandom_range(int'(limit)) :
+          $urandom_range(EQD_FIELD_MOST, int'(limit) + 1);
+      env.regs.write_live_delay(port, onu, eqd, $urandom_range(9) != 0, error);
+      check(error == (eqd > limit), $sformatf(
+            "port %0d: delay %0d of ONU %0d against EQD_LIMIT %0d answered with PSLVERR %0d",
+            port,
+            eqd,
+            onu,
+            limit,
+            error
+            ));
+      if (error) live_refused++;
+    end else begin
+      env.regs.write_live_power(port, onu, power_state_e'($urandom_range(3)), $urandom_range(1),
+                                $urandom_range(1), error);
+      check(!error, $sformatf("port %0d: power write of ONU %0d refused", port, onu));
+    end
+    live_written++;
+
+    env.regs.read_live(port, onu, live, read_error);
+    expected = env.model.port[port].live[onu];
+    check(!read_error && live.eqd == expected.eqd && live.ranged == expected.ranged &&
+          live.power == expected.power && live.mgmt_req == expected.mgmt_req, $sformatf(
+          "port %0d: ONU %0d live state %h after a write, model %h", port, onu, live, expected));
+  endtask
+
+  task live_writes(int unsigned port);
+    int position;
+    host_busy++;
+    repeat ($urandom_range(4, 1)) begin
+      position = later_position(port);
+      if (position < 0) break;
+      env.wait_position(port, position);
+      if (quiet()) break;
+      live_write(port);
+    end
+    host_busy--;
+  endtask
+
+  // A command for a random ONU, whose receiver then answers in range, out of
+  // range or not at all. A port without discovery frames never takes its
+  // commands, so only there is a full queue certain to refuse one.
+  task ranging_command(int unsigned port);
+    port_cfg_t   cfg;
+    int unsigned queued;
+    int unsigned onu;
+    int unsigned roll;
+    longint      limit;
+    int          position;
+    bit          full;
+    bit          error;
+
+    cfg = env.setups[port].active.cfg;
+    queued = env.model.port[port].ranging_queue.size();
+    full = queued >= RANGING_QUEUE_DEPTH;
+    if (cfg.discovery_period != 0 && queued + 1 >= RANGING_QUEUE_DEPTH) return;
+
+    onu = $urandom_range(configs[port].onus - 1);
+    limit = env.model.eqd_limit(port);
+    roll = $urandom_range(99);
+    env.receivers[port].ranging_mute[onu] = roll >= 80;
+    if (roll < 55 || limit >= RANGING_VALUE_MOST) begin
+      env.receivers[port].ranging_delay[onu] = $urandom_range(int'(limit));
+    end else if (roll < 70) begin
+      env.receivers[port].ranging_delay[onu] = $urandom_range(int'(limit) + 1000, int'(limit) + 1);
+    end else begin
+      env.receivers[port].ranging_delay[onu] = $urandom_range(RANGING_VALUE_MOST, int'(limit) + 1);
+    end
+
+    position = later_position(port);
+    if (position < 0) return;
+    env.wait_position(port, position);
+    if (quiet()) return;
+    host_busy++;
+    env.regs.range_onu(port, onu, error);
+    host_busy--;
+    check(error == full, $sformatf(
+          "port %0d: ranging command for ONU %0d with %0d queued answered with PSLVERR %0d",
+          port,
+          onu,
+          queued,
+          error
+          ));
+    if (error) commands_refused++;
+    else commands_taken++;
+  endtask
+
+  // ===========================================================================
+  // Missed deadlines
+  // ===========================================================================
+
+  // A held solve must not delay a ranging result into a fallback stream, so
+  // no port may be ranging, and only the stalled port may hold commands
+  // that a discovery frame could take.
+  function bit may_stall(int unsigned port);
+    if (host_busy != 0) return 0;
+    for (int unsigned q = 0; q < ports_used; q++) begin
+      if (env.model.port[q].ranging_active) return 0;
+      if (q != port && env.model.port[q].ranging_queue.size() != 0 &&
+          env.setups[q].active.cfg.discovery_period != 0)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Every other solve that the hold delays must still end well before its
+  // own deadline, and the fallback list of the port must hold a window of an
+  // active ONU. An empty fallback streams nothing, and the model can then
+  // tell a missed deadline from an empty complete list only by its own
+  // cycle figures.
+  function bit solver_alone(int unsigned port, longint hold_cycles);
+    gdb_ref_build item;
+    port_cfg_t    cfg;
+    longint       hold_end;
+    longint       cutoff_tick;
+    longint       deadline_tick;
+    hold_end = env.sys.edges_total + hold_cycles;
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      if (q == port || !env.setups[q].active.cfg.enable) continue;
+      cfg = env.setups[q].active.cfg;
+      item = env.model.build[q];
+      cutoff_tick = env.position_tick(q, cfg.cutoff);
+      if (cutoff_tick <= env.sys.edges_total) cutoff_tick += FRAME_WORDS;
+      if (item != null && item.has_solve && !item.written_back && !item.abandoned &&
+          !item.resolved) begin
+        deadline_tick = env.position_tick(q, cfg.deadline);
+        if (deadline_tick <= env.sys.edges_total) deadline_tick += FRAME_WORDS;
+      end else if (cutoff_tick <= hold_end) begin
+        deadline_tick = cutoff_tick + cfg.deadline - cfg.cutoff;
+      end else begin
+        continue;
+      end
+      if (deadline_tick <= hold_end + 6000) return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit fallback_due(int unsigned port);
+    gdb_ref_list list;
+    list = env.model.fallback_list(port, (env.model.port[port].count + 1) &
+                                   gdb_ref_model::COUNT_MASK);
+    foreach (list.grants[i]) begin
+      if (env.model.port[port].live[list.grants[i].onu].power == POWER_ACTIVE) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The solver's records are held from the port's cutoff to past its
+  // deadline
+  task force_missed_deadline(int unsigned port);
+    port_cfg_t cfg;
+    longint    hold_cycles;
+    cfg = env.setups[port].active.cfg;
+    hold_cycles = cfg.deadline - cfg.cutoff + 64 + $urandom_range(200);
+    stall_pending = 1;
+    env.wait_position(port, cfg.cutoff - 1);
+    if (may_stall(port) && solver_alone(port, hold_cycles) && fallback_due(port)) begin
+      $display("[%0d] port %0d: solve held from the cutoff past the deadline", env.sys.edges_total,
+               port);
+      stall_solve(port, hold_cycles);
+      quiet_until = env.sys.edges_total + FRAME_WORDS / 2;
+      stalls++;
+    end else begin
+      stalls_skipped++;
+    end
+    stall_pending = 0;
+  endtask
+
   // ===========================================================================
   // Frames
   // ===========================================================================
 
-  task run_port(int unsigned port);
+  task run_port(int unsigned port, int unsigned segment_frames);
     gdb_rand_traffic traffic;
+    bit              judged;
     traffic = new();
-    for (int unsigned f = 0; f < frames; f++) begin
+    for (int unsigned f = 0; f < segment_frames; f++) begin
       env.wait_frames(port, 1);
       if (!traffic.randomize()) fail("traffic not randomized");
       if (configs[port].tables.cfg.deadline > FRAME_WORDS - 3000) begin
@@ -130,57 +466,148 @@ class test_random extends gdb_test_base;
         traffic.stall_cycles = 0;
       end
       traffic.apply(env, port, configs[port]);
-      if (f + 2 < frames && $urandom_range(99) < commit_pct) begin
+      if (port == 0) begin
+        frames_done++;
+        if (frames_done % 100 == 0) begin
+          $display("[%0d] frame %0d of %0d, %0d checks passed, %0d failed", env.sys.edges_total,
+                   frames_done, frames, tally.passed, tally.failed);
+        end
+      end
+
+      if (ranging_outcomes(port) != outcomes_checked[port]) begin
+        check_ranging_result(port, $sformatf("port %0d ranging outcome", port), judged);
+        if (judged) begin
+          outcome_kinds[env.model.expected_ranging_result(port)[25:24]]++;
+          outcomes_judged += ranging_outcomes(port) - outcomes_checked[port];
+          outcomes_checked[port] = ranging_outcomes(port);
+        end
+      end
+
+      if (!quiet() && $urandom_range(99) < stall_pct) begin
+        force_missed_deadline(port);
+      end else begin
+        if (!quiet() && $urandom_range(99) < live_pct) live_writes(port);
+        if (!quiet() && $urandom_range(99) < ranging_pct) ranging_command(port);
+      end
+
+      if (f + 2 < segment_frames && !quiet() && $urandom_range(99) < commit_pct) begin
+        host_busy++;
         commit(port, draw(port, faulty_pct), anywhere);
+        host_busy--;
       end
     end
   endtask
 
-  virtual task body();
-    reset_and_wait();
+  // Event counters of every port against the model, each read at the
+  // position 2,000 words before its cutoff, far from its deadline and its
+  // frame start. A port that is still ranging is skipped.
+  task check_events();
+    bit     done     [NUM_PORTS];
+    longint next_tick;
+    int     next_port;
 
-    // A faulty bank or two, then a legal one, on every port used
-    for (int unsigned p = 0; p < ports_used; p++) begin
-      while ($urandom_range(99) < faulty_pct / 2) commit(p, draw(p, 100), 0);
-      configs[p] = null;
-      for (int unsigned attempt = 0; attempt < 3 && configs[p] == null; attempt++) begin
-        commit(p, draw(p, 0), 0);
+    for (int unsigned p = 0; p < ports_used; p++) done[p] = 0;
+    for (int unsigned round = 0; round < ports_used; round++) begin
+      next_port = -1;
+      for (int unsigned p = 0; p < ports_used; p++) begin
+        longint tick;
+        if (done[p]) continue;
+        tick = env.position_tick(p, event_position(p));
+        if (tick <= env.sys.edges_total) tick += FRAME_WORDS;
+        if (next_port < 0 || tick < next_tick) begin
+          next_port = p;
+          next_tick = tick;
+        end
       end
-      if (configs[p] == null) begin
-        fail($sformatf("port %0d: no legal bank was committed", p));
-        return;
+      done[next_port] = 1;
+      env.wait_position(next_port, event_position(next_port));
+      if (env.model.port[next_port].ranging_active) begin
+        event_checks_skipped++;
+        continue;
       end
-      env.report_each_frame[p] = $urandom_range(3) != 0;
-      env.seed_reports(p);
-      $display("port %0d: %s", p, configs[p].describe());
+      check_port_events(next_port, CHECKED_EVENTS, $sformatf("port %0d events", next_port));
+      event_checks++;
     end
-    env.hints.hints_on = 1;
-    for (int unsigned p = 0; p < ports_used; p++) begin
-      env.wait_frames(p, 2);
-      env.scoreboard.expect_lists[p] = 1;
-    end
+  endtask
 
+  function int unsigned event_position(int unsigned port);
+    int unsigned cutoff_position;
+    cutoff_position = env.setups[port].active.cfg.cutoff;
+    return cutoff_position > 2500 ? cutoff_position - 2000 : cutoff_position / 2;
+  endfunction
+
+  task run_segment(int unsigned segment_frames);
+    longint published[NUM_PORTS];
+
+    for (int unsigned p = 0; p < ports_used; p++) begin
+      published[p] = env.scoreboard.lists_seen[p] + env.scoreboard.lists_empty[p];
+    end
     running = ports_used;
     for (int unsigned p = 0; p < ports_used; p++) begin
       fork
         automatic int unsigned port = p;
         begin
-          run_port(port);
+          run_port(port, segment_frames);
           running--;
         end
       join_none
     end
     wait (running == 0);
+    check_events();
 
     // Frames whose list is empty publish nothing
     for (int unsigned p = 0; p < ports_used; p++) begin
-      check(env.scoreboard.lists_seen[p] + env.scoreboard.lists_empty[p] >= frames - 1, $sformatf(
-            "port %0d: %0d lists and %0d empty frames seen, at least %0d expected",
-            p,
-            env.scoreboard.lists_seen[p],
-            env.scoreboard.lists_empty[p],
-            frames - 1
-            ));
+      longint frames_published;
+      frames_published = env.scoreboard.lists_seen[p] + env.scoreboard.lists_empty[p] - published[p];
+      check(frames_published >= segment_frames - 1, $sformatf(
+            "port %0d: %0d lists or empty frames seen in %0d frames", p, frames_published,
+            segment_frames));
+    end
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // Reset at a random point of the next frame, with traffic still flowing
+  // and no host access in flight, then a read at its release in half of
+  // the cases
+  task reset_in_traffic();
+    logic [31:0] data;
+    bit          error;
+    int unsigned waits;
+    bit          read_at_release;
+
+    env.wait_cycles($urandom_range(FRAME_WORDS - 1));
+    count_rangings();
+    env.hints.hints_on = 0;
+    foreach (env.scoreboard.expect_lists[p]) env.scoreboard.expect_lists[p] = 0;
+    read_at_release = $urandom_range(1);
+    $display("[%0d] reset", env.sys.edges_total);
+    env.reset($urandom_range(20, 1), read_at_release, 0, env.regs.BLOCK_ID, '0, data, error,
+              waits);
+    if (read_at_release) begin
+      check(!error && data == env.regs.BLOCK_ID_VALUE && waits == SWEEP_WAITS, $sformatf(
+            "read at reset release: data %h error %0d after %0d wait states", data, error, waits));
+    end else begin
+      env.regs.wait_ready();
+    end
+    stall_pending = 0;
+    quiet_until = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) outcomes_checked[p] = ranging_outcomes(p);
+  endtask
+
+  virtual task body();
+    reset_and_wait();
+    foreach (segments[s]) begin
+      if (s != 0) reset_in_traffic();
+      configure_ports();
+      for (int unsigned p = 0; p < ports_used; p++) if (configs[p] == null) return;
+      run_segment(segments[s]);
+    end
+
+    count_rangings();
+    for (int unsigned p = 0; p < ports_used; p++) begin
       check(env.scoreboard.lists_matched[p] == env.scoreboard.lists_seen[p], $sformatf(
             "port %0d: %0d of %0d lists matched the model",
             p,
@@ -188,8 +615,32 @@ class test_random extends gdb_test_base;
             env.scoreboard.lists_seen[p]
             ));
     end
-    $display("test_random: %0d ports, %0d commits passed, %0d rejected", ports_used,
-             commits_passed, commits_rejected);
+    $display("test_random: %0d ports, %0d frames, %0d resets, %0d commits passed, %0d rejected",
+             ports_used, frames, segments.size() - 1, commits_passed, commits_rejected);
+    $display("test_random: %0d ranging commands taken, %0d refused, %0d outcomes checked",
+             commands_taken, commands_refused, outcomes_judged);
+    $display("test_random: %0d rangings done and %0d failed in the model", ranging_done,
+             ranging_failed);
+    $display("test_random: last outcome at the checks %0d done, %0d out of range, %0d timed out",
+             outcome_kinds[1], outcome_kinds[2], outcome_kinds[3]);
+    $display("test_random: %0d live writes, %0d of them refused", live_written, live_refused);
+    $display("test_random: %0d missed deadlines forced, %0d skipped, %0d fallback lists", stalls,
+             stalls_skipped, fallback_lists());
+    $display("test_random: %0d event checks, %0d skipped while ranging", event_checks,
+             event_checks_skipped);
   endtask
+
+  // The model's totals, which a reset clears
+  function void count_rangings();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ranging_done += env.model.expected_event_total(p, EVENT_RANGING_DONE);
+      ranging_failed += env.model.expected_event_total(p, EVENT_RANGING_FAILED);
+    end
+  endfunction
+
+  function longint fallback_lists();
+    fallback_lists = 0;
+    foreach (env.scoreboard.fallbacks_seen[p]) fallback_lists += env.scoreboard.fallbacks_seen[p];
+  endfunction
 
 endclass
