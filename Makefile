@@ -510,23 +510,49 @@ include syn/layout.mk
 # Long stability run
 # -----------------------------------------------------------------------------
 
-# The fixed-window check of test_target_stability and the random test, each
-# over STABILITY_FRAMES frames. The random test keeps committing new banks
-# at random positions throughout.
-STABILITY_FRAMES  ?= 10000
-STABILITY_TIMEOUT ?= 3600
+# The fixed-window check of test_target_stability over STABILITY_FRAMES
+# frames in one run, and the random test over as many frames split evenly
+# over the seeds of STABILITY_SEEDS, which run side by side. The random test
+# keeps committing new banks at random positions, ranges ONUs, writes the
+# live state, forces missed deadlines and resets the block throughout, with
+# resets made rarer than in make test to keep the frames for traffic.
+STABILITY_FRAMES         ?= 10000
+STABILITY_SEEDS          ?= 1 2 3 4 5 6 7 8
+STABILITY_RANDOM_FRAMES  := $(shell expr $(STABILITY_FRAMES) / $(words $(STABILITY_SEEDS)))
+STABILITY_RANDOM_ARGS    ?= +RESET_PCT=2
+STABILITY_JOBS           ?= 4
+STABILITY_THREADS        ?= 1
+STABILITY_TIMEOUT        ?= 3600
 STABILITY_RANDOM_TIMEOUT ?= 21600
-STABILITY_RESULTS := $(BUILD)/test/top/test_target_stability.result \
-                     $(BUILD)/test/top/test_random@$(SEED).result
 
-.PHONY: stability
+STABILITY_TARGET_RESULT  := $(BUILD)/stability/test_target_stability.result
+STABILITY_RANDOM_RESULTS := $(addprefix $(BUILD)/stability/test_random@,\
+                              $(addsuffix .result,$(STABILITY_SEEDS)))
 
+STABILITY_ARGS_test_target_stability := +FRAMES=$(STABILITY_FRAMES)
+STABILITY_ARGS_test_random           := +FRAMES=$(STABILITY_RANDOM_FRAMES) $(STABILITY_RANDOM_ARGS)
+
+$(STABILITY_TARGET_RESULT): TEST_TIMEOUT := $(STABILITY_TIMEOUT)
+$(STABILITY_RANDOM_RESULTS): TEST_TIMEOUT := $(STABILITY_RANDOM_TIMEOUT)
+
+$(BUILD)/stability/%.result: force
+	$(call run_test,$@,$(BUILD)/stability/$*.log,$(TOP_TEST_LIST),$(TOP_TEST_TOP),\
+	  $(call test_seed,$*),+TEST=$(call test_name,$*) $(STABILITY_ARGS_$(call test_name,$*)),\
+	  $(call test_name,$*))
+
+.PHONY: stability stability-random stability-results
+
+# stability-random leaves out test_target_stability
 stability:
-	@rm -f $(STABILITY_RESULTS)
-	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(STABILITY_TIMEOUT) \
-	  TEST_ARGS_test_target_stability=+FRAMES=$(STABILITY_FRAMES) \
-	  $(BUILD)/test/top/test_target_stability.result
-	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(STABILITY_RANDOM_TIMEOUT) \
-	  TEST_ARGS_test_random=+FRAMES=$(STABILITY_FRAMES) \
-	  $(BUILD)/test/top/test_random@$(SEED).result
-	@$(call summarize,test,$(STABILITY_RESULTS),)
+	@rm -f $(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS)
+	@$(MAKE) --no-print-directory -j$(STABILITY_JOBS) -k SIM_THREADS=$(STABILITY_THREADS) \
+	  stability-results STABILITY_RESULTS="$(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS)"
+	@$(call summarize,stability,$(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS),$(KNOWN_FAILING))
+
+stability-random:
+	@rm -f $(STABILITY_RANDOM_RESULTS)
+	@$(MAKE) --no-print-directory -j$(STABILITY_JOBS) -k SIM_THREADS=$(STABILITY_THREADS) \
+	  stability-results STABILITY_RESULTS="$(STABILITY_RANDOM_RESULTS)"
+	@$(call summarize,stability,$(STABILITY_RANDOM_RESULTS),$(KNOWN_FAILING))
+
+stability-results: $(STABILITY_RESULTS)
