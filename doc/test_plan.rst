@@ -259,10 +259,12 @@ test covers.
                                                  ``eqd_max`` of a running commit is out of range, ``EQD_LIMIT``
                                                  reads the smaller value, and a result within the new limit is
                                                  taken after the commit
-   3.45  ``test_random``                         Random banks on one to four ports, faulty banks rejected with   Sections 6 to 16        exists
+   3.45  ``test_random``                         Random banks on one to four ports, faulty banks rejected with   Sections 5 to 16        exists
                                                  the code and entry of the commit-check model, new banks
-                                                 committed at random positions, and random traffic in every
-                                                 frame, with every list compared with the model
+                                                 committed at random positions, random traffic, ranging
+                                                 commands with every outcome, live-state writes and forced
+                                                 missed deadlines in random frames, and resets under traffic,
+                                                 with every list, result and counter compared with the model
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -273,8 +275,8 @@ always names an ONU, so test 3.43 checks only that every value passes, and
 no top-level test sends an ONU out of range.
 
 Test 3.45 runs in ``make test`` on seeds 1 to 6 for four frames each, and
-in ``make stability`` for 10,000 frames. Its stimulus is described in
-section 3.1.
+in ``make stability`` for 10,000 frames split over eight seeds. Its
+stimulus is described in section 3.1.
 
 The commit accepts no deadline that four queued solves can miss, so tests
 3.16 to 3.19 force each missed deadline through a testbench hook. The hook
@@ -341,6 +343,60 @@ gaps in the report and burst-event streams, lost and late bursts and the
 usage of silent allocations. Backpressure is left off on ports whose
 deadline lies in the last 3,000 words of the frame.
 
+Each port and frame can also carry the host events of the following
+table, each with its own share, which a plusarg of the same name sets.
+Resets are drawn per frame of the run instead, at most one in every four
+frames.
+
+.. table:: Random host events
+
+   =====================  =====  ===================================================================
+   Event                  Share  Drawn
+   =====================  =====  ===================================================================
+   Ranging command        25%    One command for a random ONU of the bank at a random later position
+   (``RANGING_PCT``)             of the frame. The ONU's receiver answers with a delay within
+                                 ``EQD_LIMIT`` (55%), up to 1,000 above it (15%) or anywhere above
+                                 it up to the 24-bit maximum (10%), or not at all (20%)
+   Live-state writes      30%    One to four writes at random later positions, each of the delay
+   (``LIVE_PCT``)                word (a delay within ``EQD_LIMIT``, or above it in 15% of the
+                                 writes, ``ranged`` set in 90%) or of the power word (random power
+                                 state, management request and wake request)
+   Missed deadline        8%     The solver's records are held from the port's cutoff until 64 to
+   (``STALL_PCT``)               264 cycles past its deadline, through the hook of tests 3.16 to 3.19
+   Reset                  8%     At a random cycle of the frame after a segment of frames, held for
+   (``RESET_PCT``)               1 to 20 cycles, with a read of ``BLOCK_ID`` at its release in half
+                                 of the resets, after which every port is configured again
+   =====================  =====  ===================================================================
+
+No host access starts from the frame start in which a missed deadline is
+planned until half a frame after the hold ends, and a ranging command,
+live-state write or commit in flight cancels the hold. This keeps every
+live-state write out of fallback streams, which the reference model does
+not yet follow. The hold is also cancelled when any port is ranging, when
+a port other than the held one has commands that a discovery frame can
+take, when a solve that the hold delays would end less than 6,000 cycles
+before its deadline, or when the model's fallback list holds no window of
+an active ONU. An empty fallback list streams nothing, and the model would
+then have to tell it from an empty complete list by its cycle figures.
+Writes of the delay word and ranging commands leave out ONUs that are
+queued for ranging or being ranged. A command is expected to be refused
+exactly when the port has no discovery frames and eight commands queued.
+A port with discovery frames gets no command while seven are queued,
+because a command can leave the queue during the write. Runs of 16 frames
+or fewer draw discovery periods and ranging time-outs of at most two
+frames, so that rangings end within the run.
+
+Every list is compared with the model as before. Every live-state write
+is read back, and a delay above ``EQD_LIMIT`` must be refused. After
+every ranging outcome, the ranging result register and the live state of
+the ranged ONU are compared with the model at the next frame start of the
+port, unless an outcome falls between the reads. At the end of every
+segment the event counters of ranging done, ranging failed and fallback
+and their interrupt bits are compared with the model, each port 2,000
+words before its cutoff. A port that is still ranging there is skipped,
+and the test prints how many were skipped. ``make stability`` sets
+``RESET_PCT`` to 2.
+
 4. Measured targets
 -------------------
 
@@ -362,7 +418,8 @@ the following table with the make target that runs them.
                                        with a tenth
    4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
                                        latency-critical allocation missed or moved. ``make
-                                       stability`` also runs ``test_random`` for 10,000 frames
+                                       stability`` also runs ``test_random`` for 10,000 frames,
+                                       as eight seeds of 1,250 frames
    ====  ============================  ===============================================================  ==================  ========
 
 The figures of the latest ``make test`` run on this tree are given in the
@@ -371,8 +428,10 @@ following table. ``make test`` runs test 4.4 for 12 frames only. The
 RTL changes, and found no fixed or latency-critical grant missed or moved
 in 60,016 checks. ``make test`` gave the same lists after those changes.
 It has not been run since the solver takes its reserved capacity from the
-phase table, and the 10,000-frame run of ``test_random`` that ``make
-stability`` also makes has not been run.
+phase table. The 10,000 frames of ``test_random`` that ``make
+stability`` also runs have not completed since ranging, live-state writes,
+missed deadlines and resets joined its stimulus. Each of its eight seeds
+needs hours on a loaded machine.
 
 .. table:: Measured figures
 
