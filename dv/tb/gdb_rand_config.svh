@@ -99,6 +99,7 @@ class gdb_rand_port_config;
   int               keep_eqd_max         = -1;  // eqd_max of the active bank to keep
   int unsigned      allocs_most          = ALLOCS_PER_PORT;
   int unsigned      onus_most            = ONUS_PER_PORT;
+  int unsigned      discovery_least      = 0;
   int unsigned      discovery_most       = 16;
   int unsigned      ranging_timeout_most = 16;
 
@@ -234,6 +235,8 @@ class gdb_rand_port_config;
     if (low[BAND_ONUS] > high[BAND_ONUS]) low[BAND_ONUS] = high[BAND_ONUS];
     if (high[BAND_DISCOVERY] > discovery_most) high[BAND_DISCOVERY] = discovery_most;
     if (low[BAND_DISCOVERY] > high[BAND_DISCOVERY]) low[BAND_DISCOVERY] = high[BAND_DISCOVERY];
+    if (low[BAND_DISCOVERY] < discovery_least) low[BAND_DISCOVERY] = discovery_least;
+    if (high[BAND_DISCOVERY] < low[BAND_DISCOVERY]) high[BAND_DISCOVERY] = low[BAND_DISCOVERY];
     if (high[BAND_ALLOCS] > allocs_most) high[BAND_ALLOCS] = allocs_most;
     if (low[BAND_ALLOCS] > high[BAND_ALLOCS]) low[BAND_ALLOCS] = high[BAND_ALLOCS];
   endfunction

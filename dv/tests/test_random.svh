@@ -11,10 +11,12 @@ class test_random extends gdb_test_base;
   localparam int unsigned RANGING_VALUE_MOST = (1 << 24) - 1;
   localparam logic [15:0] CHECKED_EVENTS = 16'h40C0;  // ranging done, failed, fallback
 
-  // Runs this short favour discovery periods and ranging time-outs of at
-  // most two frames, so that rangings end within the run, and try a missed
-  // deadline more often, because most tries find another solve in the way
+  // Runs this short draw discovery periods of one or two frames and
+  // ranging time-outs of at most two, and send commands more often, so that
+  // rangings end within the run. They also try a missed deadline more
+  // often, because most tries find another solve in the way.
   localparam int unsigned SHORT_RUN = 16;
+  localparam int unsigned SHORT_RUN_RANGING_PCT = 50;
   localparam int unsigned SHORT_RUN_STALL_PCT = 20;
 
   int unsigned         frames                        = 4;
@@ -65,10 +67,13 @@ class test_random extends gdb_test_base;
     void'($value$plusargs("FRAMES=%d", frames));
     void'($value$plusargs("FAULTY_PCT=%d", faulty_pct));
     void'($value$plusargs("COMMIT_PCT=%d", commit_pct));
+    if (frames <= SHORT_RUN) begin
+      ranging_pct = SHORT_RUN_RANGING_PCT;
+      stall_pct   = SHORT_RUN_STALL_PCT;
+    end
     void'($value$plusargs("RANGING_PCT=%d", ranging_pct));
     void'($value$plusargs("LIVE_PCT=%d", live_pct));
     void'($value$plusargs("RESET_PCT=%d", reset_pct));
-    if (frames <= SHORT_RUN) stall_pct = SHORT_RUN_STALL_PCT;
     void'($value$plusargs("STALL_PCT=%d", stall_pct));
     if ($test$plusargs("COMMIT_ALIGNED")) anywhere = 0;
     env.scoreboard.keep_lists = 4;
@@ -145,7 +150,8 @@ class test_random extends gdb_test_base;
     bank.faulty_pct = fault_share;
     if (env.setups[port].active.cfg.enable) bank.keep_eqd_max = env.setups[port].active.cfg.eqd_max;
     if (frames <= SHORT_RUN && ranging_pct != 0) begin
-      bank.discovery_most = 2;
+      bank.discovery_least      = 1;
+      bank.discovery_most       = 2;
       bank.ranging_timeout_most = 2;
     end
     if (!bank.randomize()) fail($sformatf("port %0d: configuration not randomized", port));
