@@ -943,7 +943,12 @@ class gdb_ref_model;
   function void on_frame_start(int p, longint t);
     gdb_ref_event_t event_item;
     gdb_ref_port    state;
+    int unsigned    timeout_frames;
     state = port[p];
+
+    // The frame start strobe is the swap cycle, which still reads the old
+    // bank, so the time-out below takes the old setting
+    timeout_frames = state.tables.cfg.ranging_timeout;
 
     // A frame without a cutoff leaves its hints unused
     if (!state.cutoff_in_frame) begin
@@ -972,7 +977,7 @@ class gdb_ref_model;
     // Ranging time-out, decided after the results of this cycle
     if (state.ranging_active && !state.ranging_received) begin
       int unsigned limit;
-      limit = (state.tables.cfg.ranging_timeout == 0) ? 1 : state.tables.cfg.ranging_timeout;
+      limit = (timeout_frames == 0) ? 1 : timeout_frames;
       state.ranging_frames++;
       if (state.ranging_frames >= limit + 1) state.ranging_timeout_due = 1;
     end
