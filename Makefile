@@ -75,8 +75,9 @@ TOP_TEST_LIST := dv/tests/tests.f
 TOP_TEST_TOP  := tb_top
 TESTS         := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.svh))))
 
-# The random test runs on fixed seeds, a few frames each
-RANDOM_SEEDS  := 1 2 3 4 5 6
+# The random test runs on fixed seeds, a few frames each. Seed 7 resets the
+# block and forces a missed deadline, and seed 12 ranges across a bank swap.
+RANDOM_SEEDS  := 1 2 3 4 5 6 7 12
 TESTS         := $(filter-out test_random,$(TESTS)) $(addprefix test_random@,$(RANDOM_SEEDS))
 
 # Tests that fail on a listed known issue (README, Known issues). They still
