@@ -274,8 +274,11 @@ the ONU field of burst events. At the default sizes the seven-bit ONU field
 always names an ONU, so test 3.43 checks only that every value passes, and
 no top-level test sends an ONU out of range.
 
-Test 3.45 runs in ``make test`` on seeds 1 to 6 for four frames each, and
-in ``make stability`` for 10,000 frames split over eight seeds. Its
+Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
+each, and in ``make stability`` for 10,000 frames split over eight seeds.
+Seed 7 resets the block and forces a missed deadline, and seed 12 has a
+ranging time-out due at the frame start that swaps in a bank with a longer
+time-out. Its
 stimulus is described in section 3.1.
 
 The commit accepts no deadline that four queued solves can miss, so tests
@@ -383,8 +386,10 @@ queued for ranging or being ranged. A command is expected to be refused
 exactly when the port has no discovery frames and eight commands queued.
 A port with discovery frames gets no command while seven are queued,
 because a command can leave the queue during the write. Runs of 16 frames
-or fewer draw discovery periods and ranging time-outs of at most two
-frames, so that rangings end within the run.
+or fewer, as in ``make test``, draw discovery periods of one or two frames
+and ranging time-outs of at most two, send a ranging command in 50% of the
+frames and plan a missed deadline in 20%, so that rangings end within the
+run and a hold finds its conditions more often.
 
 Every list is compared with the model as before. Every live-state write
 is read back, and a delay above ``EQD_LIMIT`` must be refused. After
