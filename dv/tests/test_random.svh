@@ -149,6 +149,13 @@ class test_random extends gdb_test_base;
     bank = new(port);
     bank.faulty_pct = fault_share;
     if (env.setups[port].active.cfg.enable) bank.keep_eqd_max = env.setups[port].active.cfg.eqd_max;
+
+    // The specification does not say which time-out a ranging follows when
+    // a swap changes it, so a port that is ranging or holds commands keeps it
+    if (env.setups[port].active.cfg.enable && (env.model.port[port].ranging_active ||
+                                               env.model.port[port].ranging_queue.size() != 0)) begin
+      bank.keep_timeout = env.setups[port].active.cfg.ranging_timeout;
+    end
     if (frames <= SHORT_RUN && ranging_pct != 0) begin
       bank.discovery_least      = 1;
       bank.discovery_most       = 2;
