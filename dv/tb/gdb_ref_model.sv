@@ -370,7 +370,7 @@ class gdb_ref_model;
     foreach (port[p]) if (frame_start[p]) on_frame_start(p, t);
     foreach (port[p]) begin
       if (cutoff[p]) in_hold[p] = 1;
-      if (!port[p].in_sync) in_hold[p] = 0;
+      if (!port[p].in_sync && in_hold[p]) end_hold(p, t);
     end
     foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
     foreach (port[p]) if (deadline[p]) on_deadline(p, t);
@@ -506,11 +506,6 @@ class gdb_ref_model;
     port[p].frozen = 0;
     apply_ranging(p);
     foreach (held[i]) apply(held[i]);
-
-    // Marks set during the freeze are offered from the next cycle on
-    foreach (port[p].marked[a]) begin
-      if (port[p].marked[a] && port[p].mark_ready[a] <= now) port[p].mark_ready[a] = now + 1;
-    end
   endfunction
 
   // Usage events taken from the cutoff on wait until the Gather phase has
@@ -644,9 +639,10 @@ class gdb_ref_model;
   endfunction
 
   // One activation a cycle, ports in turn, lowest marked allocation first,
-  // from released ports only. The offer is taken in the first cycle in which
-  // its port's report stream is ready and idle, and waits in the FIFO with
-  // the held reports when its port is frozen by then.
+  // from ports outside their hold. The solver's busy plays no part, so a
+  // port still frozen after its deadline is offered too. The offer is taken
+  // in the first cycle in which its port's report stream is ready and idle,
+  // and waits in the FIFO with the held reports when its port is frozen.
   function void offer_activation(longint t);
     if (offer_port < 0) begin
       for (int k = 1; k <= num_ports && offer_port < 0; k++) begin
@@ -654,7 +650,7 @@ class gdb_ref_model;
         gdb_ref_port state;
         p = (offer_last + k) % num_ports;
         state = port[p];
-        if (state.frozen || in_hold[p] || state.mark_count == 0) continue;
+        if (in_hold[p] || state.mark_count == 0) continue;
         foreach (state.marked[a]) begin
           if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
             state.marked[a] = 0;
@@ -690,8 +686,8 @@ class gdb_ref_model;
     end
   endfunction
 
-  // Marks wait through the hold from the cutoff to the deadline and are
-  // offered from two cycles after it
+  // Marks wait through the hold from the cutoff to the deadline, or to the
+  // first cycle without sync, and are offered from two cycles after it
   function void end_hold(int p, longint t);
     in_hold[p] = 0;
     foreach (port[p].marked[a]) begin

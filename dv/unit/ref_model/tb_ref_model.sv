@@ -1282,6 +1282,49 @@ module tb_ref_model;
     check_value(model.warnings, 0, "records held: model warnings");
   endfunction
 
+  function automatic int held_activations(gdb_ref_model model);
+    int count;
+    foreach (model.port[0].held[i]) count += model.port[0].held[i].kind == REF_ACTIVATION;
+    return count;
+  endfunction
+
+  // The freeze outlasts the deadline while the records are held. The mark
+  // set in the hold is still offered two cycles after the deadline, and the
+  // activation then waits in the FIFO behind the held report.
+  function automatic void release_while_frozen_case();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    burst_event_t    usage;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[225] = make_sla(1, 2, 1, 0, 0, 0, 0, 10000);
+    tables.sla[232] = make_sla(4, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    model.auto_publish = 0;
+    usage = '0;
+    usage.kind = EVENT_USAGE;
+    usage.alloc = 225;
+    usage.value_a = 8;
+    usage.value_b = 8;
+    cutoff = frame_cycle(1, CUTOFF);
+    run_to(model, cutoff - 1);
+    model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+    model.burst_event(0, usage, cutoff + 100);
+    model.report(0, make_report(232, 30, 0), cutoff + 200);
+    run_to(model, frame_cycle(1, DEADLINE + 1));
+    check_value(held_activations(model), 0, "release while frozen: no offer before d + 2");
+    run_to(model, frame_cycle(1, DEADLINE + 2));
+    check_value(held_activations(model), 1, "release while frozen: offer taken in d + 2");
+    check(!model.port[0].linked[225], "release while frozen: activation held by the freeze");
+    run_to(model, frame_cycle(1, DEADLINE + 19));
+    model.list_started(0, 1, frame_cycle(1, DEADLINE + 20));
+    check(model.port[0].linked[225] && model.port[0].linked[232],
+          "release while frozen: both linked at the end of the freeze");
+    check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 1),
+          "release while frozen: activation after the held report");
+    check_value(model.warnings, 0, "release while frozen: model warnings");
+  endfunction
+
   // Abandoned in the Grant phase: the walk's unlinks stand and no rotation is
   // made, so the head stays at ONU 1 where a completed solve would move it on
   function automatic void abandon_grant_case();
@@ -1365,6 +1408,7 @@ module tb_ref_model;
     freeze_case(1, "freeze end");
     freeze_case(0, "freeze to publication");
     records_held_case();
+    release_while_frozen_case();
     abandon_grant_case();
     abandon_queued_case();
   endfunction
