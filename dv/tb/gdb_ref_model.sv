@@ -408,7 +408,7 @@ class gdb_ref_model;
     frame_start = 0;
     cutoff = 0;
     deadline = 0;
-    if (!state.tables.cfg.enable) begin
+    if (!state.timer_enable) begin
       state.position = 0;
       state.in_sync  = 0;
       state.misses   = 0;
@@ -455,6 +455,10 @@ class gdb_ref_model;
       cutoff   = (state.position == state.tables.cfg.cutoff);
       deadline = (state.position == state.tables.cfg.deadline);
     end
+
+    // A swap later in this step reaches the timer in the step after the next,
+    // because the new bank is active from the cycle after the swap cycle
+    state.timer_enable = state.tables.cfg.enable;
   endfunction
 
   // ===========================================================================

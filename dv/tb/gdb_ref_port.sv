@@ -20,6 +20,7 @@ class gdb_ref_port;
   int unsigned                         count;
   int unsigned                         misses;
   bit                                  pulse;
+  bit                                  timer_enable;
   bit                                  cutoff_in_frame;
 
   // Occupancy
@@ -166,6 +167,7 @@ class gdb_ref_port;
     count = 0;
     misses = 0;
     pulse = 0;
+    timer_enable = 0;
     cutoff_in_frame = 0;
     activations_linked = 0;
     fill_charged_onus = 0;
