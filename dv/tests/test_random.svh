@@ -39,6 +39,7 @@ class test_random extends gdb_test_base;
   bit                  stall_pending;
   longint              quiet_until;
   longint              outcomes_checked     [NUM_PORTS];
+  longint              command_tick         [NUM_PORTS];  // last ranging command
 
   // Tallies
   int unsigned         commits_passed;
@@ -151,9 +152,11 @@ class test_random extends gdb_test_base;
     if (env.setups[port].active.cfg.enable) bank.keep_eqd_max = env.setups[port].active.cfg.eqd_max;
 
     // The specification does not say which time-out a ranging follows when
-    // a swap changes it, so a port that is ranging or holds commands keeps it
+    // a swap changes it, so a port that is ranging or holds commands keeps
+    // it. A command made just before may not have reached the model yet.
     if (env.setups[port].active.cfg.enable && (env.model.port[port].ranging_active ||
-                                               env.model.port[port].ranging_queue.size() != 0)) begin
+                                               env.model.port[port].ranging_queue.size() != 0 ||
+                                               env.sys.edges_total < command_tick[port] + 16)) begin
       bank.keep_timeout = env.setups[port].active.cfg.ranging_timeout;
     end
     if (frames <= SHORT_RUN && ranging_pct != 0) begin
@@ -371,6 +374,7 @@ class test_random extends gdb_test_base;
     host_busy++;
     env.regs.range_onu(port, onu, error);
     host_busy--;
+    command_tick[port] = env.sys.edges_total;
     check(error == full, $sformatf(
           "port %0d: ranging command for ONU %0d with %0d queued answered with PSLVERR %0d",
           port,

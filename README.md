@@ -222,6 +222,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 154 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 14 missed (test plan, section 5.2) are the long pulse, a disable in mid-frame and a misplaced pulse of the frame timing, four malformed inputs (loss without a match, `RANGING` with no ranging, stale tag, misplaced sync), a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep, and a supervisor event inside a discovery window or on a stale list. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs its 10,000 frames as eight seeds of 1,250 frames, four at a time with one simulator thread each, and this run has not completed on the current test. A seed needs hours on a loaded machine. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| `test_random` seeds 1, 3 and 4 of `make stability` differ from the model | These 1,250-frame runs were made before the test kept `ranging_timeout` after a fresh ranging command. Seed 1 gave port 3 a ranging grant in frame 33 that the model did not expect, and seed 3 gave port 2 in frame 13 after a reset a grant of 1,457 words to allocation 233 where the model gives allocation 232 one of 34 words. Later lists of both ports differ as well, and neither cause has been found. Seed 4 had one ranging result that differed, because a commit drawn in the cycle after a ranging command changed `ranging_timeout` (row below) |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
 | The ranging time-out across a swap that changes `ranging_timeout` is not specified | Section 13.4 does not say which time-out a ranging in progress follows when a commit swaps in another `ranging_timeout`. In a 1,250-frame run of `test_random` (seed 4) the block ended a ranging as if the value in force at publication held, while the reference model takes the active value at every frame start. `test_random` now keeps the value on a port that is ranging or holds commands, so no test covers the case |
 | `gdb_burst_supervisor` misses the layout criteria: 719 router DRC violations, 79 of them shorts, and no slack, because the extraction refuses the shorts (`make pnr`) | The violations lie at the M4 pins of its four `fakeregfile_128x64` macros. The platform's abstract of that macro starts its M4 power stripes 24 nm from its M4 signal pins, closer than the 40 nm corner spacing of M4, and the router's access to those pins meets the stripes. The default flow, vias kept inside the pins on M4, and the router's repair of the markers after routing each left 719 violations. A diagnostic run on a copy of the abstract with the stripes held back to the 0.1 um inset of its obstruction routed with no violation (setup +447.1 ps at WC, hold +17.9 ps at BC). That copy is not used by `make pnr`. The fix needs a corrected abstract of the register file macro, or RAM wrappers that pick another macro |
