@@ -76,7 +76,8 @@ TOP_TEST_TOP  := tb_top
 TESTS         := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.svh))))
 
 # The random test runs on fixed seeds, a few frames each. Seed 7 resets the
-# block and forces a missed deadline, and seed 12 ranges across a bank swap.
+# block and forces a missed deadline, and seed 12 has one ranging done and
+# one failed on a single port.
 RANDOM_SEEDS  := 1 2 3 4 5 6 7 12
 TESTS         := $(filter-out test_random,$(TESTS)) $(addprefix test_random@,$(RANDOM_SEEDS))
 

@@ -276,9 +276,8 @@ no top-level test sends an ONU out of range.
 
 Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
 each, and in ``make stability`` for 10,000 frames split over eight seeds.
-Seed 7 resets the block and forces a missed deadline, and seed 12 has a
-ranging time-out due at the frame start that swaps in a bank with a longer
-time-out. Its
+Seed 7 resets the block and forces a missed deadline, and seed 12 has one
+ranging done and one failed on a single port. Its
 stimulus is described in section 3.1.
 
 The commit accepts no deadline that four queued solves can miss, so tests
