@@ -85,7 +85,7 @@ repository root, which is also the command to use by hand:
 | `make formal` | The SymbiYosys proofs of `dv/formal/` |
 | `make coverage` | Line and branch coverage of the RTL with Verilator over the unit and top-level tests |
 | `make synth` | Synthesis of `gdb_top` (or `TOP=<unit>`) at the slow corner and 311.04 MHz, with a second timing run for hold (not in CI) |
-| `make stability` | The 10,000-frame runs of `test_target_stability` and of `test_random` on seed 1 (not in CI) |
+| `make stability` | The 10,000-frame run of `test_target_stability`, and 10,000 frames of `test_random` split over eight seeds that run side by side, four at a time (`make stability-random` runs only these) (not in CI) |
 | `make pnr` | Synthesis and layout of each unit of `UNITS` on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
 | `make equivalence` | Equivalence of each routed netlist of `make pnr` with its RTL (not in CI) |
 | `make gate-level` | The synthesized netlist of each unit (`GATE_FROM=routed`: the routed one) from unknown values through reset, compared with the RTL, the unit tests of `GATE_UNIT_TESTS` on the netlist, and with `UNITS=gdb_top` the top-level tests of `GATE_TOP_TESTS` on the netlist of `make synth` (not in CI) |
@@ -303,7 +303,10 @@ check that is not run and every weakness that is known. CI passes with them.
 | The model drops supervisor events from the swap cycle of a port disable | The model's supervisor drops start, end, loss and idle-energy events as soon as the active bank has enable low, two cycles before the port leaves sync. The specification (section 4.4) stops the supervisor only in the cycle the port leaves sync. No test sends an event in those two cycles, so no difference has been seen. This was found by reading the model |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
-| `test_random` has not run for 10,000 frames | `make stability` runs it, but the run takes hours and has not been made. `make test` runs six seeds of four frames each. Ranging commands, missed deadlines and reset are not part of its stimulus |
+| `test_random` has not run for 10,000 frames | `make stability` runs its 10,000 frames as eight seeds of 1,250 frames, four at a time with one simulator thread each, and this run has not completed on the current test. A seed needs hours on a loaded machine. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| `test_random` seeds 1, 3 and 4 of `make stability` differ from the model | These 1,250-frame runs were made before the test kept `ranging_timeout` after a fresh ranging command. Seed 1 gave port 3 a ranging grant in frame 33 that the model did not expect, and seed 3 gave port 2 in frame 13 after a reset a grant of 1,457 words to allocation 233 where the model gives allocation 232 one of 34 words. Later lists of both ports differ as well, and neither cause has been found. Seed 4 had one ranging result that differed, because a commit drawn in the cycle after a ranging command changed `ranging_timeout` (row below) |
+| `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
+| The ranging time-out across a swap that changes `ranging_timeout` is not specified | Section 13.4 does not say which time-out a ranging in progress follows when a commit swaps in another `ranging_timeout`. In a 1,250-frame run of `test_random` (seed 4) the block ended a ranging as if the value in force at publication held, while the reference model takes the active value at every frame start. `test_random` now keeps the value on a port that is ranging or holds commands, so no test covers the case |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port and per-ONU arrays past their end for numbers that do not exist at that size, which gives x. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 61 s and 67 s. The netlist is not compared where the reference is x |
