@@ -173,8 +173,6 @@ its stripes, and a real register file in its place must keep the same
 clearance.
 
 The table below gives the figures of `make pnr`, except the last column,
-which `make equivalence` measured. Cells are the instances after layout
-without fill cells, tap cells and macros, and slacks are in ps.
 
 | Unit | Size taken | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Routed nets | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -185,46 +183,69 @@ without fill cells, tap cells and macros, and slacks are in ps.
 | `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
 | `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
 | `gdb_credit_engine` | Full | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | 0 | 10,221 of 10,221 | Equivalent (25 s) |
-| `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,563 | 8 | +778.6 | +19.8 | +943.3 | +20.1 | 0 | 25,798 of 25,798 | Equivalent (52 s), x of the reference free |
+| `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,485 | 8 | +732.3 | +28.7 | +920.9 | +19.6 | 0 | 25,720 of 25,720 | Equivalent (17 s), x of the reference free |
 | `gdb_solver` | Full | 41,330 | 4 | +436.6 | +32.8 | +795.7 | +18.0 | 0 | 43,472 of 43,472 | Equivalent (146 s) |
 | `gdb_report_ingress` | `PORTS=1 ALLOCS=256 ONUS=16` | 42,491 | 10 | +325.6 | +22.5 | +730.2 | +17.9 | 0 | 43,198 of 43,198 | Equivalent (61 s), x of the reference free |
 | `gdb_regs` | `NUM_PORTS=1 ONUS_PER_PORT=16` | 54,994 | 29 | +599.8 | +39.6 | +834.2 | +11.6 | 0 | 56,592 of 56,592 | Equivalent (67 s), x of the reference free |
 
-`gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
-drawn at 20% utilization instead of 45% to give the pins room. The
-traffic monitor has 44,804 cells after synthesis at its full size of four
-ports, so it is laid out at two ports. `gdb_burst_supervisor`,
-`gdb_credit_engine` and `gdb_traffic_monitor` take the corrected register file
-abstract, and their macro pins route with no violation, where the platform's
-abstract left 719, 2,384 and 1,256 router violations. No path of the eleven
-units misses timing, so no path goes back to the RTL.
+Every unit meets the layout criteria: every net is routed, the router
+leaves no DRC violation, and no setup or hold slack is negative at either
+corner, so no path goes back to the RTL. The sizes were chosen as follows.
 
-`make gate-level` started the synthesized netlist of each unit of the layout
-table from unknown values, held the inputs at zero through 16 reset cycles and
-checked every output for 256 cycles after, on the netlist and on the RTL under
-the same testbench. Every output that the RTL sets at reset was known in the
-netlist. The outputs left unknown in both are words and indexes of registers
-without a reset, each qualified by a valid that is known. They are
-`o_ranging_onu`, `o_live_onu` and `o_live_eqd` of `gdb_discovery`, the read
-and write ports, indexes and entries of `gdb_placer`, and `o_grant_data`,
-`o_grant_last`, `o_grant_fallback`, `o_onu_read_index` and
-`o_supervisor_entry` of `gdb_grant_output`, `o_entitle`, `o_entitle_port`,
-`o_entitle_alloc` and `o_host_read_data` of `gdb_credit_engine`, and
-`o_lookup_estimate` and `o_host_read_data` of `gdb_traffic_monitor`. The
-estimate has no valid of its own and is taken in the cycle after a lookup.
-`gdb_burst_supervisor` leaves no output unknown. The unit test of `gdb_power`
-passed on its netlist (374,989 checks).
+| Unit | Reason for the size taken |
+| --- | --- |
+| `gdb_solver` | Synthesis for layout gives 35,909 cells, so it is taken whole |
+| `gdb_traffic_monitor` | 44,804 cells at four ports, so it is taken at two |
+| `gdb_report_ingress` | 47,503 cells at one port with 512 allocations and 16 ONUs, and 40,073 at 256 allocations and 32 ONUs. At 256 allocations and 16 ONUs it has 36,971 cells. Its kept, demand, flight and hint RAMs stay in 10 register files there, and only the next-link RAM (256 words of 9 bits) falls below the 4,096 bits under which the RAM wrappers use flops |
+| `gdb_regs` | 90,601 cells at one port with 128 ONUs and 42,934 with 32. At 16 ONUs it has 35,064 cells and 29 macros (20 SLA, 4 CE, 2 window, 2 phase and 1 fallback), and its three ONU table copies of 8 words are flops. Allocations stay at 512, because the CE banks fall to flops below that. The ONU table stays in register files only with 256 ONUs over all ports, and the smallest such build has 84,870 cells |
+
+`gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
+drawn at 20% utilization instead of 45% to give the pins room. In the routed
+register unit the hold repair added 15,122 buffers and the placement 2,329
+at its ports, so it holds 54,994 cells against 35,064 after synthesis. With
+the platform's abstract the macro pins of `gdb_burst_supervisor`,
+`gdb_credit_engine` and `gdb_traffic_monitor` left 719, 2,384 and 1,256
+router violations, and with the corrected copy none. The four register
+files of `gdb_solver` routed clean with either abstract. The row of
+`gdb_traffic_monitor` was measured after its activation release changed,
+and the other rows on the same RTL of their units.
+
+### Gate level
+
+`make gate-level` starts the synthesized netlist of a unit from unknown
+values, holds the inputs at zero through 16 reset cycles and checks every
+output for 256 cycles after, on the netlist and on the RTL under the same
+testbench. For every unit of the layout table, on the synthesized and on
+the routed netlist, every output that the RTL sets at reset was known. The
+outputs left unknown in both are words and indexes of registers without a
+reset, each qualified by a valid that is known, or read data that follows
+a read request by one cycle. They are listed in the following table.
+
+| Unit | Outputs unknown after reset in the netlist and the RTL |
+| --- | --- |
+| `gdb_discovery` | `o_ranging_onu`, `o_live_onu`, `o_live_eqd` |
+| `gdb_placer` | Read and write ports, indexes and entries |
+| `gdb_grant_output` | `o_grant_data`, `o_grant_last`, `o_grant_fallback`, `o_onu_read_index`, `o_supervisor_entry` |
+| `gdb_credit_engine` | `o_entitle`, `o_entitle_port`, `o_entitle_alloc`, `o_host_read_data` |
+| `gdb_traffic_monitor` | `o_lookup_estimate` (taken in the cycle after a lookup), `o_host_read_data` |
+| `gdb_solver` | `o_debit`, `o_decision`, `o_entitle_alloc`, `o_estimate_alloc`, `o_onu_read_index`, `o_phase_read_frame`, `o_record`, `o_rotation_alloc`, `o_rotation_left_out`, `o_rotation_onu`, `o_writeback` |
+| `gdb_report_ingress` | `o_written_onu`, `o_written_occupancy` (qualified by `o_written_valid`), and `o_hint_read_words` in the RTL |
+| `gdb_regs` | `o_onu_read_data`, `o_window_read_data`, `o_fallback_read_entry`, `o_power_read_entry` |
+| `gdb_top` | `o_grant_data`, `o_grant_last`, `o_grant_fallback` |
+
+`gdb_burst_supervisor`, `gdb_frame_timer` and `gdb_power` leave no output
+unknown. The unit test of `gdb_power` passed on its synthesized and on its
+routed netlist (374,989 checks).
 
 `make gate-level UNITS=gdb_top` takes the flat netlist of `gdb_top` from
-`make synth` on this tree (592,148 cells, 112,145 flops, 266 RAM macros). It
-left reset the same way as the units. Every output that the RTL sets was
-known from the last reset cycle on (2,048 checks passed on the netlist and
-on the RTL), and `o_grant_data`, `o_grant_last` and `o_grant_fallback` were
-unknown in both. The results of the tests on that netlist are given in the
-table below, next to those of the same tests on the RTL (`make test`). At
-one simulator thread on a loaded machine the two top-level tests of the
-default list took 23 and 44 minutes on the netlist, and `test_random` took
-35 minutes at three threads.
+`make synth` (592,929 cells, 112,208 flops, 266 RAM macros on this tree). On
+that netlist the reset check (2,048 checks) and `top_smoke` (15 checks)
+passed. The top-level tests of `GATE_TOP_TESTS` ran on the netlist of the
+tree before the activation release of the traffic monitor changed (592,148
+cells), with the results in the following table, next to those of the same
+tests on the RTL. At one simulator thread on a loaded machine the two tests
+of the default list took 23 and 44 minutes on the netlist, and
+`test_random` took 35 minutes at three threads.
 
 | Test | Testbench | Result on the netlist | Result on the RTL |
 | --- | --- | --- | --- |
@@ -235,54 +256,11 @@ default list took 23 and 44 minutes on the netlist, and `test_random` took
 
 The netlist is flat, so the top-level testbench is built without the hook
 that holds the solver's record ready (`GDB_NETLIST`), and stops a test at
-its first request for a stall. Two tests stall a solve through the hook.
-`test_fallback_missed_deadline` stopped there on the netlist with exit 1 and
-no result line, and `test_ranging` has not been run on it. In a netlist copy
-with one gate of `o_grant_data` inverted, `top_smoke` failed on the grant
-word (14 passed, 1 failed), so the netlist run does see the streamed grants.
-
-`make gate-level GATE_FROM=routed` ran the same check on the routed netlists
-of the eight units, with the same outputs unknown in the netlist and the RTL,
-and the unit test of `gdb_power` passed on its routed netlist (374,989
-checks).
-
-`gdb_solver` is laid out at full size, since synthesis for layout gives it
-35,909 cells. Its four `fakeregfile_128x64` macros routed with no violation
-at their pins with the platform's abstract as well as with the corrected
-copy, and the table gives the run with the copy.
-
-`gdb_report_ingress` and `gdb_regs` are laid out at one port, with the sizes
-set in `syn/layout.mk`. The report ingress is taken at 256 allocations and
-16 ONUs, where synthesis for layout gives 36,971 cells. Its kept, demand,
-flight and hint RAMs stay in 10 `fakeregfile_128x64` macros, and its
-next-link RAM (256 words of 9 bits) falls under the 4,096 bits below which
-the RAM wrappers use flops. The register unit keeps its 512 allocations,
-because its CE banks fall to flops below that, and is taken at 16 ONUs, where
-synthesis for layout gives 35,064 cells and 29 macros (20 SLA, 4 CE, 2
-window, 2 phase and 1 fallback). Its three ONU table copies (8 words of 64
-bits each) are flops at that size. The ONU table stays in register files only
-with 256 ONUs or more over all ports, and the smallest such build
-(`NUM_PORTS=2`) has 84,870 cells. The synthesis step of `make pnr`, run alone,
-gave these cell counts for the sizes that were tried and refused: 40,073 cells for the report
-ingress at 32 ONUs and 256 allocations, 47,503 at 16 ONUs and 512
-allocations, and 42,934 for the register unit at one port and 32 ONUs. The
-routed register unit holds 54,994 cells against 35,064 after synthesis.
-The hold repair added 15,122 buffers to it after clock tree synthesis and
-global routing, and the placement 2,329 buffers at its ports. Every macro of
-the three units routed with no violation, `fakeregfile_64x64` included.
-
-`make gate-level`, on the synthesized and on the routed netlists of the
-three units, left no output unknown in a netlist that the RTL sets. In
-`gdb_solver` the outputs unknown in both are `o_debit`, `o_decision`,
-`o_entitle_alloc`, `o_estimate_alloc`, `o_onu_read_index`,
-`o_phase_read_frame`, `o_record`, `o_rotation_alloc`, `o_rotation_left_out`,
-`o_rotation_onu` and `o_writeback`, each qualified by a valid that is known.
-In `gdb_report_ingress` they are `o_written_onu` and `o_written_occupancy`,
-qualified by `o_written_valid`, and the RTL also leaves `o_hint_read_words`
-unknown. In `gdb_regs` they are the read data of the ONU, window, fallback
-and power ports (`o_onu_read_data`, `o_window_read_data`,
-`o_fallback_read_entry` and `o_power_read_entry`), which follow a read
-request by one cycle.
+its first request for a stall. `test_fallback_missed_deadline` and
+`test_ranging` stall a solve through the hook, so they do not run on the
+netlist. In a netlist copy with one gate of `o_grant_data` inverted,
+`top_smoke` failed on the grant word (14 passed, 1 failed), so the netlist
+run does see the streamed grants.
 
 ## Known issues
 
