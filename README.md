@@ -105,8 +105,8 @@ this tree. Each names the make target that measured it.
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4306 of 4312), branches 99.4% (1401 of 1410), covergroup bins 163 of 178 hit, 10 excluded, 5 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +86.6 ps (path reports +89.7 ps, second timing run: setup +554.4 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
-| Size of `gdb_top` after synthesis | none | 592,148 cells, 112,145 flops, 266 RAM macros, 159,880 um2 | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +10.7 ps (path reports +22.7 ps, second timing run: setup +658.9 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
+| Size of `gdb_top` after synthesis | none | 592,929 cells, 112,208 flops, 266 RAM macros, 159,948 um2 | `make synth` |
 
 ## Size by unit
 
@@ -121,7 +121,7 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 
 | Build | Before | After |
 | --- | --- | --- |
-| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 592,148 / 112,145 / 266 / 159,880 |
+| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 592,929 / 112,208 / 266 / 159,948 |
 | `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
 | `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,436 / 7,292 / 4 / 6,042 |
 | `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
@@ -269,7 +269,7 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` is thin and layout has not been run | `make synth` passes with +86.6 ps on the layout estimate and +89.7 ps in the synthesis path reports, which assume unbuffered fan-out. The worst paths are in the report ingress (ONU RAM read data and poll summary) and the solver's level stage (+104.5 ps), and the register unit's worst is +141.5 ps in the ONU live state. Under 90 ps is little for the wire that layout adds. The commit walk's placement step and poll load, which showed -187.3 ps in `gdb_top` and -261.8 ps in `gdb_regs`, now load from registers, and the walk's worst path in `gdb_regs` is +452.8 ps. `make synth TOP=gdb_regs` gives +143.8 ps on the layout estimate and +71.9 ps in the path reports (second timing run: setup +557.4 ps, hold +23.0 ps) |
+| Timing margin of `gdb_top` after synthesis is thin | `make synth` passes with +10.7 ps on the layout estimate and +22.7 ps in the synthesis path reports, which assume unbuffered fan-out (second timing run: setup +658.9 ps, hold +29.8 ps). The worst path runs in the report ingress of port 2, from an allocation register through fan-outs of 171 and 323 loads into the poll summary. The same RTL of the ingress gave +86.6 ps before the traffic monitor's activation release changed, so the figure moves with the synthesis of the rest of the block, and the synthesis is repeatable for one tree (three and four threads gave the same result). Every unit meets timing in its own layout with at least +325.6 ps of setup slack at WC (the report ingress at one port), but `gdb_top` is not laid out whole, so the paths between units and the full-size fan-out of the ingress are not timed after layout. `make synth TOP=gdb_regs` gave +143.8 ps on the layout estimate before this release's changes |
 | Reset input timing rests on an assumed synchronizer placement | `i_rst_n` reaches only flop resets and one gate at each stream ready, `o_grant_valid`, the APB response and `o_irq`, and `syn/gdb_top.sdc` gives it an input delay of a tenth of the period, on the assumption that the reset synchronizer sits at the block's edge. The reset tree is left to layout, which has not been run on `gdb_top` |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
