@@ -97,7 +97,6 @@ class gdb_rand_port_config;
   // Knobs
   int unsigned      faulty_pct           = 0;
   int               keep_eqd_max         = -1;  // eqd_max of the active bank to keep
-  int               keep_timeout         = -1;  // ranging_timeout of the active bank to keep
   int unsigned      allocs_most          = ALLOCS_PER_PORT;
   int unsigned      onus_most            = ONUS_PER_PORT;
   int unsigned      discovery_least      = 0;
@@ -158,7 +157,6 @@ class gdb_rand_port_config;
     burst_tolerance inside {[0 : 32]};
     ranging_timeout inside {[0 : 16]};
     ranging_timeout <= ranging_timeout_most;
-    keep_timeout < 0 || ranging_timeout == keep_timeout;
   }
 
   constraint c_polls {

@@ -943,12 +943,7 @@ class gdb_ref_model;
   function void on_frame_start(int p, longint t);
     gdb_ref_event_t event_item;
     gdb_ref_port    state;
-    int unsigned    timeout_frames;
     state = port[p];
-
-    // The frame start strobe is the swap cycle, which still reads the old
-    // bank, so the time-out below takes the old setting
-    timeout_frames = state.tables.cfg.ranging_timeout;
 
     // A frame without a cutoff leaves its hints unused
     if (!state.cutoff_in_frame) begin
@@ -976,10 +971,8 @@ class gdb_ref_model;
 
     // Ranging time-out, decided after the results of this cycle
     if (state.ranging_active && !state.ranging_received) begin
-      int unsigned limit;
-      limit = (timeout_frames == 0) ? 1 : timeout_frames;
       state.ranging_frames++;
-      if (state.ranging_frames >= limit + 1) state.ranging_timeout_due = 1;
+      if (state.ranging_frames >= state.ranging_limit + 1) state.ranging_timeout_due = 1;
     end
   endfunction
 
@@ -1504,11 +1497,14 @@ class gdb_ref_model;
     if (!fallback) begin
       if (!item.written_back) finish_solve(p);
 
-      // Ranging starts with the publication
+      // Ranging starts with the publication. Its time-out is the active
+      // bank's value now, and a later swap does not change it.
       if (item.ranging_taken && state.ranging_queue.size() > 0) begin
         state.ranging_onu = state.ranging_queue.pop_front();
         state.ranging_active = 1;
         state.ranging_frames = 0;
+        state.ranging_limit = state.tables.cfg.ranging_timeout;
+        if (state.ranging_limit == 0) state.ranging_limit = 1;
         state.ranging_received = 0;
       end
       state.fill_charged_onus += item.solver.onu_fill_charged.size();

@@ -39,7 +39,6 @@ class test_random extends gdb_test_base;
   bit                  stall_pending;
   longint              quiet_until;
   longint              outcomes_checked     [NUM_PORTS];
-  longint              command_tick         [NUM_PORTS];  // last ranging command
 
   // Tallies
   int unsigned         commits_passed;
@@ -150,15 +149,6 @@ class test_random extends gdb_test_base;
     bank = new(port);
     bank.faulty_pct = fault_share;
     if (env.setups[port].active.cfg.enable) bank.keep_eqd_max = env.setups[port].active.cfg.eqd_max;
-
-    // The specification does not say which time-out a ranging follows when
-    // a swap changes it, so a port that is ranging or holds commands keeps
-    // it. A command made just before may not have reached the model yet.
-    if (env.setups[port].active.cfg.enable && (env.model.port[port].ranging_active ||
-                                               env.model.port[port].ranging_queue.size() != 0 ||
-                                               env.sys.edges_total < command_tick[port] + 16)) begin
-      bank.keep_timeout = env.setups[port].active.cfg.ranging_timeout;
-    end
     if (frames <= SHORT_RUN && ranging_pct != 0) begin
       bank.discovery_least      = 1;
       bank.discovery_most       = 2;
@@ -374,7 +364,6 @@ class test_random extends gdb_test_base;
     host_busy++;
     env.regs.range_onu(port, onu, error);
     host_busy--;
-    command_tick[port] = env.sys.edges_total;
     check(error == full, $sformatf(
           "port %0d: ranging command for ONU %0d with %0d queued answered with PSLVERR %0d",
           port,
