@@ -1457,11 +1457,55 @@ module tb_ref_model;
     end
   endfunction
 
+  // A commit after publication raises ranging_timeout from 1 to 4. The
+  // ranging keeps T = 1, so a result one cycle after the second frame start
+  // is too late.
+  function automatic void ranging_swap_case();
+    gdb_ref_tables tables;
+    gdb_ref_tables longer;
+    gdb_ref_model  model;
+    burst_event_t  result;
+    tables = base_tables();
+    tables.cfg.discovery_period = 1;
+    tables.cfg.serial_offset = 1500;
+    tables.cfg.serial_size = 100;
+    tables.cfg.ranging_offset = 1500;
+    tables.cfg.ranging_size = 50;
+    tables.cfg.ranging_timeout = 1;
+    void'(tables.place_discovery(FRAME));
+    tables.onu[5].enable = 1;
+    model = new_model(tables);
+    model.commit_walk_cycles = 0;
+    model.ranging_command(0, 5, frame_cycle(1, CUTOFF));
+    run_to(model, frame_cycle(2, DEADLINE));
+    check(model.port[0].ranging_active, "ranging across a swap: in progress");
+
+    longer = tables.copy();
+    longer.cfg.ranging_timeout = 4;
+    model.commit(0, longer, frame_cycle(2, DEADLINE + 10));
+    run_to(model, frame_cycle(3, 10));
+    check_value(model.port[0].tables.cfg.ranging_timeout, 4, "ranging across a swap: swapped");
+
+    result = '0;
+    result.kind = EVENT_RANGING;
+    result.onu = 5;
+    result.value_b = 40;
+    model.burst_event(0, result, frame_cycle(4, 0) + 1);
+    run_to(model, frame_cycle(4, 10));
+    check(!model.port[0].live[5].ranged, "ranging across a swap: not ranged");
+    check(!model.port[0].ranging_active, "ranging across a swap: ended");
+    check_value(model.expected_ranging_result(0), (5 << 17) | (3 << 24),
+                "ranging across a swap: result register");
+    check_value(model.expected_event_count(0, EVENT_RANGING_FAILED), 1,
+                "ranging across a swap: failed event");
+  endfunction
+
   function automatic void test_ranging_timing();
     gdb_ref_tables tables;
     gdb_ref_model  model;
     ranging_case(0, 1, "ranging, result in the time-out cycle");
     ranging_case(1, 0, "ranging, result after the time-out");
+    ranging_swap_case();
 
     // A delay of 200,000 is above EQD_LIMIT (100) and does not fit 17 bits:
     // out of range, the register shows 131,071 and outcome 2
