@@ -431,10 +431,9 @@ before its deadline, or when the model's fallback list holds no window of
 an active ONU. An empty fallback list streams nothing, and the model would
 then have to tell it from an empty complete list by its cycle figures.
 Writes of the delay word and ranging commands leave out ONUs that are
-queued for ranging or being ranged. A bank committed on a port that is
-ranging or holds commands keeps the active ``ranging_timeout``, because
-the specification does not say which time-out a ranging follows when a
-swap changes it. A command is expected to be refused
+queued for ranging or being ranged. Banks draw ``ranging_timeout`` freely,
+also on a port that is ranging, so a swap can change the value while a
+ranging is in progress. A command is expected to be refused
 exactly when the port has no discovery frames and eight commands queued.
 A port with discovery frames gets no command while seven are queued,
 because a command can leave the queue during the write. Runs of 16 frames

@@ -304,9 +304,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
 | `test_random` has not run for 10,000 frames | `make stability` runs its 10,000 frames as eight seeds of 1,250 frames, four at a time with one simulator thread each, and this run has not completed on the current test. A seed needs hours on a loaded machine. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
-| `test_random` seeds 1, 3 and 4 of `make stability` differ from the model | These 1,250-frame runs were made before the test kept `ranging_timeout` after a fresh ranging command. Seed 1 gave port 3 a ranging grant in frame 33 that the model did not expect, and seed 3 gave port 2 in frame 13 after a reset a grant of 1,457 words to allocation 233 where the model gives allocation 232 one of 34 words. Later lists of both ports differ as well, and neither cause has been found. Seed 4 had one ranging result that differed, because a commit drawn in the cycle after a ranging command changed `ranging_timeout` (row below) |
+| `test_random` seeds 1 and 3 of `make stability` differ from the model | These 1,250-frame runs were made on an older test and model. In seed 3, frame 13 of port 2 after a reset, the block and the model give every allocation the same number of words, but the allocations of four ONUs (9, 13, 14 and 23) stand in another order within their bursts, so the lists differ from entry 13 on (allocation 233 with 1,457 words where the model has allocation 232 with 34). The order is the link order of section 7.6, and later frames differ in their grants because the demand left after each frame differs. Which side links in the wrong order has not been found. In seed 1 the block gave port 3 a ranging grant in frame 33 that the model did not expect, and this run has not been repeated with the model that holds the ranging time-out from publication. Seed 4 differed only in one ranging time-out across a swap, a case the model now follows (section 13.4), and has not been run again |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
-| The ranging time-out across a swap that changes `ranging_timeout` is not specified | Section 13.4 does not say which time-out a ranging in progress follows when a commit swaps in another `ranging_timeout`. In a 1,250-frame run of `test_random` (seed 4) the block ended a ranging as if the value in force at publication held, while the reference model takes the active value at every frame start. `test_random` now keeps the value on a port that is ranging or holds commands, so no test covers the case |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port and per-ONU arrays past their end for numbers that do not exist at that size, which gives x. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 61 s and 67 s. The netlist is not compared where the reference is x |
