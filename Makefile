@@ -524,7 +524,9 @@ STABILITY_RANDOM_FRAMES  := $(shell expr $(STABILITY_FRAMES) / $(words $(STABILI
 STABILITY_RANDOM_ARGS    ?= +RESET_PCT=2
 STABILITY_JOBS           ?= 4
 STABILITY_THREADS        ?= 1
-STABILITY_TIMEOUT        ?= 3600
+# The fixed-window run took 72 and 85 minutes on a loaded machine, so its
+# limit leaves room for three times that.
+STABILITY_TIMEOUT        ?= 14400
 STABILITY_RANDOM_TIMEOUT ?= 21600
 
 STABILITY_TARGET_RESULT  := $(BUILD)/stability/test_target_stability.result
