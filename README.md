@@ -102,7 +102,7 @@ this tree. Each names the make target that measured it.
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.65% | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.22% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.22% | `make test` (`test_target_activity`) |
-| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 (60,016 checks passed, run before the last two RTL changes, after which `make test` gave the same lists, and not run again since the solver reads the phase table) | `make stability` |
+| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,000 frames without reconfiguration on the RTL of this release (60,016 checks passed, 0 failed, 85 minutes on a loaded machine). The random test's 10,000 frames have not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4306 of 4312), branches 99.4% (1401 of 1410), covergroup bins 163 of 178 hit, 10 excluded, 5 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +10.7 ps (path reports +22.7 ps, second timing run: setup +658.9 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
@@ -281,8 +281,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | The model drops supervisor events from the swap cycle of a port disable | The model's supervisor drops start, end, loss and idle-energy events as soon as the active bank has enable low, two cycles before the port leaves sync. The specification (section 4.4) stops the supervisor only in the cycle the port leaves sync. No test sends an event in those two cycles, so no difference has been seen. This was found by reading the model |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
-| `test_random` has not run for 10,000 frames | `make stability` runs its 10,000 frames as eight seeds of 1,250 frames, four at a time with one simulator thread each, and this run has not completed on the current test. A seed needs hours on a loaded machine. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
-| `test_random` seed 3 of `make stability` differs from the model | These 1,250-frame runs were made on an older test and model. In seed 3 port 2 commits a bank that swaps in at the first frame start after a reset. The poll sweep of that frame visits its due allocations long before their ONU copy words, so by section 7.7 it links them under the ONU that reset left in the copy (0), and the first walk unlinks them (section 8.3.3). The block keeps them linked under their new ONUs instead, so they stand ahead of allocations linked in the next frames. In frame 13 every allocation still gets the model's words, but in another order within the bursts of ONUs 9, 13, 14 and 23 (allocation 233 with 1,457 words where the model has allocation 232 with 34), and from frame 14 on the grants differ as well. The RTL is held to be at fault unless its sweep of that frame started after the copy words, which the model does not follow cycle by cycle. The run needs about 33 million cycles, so it is not a seed of `make test`. In seed 1 the block gave port 3 a ranging grant in frame 33 that the model did not expect. A rerun of the same tree with only the model changed to hold the ranging time-out from publication draws the same stimulus and matches the model through frame 1,000 of 1,250 (28,143 checks, none failed), and it had not ended when this row was written. Seed 4 differed only in one ranging time-out across a swap, a case the model now follows (section 13.4), and has not been run again |
+| `test_random` has not completed its 10,000 frames on the final test | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each, and a seed takes 45 minutes or more on a loaded machine. The one run made used the RTL of this release with the test and model of an earlier commit. Seeds 1 to 5 completed and seeds 6 to 8 were stopped after about 45 minutes each. Seed 2 passed (36,180 checks). Seeds 1, 4, 5, 7 and 8 first differed from the model at a ranging result whose time-out a later commit had changed, which the model then took from the new bank and now takes from the bank at publication, as section 13.4 states. In seeds 5 and 8 the invariant checker then reported bursts over windows, placed with the model's delays, which had diverged at that ranging result. A rerun of seed 1 with only the model corrected matched the model through frame 1,000 (28,143 checks). A rerun of seeds 3, 5, 6 and 8 on the final tree was stopped before it reached the frames of the earlier differences, with no check failed. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| After a reset, the first poll sweep on a swap frame links allocations under their new ONU where the model links them under ONU 0 (`test_random` seeds 3 and 6 at 1,250 frames) | In seed 3 port 2 commits a bank that swaps in at the first frame start after a reset. The poll sweep of that frame visits its due allocations before their ONU copy words, so by section 7.7 it links them under the ONU that reset left in the copy (0), and the first walk unlinks them (section 8.3.3). The block keeps them linked under their new ONUs instead, so they stand ahead of allocations linked in the next frames. In frame 13 every allocation still gets the model's words, in another order within the bursts of ONUs 9, 13, 14 and 23 (allocation 233 with 1,457 words where the model has allocation 232 with 34), and from frame 14 on the grant sizes differ as well. Seed 6 first differs on port 1 two frames after a reset in the same way and was not traced further. Section 7.7 lets the ONU depend on when the sweep starts, which no port shows, and the model assumes the earliest start, so whether the RTL or the model is at fault has not been decided. No grant went to another ONU and the invariant checker found no overlap in these seeds. The difference needs about 33 million cycles, so it is not a seed of `make test` |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
