@@ -281,7 +281,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The model drops supervisor events from the swap cycle of a port disable | The model's supervisor drops start, end, loss and idle-energy events as soon as the active bank has enable low, two cycles before the port leaves sync. The specification (section 4.4) stops the supervisor only in the cycle the port leaves sync. No test sends an event in those two cycles, so no difference has been seen. This was found by reading the model |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
 | Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
-| `test_random` has not completed its 10,000 frames on the final test | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each, and a seed takes 45 minutes or more on a loaded machine. The one run made used the RTL of this release with the test and model of an earlier commit. Seeds 1 to 5 completed and seeds 6 to 8 were stopped after about 45 minutes each. Seed 2 passed (36,180 checks). Seeds 1, 4, 5, 7 and 8 first differed from the model at a ranging result whose time-out a later commit had changed, which the model then took from the new bank and now takes from the bank at publication, as section 13.4 states. In seeds 5 and 8 the invariant checker then reported bursts over windows, placed with the model's delays, which had diverged at that ranging result. A rerun of seed 1 with only the model corrected matched the model through frame 1,000 (28,143 checks). A rerun of seeds 3, 5, 6 and 8 on the final tree was stopped before it reached the frames of the earlier differences, with no check failed. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| `test_random` has not completed its 10,000 frames on the final test | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each, and a seed takes 45 minutes or more on a loaded machine. The one run made used the RTL of this release with the test and model of an earlier commit. Seeds 1 to 5 completed and seeds 6 to 8 were stopped after about 45 minutes each. Seed 2 passed (36,180 checks). Seeds 1, 4, 5, 7 and 8 first differed from the model at a ranging result whose time-out a later commit had changed, which the model then took from the new bank and now takes from the bank at publication, as section 13.4 states. In seeds 1, 5 and 8 the invariant checker then reported ranging grants and bursts over windows, judged with the model's ranging state and delays, which had diverged at that ranging result. A rerun of seed 1 with only the model corrected matched the model through frame 1,000 (28,143 checks). A rerun of seeds 3, 5, 6 and 8 on the final tree was stopped before it reached the frames of the earlier differences, with no check failed. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | After a reset, the first poll sweep on a swap frame links allocations under their new ONU where the model links them under ONU 0 (`test_random` seeds 3 and 6 at 1,250 frames) | In seed 3 port 2 commits a bank that swaps in at the first frame start after a reset. The poll sweep of that frame visits its due allocations before their ONU copy words, so by section 7.7 it links them under the ONU that reset left in the copy (0), and the first walk unlinks them (section 8.3.3). The block keeps them linked under their new ONUs instead, so they stand ahead of allocations linked in the next frames. In frame 13 every allocation still gets the model's words, in another order within the bursts of ONUs 9, 13, 14 and 23 (allocation 233 with 1,457 words where the model has allocation 232 with 34), and from frame 14 on the grant sizes differ as well. Seed 6 first differs on port 1 two frames after a reset in the same way and was not traced further. Section 7.7 lets the ONU depend on when the sweep starts, which no port shows, and the model assumes the earliest start, so whether the RTL or the model is at fault has not been decided. No grant went to another ONU and the invariant checker found no overlap in these seeds. The difference needs about 33 million cycles, so it is not a seed of `make test` |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
