@@ -1413,11 +1413,9 @@ module tb_ref_model;
     abandon_queued_case();
   endfunction
 
-  // A result taken in the cycle of the (T + 1)-th frame start still counts
-  function automatic void ranging_case(int offset, bit ranged, string name);
+  // Discovery every frame, ranging time-out 1 and ONU 5 enabled
+  function automatic gdb_ref_tables ranging_tables();
     gdb_ref_tables tables;
-    gdb_ref_model  model;
-    burst_event_t  result;
     tables = base_tables();
     tables.cfg.discovery_period = 1;
     tables.cfg.serial_offset = 1500;
@@ -1427,6 +1425,15 @@ module tb_ref_model;
     tables.cfg.ranging_timeout = 1;
     void'(tables.place_discovery(FRAME));
     tables.onu[5].enable = 1;
+    return tables;
+  endfunction
+
+  // A result taken in the cycle of the (T + 1)-th frame start still counts
+  function automatic void ranging_case(int offset, bit ranged, string name);
+    gdb_ref_tables tables;
+    gdb_ref_model  model;
+    burst_event_t  result;
+    tables = ranging_tables();
     model = new_model(tables);
     // Written in the cutoff cycle of frame 1, so first taken by frame 2's cutoff
     model.ranging_command(0, 5, frame_cycle(1, CUTOFF));
@@ -1465,15 +1472,7 @@ module tb_ref_model;
     gdb_ref_tables longer;
     gdb_ref_model  model;
     burst_event_t  result;
-    tables = base_tables();
-    tables.cfg.discovery_period = 1;
-    tables.cfg.serial_offset = 1500;
-    tables.cfg.serial_size = 100;
-    tables.cfg.ranging_offset = 1500;
-    tables.cfg.ranging_size = 50;
-    tables.cfg.ranging_timeout = 1;
-    void'(tables.place_discovery(FRAME));
-    tables.onu[5].enable = 1;
+    tables = ranging_tables();
     model = new_model(tables);
     model.commit_walk_cycles = 0;
     model.ranging_command(0, 5, frame_cycle(1, CUTOFF));
