@@ -432,7 +432,10 @@ module tb_discovery;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     #0;
-    for (int port = 0; port < PORTS; port++) model[port].reset();
+    for (int port = 0; port < PORTS; port++) begin
+      changed_timeouts += model[port].changed_timeouts;
+      model[port].reset();
+    end
     rst_n = 1'b1;
   endtask
 
@@ -476,14 +479,17 @@ module tb_discovery;
     to_position(0, deadline_at[0] + 2);
     check(command_ready[0], "command left the queue at a complete publication");
 
-    // No result: time-out at the second frame start after publication
+    // No result: time-out at the second frame start after publication. A
+    // commit that raises the time-out to 3 after publication does not move it.
+    port_cfg[0].ranging_timeout = 8'd3;
     frames_seen = 0;
     while (!ranging_failed[0] && (frames_seen < 3)) begin
       step_port0(0, 0, 0, 0, 0, 0);
       if (position[0] == 0) frames_seen++;
     end
     check(ranging_failed[0] && (result[0][25:24] == 2'd3) && (frames_seen == 2),
-          "time-out at the second frame start with a time-out of 1");
+          "time-out at the second frame start with the time-out of 1 at publication");
+    port_cfg[0].ranging_timeout = 8'd1;
 
     // Next discovery frame takes ONU 1, result in range arrives
     while (!ranging_open[0] || (position[0] != cutoff_at[0] + 1)) step_port0(0, 0, 0, 0, 0, 0);
@@ -516,6 +522,7 @@ module tb_discovery;
     passed = 0;
     failed = 0;
     timeouts_seen = 0;
+    changed_timeouts = 0;
     ranges_seen = 0;
     dones_seen = 0;
     fallbacks_seen = 0;
@@ -574,7 +581,6 @@ module tb_discovery;
     check(dones_seen > 10, $sformatf("ranging done seen %0d times", dones_seen));
     check(ranges_seen > 2, $sformatf("out of range seen %0d times", ranges_seen));
     check(timeouts_seen > 2, $sformatf("time-out seen %0d times", timeouts_seen));
-    changed_timeouts = 0;
     for (int port = 0; port < PORTS; port++) changed_timeouts += model[port].changed_timeouts;
     check(changed_timeouts > 0, $sformatf(
           "time-out after a change of its T seen %0d times", changed_timeouts));
