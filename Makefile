@@ -12,7 +12,9 @@ include tools/tools.mk
 
 SEED          := 1
 JOBS          ?= $(shell nproc)
-TEST_TIMEOUT  ?= 600
+# Wall-clock guard of a test run. A hang ends at the testbench's cycle
+# watchdog, and the longest runs took up to ten minutes on a loaded machine.
+TEST_TIMEOUT  ?= 1800
 CHECK_TIMEOUT ?= 300
 BUILD         := build
 

@@ -11,7 +11,11 @@ COVERAGE_TARGET   ?= 90
 COVERAGE_WAIVERS  := dv/coverage_waivers.txt
 COVERAGE_REPORT   := dv/coverage_report.py
 COVERAGE_JOBS     ?= $(JOBS)
-COVERAGE_TIMEOUT  ?= 1200
+# Wall-clock guards only, since a hang ends at the testbench's cycle
+# watchdog. On a loaded machine the top-level build took 1,124 s and one
+# run passed 600 s, so both limits stand at about three times that.
+COVERAGE_TIMEOUT     ?= 3600
+COVERAGE_RUN_TIMEOUT ?= 1800
 COVERAGE_CXX_JOBS ?= 2
 COVERAGE_TOP_JOBS ?= $(JOBS)
 
@@ -113,14 +117,14 @@ if [[ "$$(cat $(COVERAGE_DIR)/build/$(1).result 2>/dev/null)" != pass ]]; then \
   echo "fail: not built, see $(COVERAGE_DIR)/build/$(1).log" > $$result; \
   exit 0; \
 fi; \
-timeout $(TEST_TIMEOUT) $(COVERAGE_DIR)/build/$(1)/sim +verilator+seed+$(3) \
+timeout $(COVERAGE_RUN_TIMEOUT) $(COVERAGE_DIR)/build/$(1)/sim +verilator+seed+$(3) \
   +verilator+coverage+file+$$data $(4) > $$log 2>&1 < /dev/null; \
 status=$$?; \
 line="$$(grep -E '^$(strip $(5)): [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1)"; \
 passed="$$(sed -E 's/.*: ([0-9]+) passed.*/\1/' <<< "$$line")"; \
 failed="$$(sed -E 's/.*, ([0-9]+) failed/\1/' <<< "$$line")"; \
 if [[ $$status -eq 124 ]]; then \
-  echo "fail: timed out after $(TEST_TIMEOUT) s, see $$log" > $$result; \
+  echo "fail: timed out after $(COVERAGE_RUN_TIMEOUT) s, see $$log" > $$result; \
 elif [[ -z "$$line" ]]; then \
   echo "fail: exit $$status and no result line, see $$log" > $$result; \
 elif [[ $$status -ne 0 ]]; then \
