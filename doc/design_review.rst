@@ -172,8 +172,8 @@ All of them held in the review's figures. The activity with a tenth of the alloc
 ``test_target_activity``.
 
 The window scan of each solve and the Count pass of solves without a
-level are gone since the review of section 3. ``test_target_latency``
-measured 3,748 cycles from the cutoff to the last of four lists against
-16,000, and ``test_target_activity`` measured 19.22 percent with all
-allocations active against 35, and 5.22 percent with a tenth active
-against 6.
+level are gone since the review of section 3. On the current tree
+``test_target_latency`` measures 3,744 cycles from the cutoff to the last
+of four lists against 16,000, and ``test_target_activity`` measures 19.27
+percent with all allocations active against 35, and 5.33 percent with a
+tenth active against 6.

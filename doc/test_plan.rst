@@ -491,16 +491,15 @@ and what it found, is described among the known issues of the README.
    ====  ============================  =======================================================================
    No.   Test                          Figure measured by ``make test``
    ====  ============================  =======================================================================
-   4.1   ``test_target_latency``       3,748 cycles from the cutoff to the last of four lists, against 16,000
-   4.2   ``test_target_efficiency``    Worst list 99.48 percent and mean 99.65 percent, against 95 percent
-   4.3   ``test_target_activity``      19.22 percent with all allocations active, against 35 percent, and
-                                       5.22 percent with a tenth active, against 6 percent
+   4.1   ``test_target_latency``       3,744 cycles from the cutoff to the last of four lists, against 16,000
+   4.2   ``test_target_efficiency``    Worst list 99.48 percent and mean 99.66 percent, against 95 percent
+   4.3   ``test_target_activity``      19.27 percent with all allocations active, against 35 percent, and
+                                       5.33 percent with a tenth active, against 6 percent
    ====  ============================  =======================================================================
 
-Tests 4.1 and 4.3 were run again, each by its own ``make test`` rule, after
-the solver took its reserved capacity from the phase table. The other
-figures are from the last full ``make test`` run, which took 19 unit tests
-and 54 top-level runs (49 tests, ``test_random`` on six seeds).
+The figures are from the ``make test`` run of ``.ci/run`` on a fresh
+clone of this tree, which took 19 unit tests and 62 top-level runs (55
+tests, ``test_random`` on eight seeds), all passed.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
@@ -600,10 +599,10 @@ properties also run as concurrent assertions in ``tb_placer`` through
 5.2 Coverage
 ~~~~~~~~~~~~
 
-The figures of the latest ``make coverage`` run are given in the following
-table. The run merges the unit tests and the top-level tests, with
-``test_random`` on its six seeds, over ``rtl/*.sv``. It took 4,738 s with
-two jobs on a machine loaded by other work.
+The figures of the latest ``make coverage`` run, made by ``.ci/run`` on
+a fresh clone, are given in the following table. The run merges the unit
+tests and the top-level tests, with ``test_random`` on its eight seeds,
+over ``rtl/*.sv``. It took 827 s.
 
 .. table:: Coverage
 
@@ -612,11 +611,12 @@ two jobs on a machine loaded by other work.
    ========================  ====================================  ==========
    Lines                     99.9 % (4306/4312)                    90 %
    Branches                  99.4 % (1401/1410)                    90 %
-   Covergroup bins           163 of 178 hit, 10 excluded           All
+   Covergroup bins           168 of 178 hit, 10 excluded           All
    ========================  ====================================  ==========
 
-The bins that the earlier runs missed are reached by tests 3.46, 3.48,
-3.50 and 3.51 and the new phase of test 3.32 (frame timing, malformed
+Every bin is hit or excluded with its reason. The bins that the earlier
+runs missed are reached by tests 3.46, 3.48, 3.50 and 3.51 and the new
+phase of test 3.32 (frame timing, malformed
 inputs, supervisor events in a discovery window and on a stale list, the
 full usage FIFO, exhausted list entries and the stream stalls).
 

@@ -98,12 +98,12 @@ this tree. Each names the make target that measured it.
 
 | Figure | Target | Measured | Target of measurement |
 | --- | --- | --- | --- |
-| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,748 | `make test` (`test_target_latency`) |
-| Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.65% | `make test` (`test_target_efficiency`) |
-| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.22% | `make test` (`test_target_activity`) |
-| Same, a tenth of the allocations active | at most 6% | 5.22% | `make test` (`test_target_activity`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,744 | `make test` (`test_target_latency`) |
+| Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.66% | `make test` (`test_target_efficiency`) |
+| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.27% | `make test` (`test_target_activity`) |
+| Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,000 frames without reconfiguration on the RTL of this release (60,016 checks passed, 0 failed, 85 minutes on a loaded machine). The random test's 10,000 frames have not completed, see Known issues | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4306 of 4312), branches 99.4% (1401 of 1410), covergroup bins 163 of 178 hit, 10 excluded, 5 missed | `make coverage` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4306 of 4312), branches 99.4% (1401 of 1410), covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +10.7 ps (path reports +22.7 ps, second timing run: setup +658.9 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
 | Size of `gdb_top` after synthesis | none | 592,929 cells, 112,208 flops, 266 RAM macros, 159,948 um2 | `make synth` |
@@ -280,7 +280,6 @@ check that is not run and every weakness that is known. CI passes with them.
 | The reference model ends the hold of usage events later than the block | The model places the end of a Gather phase with its own cycle figures, which put 65 cycles before the walk, while the solver starts the walk two cycles after its phase read (specification, section 8.1). In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way, but the `held_in_gather` bin of the traffic monitor is sampled from the model's hold and can count an event that the block did not hold |
 | The model drops supervisor events from the swap cycle of a port disable | The model's supervisor drops start, end, loss and idle-energy events as soon as the active bank has enable low, two cycles before the port leaves sync. The specification (section 4.4) stops the supervisor only in the cycle the port leaves sync. No test sends an event in those two cycles, so no difference has been seen. This was found by reading the model |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port |
-| Cover points | `make coverage` hit 163 of 178 covergroup bins, and 10 are excluded with their reasons in `dv/coverage_waivers.txt`. The 5 missed (test plan, section 5.2) are a full monitor FIFO, exhausted list entries, stalls of the burst-event and hint streams and a stall in the initialization sweep. No top-level test reaches them yet |
 | `test_random` has not completed its 10,000 frames on the final test | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each, and a seed takes 45 minutes or more on a loaded machine. The one run made used the RTL of this release with the test and model of an earlier commit. Seeds 1 to 5 completed and seeds 6 to 8 were stopped after about 45 minutes each. Seed 2 passed (36,180 checks). Seeds 1, 4, 5, 7 and 8 first differed from the model at a ranging result whose time-out a later commit had changed, which the model then took from the new bank and now takes from the bank at publication, as section 13.4 states. In seeds 1, 5 and 8 the invariant checker then reported ranging grants and bursts over windows, judged with the model's ranging state and delays, which had diverged at that ranging result. A rerun of seed 1 with only the model corrected matched the model through frame 1,000 (28,143 checks). A rerun of seeds 3, 5, 6 and 8 on the final tree was stopped before it reached the frames of the earlier differences, with no check failed. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | After a reset, the first poll sweep on a swap frame links allocations under their new ONU where the model links them under ONU 0 (`test_random` seeds 3 and 6 at 1,250 frames) | In seed 3 port 2 commits a bank that swaps in at the first frame start after a reset. The poll sweep of that frame visits its due allocations before their ONU copy words, so by section 7.7 it links them under the ONU that reset left in the copy (0), and the first walk unlinks them (section 8.3.3). The block keeps them linked under their new ONUs instead, so they stand ahead of allocations linked in the next frames. In frame 13 every allocation still gets the model's words, in another order within the bursts of ONUs 9, 13, 14 and 23 (allocation 233 with 1,457 words where the model has allocation 232 with 34), and from frame 14 on the grant sizes differ as well. Seed 6 first differs on port 1 two frames after a reset in the same way and was not traced further. Section 7.7 lets the ONU depend on when the sweep starts, which no port shows, and the model assumes the earliest start, so whether the RTL or the model is at fault has not been decided. No grant went to another ONU and the invariant checker found no overlap in these seeds. The difference needs about 33 million cycles, so it is not a seed of `make test` |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
