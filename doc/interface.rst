@@ -1507,8 +1507,9 @@ Every accepted word enters the port's ingress FIFO, which holds
 ``INGRESS_FIFO_DEPTH`` words. ``o_report_ready[p]`` is high while the FIFO
 has room and falls when it is full. It is a registered output and never
 depends on ``i_report_valid``. The FIFO is emptied at one word per cycle
-except while the port is frozen (section 7.5) or its poll sweep runs
-(section 7.7), so at full report load the ready falls only in those times.
+except while the port is frozen (section 7.5), its poll sweep runs, or a
+poll sweep waits for the port's SLA copy after a bank swap (section 7.7),
+so at full report load the ready falls only in those times.
 
 The traffic monitor's activations (section 12.4) enter the same FIFO. When
 a report and an activation of one port arrive in the same cycle, the report
@@ -1699,14 +1700,17 @@ while the sweep runs.
 The sweep starts in the cycle after the frame start. When words accepted
 before the frame start are still in the FIFO, it starts in the cycle after
 the last of them leaves the FIFO, and when its frame start came during a
-freeze, in the cycle after the freeze ends. A start that falls in a cycle
-in which the port's ``o_bank_swap`` pulse (section 6.4) is high moves to
-the next cycle. In the cycle in which it starts it finds the lowest
-allocation to link, and it visits that allocation in the next cycle. In
+freeze, in the cycle after the freeze ends. It does not start from the
+cycle of the port's ``o_bank_swap`` pulse (section 6.4) up to and
+including the cycle of the port's last SLA copy word (entry 511, section
+6.8), and a start that falls in that time moves to the cycle after it.
+In the cycle in which it starts it finds the lowest allocation to link,
+and it visits that allocation in the next cycle. In
 each cycle of a visit it finds the next allocation above the visited one
 and visits it in the following cycle. It pauses in every cycle in which the
-port takes a write-back word or its bank swap pulse is high, and a visit
-that falls in such a cycle moves to the next one. A sweep that starts in
+port takes a write-back word, and from the port's bank swap pulse up to
+and including the cycle of the port's last SLA copy word, and a visit that
+falls in such a cycle moves to the next one. A sweep that starts in
 cycle t therefore visits allocation a no later than cycle ``t + 1 + a + n``,
 where n is the number of pauses before the visit.
 
@@ -1724,17 +1728,19 @@ the ingress copy holds in the cycle of its visit (section 7.12).
 
 At a frame start that is also a bank swap of the port (section 6.4) the
 settings and bits change in the cycle after the swap, which is the cycle of
-the swap pulse. The sweep starts in cycle ``s + 2`` at the earliest for a
-swap in cycle s and uses the settings and bits of the new bank. The copied
-ONU of allocation a changes in the cycle after its copy word, which comes
-in cycle ``s + 4 + a`` at the earliest (section 6.8). When the sweep starts
-in cycle ``s + 2`` and pauses for at most one cycle, it visits allocation a
-no later than cycle ``s + 4 + a``. Every allocation it links is then linked
-under its ONU of the old bank. When it starts later or pauses longer, an
-allocation whose copy word came before its visit is linked under its new
-ONU. In either case the walk's ONU check
-(section 8.3.3) unlinks an allocation that is walked under an ONU its
-active entry does not name.
+the swap pulse, and the register unit then sends the new bank on the SLA
+copy stream (section 6.8). The copied ONU of allocation a changes in the
+cycle after its copy word. Because the sweep neither starts nor visits
+from the swap pulse until the last SLA copy word of the port, every
+allocation that a sweep links is linked under the ONU of the port's active
+bank, whatever the cycles of the freeze, the FIFO and the copy. The copy
+ends at most 2,057 cycles after the swap, plus one cycle for each datapath
+read that delays it or a copy that it waits for (section 6.8), and the
+sweep waits as long. The port's FIFO is not emptied
+while the sweep waits, so ``o_report_ready`` of the port can fall in that
+time (section 7.1). An allocation that was linked before the swap under an
+ONU that its new entry does not name is unlinked by the walk's ONU check
+(section 8.3.3).
 
 A poll mark stays set until one of the following happens:
 
@@ -2054,7 +2060,7 @@ unit's flops and on its inputs in the same cycle.
    ===============================================================  ==============================================
 
 A frozen port that only holds words in its FIFO, or a frame start that
-waits for the freeze to end, gives no activity. The sweep's summary and mask
+waits for the freeze to end or for the port's SLA copy, gives no activity. The sweep's summary and mask
 registers (section 7.7) are loaded in every cycle, and their contents change
 only in cycles that the table counts as active.
 
