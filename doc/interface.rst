@@ -1507,9 +1507,9 @@ Every accepted word enters the port's ingress FIFO, which holds
 ``INGRESS_FIFO_DEPTH`` words. ``o_report_ready[p]`` is high while the FIFO
 has room and falls when it is full. It is a registered output and never
 depends on ``i_report_valid``. The FIFO is emptied at one word per cycle
-except while the port is frozen (section 7.5), its poll sweep runs, or a
-poll sweep waits for the port's SLA copy after a bank swap (section 7.7),
-so at full report load the ready falls only in those times.
+except while the port is frozen (section 7.5), while its poll sweep runs
+(section 7.7), and from the port's bank swap pulse until its SLA copy ends
+(section 7.12), so at full report load the ready falls only in those times.
 
 The traffic monitor's activations (section 12.4) enter the same FIFO. When
 a report and an activation of one port arrive in the same cycle, the report
@@ -1736,11 +1736,9 @@ allocation that a sweep links is linked under the ONU of the port's active
 bank, whatever the cycles of the freeze, the FIFO and the copy. The copy
 ends at most 2,057 cycles after the swap, plus one cycle for each datapath
 read that delays it or a copy that it waits for (section 6.8), and the
-sweep waits as long. The port's FIFO is not emptied
-while the sweep waits, so ``o_report_ready`` of the port can fall in that
-time (section 7.1). An allocation that was linked before the swap under an
-ONU that its new entry does not name is unlinked by the walk's ONU check
-(section 8.3.3).
+sweep waits as long. The port's FIFO waits with it (section 7.12). An
+allocation that was linked before the swap under an ONU that its new entry
+does not name is unlinked by the walk's ONU check (section 8.3.3).
 
 A poll mark stays set until one of the following happens:
 
@@ -1937,11 +1935,18 @@ following table.
 
 Every SLA entry of the port is sent after each swap, in allocation order,
 and a disabled one with ``enable`` 0 (section 6.8). Until its copy word
-arrives an allocation keeps its old ONU and ``reporting`` bit, so for up
-to the length of the copy a report or a poll may link an allocation under
-the old ONU, and a hint may be dropped. The walk's ONU check (section
-8.3.3) unlinks an allocation walked under the wrong ONU, after which it is
-linked again under the right one.
+arrives an allocation keeps its old ONU and ``reporting`` bit. So that no
+word is applied with a mix of the two banks, no word leaves the port's
+FIFO and the poll sweep neither starts nor visits from the cycle of the
+port's ``o_bank_swap`` pulse up to and including the cycle of its last SLA
+copy word (section 7.7). A report or activation that leaves the FIFO
+before the pulse is applied with the ONU and ``reporting`` bit of the old
+bank, and every word and poll link after the copy with those of the new
+bank. This holds for words that a freeze holds across the swap as well.
+Hints are not held and a hint may be dropped during the copy. The walk's
+ONU check (section 8.3.3) unlinks an allocation linked before the swap
+under an ONU that its new entry does not name, after which it is linked
+again under the right one.
 
 7.13 Host view
 --------------
@@ -2050,7 +2055,7 @@ unit's flops and on its inputs in the same cycle.
    A placer hint read                                               Hint RAM read
    A frame start or cutoff strobe of any port                       Sweep, freeze and hint slot flops
    A bank swap, an SLA copy word or a window copy word              Copied bits, ONU copy RAM write
-   A FIFO word that the freeze does not hold                        Report or activation applied
+   A FIFO word that neither the freeze nor a copy holds             Report or activation applied
    A word in its write stage                                        Occupancy and link RAM writes
    A poll sweep that is free to start, or runs                      Poll links
    The solver's ``busy`` changes during a freeze                    End of the freeze
@@ -2059,8 +2064,9 @@ unit's flops and on its inputs in the same cycle.
    A host read waits or is answered                                 Demand and flight RAM read
    ===============================================================  ==============================================
 
-A frozen port that only holds words in its FIFO, or a frame start that
-waits for the freeze to end or for the port's SLA copy, gives no activity. The sweep's summary and mask
+A port that only holds words in its FIFO during a freeze or a copy, or a
+frame start that waits for the freeze to end or for the port's SLA copy,
+gives no activity. The sweep's summary and mask
 registers (section 7.7) are loaded in every cycle, and their contents change
 only in cycles that the table counts as active.
 
