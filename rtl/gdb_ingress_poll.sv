@@ -179,8 +179,9 @@ module gdb_ingress_poll
       SFC_W'(index_r), i_sweep_count, normal_mask_r, assured_mask_r, i_alloc_assured[index_r]
   );
 
-  // The sweep yields its cycle to a write-back word, and holds in the cycle
-  // of a bank swap, whose bits the registered masks and summary lack.
+  // The sweep yields its cycle to a write-back word, and holds while the
+  // port holds it from a bank swap to the end of the SLA copy. The masks and
+  // summary registered in the swap cycle lack the new bits.
   assign step = i_start || (running_r && !i_writeback && !i_hold);
 
   // A summarized group whose candidates are gone costs one cycle without

@@ -198,9 +198,27 @@ module gdb_ingress_port
   logic [ ALLOCS-1:0] linked;
   logic               unlink;
 
-  // The sweep holds in the cycle of a bank swap, whose bits its registered
-  // masks and summary lack.
-  assign sweep_hold = i_bank_swap;
+  // Copy wait of a bank swap
+  logic copy_wait_r;
+  logic copy_last;
+
+  assign copy_last = i_sla_copy_valid && (i_sla_copy_alloc == ALLOC_W'(ALLOCS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_wait_r <= 1'b0;
+    end else if (i_bank_swap) begin
+      copy_wait_r <= 1'b1;
+    end else if (copy_last) begin
+      copy_wait_r <= 1'b0;
+    end
+  end
+
+  // The sweep neither starts nor visits from the swap pulse through the last
+  // SLA copy word, so every poll link takes the ONU of the new bank. The
+  // pulse cycle is held as well because the registered masks and summary
+  // lack its bits.
+  assign sweep_hold = i_bank_swap || copy_wait_r;
   assign sweep_start = sweep_pending_r && (sweep_ahead_r == '0) && !sweep_running
                        && (!frozen_r || sweep_pre_cut_r) && !i_frame_status.frame_start
                        && !sweep_hold;
@@ -622,10 +640,11 @@ module gdb_ingress_port
 
   // A cycle is active when it takes a word, applies one, reaches a RAM or
   // changes a control flop. Words held by the freeze and a sweep waiting for
-  // the freeze to end change nothing.
+  // the freeze to end or for the SLA copy change nothing.
   assign o_active = i_push_valid || (fifo_valid && (!frozen_r || (cut_ahead_r != '0)))
                     || b_valid_r
-                    || (sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running
+                    || (((sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running)
+                        && !sweep_hold)
                     || i_frame_status.frame_start || i_frame_status.cutoff
                     || (frozen_r && (i_busy != busy_seen_r)) || i_sla_copy_valid
                     || i_walk_start || o_walk_active || entry_valid_r || empty_r[0] || empty_r[1]
@@ -676,6 +695,20 @@ module gdb_ingress_port
   a_walk_no_stage_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_read |-> !a_proceed && !b_valid_r)
   else $error("gdb_ingress_port: report or poll during the walk");
+
+  a_no_poll_copy_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (sweep_start || sweep_link) |-> !copy_wait_r && !i_bank_swap)
+  else $error("gdb_ingress_port: poll sweep step before the SLA copy of the swap ended");
+
+  a_no_pop_copy_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sweep_pending_r && (sweep_ahead_r == '0) && copy_wait_r |-> !fifo_pop)
+  else $error("gdb_ingress_port: word applied while its sweep waits for the SLA copy");
+
+  a_swap_after_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_swap |-> !copy_wait_r)
+  else $error("gdb_ingress_port: bank swap before the SLA copy of the last swap ended");
 
   a_rotation_after_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
