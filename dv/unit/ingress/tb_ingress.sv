@@ -61,6 +61,7 @@ module tb_ingress;
   int unsigned failed;
   int unsigned frames;
   int unsigned reset_cycle;
+  int unsigned random_start;
   logic        quiet       [PORTS];
 
   initial begin
@@ -486,12 +487,19 @@ module tb_ingress;
   int position[PORTS];
   int count[PORTS];
 
-  // Ports have no frame timing until the sweep ends, as after a reset
+  // Ports have no frame timing until the sweep ends, as after a reset. The
+  // directed case gives its own strobes.
+  bit               directed;
+  logic [PORTS-1:0] forced_start;
+  logic [PORTS-1:0] forced_cutoff;
+
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       frame_status[port]             = '0;
-      frame_status[port].frame_start = init_done && (position[port] == 0);
-      frame_status[port].cutoff      = init_done && (position[port] == cutoff_position[port]);
+      frame_status[port].frame_start = init_done && (directed ? forced_start[port] :
+                                                                (position[port] == 0));
+      frame_status[port].cutoff      = init_done && (directed ? forced_cutoff[port] :
+                                                                (position[port] == cutoff_position[port]));
       frame_status[port].in_sync     = 1'b1;
       frame_status[port].position    = 16'(position[port]);
       frame_status[port].count       = 16'(count[port]);
@@ -620,7 +628,10 @@ module tb_ingress;
     // -------------------------------------------------------------------------
     // Reset, at the start and once in mid-traffic
     // -------------------------------------------------------------------------
-    if ((cycle < 4) || ((cycle >= reset_cycle) && (cycle < reset_cycle + 3))) begin
+    if (directed) begin
+      directed_cycle();
+    end else if ((cycle < random_start + 4)
+                 || ((cycle >= reset_cycle) && (cycle < reset_cycle + 3))) begin
       rst_n <= 1'b0;
       model_reset();
       solve_queue.delete();
@@ -1244,6 +1255,458 @@ module tb_ingress;
     end
   end
 
+  // ===========================================================================
+  // Directed case: bank swap at a frame start
+  // ===========================================================================
+
+  // The frame start of the swap port comes during its freeze with reports
+  // ahead of it, the swap follows while the solver's busy is still high, and
+  // the port's SLA copy waits behind another port's copy and has gaps, as
+  // datapath reads give. Every poll link must take the new ONU, and no word
+  // behind the sweep may leave the FIFO before the sweep has run. The case
+  // runs from the main process, one step per cycle, so every input keeps a
+  // single driver.
+  localparam int SWAP_PORT = 1;
+  localparam int OTHER_PORT = 2;
+  localparam int SWAP_COUNT = 5;
+  localparam int AHEAD_WORDS = 4;
+  localparam int AFTER_WORDS = 20;
+  localparam int LONG_GAP = 40;
+  localparam int WALK_LIMIT = 2000;
+
+  typedef enum int {
+    STEP_RESET,
+    STEP_INIT,
+    STEP_OLD_COPY,
+    STEP_CUTOFF,
+    STEP_WALK_START,
+    STEP_WALK_EMPTY,
+    STEP_AHEAD,
+    STEP_FRAME_START,
+    STEP_SWAP,
+    STEP_RELEASE,
+    STEP_OTHER_COPY,
+    STEP_SWAP_COPY,
+    STEP_DRAIN,
+    STEP_CHECK,
+    STEP_FINAL_WALK_START,
+    STEP_FINAL_WALK,
+    STEP_END
+  } step_e;
+
+  step_e       step;
+  int          step_wait;
+  int          copy_index;
+  int          tick_count;
+  int          frame_start_tick;
+  int          walk_start_tick;
+  int          pop_ticks           [$];
+  int          link_ticks          [$];
+  int          copy_first_tick;
+  int          copy_last_tick;
+  bit          ready_at_copy_end;
+  event_t      accepted_words      [$];
+  int          accepted_ticks      [$];
+  report_t     report_queue        [$];
+  int          activation_queue    [$];
+  expect_t     directed_entries    [$];
+  bit          directed_due_valid  [int];
+  int          directed_due_alloc  [int];
+  int          old_onu             [ALLOCS];
+  int          new_onu             [ALLOCS];
+  bit          new_enable          [ALLOCS];
+  bit          new_assured         [ALLOCS];
+  port_cfg_t   saved_cfg;
+  int          sweep_links;
+
+  function automatic void send_bank_word(int port, int alloc, int onu);
+    sla_copy_valid     <= 1'b1;
+    sla_copy_port      <= PORT_W'(port);
+    sla_copy_alloc     <= ALLOC_W'(alloc);
+    sla_copy_reporting <= 1'b0;
+    sla_copy_onu       <= ONU_W'(onu);
+  endfunction
+
+  // Model of the case in the order of section 7.5, with the sweep after the
+  // copy, then the checks of the link and FIFO timing
+  task automatic directed_model();
+    int after_pops;
+
+    for (int index = 0; index < ALLOCS; index++) begin
+      copy_enable[SWAP_PORT][index] = 1;
+      copy_onu[SWAP_PORT][index]    = old_onu[index];
+    end
+    foreach (accepted_words[index]) begin
+      if (accepted_ticks[index] < frame_start_tick) begin
+        apply_event(SWAP_PORT, accepted_words[index]);
+      end
+    end
+    for (int index = 0; index < ALLOCS; index++) begin
+      copy_enable[SWAP_PORT][index]  = new_enable[index];
+      copy_assured[SWAP_PORT][index] = new_assured[index];
+      copy_onu[SWAP_PORT][index]     = new_onu[index];
+    end
+    sweep_links = seen_polls;
+    apply_event(SWAP_PORT, '{kind: EVENT_SWEEP, alloc: 0, occupancy: 0, tag: 0,
+                             stamp: SWAP_COUNT, reserved: 0});
+    sweep_links = seen_polls - sweep_links;
+    foreach (accepted_words[index]) begin
+      if (accepted_ticks[index] >= frame_start_tick) begin
+        apply_event(SWAP_PORT, accepted_words[index]);
+      end
+    end
+
+    check(accepted_words.size() == AHEAD_WORDS + AFTER_WORDS + 1,
+          $sformatf("directed: %0d words accepted", accepted_words.size()));
+    check(link_ticks.size() == sweep_links,
+          $sformatf("directed: %0d poll links, expected %0d", link_ticks.size(), sweep_links));
+    check((link_ticks.size() != 0) && (link_ticks[0] == copy_last_tick + 2),
+          $sformatf("directed: first poll link in cycle %0d, last copy word in cycle %0d",
+                    (link_ticks.size() != 0) ? link_ticks[0] : -1, copy_last_tick));
+    check(!ready_at_copy_end, "directed: report ready high at the end of the copy");
+    check(pop_ticks.size() == accepted_words.size(),
+          $sformatf("directed: %0d words applied, %0d accepted", pop_ticks.size(),
+                    accepted_words.size()));
+    after_pops = 0;
+    foreach (pop_ticks[index]) begin
+      if (index < AHEAD_WORDS) begin
+        check(pop_ticks[index] < copy_first_tick, $sformatf(
+              "directed: word %0d ahead of the sweep applied in cycle %0d, copy from %0d",
+              index, pop_ticks[index], copy_first_tick));
+      end else begin
+        after_pops++;
+        check((link_ticks.size() != 0) && (pop_ticks[index] > link_ticks[link_ticks.size()-1]),
+              $sformatf("directed: word %0d behind the sweep applied in cycle %0d, before the sweep ended",
+                        index, pop_ticks[index]));
+      end
+    end
+    check(after_pops == AFTER_WORDS + 1, $sformatf("directed: %0d words after the sweep", after_pops));
+  endtask
+
+  // Expected walk of everything linked
+  function automatic void directed_walk_expect();
+    expect_t entry;
+    cut_count[SWAP_PORT] = SWAP_COUNT;
+    walk_expect.delete();
+    for (int r = 0; r < ring[SWAP_PORT].size(); r++) begin
+      int onu;
+      onu = ring[SWAP_PORT][r];
+      for (int i = 0; i < onu_list[SWAP_PORT][onu].size(); i++) begin
+        int alloc;
+        alloc           = onu_list[SWAP_PORT][onu][i];
+        entry.alloc     = alloc;
+        entry.onu       = onu;
+        entry.onu_first = (i == 0);
+        entry.onu_last  = (i == onu_list[SWAP_PORT][onu].size() - 1);
+        entry.last      = entry.onu_last && (r == ring[SWAP_PORT].size() - 1);
+        entry.demand    = is_stale(SWAP_PORT, alloc) ? 0 : demand[SWAP_PORT][alloc];
+        entry.poll      = poll[SWAP_PORT][alloc];
+        walk_expect.push_back(entry);
+      end
+    end
+  endfunction
+
+  task automatic directed_walk_check();
+    int poll_entries;
+    poll_entries = 0;
+    foreach (walk_expect[index]) begin
+      if (index < directed_entries.size()) begin
+        check(directed_entries[index] == walk_expect[index], $sformatf(
+              "directed walk %0d: alloc %0d onu %0d poll %0d demand %0d, expected %0d %0d %0d %0d",
+              index, directed_entries[index].alloc, directed_entries[index].onu,
+              directed_entries[index].poll, directed_entries[index].demand,
+              walk_expect[index].alloc, walk_expect[index].onu, walk_expect[index].poll,
+              walk_expect[index].demand));
+        if (directed_entries[index].poll != 0) begin
+          poll_entries++;
+          check(directed_entries[index].onu == new_onu[directed_entries[index].alloc],
+                $sformatf("directed: allocation %0d polled under ONU %0d, new ONU %0d",
+                          directed_entries[index].alloc, directed_entries[index].onu,
+                          new_onu[directed_entries[index].alloc]));
+        end
+      end
+    end
+    check(directed_entries.size() == walk_expect.size(), $sformatf(
+          "directed: %0d walk entries, expected %0d", directed_entries.size(), walk_expect.size()));
+    check(poll_entries == sweep_links, $sformatf(
+          "directed: %0d polled entries, expected %0d", poll_entries, sweep_links));
+    $display("tb_ingress: directed swap: %0d poll links from cycle %0d, last copy word in cycle %0d, %0d walk entries",
+             link_ticks.size(), (link_ticks.size() != 0) ? link_ticks[0] : -1, copy_last_tick,
+             directed_entries.size());
+  endtask
+
+  // One cycle of the directed case
+  task automatic directed_cycle();
+    tick_count++;
+
+    // What the unit did in the cycle that ended
+    if (dut.g_port[SWAP_PORT].u_port.fifo_pop) begin
+      pop_ticks.push_back(tick_count);
+    end
+    if (dut.g_port[SWAP_PORT].u_port.sweep_link) begin
+      link_ticks.push_back(tick_count);
+    end
+    if (sla_copy_valid && (sla_copy_port == SWAP_PORT) && (step > STEP_OLD_COPY)) begin
+      if (sla_copy_alloc == 0) begin
+        copy_first_tick = tick_count;
+      end
+      if (sla_copy_alloc == ALLOC_W'(ALLOCS - 1)) begin
+        copy_last_tick    = tick_count;
+        ready_at_copy_end = report_ready[SWAP_PORT];
+      end
+    end
+
+    // Report and activation streams of the swap port
+    if (report_valid[SWAP_PORT] && report_ready[SWAP_PORT]) begin
+      accepted_words.push_back('{kind: EVENT_REPORT, alloc: report_data[SWAP_PORT].alloc,
+                                 occupancy: report_data[SWAP_PORT].occupancy,
+                                 tag: report_data[SWAP_PORT].rx_tag, stamp: count[SWAP_PORT],
+                                 reserved: 0});
+      accepted_ticks.push_back(tick_count);
+    end
+    if (activate_valid && activate_ready) begin
+      accepted_words.push_back('{kind: EVENT_ACTIVATION, alloc: activate_alloc, occupancy: 0,
+                                 tag: 0, stamp: count[SWAP_PORT], reserved: 0});
+      accepted_ticks.push_back(tick_count);
+    end
+    if (!report_valid[SWAP_PORT] || report_ready[SWAP_PORT]) begin
+      report_valid[SWAP_PORT] <= (report_queue.size() != 0);
+      if (report_queue.size() != 0) begin
+        report_data[SWAP_PORT] <= report_queue.pop_front();
+      end
+    end
+    if (!activate_valid || activate_ready) begin
+      activate_valid <= (activation_queue.size() != 0) && (report_queue.size() == 0)
+                        && !report_valid[SWAP_PORT];
+      activate_port  <= PORT_W'(SWAP_PORT);
+      if ((activation_queue.size() != 0) && (report_queue.size() == 0)
+          && !report_valid[SWAP_PORT]) begin
+        activate_alloc <= ALLOC_W'(activation_queue.pop_front());
+      end
+    end
+
+    // Walk entries and their decisions, LATENCY cycles later
+    if (walk_valid) begin
+      directed_entries.push_back('{alloc: walk_entry.alloc, onu: walk_entry.onu,
+                                   onu_first: walk_entry.onu_first,
+                                   onu_last: walk_entry.onu_last, last: walk_entry.last,
+                                   demand: walk_entry.demand, poll: walk_entry.poll});
+      directed_due_valid[tick_count+LATENCY] = 1;
+      directed_due_alloc[tick_count+LATENCY] = walk_entry.alloc;
+    end
+    decision_valid <= directed_due_valid.exists(tick_count + 1);
+    decision       <= '0;
+    if (directed_due_valid.exists(tick_count + 1)) begin
+      decision.alloc <= ALLOC_W'(directed_due_alloc[tick_count+1]);
+      directed_due_valid.delete(tick_count + 1);
+    end
+
+    // Pulses last one cycle
+    bank_swap      <= '0;
+    sla_copy_valid <= 1'b0;
+    forced_start   <= '0;
+    forced_cutoff  <= '0;
+    walk_start     <= 1'b0;
+    if (step_wait > 0) begin
+      step_wait--;
+      return;
+    end
+
+    case (step)
+      STEP_RESET: begin
+        busy            <= '0;
+        report_valid    <= '0;
+        report_data     <= '0;
+        hint_valid      <= 1'b0;
+        activate_valid  <= 1'b0;
+        lc_copy_valid   <= 1'b0;
+        writeback_valid <= 1'b0;
+        rotation_valid  <= 1'b0;
+        hint_read_valid <= 1'b0;
+        host_read_valid <= 1'b0;
+        alloc_enable    <= '0;
+        alloc_assured   <= '0;
+        model_reset();
+        if (tick_count >= 4) begin
+          rst_n <= 1'b1;
+          step = STEP_INIT;
+        end
+      end
+
+      // Old bank: every allocation enabled, ONU a mod ONUS. The new bank
+      // moves every allocation to another ONU, disables allocation 17, which
+      // is due, and sets the assured bit of allocation 2, which is then due
+      // in every frame.
+      STEP_INIT: begin
+        if (init_done) begin
+          bank_swap[SWAP_PORT]    <= 1'b1;
+          alloc_enable[SWAP_PORT] <= '1;
+          copy_index = 0;
+          step_wait  = 3;
+          saved_cfg                             = port_cfg[SWAP_PORT];
+          port_cfg[SWAP_PORT]                   = '0;
+          port_cfg[SWAP_PORT].enable            = 1'b1;
+          port_cfg[SWAP_PORT].poll_log2         = 4'd2;
+          port_cfg[SWAP_PORT].assured_poll_log2 = 4'd0;
+          port_cfg[SWAP_PORT].stale_frames      = 8'd3;
+          for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+            old_onu[alloc]     = alloc % ONUS;
+            new_onu[alloc]     = (alloc + 1 + alloc / ONUS) % ONUS;
+            new_enable[alloc]  = (alloc != 17);
+            new_assured[alloc] = (alloc == 2);
+          end
+          count[SWAP_PORT] <= SWAP_COUNT - 1;
+          step = STEP_OLD_COPY;
+        end
+      end
+      STEP_OLD_COPY: begin
+        send_bank_word(SWAP_PORT, copy_index, old_onu[copy_index]);
+        copy_index++;
+        if (copy_index == ALLOCS) begin
+          step_wait = 10;
+          step      = STEP_CUTOFF;
+        end
+      end
+
+      // Cutoff on an empty ring, so the walk ends at once and the solver's
+      // busy stays high past the next frame start
+      STEP_CUTOFF: begin
+        forced_cutoff[SWAP_PORT] <= 1'b1;
+        busy[SWAP_PORT]          <= 1'b1;
+        step_wait = 3;
+        step      = STEP_WALK_START;
+      end
+      STEP_WALK_START: begin
+        walk_start      <= 1'b1;
+        walk_start_port <= PORT_W'(SWAP_PORT);
+        step = STEP_WALK_EMPTY;
+      end
+
+      // Reports held by the freeze, ahead of the frame start: two link, one
+      // has no demand and one links a due allocation before the sweep
+      STEP_WALK_EMPTY: begin
+        if (walk_empty) begin
+          report_queue.push_back('{alloc: 9'd3, reserved: 3'd0, rx_tag: 4'd0, occupancy: 24'd100});
+          report_queue.push_back('{alloc: 9'd7, reserved: 3'd0, rx_tag: 4'd0, occupancy: 24'd0});
+          report_queue.push_back('{alloc: 9'd13, reserved: 3'd0, rx_tag: 4'd0, occupancy: 24'd200});
+          report_queue.push_back('{alloc: 9'd10, reserved: 3'd0, rx_tag: 4'd0, occupancy: 24'd300});
+          step = STEP_AHEAD;
+        end
+      end
+      STEP_AHEAD: begin
+        if ((report_queue.size() == 0) && !report_valid[SWAP_PORT]) begin
+          step_wait = 5;
+          step      = STEP_FRAME_START;
+        end
+      end
+
+      // Frame start during the freeze, and from it on a stream of reports
+      // that fills the FIFO
+      STEP_FRAME_START: begin
+        for (int word = 0; word < AFTER_WORDS; word++) begin
+          report_queue.push_back('{alloc: 9'((word * 7 + 2) % ALLOCS), reserved: 3'd0,
+                                   rx_tag: 4'd0,
+                                   occupancy: 24'(((word % 5) == 4) ? 0 : 100 + word)});
+        end
+        activation_queue.push_back(6);
+        forced_start[SWAP_PORT] <= 1'b1;
+        count[SWAP_PORT]        <= SWAP_COUNT;
+        frame_start_tick = tick_count + 1;
+        step             = STEP_SWAP;
+      end
+
+      // Swap of this port and of another, whose copy goes first
+      STEP_SWAP: begin
+        bank_swap[SWAP_PORT]  <= 1'b1;
+        bank_swap[OTHER_PORT] <= 1'b1;
+        for (int alloc = 0; alloc < ALLOCS; alloc++) begin
+          alloc_enable[SWAP_PORT][alloc]  <= new_enable[alloc];
+          alloc_assured[SWAP_PORT][alloc] <= new_assured[alloc];
+        end
+        step = STEP_RELEASE;
+      end
+
+      // The freeze ends before this port's copy starts
+      STEP_RELEASE: begin
+        busy[SWAP_PORT] <= 1'b0;
+        copy_index = 0;
+        step_wait  = 2;
+        step       = STEP_OTHER_COPY;
+      end
+      STEP_OTHER_COPY: begin
+        send_bank_word(OTHER_PORT, copy_index, copy_index % ONUS);
+        copy_index++;
+        if (copy_index == ALLOCS) begin
+          copy_index = 0;
+          step_wait  = 2;
+          step       = STEP_SWAP_COPY;
+        end
+      end
+
+      // Datapath reads delay the words that follow
+      STEP_SWAP_COPY: begin
+        send_bank_word(SWAP_PORT, copy_index, new_onu[copy_index]);
+        if (copy_index == 40) begin
+          step_wait = LONG_GAP;
+        end else if ((copy_index % 23) == 7) begin
+          step_wait = 1;
+        end
+        copy_index++;
+        if (copy_index == ALLOCS) begin
+          step = STEP_DRAIN;
+        end
+      end
+
+      // Sweep and the held words
+      STEP_DRAIN: begin
+        if ((report_queue.size() == 0) && !report_valid[SWAP_PORT]
+            && (activation_queue.size() == 0) && !activate_valid
+            && !dut.g_port[SWAP_PORT].u_port.fifo_valid
+            && !dut.g_port[SWAP_PORT].u_port.sweep_running) begin
+          step_wait = 10;
+          step      = STEP_CHECK;
+        end
+      end
+      STEP_CHECK: begin
+        directed_model();
+        directed_walk_expect();
+        forced_cutoff[SWAP_PORT] <= 1'b1;
+        busy[SWAP_PORT]          <= 1'b1;
+        step_wait = 3;
+        step      = STEP_FINAL_WALK_START;
+      end
+      STEP_FINAL_WALK_START: begin
+        walk_start      <= 1'b1;
+        walk_start_port <= PORT_W'(SWAP_PORT);
+        walk_start_tick = tick_count;
+        step            = STEP_FINAL_WALK;
+      end
+      STEP_FINAL_WALK: begin
+        if (((directed_entries.size() >= walk_expect.size()) && (directed_due_valid.size() == 0)
+             && !decision_valid) || (tick_count > walk_start_tick + WALK_LIMIT)) begin
+          check(tick_count <= walk_start_tick + WALK_LIMIT, "directed: watchdog in the walk");
+          directed_walk_check();
+          busy[SWAP_PORT] <= 1'b0;
+          step_wait = 5;
+          step      = STEP_END;
+        end
+      end
+
+      // The random part follows from a reset
+      default: begin
+        port_cfg[SWAP_PORT] = saved_cfg;
+        count[SWAP_PORT]   <= 3 * SWAP_PORT;
+        alloc_enable       <= '0;
+        alloc_assured      <= '0;
+        decision_valid     <= 1'b0;
+        report_valid       <= '0;
+        activate_valid     <= 1'b0;
+        random_start        = cycle;
+        directed            = 0;
+      end
+    endcase
+  endtask
+
   // Placer read answers come one cycle after the read
   logic hint_check_r;
   int   hint_expect_r;
@@ -1268,6 +1731,7 @@ module tb_ingress;
     pause       = 0;
     reset_cycle = 150000 + $urandom_range(0, 3000);
     rst_n       = 1'b0;
+    directed    = 1;
     for (int port = 0; port < PORTS; port++) begin
       frame_length[port] = FRAME_BASE + 97 * port;
       // Port 3 cuts off while its frame-start sweep is still pending or
@@ -1285,6 +1749,7 @@ module tb_ingress;
       port_cfg[port].assured_poll_log2 = 4'($urandom_range(0, 1));
       port_cfg[port].stale_frames      = 8'($urandom_range(1, 3));
     end
+    step        = STEP_RESET;
   end
 
 endmodule
