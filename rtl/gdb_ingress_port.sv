@@ -192,7 +192,6 @@ module gdb_ingress_port
   // Poll sweep
   // ===========================================================================
 
-  logic               sweep_hold;
   logic               sweep_link;
   logic [INDEX_W-1:0] sweep_alloc;
   logic [ ALLOCS-1:0] linked;
@@ -201,6 +200,7 @@ module gdb_ingress_port
   // Copy wait of a bank swap
   logic copy_wait_r;
   logic copy_last;
+  logic copy_hold;
 
   assign copy_last = i_sla_copy_valid && (i_sla_copy_alloc == ALLOC_W'(ALLOCS - 1));
 
@@ -214,14 +214,15 @@ module gdb_ingress_port
     end
   end
 
-  // The sweep neither starts nor visits from the swap pulse through the last
-  // SLA copy word, so every poll link takes the ONU of the new bank. The
-  // pulse cycle is held as well because the registered masks and summary
-  // lack its bits.
-  assign sweep_hold = i_bank_swap || copy_wait_r;
+  // No word leaves the FIFO and the sweep neither starts nor visits from the
+  // swap pulse through the last SLA copy word, so every word and poll link
+  // after the swap takes the ONU and reporting bit of the new bank. The
+  // sweep also needs the pulse cycle held, whose bits its registered masks
+  // and summary lack.
+  assign copy_hold = i_bank_swap || copy_wait_r;
   assign sweep_start = sweep_pending_r && (sweep_ahead_r == '0) && !sweep_running
                        && (!frozen_r || sweep_pre_cut_r) && !i_frame_status.frame_start
-                       && !sweep_hold;
+                       && !copy_hold;
 
   // Rotation, registered before the list takes it
   logic               rotation_busy;
@@ -245,7 +246,7 @@ module gdb_ingress_port
   logic               walk_read;
   logic [ALLOC_W-1:0] walk_read_alloc;
 
-  assign pop_allowed = fifo_valid && !i_writeback_valid && !sweep_running
+  assign pop_allowed = fifo_valid && !i_writeback_valid && !sweep_running && !copy_hold
                        && !rotation_pending_r && !rotation_busy
                        && !(sweep_pending_r && (sweep_ahead_r == '0))
                        && (!frozen_r || (cut_ahead_r != '0));
@@ -582,7 +583,7 @@ module gdb_ingress_port
       .i_unlink_valid     (unlink),
       .i_unlink_index     (alloc_index(decided.meta.alloc)),
       .i_start            (sweep_start),
-      .i_hold             (sweep_hold),
+      .i_hold             (copy_hold),
       .i_writeback        (i_writeback_valid),
       .o_running          (sweep_running),
       .o_link             (sweep_link),
@@ -639,12 +640,13 @@ module gdb_ingress_port
   // ===========================================================================
 
   // A cycle is active when it takes a word, applies one, reaches a RAM or
-  // changes a control flop. Words held by the freeze and a sweep waiting for
-  // the freeze to end or for the SLA copy change nothing.
-  assign o_active = i_push_valid || (fifo_valid && (!frozen_r || (cut_ahead_r != '0)))
+  // changes a control flop. Words held by the freeze or the SLA copy and a
+  // sweep waiting for either change nothing.
+  assign o_active = i_push_valid
+                    || (fifo_valid && (!frozen_r || (cut_ahead_r != '0)) && !copy_hold)
                     || b_valid_r
                     || (((sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running)
-                        && !sweep_hold)
+                        && !copy_hold)
                     || i_frame_status.frame_start || i_frame_status.cutoff
                     || (frozen_r && (i_busy != busy_seen_r)) || i_sla_copy_valid
                     || i_walk_start || o_walk_active || entry_valid_r || empty_r[0] || empty_r[1]
@@ -702,9 +704,8 @@ module gdb_ingress_port
   else $error("gdb_ingress_port: poll sweep step before the SLA copy of the swap ended");
 
   a_no_pop_copy_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   sweep_pending_r && (sweep_ahead_r == '0) && copy_wait_r |-> !fifo_pop)
-  else $error("gdb_ingress_port: word applied while its sweep waits for the SLA copy");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_wait_r |-> !fifo_pop)
+  else $error("gdb_ingress_port: word applied before the SLA copy of the swap ended");
 
   a_swap_after_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_swap |-> !copy_wait_r)
