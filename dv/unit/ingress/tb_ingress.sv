@@ -1262,16 +1262,18 @@ module tb_ingress;
   // The frame start of the swap port comes during its freeze with reports
   // ahead of it, the swap follows while the solver's busy is still high, and
   // the port's SLA copy waits behind another port's copy and has gaps, as
-  // datapath reads give. Every poll link must take the new ONU, and no word
-  // behind the sweep may leave the FIFO before the sweep has run. The case
-  // runs from the main process, one step per cycle, so every input keeps a
-  // single driver.
+  // datapath reads give. A cutoff comes during the copy. No word may leave
+  // the FIFO and no poll link may be made before the last copy word, so
+  // every word and poll link takes the new ONU, and the walk follows the
+  // words and the sweep that came before the cutoff. The case runs from the
+  // main process, one step per cycle, so every input keeps a single driver.
   localparam int SWAP_PORT = 1;
   localparam int OTHER_PORT = 2;
   localparam int SWAP_COUNT = 5;
   localparam int AHEAD_WORDS = 4;
   localparam int AFTER_WORDS = 20;
   localparam int LONG_GAP = 40;
+  localparam int CUTOFF_WORD = 60;
   localparam int WALK_LIMIT = 2000;
 
   typedef enum int {
@@ -1287,6 +1289,7 @@ module tb_ingress;
     STEP_RELEASE,
     STEP_OTHER_COPY,
     STEP_SWAP_COPY,
+    STEP_FIRST_WALK,
     STEP_DRAIN,
     STEP_CHECK,
     STEP_FINAL_WALK_START,
@@ -1299,6 +1302,8 @@ module tb_ingress;
   int          copy_index;
   int          tick_count;
   int          frame_start_tick;
+  int          cutoff_tick;
+  int          first_walk_end_tick;
   int          walk_start_tick;
   int          pop_ticks           [$];
   int          link_ticks          [$];
@@ -1327,60 +1332,72 @@ module tb_ingress;
     sla_copy_onu       <= ONU_W'(onu);
   endfunction
 
-  // Model of the case in the order of section 7.5, with the sweep after the
-  // copy, then the checks of the link and FIFO timing
-  task automatic directed_model();
-    int after_pops;
+  // Model of the case up to the walk of the cutoff during the copy, in the
+  // order of section 7.5 with every word and the sweep after the copy, and
+  // the checks of the link and FIFO timing
+  task automatic directed_model_first();
+    int before_cutoff;
 
     for (int index = 0; index < ALLOCS; index++) begin
-      copy_enable[SWAP_PORT][index] = 1;
-      copy_onu[SWAP_PORT][index]    = old_onu[index];
+      copy_enable[SWAP_PORT][index]  = new_enable[index];
+      copy_assured[SWAP_PORT][index] = new_assured[index];
+      copy_onu[SWAP_PORT][index]     = new_onu[index];
     end
     foreach (accepted_words[index]) begin
       if (accepted_ticks[index] < frame_start_tick) begin
         apply_event(SWAP_PORT, accepted_words[index]);
       end
     end
-    for (int index = 0; index < ALLOCS; index++) begin
-      copy_enable[SWAP_PORT][index]  = new_enable[index];
-      copy_assured[SWAP_PORT][index] = new_assured[index];
-      copy_onu[SWAP_PORT][index]     = new_onu[index];
-    end
     sweep_links = seen_polls;
     apply_event(SWAP_PORT, '{kind: EVENT_SWEEP, alloc: 0, occupancy: 0, tag: 0,
                              stamp: SWAP_COUNT, reserved: 0});
     sweep_links = seen_polls - sweep_links;
+    before_cutoff = 0;
     foreach (accepted_words[index]) begin
-      if (accepted_ticks[index] >= frame_start_tick) begin
-        apply_event(SWAP_PORT, accepted_words[index]);
+      if (accepted_ticks[index] < cutoff_tick) begin
+        before_cutoff++;
+        if (accepted_ticks[index] >= frame_start_tick) begin
+          apply_event(SWAP_PORT, accepted_words[index]);
+        end
       end
     end
 
-    check(accepted_words.size() == AHEAD_WORDS + AFTER_WORDS + 1,
-          $sformatf("directed: %0d words accepted", accepted_words.size()));
     check(link_ticks.size() == sweep_links,
           $sformatf("directed: %0d poll links, expected %0d", link_ticks.size(), sweep_links));
-    check((link_ticks.size() != 0) && (link_ticks[0] == copy_last_tick + 2),
-          $sformatf("directed: first poll link in cycle %0d, last copy word in cycle %0d",
-                    (link_ticks.size() != 0) ? link_ticks[0] : -1, copy_last_tick));
     check(!ready_at_copy_end, "directed: report ready high at the end of the copy");
-    check(pop_ticks.size() == accepted_words.size(),
-          $sformatf("directed: %0d words applied, %0d accepted", pop_ticks.size(),
-                    accepted_words.size()));
-    after_pops = 0;
-    foreach (pop_ticks[index]) begin
-      if (index < AHEAD_WORDS) begin
-        check(pop_ticks[index] < copy_first_tick, $sformatf(
-              "directed: word %0d ahead of the sweep applied in cycle %0d, copy from %0d",
-              index, pop_ticks[index], copy_first_tick));
-      end else begin
-        after_pops++;
-        check((link_ticks.size() != 0) && (pop_ticks[index] > link_ticks[link_ticks.size()-1]),
-              $sformatf("directed: word %0d behind the sweep applied in cycle %0d, before the sweep ended",
-                        index, pop_ticks[index]));
+    check(pop_ticks.size() == before_cutoff, $sformatf(
+          "directed: %0d words applied before the walk, %0d accepted before the cutoff",
+          pop_ticks.size(), before_cutoff));
+    check((pop_ticks.size() > AHEAD_WORDS) && (pop_ticks[0] == copy_last_tick + 1)
+            && (pop_ticks[AHEAD_WORDS-1] == copy_last_tick + AHEAD_WORDS),
+          $sformatf("directed: first words applied from cycle %0d, last copy word in cycle %0d",
+                    (pop_ticks.size() != 0) ? pop_ticks[0] : -1, copy_last_tick));
+    if ((link_ticks.size() != 0) && (pop_ticks.size() > AHEAD_WORDS)) begin
+      check(link_ticks[0] == pop_ticks[AHEAD_WORDS-1] + 2, $sformatf(
+            "directed: first poll link in cycle %0d, last word ahead of it applied in cycle %0d",
+            link_ticks[0], pop_ticks[AHEAD_WORDS-1]));
+      for (int index = AHEAD_WORDS; index < pop_ticks.size(); index++) begin
+        check(pop_ticks[index] > link_ticks[link_ticks.size()-1], $sformatf(
+              "directed: word %0d behind the sweep applied in cycle %0d, before the sweep ended",
+              index, pop_ticks[index]));
       end
     end
-    check(after_pops == AFTER_WORDS + 1, $sformatf("directed: %0d words after the sweep", after_pops));
+  endtask
+
+  // Words held by the freeze of the cutoff during the copy
+  task automatic directed_model_rest();
+    check(accepted_words.size() == AHEAD_WORDS + AFTER_WORDS + 1,
+          $sformatf("directed: %0d words accepted", accepted_words.size()));
+    check(pop_ticks.size() == accepted_words.size(), $sformatf(
+          "directed: %0d words applied, %0d accepted", pop_ticks.size(), accepted_words.size()));
+    foreach (accepted_words[index]) begin
+      if (accepted_ticks[index] >= cutoff_tick) begin
+        apply_event(SWAP_PORT, accepted_words[index]);
+        check((index >= pop_ticks.size()) || (pop_ticks[index] > first_walk_end_tick), $sformatf(
+              "directed: word %0d from after the cutoff applied in cycle %0d, walk ended in cycle %0d",
+              index, (index < pop_ticks.size()) ? pop_ticks[index] : -1, first_walk_end_tick));
+      end
+    end
   endtask
 
   // Expected walk of everything linked
@@ -1406,14 +1423,14 @@ module tb_ingress;
     end
   endfunction
 
-  task automatic directed_walk_check();
+  task automatic directed_walk_check(input string name, input int polls);
     int poll_entries;
     poll_entries = 0;
     foreach (walk_expect[index]) begin
       if (index < directed_entries.size()) begin
         check(directed_entries[index] == walk_expect[index], $sformatf(
-              "directed walk %0d: alloc %0d onu %0d poll %0d demand %0d, expected %0d %0d %0d %0d",
-              index, directed_entries[index].alloc, directed_entries[index].onu,
+              "directed %s walk %0d: alloc %0d onu %0d poll %0d demand %0d, expected %0d %0d %0d %0d",
+              name, index, directed_entries[index].alloc, directed_entries[index].onu,
               directed_entries[index].poll, directed_entries[index].demand,
               walk_expect[index].alloc, walk_expect[index].onu, walk_expect[index].poll,
               walk_expect[index].demand));
@@ -1427,12 +1444,13 @@ module tb_ingress;
       end
     end
     check(directed_entries.size() == walk_expect.size(), $sformatf(
-          "directed: %0d walk entries, expected %0d", directed_entries.size(), walk_expect.size()));
-    check(poll_entries == sweep_links, $sformatf(
-          "directed: %0d polled entries, expected %0d", poll_entries, sweep_links));
-    $display("tb_ingress: directed swap: %0d poll links from cycle %0d, last copy word in cycle %0d, %0d walk entries",
-             link_ticks.size(), (link_ticks.size() != 0) ? link_ticks[0] : -1, copy_last_tick,
-             directed_entries.size());
+          "directed %s walk: %0d entries, expected %0d", name, directed_entries.size(),
+          walk_expect.size()));
+    check(poll_entries == polls, $sformatf(
+          "directed %s walk: %0d polled entries, expected %0d", name, poll_entries, polls));
+    $display("tb_ingress: directed swap, %s walk: %0d entries, %0d polled", name,
+             directed_entries.size(), poll_entries);
+    directed_entries.delete();
   endtask
 
   // One cycle of the directed case
@@ -1646,6 +1664,16 @@ module tb_ingress;
       // Datapath reads delay the words that follow
       STEP_SWAP_COPY: begin
         send_bank_word(SWAP_PORT, copy_index, new_onu[copy_index]);
+        if (copy_index == CUTOFF_WORD) begin
+          forced_cutoff[SWAP_PORT] <= 1'b1;
+          busy[SWAP_PORT]          <= 1'b1;
+          cutoff_tick = tick_count + 1;
+        end
+        if (copy_index == CUTOFF_WORD + 3) begin
+          walk_start      <= 1'b1;
+          walk_start_port <= PORT_W'(SWAP_PORT);
+          walk_start_tick = tick_count + 1;
+        end
         if (copy_index == 40) begin
           step_wait = LONG_GAP;
         end else if ((copy_index % 23) == 7) begin
@@ -1653,11 +1681,27 @@ module tb_ingress;
         end
         copy_index++;
         if (copy_index == ALLOCS) begin
+          step = STEP_FIRST_WALK;
+        end
+      end
+
+      // Walk of the cutoff during the copy, after the copy, the words ahead
+      // of the frame start, the sweep and the words before the cutoff
+      STEP_FIRST_WALK: begin
+        if (((directed_entries.size() != 0) && (directed_entries[$].last != 0)
+             && (directed_due_valid.size() == 0) && !decision_valid)
+            || (tick_count > walk_start_tick + WALK_LIMIT)) begin
+          check(tick_count <= walk_start_tick + WALK_LIMIT, "directed: watchdog in the first walk");
+          first_walk_end_tick = tick_count;
+          directed_model_first();
+          directed_walk_expect();
+          directed_walk_check("first", sweep_links);
+          busy[SWAP_PORT] <= 1'b0;
           step = STEP_DRAIN;
         end
       end
 
-      // Sweep and the held words
+      // The words held by the freeze
       STEP_DRAIN: begin
         if ((report_queue.size() == 0) && !report_valid[SWAP_PORT]
             && (activation_queue.size() == 0) && !activate_valid
@@ -1668,7 +1712,7 @@ module tb_ingress;
         end
       end
       STEP_CHECK: begin
-        directed_model();
+        directed_model_rest();
         directed_walk_expect();
         forced_cutoff[SWAP_PORT] <= 1'b1;
         busy[SWAP_PORT]          <= 1'b1;
@@ -1684,8 +1728,8 @@ module tb_ingress;
       STEP_FINAL_WALK: begin
         if (((directed_entries.size() >= walk_expect.size()) && (directed_due_valid.size() == 0)
              && !decision_valid) || (tick_count > walk_start_tick + WALK_LIMIT)) begin
-          check(tick_count <= walk_start_tick + WALK_LIMIT, "directed: watchdog in the walk");
-          directed_walk_check();
+          check(tick_count <= walk_start_tick + WALK_LIMIT, "directed: watchdog in the final walk");
+          directed_walk_check("final", sweep_links);
           busy[SWAP_PORT] <= 1'b0;
           step_wait = 5;
           step      = STEP_END;
