@@ -197,6 +197,7 @@ class gdb_ref_model;
 
     // The swap pulse clears the latency-critical bits, then the copy follows
     foreach (port[p].lc_bit[a]) port[p].lc_bit[a] = 0;
+    port[p].copying = 1;
     foreach (copy_queue[i]) if (copy_queue[i] == p) return;
     copy_queue.push_back(p);
     if (copy_port < 0 && !copy_waiting) begin
@@ -234,10 +235,44 @@ class gdb_ref_model;
     if (index < allocs) port[copy_port].copy_entry(int'(index));
     if (index < WINDOWS_PER_PORT) port[copy_port].copy_window(int'(index));
     if (index < allocs - 1) return;
+    end_copy(copy_port);
 
     // The next port in turn starts three cycles after the last word
     copy_last = copy_port;
     next_copy(t + 3);
+  endfunction
+
+  // Cycle of the last SLA word of the port's copy, with the copies before it
+  // in turn. Datapath reads that delay a copy are not counted.
+  function longint copy_end(int p);
+    longint first;
+    int     last;
+    if (copy_port >= 0) begin
+      if (copy_port == p) return copy_first + allocs - 1;
+      first = copy_first + allocs + 2;
+      last  = copy_port;
+    end else begin
+      first = copy_first;
+      last  = copy_last;
+    end
+    for (int k = 1; k <= num_ports; k++) begin
+      int candidate;
+      candidate = (last + k) % num_ports;
+      foreach (copy_queue[i]) begin
+        if (copy_queue[i] == candidate) begin
+          if (candidate == p) return first + allocs - 1;
+          first += allocs + 2;
+        end
+      end
+    end
+    return now;
+  endfunction
+
+  // A sweep held for the copy runs after the port's last SLA copy word, and
+  // the words behind it follow, so all of them take the new ONUs
+  function void end_copy(int p);
+    port[p].copying = 0;
+    if (port[p].sweep_wait && !port[p].frozen) release_held(p, 0);
   endfunction
 
   function void set_onu_live(int p, int onu, onu_live_t live, longint unsigned cycle);
@@ -484,7 +519,7 @@ class gdb_ref_model;
       REF_RANGING: match_ranging(event_item);
       REF_BURST: route_burst(event_item);
       default: begin
-        if (state.frozen) hold(event_item);
+        if (state.frozen || state.sweep_wait) hold(event_item);
         else apply(event_item);
       end
     endcase
@@ -504,12 +539,26 @@ class gdb_ref_model;
   endfunction
 
   function void release_freeze(int p);
+    port[p].frozen = 0;
+    apply_ranging(p);
+    release_held(p, 0);
+  endfunction
+
+  // Held words and sweeps are applied in order. A sweep that would start
+  // while the port's SLA copy runs waits for the copy's end, and so do the
+  // words behind it, unless the walk takes them first.
+  function void release_held(int p, bit walk_waits);
     gdb_ref_event_t held[$];
     held = port[p].held;
     port[p].held.delete();
-    port[p].frozen = 0;
-    apply_ranging(p);
-    foreach (held[i]) apply(held[i]);
+    port[p].sweep_wait = 0;
+    foreach (held[i]) begin
+      if (!port[p].sweep_wait && !walk_waits && held[i].kind == REF_SWEEP && port[p].copying) begin
+        port[p].sweep_wait = 1;
+      end
+      if (port[p].sweep_wait) port[p].held.push_back(held[i]);
+      else apply(held[i]);
+    end
   endfunction
 
   // Usage events taken from the cutoff on wait until the Gather phase has
@@ -669,7 +718,7 @@ class gdb_ref_model;
     end
     if (offer_port < 0 || (report_free_cycle == t && !report_free[offer_port])) return;
 
-    if (port[offer_port].frozen) begin
+    if (port[offer_port].frozen || port[offer_port].sweep_wait) begin
       gdb_ref_event_t event_item;
       event_item = empty_event(REF_ACTIVATION, offer_port, t);
       event_item.data = 64'(offer_alloc);
@@ -951,13 +1000,19 @@ class gdb_ref_model;
     end
     state.cutoff_in_frame = 0;
 
-    // The sweep sees the enable and assured bits of the new bank and links
-    // under the copied ONU, which the copy has not reached yet
+    // The sweep of a swap frame waits for the port's SLA copy, so it links
+    // under the ONUs of the new bank
     if (state.pending != null && t >= longint'(state.pending_cycle + commit_walk_cycles)) swap(p);
     event_item = empty_event(REF_SWEEP, p, t);
     event_item.count = state.count;
-    if (state.frozen) hold(event_item);
-    else apply(event_item);
+    if (state.frozen || state.sweep_wait) begin
+      hold(event_item);
+    end else if (state.copying) begin
+      state.sweep_wait = 1;
+      hold(event_item);
+    end else begin
+      apply(event_item);
+    end
 
     // The first frame with a governing list starts the supervisor
     if (!state.supervisor.started) begin
@@ -1065,11 +1120,21 @@ class gdb_ref_model;
     int unsigned   discovery_windows;
     int unsigned   assured_allocs;
     longint        extra;
+    longint        copy_wait_end;
     bit            discovery;
 
     state = port[p];
     if (build[p] != null && !build[p].resolved) infer_publication(p);
     supervise_to(p, state.count);
+
+    // The walk waits for a sweep that waits for the copy. The sweep and the
+    // words before the cutoff then find the ingress part of the copy done.
+    copy_wait_end = -1;
+    if (state.sweep_wait) begin
+      copy_wait_end = copy_end(p);
+      state.copy_ingress_all();
+      release_held(p, 1);
+    end
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;
@@ -1197,6 +1262,7 @@ class gdb_ref_model;
       bit          at_level;
       start = t + SCAN_CYCLES;
       if (solver_free + 1 > start) start = solver_free + 1;
+      if (copy_wait_end + 1 > start) start = copy_wait_end + 1;
       work_entries = 0;
       foreach (item.solver.entry[i]) if (item.solver.entry[i].work) work_entries++;
       at_level = item.solver.tier_stage[TIER_NON_ASSURED] == gdb_ref_solve::STAGE_LEVEL ||

@@ -61,6 +61,11 @@ class gdb_ref_port;
   bit                                  copy_monitored      [];
   bit                                  lc_bit              [];
 
+  // The port's SLA copy runs from its swap to its last word, and a sweep
+  // that falls in that time waits for it with the words behind it
+  bit                                  copying;
+  bit                                  sweep_wait;
+
   // Hints for the next cutoff, and those latched at the last one
   bit                                  hint_stored         [];
   int unsigned                         hint_store          [];
@@ -212,6 +217,8 @@ class gdb_ref_port;
     ranging_delay = 0;
     ranging_timeout_due = 0;
     frozen = 0;
+    copying = 0;
+    sweep_wait = 0;
     held.delete();
     usage_hold_end = -1;
     usage_held.delete();
@@ -263,6 +270,14 @@ class gdb_ref_port;
     if (index < tables.window.size() && tables.window[index].enable &&
         tables.window[index].kind == WINDOW_LC) begin
       lc_bit[tables.window[index].alloc] = 1;
+    end
+  endfunction
+
+  // The ingress part of the copy, for a walk that waits for the copy's end
+  function void copy_ingress_all();
+    foreach (copy_onu[a]) begin
+      copy_onu[a] = tables.sla[a].onu;
+      copy_reporting[a] = tables.sla[a].reporting;
     end
   endfunction
 

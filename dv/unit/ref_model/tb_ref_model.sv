@@ -1089,7 +1089,9 @@ module tb_ref_model;
   // ===========================================================================
 
   // Frame 2 starts at cycle s = frame_cycle(2, 0) with the swap, SLA entry a is
-  // copied in cycle s + 4 + a and window w in cycle s + 4 + w
+  // copied in cycle s + 4 + a and window w in cycle s + 4 + w. The sweep of
+  // frame 2 waits for the last SLA word in cycle s + 515, and the report words
+  // accepted from s on wait behind it.
   function automatic void test_copy();
     gdb_ref_tables tables;
     gdb_ref_tables moved;
@@ -1113,8 +1115,12 @@ module tb_ref_model;
     };
     model.commit(0, moved, frame_cycle(1, 10));
 
-    // Before the copy of entry 160 (cycle s + 164) the report links under ONU 1
+    // Accepted before the copy of entry 160 (cycle s + 164), applied after it
     model.report(0, make_report(160, 40, 0), frame_cycle(2, 10));
+    run_to(model, frame_cycle(2, 20));
+    check(!model.port[0].linked[160], "copy: report waits for the copy");
+    check(model.port[0].sweep_wait, "copy: sweep waits for the copy");
+
     // Checked in s + 4, before window 0 is copied: dropped. Checked in s + 5: stored.
     word = '0;
     word.alloc = 210;
@@ -1123,19 +1129,24 @@ module tb_ref_model;
     run_to(model, frame_cycle(2, 4));
     check(!model.port[0].hint_stored[210], "copy: hint before the window copy dropped");
     model.hint(word, frame_cycle(2, 4));
-    run_to(model, frame_cycle(2, DEADLINE));
-    // 160 walked under ONU 1 but named ONU 2: skipped. The window gets its hint:
-    // r = 310, start 310 + 100 - 20 = 390.
-    expected.push_back(window_grant(210, 3, 390, 20, 3, 0));
-    expect_list(model, expected, 0, 3, "copy, old ONU");
-    check(!model.port[0].linked[160], "copy: walked under the old ONU and unlinked");
 
-    // After the copy the report links under ONU 2 (r 10, start 110)
+    // The cutoff at position 50 comes before the copy ends, and its walk
+    // waits for the sweep and the report, which take ONU 2. The window gets
+    // its hint: r = 310, start 310 + 100 - 20 = 390. 160 under ONU 2: r 10,
+    // start 110.
+    run_to(model, frame_cycle(2, DEADLINE));
+    check(model.port[0].linked[160] && model.port[0].linked_onu[160] == 2,
+          "copy: report linked under ONU 2");
+    expected.push_back(dynamic_grant(160, 2, 110, 40, 1, 0, 1, 1, 3));
+    expected.push_back(window_grant(210, 3, 390, 20, 3, 0));
+    expect_list(model, expected, 0, 3, "copy, new ONU");
+
+    // The next report keeps it there
     model.report(0, make_report(160, 40, 3), frame_cycle(3, 20));
     run_to(model, frame_cycle(3, DEADLINE));
     expected.delete();
     expected.push_back(dynamic_grant(160, 2, 110, 40, 1, 0, 1, 1, 4));
-    expect_list(model, expected, 0, 4, "copy, new ONU");
+    expect_list(model, expected, 0, 4, "copy, next frame");
   endfunction
 
   // A hint in the cycle before the cutoff counts for it, one in the cutoff cycle not
