@@ -1149,6 +1149,134 @@ module tb_ref_model;
     expect_list(model, expected, 0, 4, "copy, next frame");
   endfunction
 
+  // Checks the ONU of an allocation's grant in a list, or that it has none
+  function automatic void expect_grant_onu(gdb_ref_list list, int alloc, int onu, string name);
+    int found;
+    found = -1;
+    foreach (list.grants[i]) if (list.grants[i].alloc == alloc) found = i;
+    if (onu < 0) begin
+      check(found < 0, $sformatf("%s: no grant for %0d", name, alloc));
+    end else if (found < 0) begin
+      check(0, $sformatf("%s: grant for %0d", name, alloc));
+    end else begin
+      check_value(list.grants[found].onu, onu, $sformatf("%s: ONU of %0d", name, alloc));
+    end
+  endfunction
+
+  // Polls of a swap frame. With poll_log2 = 2, count 2 makes 2, 6 and 10 due.
+  // The bank moves 2 from ONU 1 to ONU 2 and 10 from ONU 1 to ONU 4, and
+  // keeps 6 on ONU 3. 10 was linked by a report before the swap, so the sweep
+  // leaves it, and the walk finds it under ONU 1 and unlinks it. The sweep
+  // waits for the last SLA copy word in cycle s + 515, and with the cutoff at
+  // position 50 the walk waits for it.
+  function automatic void sweep_swap_case(int cutoff, string name);
+    gdb_ref_tables tables;
+    gdb_ref_tables moved;
+    gdb_ref_model  model;
+    gdb_ref_list   list;
+    longint        swap_cycle;
+    tables = base_tables();
+    tables.cfg.cutoff = WORD_W'(cutoff);
+    tables.cfg.poll_log2 = 2;
+    tables.cfg.assured_poll_log2 = 2;
+    tables.cfg.poll_slots = 4;
+    tables.sla[2]  = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[6]  = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[10] = make_sla(1, 2, 1, 1, 0, 0, 0, 100);
+    model = new_model(tables);
+    moved = tables.copy();
+    moved.sla[2].onu  = 2;
+    moved.sla[10].onu = 4;
+    model.commit(0, moved, frame_cycle(1, 10));
+
+    // 10 keeps 900 words of demand after its grant of 100
+    model.report(0, make_report(10, 1000, 0), frame_cycle(1, 5));
+    run_to(model, frame_cycle(1, DEADLINE));
+    expect_grant_onu(model.ready[0], 10, 1, {name, ", before the swap"});
+    void'(model.next_list(0, list));
+
+    // A report of 6 with no demand waits behind the sweep
+    swap_cycle = frame_cycle(2, 0);
+    model.report(0, make_report(6, 0, 2), swap_cycle + 1);
+    if (cutoff > 515) begin
+      run_to(model, swap_cycle + 514);
+      check(model.port[0].sweep_wait && !model.port[0].linked[2] && !model.port[0].linked[6],
+            {name, ": sweep waits to the last copy word"});
+      run_to(model, swap_cycle + 515);
+      check(!model.port[0].sweep_wait, {name, ": sweep runs after the last copy word"});
+      check(model.port[0].linked[2] && model.port[0].linked_onu[2] == 2 &&
+            model.port[0].poll_mark[2], {name, ": 2 linked under ONU 2 with a mark"});
+      check(model.port[0].linked[6] && model.port[0].linked_onu[6] == 3 &&
+            model.port[0].poll_mark[6], {name, ": 6 linked under ONU 3 with a mark"});
+      check(model.port[0].linked[10] && model.port[0].linked_onu[10] == 1 &&
+            !model.port[0].poll_mark[10], {name, ": 10 left under ONU 1 without a mark"});
+    end
+
+    // Polls of report_words under the new ONUs, none for 10
+    run_to(model, frame_cycle(2, DEADLINE));
+    if (!model.next_list(0, list)) begin
+      check(0, {name, ": no list"});
+      return;
+    end
+    check_value(list.frame_count, 3, {name, ": frame"});
+    check_value(list.grants.size(), 2, {name, ": entries"});
+    expect_grant_onu(list, 2, 2, name);
+    expect_grant_onu(list, 6, 3, name);
+    expect_grant_onu(list, 10, -1, name);
+    check(!model.port[0].linked[10] && model.demand(0, 10) == 0,
+          {name, ": 10 unlinked and cleared under its old ONU"});
+  endfunction
+
+  // After a reset the port is out of sync, so the commit swaps when its slot
+  // ends, 100 cycles before the sync pulse of cycle 4010. The first frame
+  // start (4011, count 1) falls in the copy before the words of 401 and 405,
+  // so its sweep waits for the last SLA word in cycle 3914 + 511 and links
+  // them under ONUs 2 and 3, not under the ONU 0 that reset left in the copy.
+  function automatic void sweep_after_reset_case();
+    gdb_ref_tables tables;
+    gdb_ref_model  model;
+    gdb_ref_list   list;
+    onu_live_t     live;
+    tables = base_tables();
+    tables.cfg.cutoff = 700;
+    tables.cfg.poll_log2 = 2;
+    tables.cfg.assured_poll_log2 = 2;
+    tables.cfg.poll_slots = 4;
+    tables.sla[401] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[405] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    model = new(1, FRAME);
+    model.commit_walk_cycles = 1000;
+    for (int o = 1; o <= 4; o++) begin
+      live = '0;
+      live.ranged = 1;
+      live.power = POWER_ACTIVE;
+      model.port[0].live[o] = live;
+    end
+    run_to(model, 2909);
+    model.commit(0, tables, 2910);
+    run_to(model, 4424);
+    check(model.port[0].in_sync && model.port[0].sweep_wait && !model.port[0].linked[401],
+          "sweep after reset: waits for the copy");
+    run_to(model, 4425);
+    check(model.port[0].linked[401] && model.port[0].linked_onu[401] == 2 &&
+          model.port[0].linked[405] && model.port[0].linked_onu[405] == 3,
+          "sweep after reset: linked under the new ONUs");
+    run_to(model, 4011 + DEADLINE);
+    if (!model.next_list(0, list)) begin
+      check(0, "sweep after reset: no list");
+      return;
+    end
+    check_value(list.frame_count, 2, "sweep after reset: frame");
+    expect_grant_onu(list, 401, 2, "sweep after reset");
+    expect_grant_onu(list, 405, 3, "sweep after reset");
+  endfunction
+
+  function automatic void test_swap_sweep();
+    sweep_swap_case(700, "swap sweep");
+    sweep_swap_case(CUTOFF, "swap sweep, cutoff in the copy");
+    sweep_after_reset_case();
+  endfunction
+
   // A hint in the cycle before the cutoff counts for it, one in the cutoff cycle not
   function automatic void test_hint_edges();
     gdb_ref_tables tables;
@@ -2203,6 +2331,7 @@ module tb_ref_model;
     test_staleness();
     test_split_reserve();
     test_copy();
+    test_swap_sweep();
     test_hint_edges();
     test_activation_order();
     test_freeze_end();
