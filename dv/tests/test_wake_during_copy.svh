@@ -7,7 +7,10 @@
 // wake threshold. Reports of 200,000 words arrive for allocations 500 and
 // 499 a few cycles after the swap, before their copy words, and for
 // allocation 8 well after its copy word. A report of 50,000 words for
-// allocation 498 of ONU 25 lies between the two thresholds.
+// allocation 498 of ONU 25 lies between the two thresholds. The swap comes
+// at a frame start, so the reports wait in the FIFO behind the sweep until
+// the port's last SLA copy word, and all of them take the new ONU and the
+// new reporting bit.
 class test_wake_during_copy extends gdb_test_base;
 
   localparam int unsigned OLD_THRESHOLD = 4096;
@@ -26,7 +29,7 @@ class test_wake_during_copy extends gdb_test_base;
   int unsigned delay      [4] = '{8, 9, 10, 1000};
 
   // Awake expected for ONUs 20 to 25
-  bit          awake      [DOZE_ONUS] = '{1, 0, 0, 1, 1, 0};
+  bit          awake      [DOZE_ONUS] = '{0, 1, 0, 1, 0, 0};
 
   longint      swap_tick;
   bit          reports_sent;
@@ -80,8 +83,7 @@ class test_wake_during_copy extends gdb_test_base;
     check(result.passed && reports_sent, "commit did not pass, or no swap seen");
     env.wait_position(0, 3000);
 
-    // Old ONU and old reporting bit before the copy word, new ONU after it,
-    // and the threshold of the active bank
+    // New ONU and reporting bit, and the threshold of the active bank
     for (int unsigned i = 0; i < DOZE_ONUS; i++) begin
       onu_live_t live;
       bit        error;
