@@ -123,7 +123,9 @@ listed in the following table.
    2.13  ``tb_ref_model``              Directed self-test of the reference model with hand-worked   exists
                                        cases, among them example 3 of section 8.12 (fill with an
                                        ONU charge), the second-review cases end to end, placement,
-                                       fallback and the invariant checkers
+                                       fallback, the poll sweep of a swap frame and of the first
+                                       frame after a reset held until the last SLA copy word, and
+                                       the invariant checkers
    2.14  ``tb_gdb_ram_sp``             Single-port RAM wrapper in flop and macro shapes, random     exists
                                        reads and writes with spells of sleep
    2.15  ``tb_gdb_ram_1r1w``           Two-port RAM wrapper in flop and macro shapes, random        exists
@@ -249,9 +251,9 @@ test covers.
    3.40  ``test_fill_charge_without_grant``      Light ONUs of weight 1 get no share beside heavy ONUs whose     S1                      exists
                                                  weights exceed the frame, and the leftover fill charges the
                                                  overhead of at least one of them in every solve
-   3.41  ``test_wake_during_copy``               Wake reports in the configuration copy after a swap wake the    Section 14              exists
-                                                 ONU of the ingress copy and follow its reporting bit, with the
-                                                 threshold of the active bank
+   3.41  ``test_wake_during_copy``               Wake reports in the configuration copy after a swap wait        Section 14              exists
+                                                 behind the sweep, wake the new ONU and follow the new
+                                                 reporting bit, with the threshold of the active bank
    3.42  ``test_supervisor_settings_at_commit``  A commit of new preambles, management words and burst           Section 15              exists
                                                  tolerance swaps at the start of frame n, whose bursts are
                                                  checked with the old settings, and frame n+1 with the new
@@ -292,6 +294,12 @@ test covers.
                                                  window, on its first and last words included, and inside a
                                                  ranging window are dropped without a count, and idle energy
                                                  one word outside the serial-number window is rogue
+   3.52  ``test_swap_sweep_onu``                 Allocations due for a poll in a swap frame, half of them moved  Section 7.7             exists
+                                                 to other ONUs, are polled under the ONUs of the new bank in
+                                                 the next list, with reports on both sides of the frame
+                                                 start, a linked allocation moved by the bank is unlinked,
+                                                 and the same after a reset whose first frame start falls in
+                                                 the copy
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -326,6 +334,18 @@ the two of a table read held through the sweep and one more because its
 word was written in the cycle before. In the copy cases a read is held
 until the copy ends and must return the copied word, but the ports do not
 show that it was served in the cycle right after the last copy word.
+
+Test 3.52 judges the list that follows each swap frame from the
+specification alone. Every due allocation must have exactly one poll of
+``report_words`` under its new ONU, and no other grant. The scoreboard
+compares every list with the model as well. In the second phase the block
+is reset and the port is out of sync, so its commit swaps when the walk
+slot ends. The request is timed so that this is about 60 cycles before a
+frame sync, and the first frame start then falls in the copy, before the
+copy words of the due allocations. No report of a moved allocation arrives
+in the last cycles before a swap frame start, because section 7.7 leaves
+open whether such a word, still in the FIFO at the swap pulse, is applied
+before the copy or after it.
 
 Test 3.49 runs without burst events, because a supervisor read of the
 buffer being streamed lengthens the stream. Port 0 writes the delay of one

@@ -66,6 +66,7 @@ package gdb_tests_pkg;
   `include "test_fallback_four_ports.svh"
   `include "test_frame_sync_pulses.svh"
   `include "test_supervisor_discovery_window.svh"
+  `include "test_swap_sweep_onu.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -124,6 +125,7 @@ package gdb_tests_pkg;
     test_fallback_four_ports           fallback_four_ports;
     test_frame_sync_pulses             frame_sync_pulses;
     test_supervisor_discovery_window   supervisor_discovery_window;
+    test_swap_sweep_onu                swap_sweep_onu;
     test_random                        random_banks;
 
     case (name)
@@ -342,6 +344,10 @@ package gdb_tests_pkg;
       "test_supervisor_discovery_window": begin
         supervisor_discovery_window = new();
         return supervisor_discovery_window;
+      end
+      "test_swap_sweep_onu": begin
+        swap_sweep_onu = new();
+        return swap_sweep_onu;
       end
       "test_random": begin
         random_banks = new();
