@@ -272,7 +272,6 @@ class gdb_ref_model;
   // the words behind it follow, so all of them take the new ONUs
   function void end_copy(int p);
     port[p].copying = 0;
-    if (port[p].sweep_wait && !port[p].frozen) release_held(p, 0);
   endfunction
 
   function void set_onu_live(int p, int onu, onu_live_t live, longint unsigned cycle);
@@ -389,6 +388,9 @@ class gdb_ref_model;
         end_writeback(p);
       end
     end
+
+    // Words that leave the FIFO in this cycle come before the strobes
+    foreach (port[p]) drain(p, t);
 
     // Hints accepted in the previous cycle are checked against the bits of this one
     foreach (hint_checks[i]) check_hint(hint_checks[i]);
@@ -518,13 +520,11 @@ class gdb_ref_model;
       REF_COMMAND: state.ranging_queue.push_back(event_item.onu);
       REF_RANGING: match_ranging(event_item);
       REF_BURST: route_burst(event_item);
-      default: begin
-        if (state.frozen || state.sweep_wait) hold(event_item);
-        else apply(event_item);
-      end
+      default: hold(event_item);
     endcase
   endfunction
 
+  // Words and sweeps enter the port's FIFO in order
   function void hold(gdb_ref_event_t event_item);
     gdb_ref_port state;
     state = port[event_item.port];
@@ -541,23 +541,43 @@ class gdb_ref_model;
   function void release_freeze(int p);
     port[p].frozen = 0;
     apply_ranging(p);
-    release_held(p, 0);
   endfunction
 
-  // Held words and sweeps are applied in order. A sweep that would start
-  // while the port's SLA copy runs waits for the copy's end, and so do the
-  // words behind it, unless the walk takes them first.
-  function void release_held(int p, bit walk_waits);
-    gdb_ref_event_t held[$];
-    held = port[p].held;
-    port[p].held.delete();
-    port[p].sweep_wait = 0;
-    foreach (held[i]) begin
-      if (!port[p].sweep_wait && !walk_waits && held[i].kind == REF_SWEEP && port[p].copying) begin
-        port[p].sweep_wait = 1;
+  // One word leaves the FIFO per cycle, from the cycle after it was taken,
+  // except while the port is frozen, its sweep runs, or its SLA copy runs
+  // from the swap pulse to the last SLA word. A sweep starts in the cycle
+  // after its frame start at the earliest and runs one cycle more than it
+  // links.
+  function void drain(int p, longint t);
+    gdb_ref_port    state;
+    gdb_ref_event_t item;
+    state = port[p];
+    while (!state.frozen && !state.copying && state.held.size() != 0 && t > state.sweep_end &&
+           t > longint'(state.held[0].cycle)) begin
+      item = state.held.pop_front();
+      if (item.kind == REF_SWEEP) begin
+        state.sweep_end = t + apply_sweep(item);
+      end else begin
+        apply(item);
+        break;
       end
-      if (port[p].sweep_wait) port[p].held.push_back(held[i]);
-      else apply(held[i]);
+    end
+  endfunction
+
+  // The walk waits for the words and the sweep taken before the cutoff, and
+  // with them for a copy that holds them
+  function void flush(int p, longint t);
+    gdb_ref_port state;
+    state = port[p];
+    if (state.frozen) return;
+    if (state.copying && state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
+      state.copy_ingress_all();
+    end
+    while (state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
+      gdb_ref_event_t item;
+      item = state.held.pop_front();
+      if (item.kind == REF_SWEEP) void'(apply_sweep(item));
+      else apply(item);
     end
   endfunction
 
@@ -575,7 +595,7 @@ class gdb_ref_model;
     case (event_item.kind)
       REF_REPORT: apply_report(event_item);
       REF_USAGE:  apply_usage(event_item);
-      REF_SWEEP:  apply_sweep(event_item);
+      REF_SWEEP:  void'(apply_sweep(event_item));
       REF_ACTIVATION: activate(event_item.port, int'(event_item.data));
       default:    ;
     endcase
@@ -628,11 +648,14 @@ class gdb_ref_model;
     end
   endfunction
 
-  function void apply_sweep(gdb_ref_event_t event_item);
+  // Returns the number of links
+  function int unsigned apply_sweep(gdb_ref_event_t event_item);
     gdb_ref_port state;
     int unsigned period;
     int unsigned assured_period;
     int unsigned step_size;
+    int unsigned links;
+    links = 0;
     state = port[event_item.port];
     period = 1 << state.tables.cfg.poll_log2;
     assured_period = 1 << state.tables.cfg.assured_poll_log2;
@@ -643,8 +666,12 @@ class gdb_ref_model;
       sla = state.tables.sla[a];
       due = (a % period) == (event_item.count % period) ||
             (sla.assured_rate != 0 && (a % assured_period) == (event_item.count % assured_period));
-      if (due && sla.enable && !state.linked[a]) state.link(a, 1);
+      if (due && sla.enable && !state.linked[a]) begin
+        state.link(a, 1);
+        links++;
+      end
     end
+    return links;
 
   endfunction
 
@@ -718,13 +745,11 @@ class gdb_ref_model;
     end
     if (offer_port < 0 || (report_free_cycle == t && !report_free[offer_port])) return;
 
-    if (port[offer_port].frozen || port[offer_port].sweep_wait) begin
+    begin
       gdb_ref_event_t event_item;
       event_item = empty_event(REF_ACTIVATION, offer_port, t);
       event_item.data = 64'(offer_alloc);
       hold(event_item);
-    end else begin
-      activate(offer_port, offer_alloc);
     end
     offer_port = -1;
   endfunction
@@ -1005,14 +1030,7 @@ class gdb_ref_model;
     if (state.pending != null && t >= longint'(state.pending_cycle + commit_walk_cycles)) swap(p);
     event_item = empty_event(REF_SWEEP, p, t);
     event_item.count = state.count;
-    if (state.frozen || state.sweep_wait) begin
-      hold(event_item);
-    end else if (state.copying) begin
-      state.sweep_wait = 1;
-      hold(event_item);
-    end else begin
-      apply(event_item);
-    end
+    hold(event_item);
 
     // The first frame with a governing list starts the supervisor
     if (!state.supervisor.started) begin
@@ -1127,14 +1145,14 @@ class gdb_ref_model;
     if (build[p] != null && !build[p].resolved) infer_publication(p);
     supervise_to(p, state.count);
 
-    // The walk waits for a sweep that waits for the copy. The sweep and the
-    // words before the cutoff then find the ingress part of the copy done.
+    // The walk waits for the words and the sweep before the cutoff, which
+    // find the ingress part of a copy that holds them done
     copy_wait_end = -1;
-    if (state.sweep_wait) begin
+    if (!state.frozen && state.copying && state.held.size() != 0 &&
+        longint'(state.held[0].cycle) < t) begin
       copy_wait_end = copy_end(p);
-      state.copy_ingress_all();
-      release_held(p, 1);
     end
+    flush(p, t);
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;

@@ -61,10 +61,9 @@ class gdb_ref_port;
   bit                                  copy_monitored      [];
   bit                                  lc_bit              [];
 
-  // The port's SLA copy runs from its swap to its last word, and a sweep
-  // that falls in that time waits for it with the words behind it
+  // The port's SLA copy runs from its swap to its last word, and the FIFO
+  // and the sweep wait for it
   bit                                  copying;
-  bit                                  sweep_wait;
 
   // Hints for the next cutoff, and those latched at the last one
   bit                                  hint_stored         [];
@@ -84,10 +83,12 @@ class gdb_ref_port;
   int unsigned                         ranging_delay;
   bit                                  ranging_timeout_due;
 
-  // Freeze of the ingress, and the usage events held while the Gather
-  // phase reads the estimates
+  // Freeze of the ingress, the words and sweeps in the FIFO, the last cycle
+  // of a running sweep, and the usage events held while the Gather phase
+  // reads the estimates
   bit                                  frozen;
   gdb_ref_event_t                      held                [$          ];
+  longint                              sweep_end;
   longint                              usage_hold_end;
   gdb_ref_event_t                      usage_held          [$          ];
 
@@ -218,8 +219,8 @@ class gdb_ref_port;
     ranging_timeout_due = 0;
     frozen = 0;
     copying = 0;
-    sweep_wait = 0;
     held.delete();
+    sweep_end = -1;
     usage_hold_end = -1;
     usage_held.delete();
     governing.delete();
@@ -271,6 +272,11 @@ class gdb_ref_port;
         tables.window[index].kind == WINDOW_LC) begin
       lc_bit[tables.window[index].alloc] = 1;
     end
+  endfunction
+
+  function bit sweep_pending();
+    foreach (held[i]) if (held[i].kind == REF_SWEEP) return 1;
+    return 0;
   endfunction
 
   // The ingress part of the copy, for a walk that waits for the copy's end

@@ -650,9 +650,10 @@ module tb_ref_model;
     check_value(model.demand(0, 180), 50, "in-flight: held report less the in-flight grant");
     check_value(model.port[0].inflight[180], 100, "in-flight: grant kept");
 
-    // Tag 10 is not earlier than 2 ((2 - 10) mod 16 = 8): written whole
+    // Tag 10 is not earlier than 2 ((2 - 10) mod 16 = 8): written whole when
+    // it leaves the FIFO in the next cycle
     model.report(0, make_report(180, 77, 10), frame_cycle(1, DEADLINE + 5));
-    run_to(model, frame_cycle(1, DEADLINE + 5));
+    run_to(model, frame_cycle(1, DEADLINE + 6));
     check_value(model.demand(0, 180), 77, "in-flight: tag distance 8 writes R");
     check_value(model.port[0].inflight[180], 0, "in-flight: used grant dropped");
 
@@ -944,10 +945,11 @@ module tb_ref_model;
     check_value(model.port[0].estimate[220], 192, "estimate: two full grants");
     model.advance(7);
     check_value(model.port[0].estimate[220], 152, "estimate: partly used grant");
-    // Taken at 5, leaves the FIFO at 6, written at the end of 9, offered at 11
-    model.advance(10);
-    check(!model.port[0].linked[220], "estimate: no activation before its offer");
+    // Taken at 5, leaves the FIFO at 6, written at the end of 9, offered and
+    // taken at 11, out of the ingress FIFO at 12
     model.advance(11);
+    check(!model.port[0].linked[220], "estimate: no activation before its offer");
+    model.advance(12);
     check(model.port[0].linked[220], "estimate: activation links");
     // Malformed: used above granted
     usage.value_a = 4;
@@ -1119,7 +1121,7 @@ module tb_ref_model;
     model.report(0, make_report(160, 40, 0), frame_cycle(2, 10));
     run_to(model, frame_cycle(2, 20));
     check(!model.port[0].linked[160], "copy: report waits for the copy");
-    check(model.port[0].sweep_wait, "copy: sweep waits for the copy");
+    check(model.port[0].copying && model.port[0].sweep_pending(), "copy: sweep waits for the copy");
 
     // Checked in s + 4, before window 0 is copied: dropped. Checked in s + 5: stored.
     word = '0;
@@ -1200,10 +1202,13 @@ module tb_ref_model;
     model.report(0, make_report(6, 0, 2), swap_cycle + 1);
     if (cutoff > 515) begin
       run_to(model, swap_cycle + 514);
-      check(model.port[0].sweep_wait && !model.port[0].linked[2] && !model.port[0].linked[6],
+      check(model.port[0].copying && model.port[0].sweep_pending() && !model.port[0].linked[2] &&
+            !model.port[0].linked[6],
             {name, ": sweep waits to the last copy word"});
       run_to(model, swap_cycle + 515);
-      check(!model.port[0].sweep_wait, {name, ": sweep runs after the last copy word"});
+      check(!model.port[0].linked[2], {name, ": no link in the last copy word's cycle"});
+      run_to(model, swap_cycle + 516);
+      check(!model.port[0].sweep_pending(), {name, ": sweep runs after the last copy word"});
       check(model.port[0].linked[2] && model.port[0].linked_onu[2] == 2 &&
             model.port[0].poll_mark[2], {name, ": 2 linked under ONU 2 with a mark"});
       check(model.port[0].linked[6] && model.port[0].linked_onu[6] == 3 &&
@@ -1255,9 +1260,11 @@ module tb_ref_model;
     run_to(model, 2909);
     model.commit(0, tables, 2910);
     run_to(model, 4424);
-    check(model.port[0].in_sync && model.port[0].sweep_wait && !model.port[0].linked[401],
-          "sweep after reset: waits for the copy");
+    check(model.port[0].in_sync && model.port[0].copying && model.port[0].sweep_pending() &&
+          !model.port[0].linked[401], "sweep after reset: waits for the copy");
     run_to(model, 4425);
+    check(!model.port[0].linked[401], "sweep after reset: no link in the last copy word's cycle");
+    run_to(model, 4426);
     check(model.port[0].linked[401] && model.port[0].linked_onu[401] == 2 &&
           model.port[0].linked[405] && model.port[0].linked_onu[405] == 3,
           "sweep after reset: linked under the new ONUs");
@@ -1271,10 +1278,64 @@ module tb_ref_model;
     expect_grant_onu(list, 405, 3, "sweep after reset");
   endfunction
 
+  // Reports of allocations that the swap of frame 2 moves from ONU 1 to
+  // ONU 2. A word that leaves the FIFO by the swap cycle s takes ONU 1, and
+  // the walk unlinks it. A word still in the FIFO at the swap pulse waits for
+  // the copy and takes ONU 2. With backlog set, a freeze held by hand holds
+  // five words and ends in cycle s - 3, so four leave by s and the fifth
+  // waits. Without it, the word taken in s - 1 leaves in s and the one taken
+  // in s waits.
+  function automatic void fifo_at_swap_case(bit backlog, string name);
+    gdb_ref_tables tables;
+    gdb_ref_tables moved;
+    gdb_ref_model  model;
+    gdb_ref_list   list;
+    longint        swap_cycle;
+    int            count;
+    tables = base_tables();
+    tables.cfg.cutoff = 700;
+    count = backlog ? 5 : 2;
+    for (int a = 300; a < 300 + count; a++) tables.sla[a] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    moved = tables.copy();
+    for (int a = 300; a < 300 + count; a++) moved.sla[a].onu = 2;
+    model.commit(0, moved, frame_cycle(1, 10));
+    swap_cycle = frame_cycle(2, 0);
+    if (backlog) begin
+      run_to(model, swap_cycle - 20);
+      model.port[0].frozen = 1;
+      for (int i = 0; i < count; i++) model.report(0, make_report(300 + i, 40, 1), swap_cycle - 10 + i);
+      run_to(model, swap_cycle - 4);
+      model.release_freeze(0);
+    end else begin
+      model.report(0, make_report(300, 40, 1), swap_cycle - 1);
+      model.report(0, make_report(301, 40, 1), swap_cycle);
+    end
+    run_to(model, swap_cycle + 1);
+    for (int a = 300; a < 299 + count; a++) begin
+      check(model.port[0].linked[a] && model.port[0].linked_onu[a] == 1,
+            $sformatf("%s: %0d left the FIFO before the pulse, under ONU 1", name, a));
+    end
+    check(!model.port[0].linked[299 + count], {name, ": last word held at the pulse"});
+    run_to(model, swap_cycle + 517);
+    check(model.port[0].linked[299 + count] && model.port[0].linked_onu[299 + count] == 2,
+          {name, ": last word applied after the copy under ONU 2"});
+    run_to(model, frame_cycle(2, DEADLINE));
+    if (!model.next_list(0, list)) begin
+      check(0, {name, ": no list"});
+      return;
+    end
+    check_value(list.grants.size(), 1, {name, ": entries"});
+    for (int a = 300; a < 299 + count; a++) expect_grant_onu(list, a, -1, name);
+    expect_grant_onu(list, 299 + count, 2, name);
+  endfunction
+
   function automatic void test_swap_sweep();
     sweep_swap_case(700, "swap sweep");
     sweep_swap_case(CUTOFF, "swap sweep, cutoff in the copy");
     sweep_after_reset_case();
+    fifo_at_swap_case(0, "FIFO at a swap");
+    fifo_at_swap_case(1, "FIFO at a swap, backlog");
   endfunction
 
   // A hint in the cycle before the cutoff counts for it, one in the cutoff cycle not
@@ -1416,6 +1477,7 @@ module tb_ref_model;
     run_to(model, frame_cycle(1, DEADLINE + 1));
     check_value(model.demand(0, 232), 0, "records held: report still held at the deadline");
     model.list_started(0, 1, frame_cycle(1, DEADLINE + 2));
+    run_to(model, frame_cycle(1, DEADLINE + 2));
     check_value(model.demand(0, 231), 40, "records held: no write-back");
     check_value(model.demand(0, 232), 30, "records held: report applied after the fallback");
     check_value(model.warnings, 0, "records held: model warnings");
@@ -1457,6 +1519,7 @@ module tb_ref_model;
     check(!model.port[0].linked[225], "release while frozen: activation held by the freeze");
     run_to(model, frame_cycle(1, DEADLINE + 19));
     model.list_started(0, 1, frame_cycle(1, DEADLINE + 20));
+    run_to(model, frame_cycle(1, DEADLINE + 21));
     check(model.port[0].linked[225] && model.port[0].linked[232],
           "release while frozen: both linked at the end of the freeze");
     check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 1),
