@@ -294,12 +294,12 @@ test covers.
                                                  window, on its first and last words included, and inside a
                                                  ranging window are dropped without a count, and idle energy
                                                  one word outside the serial-number window is rogue
-   3.52  ``test_swap_sweep_onu``                 Allocations due for a poll in a swap frame, half of them moved  Section 7.7             exists
+   3.52  ``test_swap_sweep_onu``                 Allocations due for a poll in a swap frame, half of them moved  Sections 7.7, 7.12      exists
                                                  to other ONUs, are polled under the ONUs of the new bank in
-                                                 the next list, with reports on both sides of the frame
-                                                 start, a linked allocation moved by the bank is unlinked,
-                                                 and the same after a reset whose first frame start falls in
-                                                 the copy
+                                                 the next list, moved allocations reported before the swap
+                                                 pulse and a linked one are unlinked, those reported after it
+                                                 are granted under their new ONUs, and the polls are checked
+                                                 again after a reset whose first frame start falls in the copy
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -337,15 +337,17 @@ show that it was served in the cycle right after the last copy word.
 
 Test 3.52 judges the list that follows each swap frame from the
 specification alone. Every due allocation must have exactly one poll of
-``report_words`` under its new ONU, and no other grant. The scoreboard
-compares every list with the model as well. In the second phase the block
-is reset and the port is out of sync, so its commit swaps when the walk
-slot ends. The request is timed so that this is about 60 cycles before a
-frame sync, and the first frame start then falls in the copy, before the
-copy words of the due allocations. No report of a moved allocation arrives
-in the last cycles before a swap frame start, because section 7.7 leaves
-open whether such a word, still in the FIFO at the swap pulse, is applied
-before the copy or after it.
+``report_words`` under its new ONU, and no other grant. Four moved
+allocations reported 60 cycles before the frame sync must get no grant,
+because the walk finds them under their old ONU, and four reported 40
+cycles after it must get one grant under their new ONU. Sixteen more are
+reported one per cycle from 8 cycles before the frame sync, so the words
+on either side of the swap pulse are judged by the scoreboard, which
+compares every list with the model. In the second phase the block is reset
+and the port is out of sync, so its commit swaps when the walk slot ends.
+The request is timed so that this is about 60 cycles before a frame sync,
+and the first frame start then falls in the copy, before the copy words of
+the due allocations.
 
 Test 3.49 runs without burst events, because a supervisor read of the
 buffer being streamed lengthens the stream. Port 0 writes the delay of one

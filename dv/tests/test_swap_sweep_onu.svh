@@ -5,9 +5,13 @@
 // A bank that swaps in at a frame start moves half of the allocations due
 // for a poll in that frame to other ONUs. The sweep of that frame waits for
 // the port's SLA copy, so every allocation it links is polled under the ONU
-// of the new bank in the list that follows. The second phase resets the
-// block and commits so that the slot ends shortly before a frame sync, and
-// the first frame start after the reset falls inside the copy.
+// of the new bank in the list that follows. Moved allocations also get one
+// report each, well before the frame start, around it, and well after it.
+// A word that leaves the FIFO before the swap pulse links under the old ONU
+// and the walk unlinks it, and a later one waits for the copy and links
+// under the new ONU. The second phase resets the block and commits so that
+// the slot ends shortly before a frame sync, and the first frame start
+// after the reset falls inside the copy.
 class test_swap_sweep_onu extends gdb_test_base;
 
   localparam int unsigned PORT = 0;
@@ -24,6 +28,14 @@ class test_swap_sweep_onu extends gdb_test_base;
   localparam int unsigned LINKED_ALLOC = 128;
   localparam int unsigned LINKED_OLD_ONU = 8;
   localparam int unsigned LINKED_NEW_ONU = 17;
+
+  // Moved allocations with one report each: four taken 60 cycles before the
+  // swap frame's sync, four 40 cycles after it on ONU 9 to 19, and sixteen
+  // from 8 cycles before it on ONU 10 to 21
+  localparam int unsigned EARLY_FIRST = 136;
+  localparam int unsigned LATE_FIRST = 140;
+  localparam int unsigned AROUND_FIRST = 144;
+  localparam int unsigned REPORTED_LAST = 159;
 
   // Cycles from the swap at the end of the slot to the frame sync, and from
   // the start of the COMMIT write to the end of its slot
@@ -53,12 +65,18 @@ class test_swap_sweep_onu extends gdb_test_base;
   static function int unsigned bank_onu(int unsigned alloc, bit moved);
     int unsigned group;
     if (alloc == LINKED_ALLOC) return moved ? LINKED_NEW_ONU : LINKED_OLD_ONU;
+    if (alloc >= EARLY_FIRST && alloc < AROUND_FIRST) return moved ? 19 : 9;
+    if (alloc >= AROUND_FIRST && alloc <= REPORTED_LAST) return moved ? 21 : 10;
     group = (alloc - POLL_FIRST) / GROUP_SIZE;
     return (moved && group % 2 == 0) ? 16 + group : BACKGROUND_ONUS + group;
   endfunction
 
   static function bit poll_alloc(int unsigned alloc);
     return alloc >= POLL_FIRST && alloc < POLL_FIRST + POLL_GROUPS * GROUP_SIZE;
+  endfunction
+
+  static function bit watched(int unsigned alloc);
+    return poll_alloc(alloc) || (alloc >= LINKED_ALLOC && alloc <= REPORTED_LAST);
   endfunction
 
   // Standard settings and a reporting population on ONUs 0 to 7, then the
@@ -72,6 +90,10 @@ class test_swap_sweep_onu extends gdb_test_base;
       setup.set_onu(o, $urandom_range(PROFILES_PER_PORT - 1), $urandom_range(eqd_max));
     end
     for (int unsigned a = POLL_FIRST; a < POLL_FIRST + POLL_GROUPS * GROUP_SIZE; a++) begin
+      setup.set_alloc(a, bank_onu(a, moved), 1, TIER_BEST_EFFORT, 1, 0, 0, 1024, 16384);
+      env.populations[PORT].set_load(a, 0);
+    end
+    for (int unsigned a = EARLY_FIRST; a <= REPORTED_LAST; a++) begin
       setup.set_alloc(a, bank_onu(a, moved), 1, TIER_BEST_EFFORT, 1, 0, 0, 1024, 16384);
       env.populations[PORT].set_load(a, 0);
     end
@@ -93,8 +115,7 @@ class test_swap_sweep_onu extends gdb_test_base;
       foreach (list.grants[i]) begin
         grant_t grant;
         grant = list.grants[i];
-        if (grant.kind != GRANT_DYNAMIC || !(poll_alloc(grant.alloc) || grant.alloc == LINKED_ALLOC))
-          continue;
+        if (grant.kind != GRANT_DYNAMIC || !watched(grant.alloc)) continue;
         check(grant.onu == expected.view.tables.sla[grant.alloc].onu, $sformatf(
               "frame %0d: allocation %0d granted under ONU %0d, its bank names ONU %0d",
               expected.frame_count,
@@ -163,15 +184,31 @@ class test_swap_sweep_onu extends gdb_test_base;
             ));
     end
 
-    // The walk finds the backlogged allocation under its old ONU
+    // The walk finds the backlogged allocation and the early reported ones
+    // under their old ONUs. The late reported ones wait for the copy.
     if (phase == 0) begin
-      foreach (list.grants[i]) begin
-        check(list.grants[i].alloc != LINKED_ALLOC, $sformatf(
-              "frame %0d: allocation %0d granted under ONU %0d while linked under ONU %0d",
+      for (int unsigned a = LINKED_ALLOC; a < AROUND_FIRST; a++) begin
+        int unsigned grants;
+        bit          late;
+        if (a > LINKED_ALLOC && a < EARLY_FIRST) continue;
+        late = a >= LATE_FIRST;
+        grants = 0;
+        foreach (list.grants[i]) begin
+          if (list.grants[i].alloc != a) continue;
+          if (late && list.grants[i].kind == GRANT_DYNAMIC && list.grants[i].onu == bank_onu(a, 1))
+          begin
+            grants++;
+          end else begin
+            grants += 2;
+          end
+        end
+        check(grants == int'(late), $sformatf(
+              "frame %0d: allocation %0d, %s, %0s",
               frame_count,
-              LINKED_ALLOC,
-              list.grants[i].onu,
-              LINKED_OLD_ONU
+              a,
+              late ? "reported after the frame start" : "linked under its old ONU",
+              late ? $sformatf("expected one grant under ONU %0d", bank_onu(a, 1)) :
+                  "granted although the walk unlinks it"
               ));
       end
     end
@@ -184,10 +221,12 @@ class test_swap_sweep_onu extends gdb_test_base;
   // A sweep that waits for the copy marks the next list as the one to judge
   task watch_sweeps();
     bit waiting;
+    bit now_waiting;
     waiting = 0;
     forever begin
       @(posedge env.sys.i_clk);
-      if (watching && env.model.port[PORT].sweep_wait && !waiting) begin
+      now_waiting = env.model.port[PORT].copying && env.model.port[PORT].sweep_pending();
+      if (watching && now_waiting && !waiting) begin
         sweep_waits[phase]++;
         sweep_count = env.model.port[PORT].count;
         target_pending = 1;
@@ -200,7 +239,26 @@ class test_swap_sweep_onu extends gdb_test_base;
           end
         end
       end
-      waiting = env.model.port[PORT].sweep_wait;
+      waiting = now_waiting;
+    end
+  endtask
+
+  // One report each for the moved allocations, once the commit is made
+  task reports_of_moved();
+    longint             sync_tick;
+    logic   [TAG_W-1:0] tag;
+    while (env.model.port[PORT].pending == null) @(posedge env.sys.i_clk);
+    sync_tick = env.framers[PORT].frame_of(env.sys.edges_total) + FRAME_WORDS;
+    while (env.sys.edges_total < sync_tick - 70) @(posedge env.sys.i_clk);
+    tag = TAG_W'(env.model.superframe(PORT));
+    for (int unsigned a = EARLY_FIRST; a < LATE_FIRST; a++) begin
+      env.framers[PORT].queue_report(a, 100, tag, sync_tick - 60);
+    end
+    for (int unsigned a = AROUND_FIRST; a <= REPORTED_LAST; a++) begin
+      env.framers[PORT].queue_report(a, 100, tag, sync_tick - 8 + (a - AROUND_FIRST));
+    end
+    for (int unsigned a = LATE_FIRST; a < AROUND_FIRST; a++) begin
+      env.framers[PORT].queue_report(a, 100, tag, sync_tick + 40);
     end
   endtask
 
@@ -234,13 +292,15 @@ class test_swap_sweep_onu extends gdb_test_base;
     arm_lists(PORT);
     env.wait_frames(PORT, 2);
 
-    for (int unsigned a = POLL_FIRST; a < POLL_FIRST + POLL_GROUPS * GROUP_SIZE; a++) begin
+    for (int unsigned a = POLL_FIRST; a <= REPORTED_LAST; a++) begin
+      if (!watched(a)) continue;
       setup.shadow.sla[a].onu = ONU_W'(bank_onu(a, 1));
       env.regs.write_sla(PORT, a);
     end
-    setup.shadow.sla[LINKED_ALLOC].onu = ONU_W'(LINKED_NEW_ONU);
-    env.regs.write_sla(PORT, LINKED_ALLOC);
     watching = 1;
+    fork
+      reports_of_moved();
+    join_none
     env.commit(PORT, 1, result);
     check(result.passed, $sformatf(
           "phase 0: commit not passed, code %0d entry %0d", result.code, result.entry));
