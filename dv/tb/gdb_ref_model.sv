@@ -197,6 +197,7 @@ class gdb_ref_model;
 
     // The swap pulse clears the latency-critical bits, then the copy follows
     foreach (port[p].lc_bit[a]) port[p].lc_bit[a] = 0;
+    port[p].copying = 1;
     foreach (copy_queue[i]) if (copy_queue[i] == p) return;
     copy_queue.push_back(p);
     if (copy_port < 0 && !copy_waiting) begin
@@ -234,10 +235,43 @@ class gdb_ref_model;
     if (index < allocs) port[copy_port].copy_entry(int'(index));
     if (index < WINDOWS_PER_PORT) port[copy_port].copy_window(int'(index));
     if (index < allocs - 1) return;
+    end_copy(copy_port);
 
     // The next port in turn starts three cycles after the last word
     copy_last = copy_port;
     next_copy(t + 3);
+  endfunction
+
+  // Cycle of the last SLA word of the port's copy, with the copies before it
+  // in turn. Datapath reads that delay a copy are not counted.
+  function longint copy_end(int p);
+    longint first;
+    int     last;
+    if (copy_port >= 0) begin
+      if (copy_port == p) return copy_first + allocs - 1;
+      first = copy_first + allocs + 2;
+      last  = copy_port;
+    end else begin
+      first = copy_first;
+      last  = copy_last;
+    end
+    for (int k = 1; k <= num_ports; k++) begin
+      int candidate;
+      candidate = (last + k) % num_ports;
+      foreach (copy_queue[i]) begin
+        if (copy_queue[i] == candidate) begin
+          if (candidate == p) return first + allocs - 1;
+          first += allocs + 2;
+        end
+      end
+    end
+    return now;
+  endfunction
+
+  // A sweep held for the copy runs after the port's last SLA copy word, and
+  // the words behind it follow, so all of them take the new ONUs
+  function void end_copy(int p);
+    port[p].copying = 0;
   endfunction
 
   function void set_onu_live(int p, int onu, onu_live_t live, longint unsigned cycle);
@@ -354,6 +388,9 @@ class gdb_ref_model;
         end_writeback(p);
       end
     end
+
+    // Words that leave the FIFO in this cycle come before the strobes
+    foreach (port[p]) drain(p, t);
 
     // Hints accepted in the previous cycle are checked against the bits of this one
     foreach (hint_checks[i]) check_hint(hint_checks[i]);
@@ -483,13 +520,11 @@ class gdb_ref_model;
       REF_COMMAND: state.ranging_queue.push_back(event_item.onu);
       REF_RANGING: match_ranging(event_item);
       REF_BURST: route_burst(event_item);
-      default: begin
-        if (state.frozen) hold(event_item);
-        else apply(event_item);
-      end
+      default: hold(event_item);
     endcase
   endfunction
 
+  // Words and sweeps enter the port's FIFO in order
   function void hold(gdb_ref_event_t event_item);
     gdb_ref_port state;
     state = port[event_item.port];
@@ -504,12 +539,46 @@ class gdb_ref_model;
   endfunction
 
   function void release_freeze(int p);
-    gdb_ref_event_t held[$];
-    held = port[p].held;
-    port[p].held.delete();
     port[p].frozen = 0;
     apply_ranging(p);
-    foreach (held[i]) apply(held[i]);
+  endfunction
+
+  // One word leaves the FIFO per cycle, from the cycle after it was taken,
+  // except while the port is frozen, its sweep runs, or its SLA copy runs
+  // from the swap pulse to the last SLA word. A sweep starts in the cycle
+  // after its frame start at the earliest and runs one cycle more than it
+  // links.
+  function void drain(int p, longint t);
+    gdb_ref_port    state;
+    gdb_ref_event_t item;
+    state = port[p];
+    while (!state.frozen && !state.copying && state.held.size() != 0 && t > state.sweep_end &&
+           t > longint'(state.held[0].cycle)) begin
+      item = state.held.pop_front();
+      if (item.kind == REF_SWEEP) begin
+        state.sweep_end = t + apply_sweep(item);
+      end else begin
+        apply(item);
+        break;
+      end
+    end
+  endfunction
+
+  // The walk waits for the words and the sweep taken before the cutoff, and
+  // with them for a copy that holds them
+  function void flush(int p, longint t);
+    gdb_ref_port state;
+    state = port[p];
+    if (state.frozen) return;
+    if (state.copying && state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
+      state.copy_ingress_all();
+    end
+    while (state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
+      gdb_ref_event_t item;
+      item = state.held.pop_front();
+      if (item.kind == REF_SWEEP) void'(apply_sweep(item));
+      else apply(item);
+    end
   endfunction
 
   // Usage events taken from the cutoff on wait until the Gather phase has
@@ -526,7 +595,7 @@ class gdb_ref_model;
     case (event_item.kind)
       REF_REPORT: apply_report(event_item);
       REF_USAGE:  apply_usage(event_item);
-      REF_SWEEP:  apply_sweep(event_item);
+      REF_SWEEP:  void'(apply_sweep(event_item));
       REF_ACTIVATION: activate(event_item.port, int'(event_item.data));
       default:    ;
     endcase
@@ -579,11 +648,14 @@ class gdb_ref_model;
     end
   endfunction
 
-  function void apply_sweep(gdb_ref_event_t event_item);
+  // Returns the number of links
+  function int unsigned apply_sweep(gdb_ref_event_t event_item);
     gdb_ref_port state;
     int unsigned period;
     int unsigned assured_period;
     int unsigned step_size;
+    int unsigned links;
+    links = 0;
     state = port[event_item.port];
     period = 1 << state.tables.cfg.poll_log2;
     assured_period = 1 << state.tables.cfg.assured_poll_log2;
@@ -594,8 +666,12 @@ class gdb_ref_model;
       sla = state.tables.sla[a];
       due = (a % period) == (event_item.count % period) ||
             (sla.assured_rate != 0 && (a % assured_period) == (event_item.count % assured_period));
-      if (due && sla.enable && !state.linked[a]) state.link(a, 1);
+      if (due && sla.enable && !state.linked[a]) begin
+        state.link(a, 1);
+        links++;
+      end
     end
+    return links;
 
   endfunction
 
@@ -669,13 +745,11 @@ class gdb_ref_model;
     end
     if (offer_port < 0 || (report_free_cycle == t && !report_free[offer_port])) return;
 
-    if (port[offer_port].frozen) begin
+    begin
       gdb_ref_event_t event_item;
       event_item = empty_event(REF_ACTIVATION, offer_port, t);
       event_item.data = 64'(offer_alloc);
       hold(event_item);
-    end else begin
-      activate(offer_port, offer_alloc);
     end
     offer_port = -1;
   endfunction
@@ -951,13 +1025,12 @@ class gdb_ref_model;
     end
     state.cutoff_in_frame = 0;
 
-    // The sweep sees the enable and assured bits of the new bank and links
-    // under the copied ONU, which the copy has not reached yet
+    // The sweep of a swap frame waits for the port's SLA copy, so it links
+    // under the ONUs of the new bank
     if (state.pending != null && t >= longint'(state.pending_cycle + commit_walk_cycles)) swap(p);
     event_item = empty_event(REF_SWEEP, p, t);
     event_item.count = state.count;
-    if (state.frozen) hold(event_item);
-    else apply(event_item);
+    hold(event_item);
 
     // The first frame with a governing list starts the supervisor
     if (!state.supervisor.started) begin
@@ -1065,11 +1138,21 @@ class gdb_ref_model;
     int unsigned   discovery_windows;
     int unsigned   assured_allocs;
     longint        extra;
+    longint        copy_wait_end;
     bit            discovery;
 
     state = port[p];
     if (build[p] != null && !build[p].resolved) infer_publication(p);
     supervise_to(p, state.count);
+
+    // The walk waits for the words and the sweep before the cutoff, which
+    // find the ingress part of a copy that holds them done
+    copy_wait_end = -1;
+    if (!state.frozen && state.copying && state.held.size() != 0 &&
+        longint'(state.held[0].cycle) < t) begin
+      copy_wait_end = copy_end(p);
+    end
+    flush(p, t);
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;
@@ -1197,6 +1280,7 @@ class gdb_ref_model;
       bit          at_level;
       start = t + SCAN_CYCLES;
       if (solver_free + 1 > start) start = solver_free + 1;
+      if (copy_wait_end + 1 > start) start = copy_wait_end + 1;
       work_entries = 0;
       foreach (item.solver.entry[i]) if (item.solver.entry[i].work) work_entries++;
       at_level = item.solver.tier_stage[TIER_NON_ASSURED] == gdb_ref_solve::STAGE_LEVEL ||

@@ -61,6 +61,10 @@ class gdb_ref_port;
   bit                                  copy_monitored      [];
   bit                                  lc_bit              [];
 
+  // The port's SLA copy runs from its swap to its last word, and the FIFO
+  // and the sweep wait for it
+  bit                                  copying;
+
   // Hints for the next cutoff, and those latched at the last one
   bit                                  hint_stored         [];
   int unsigned                         hint_store          [];
@@ -79,10 +83,12 @@ class gdb_ref_port;
   int unsigned                         ranging_delay;
   bit                                  ranging_timeout_due;
 
-  // Freeze of the ingress, and the usage events held while the Gather
-  // phase reads the estimates
+  // Freeze of the ingress, the words and sweeps in the FIFO, the last cycle
+  // of a running sweep, and the usage events held while the Gather phase
+  // reads the estimates
   bit                                  frozen;
   gdb_ref_event_t                      held                [$          ];
+  longint                              sweep_end;
   longint                              usage_hold_end;
   gdb_ref_event_t                      usage_held          [$          ];
 
@@ -212,7 +218,9 @@ class gdb_ref_port;
     ranging_delay = 0;
     ranging_timeout_due = 0;
     frozen = 0;
+    copying = 0;
     held.delete();
+    sweep_end = -1;
     usage_hold_end = -1;
     usage_held.delete();
     governing.delete();
@@ -263,6 +271,19 @@ class gdb_ref_port;
     if (index < tables.window.size() && tables.window[index].enable &&
         tables.window[index].kind == WINDOW_LC) begin
       lc_bit[tables.window[index].alloc] = 1;
+    end
+  endfunction
+
+  function bit sweep_pending();
+    foreach (held[i]) if (held[i].kind == REF_SWEEP) return 1;
+    return 0;
+  endfunction
+
+  // The ingress part of the copy, for a walk that waits for the copy's end
+  function void copy_ingress_all();
+    foreach (copy_onu[a]) begin
+      copy_onu[a] = tables.sla[a].onu;
+      copy_reporting[a] = tables.sla[a].reporting;
     end
   endfunction
 

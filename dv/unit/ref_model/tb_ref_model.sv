@@ -650,9 +650,10 @@ module tb_ref_model;
     check_value(model.demand(0, 180), 50, "in-flight: held report less the in-flight grant");
     check_value(model.port[0].inflight[180], 100, "in-flight: grant kept");
 
-    // Tag 10 is not earlier than 2 ((2 - 10) mod 16 = 8): written whole
+    // Tag 10 is not earlier than 2 ((2 - 10) mod 16 = 8): written whole when
+    // it leaves the FIFO in the next cycle
     model.report(0, make_report(180, 77, 10), frame_cycle(1, DEADLINE + 5));
-    run_to(model, frame_cycle(1, DEADLINE + 5));
+    run_to(model, frame_cycle(1, DEADLINE + 6));
     check_value(model.demand(0, 180), 77, "in-flight: tag distance 8 writes R");
     check_value(model.port[0].inflight[180], 0, "in-flight: used grant dropped");
 
@@ -944,10 +945,11 @@ module tb_ref_model;
     check_value(model.port[0].estimate[220], 192, "estimate: two full grants");
     model.advance(7);
     check_value(model.port[0].estimate[220], 152, "estimate: partly used grant");
-    // Taken at 5, leaves the FIFO at 6, written at the end of 9, offered at 11
-    model.advance(10);
-    check(!model.port[0].linked[220], "estimate: no activation before its offer");
+    // Taken at 5, leaves the FIFO at 6, written at the end of 9, offered and
+    // taken at 11, out of the ingress FIFO at 12
     model.advance(11);
+    check(!model.port[0].linked[220], "estimate: no activation before its offer");
+    model.advance(12);
     check(model.port[0].linked[220], "estimate: activation links");
     // Malformed: used above granted
     usage.value_a = 4;
@@ -1089,7 +1091,9 @@ module tb_ref_model;
   // ===========================================================================
 
   // Frame 2 starts at cycle s = frame_cycle(2, 0) with the swap, SLA entry a is
-  // copied in cycle s + 4 + a and window w in cycle s + 4 + w
+  // copied in cycle s + 4 + a and window w in cycle s + 4 + w. The sweep of
+  // frame 2 waits for the last SLA word in cycle s + 515, and the report words
+  // accepted from s on wait behind it.
   function automatic void test_copy();
     gdb_ref_tables tables;
     gdb_ref_tables moved;
@@ -1113,8 +1117,12 @@ module tb_ref_model;
     };
     model.commit(0, moved, frame_cycle(1, 10));
 
-    // Before the copy of entry 160 (cycle s + 164) the report links under ONU 1
+    // Accepted before the copy of entry 160 (cycle s + 164), applied after it
     model.report(0, make_report(160, 40, 0), frame_cycle(2, 10));
+    run_to(model, frame_cycle(2, 20));
+    check(!model.port[0].linked[160], "copy: report waits for the copy");
+    check(model.port[0].copying && model.port[0].sweep_pending(), "copy: sweep waits for the copy");
+
     // Checked in s + 4, before window 0 is copied: dropped. Checked in s + 5: stored.
     word = '0;
     word.alloc = 210;
@@ -1123,19 +1131,211 @@ module tb_ref_model;
     run_to(model, frame_cycle(2, 4));
     check(!model.port[0].hint_stored[210], "copy: hint before the window copy dropped");
     model.hint(word, frame_cycle(2, 4));
-    run_to(model, frame_cycle(2, DEADLINE));
-    // 160 walked under ONU 1 but named ONU 2: skipped. The window gets its hint:
-    // r = 310, start 310 + 100 - 20 = 390.
-    expected.push_back(window_grant(210, 3, 390, 20, 3, 0));
-    expect_list(model, expected, 0, 3, "copy, old ONU");
-    check(!model.port[0].linked[160], "copy: walked under the old ONU and unlinked");
 
-    // After the copy the report links under ONU 2 (r 10, start 110)
+    // The cutoff at position 50 comes before the copy ends, and its walk
+    // waits for the sweep and the report, which take ONU 2. The window gets
+    // its hint: r = 310, start 310 + 100 - 20 = 390. 160 under ONU 2: r 10,
+    // start 110.
+    run_to(model, frame_cycle(2, DEADLINE));
+    check(model.port[0].linked[160] && model.port[0].linked_onu[160] == 2,
+          "copy: report linked under ONU 2");
+    expected.push_back(dynamic_grant(160, 2, 110, 40, 1, 0, 1, 1, 3));
+    expected.push_back(window_grant(210, 3, 390, 20, 3, 0));
+    expect_list(model, expected, 0, 3, "copy, new ONU");
+
+    // The next report keeps it there
     model.report(0, make_report(160, 40, 3), frame_cycle(3, 20));
     run_to(model, frame_cycle(3, DEADLINE));
     expected.delete();
     expected.push_back(dynamic_grant(160, 2, 110, 40, 1, 0, 1, 1, 4));
-    expect_list(model, expected, 0, 4, "copy, new ONU");
+    expect_list(model, expected, 0, 4, "copy, next frame");
+  endfunction
+
+  // Checks the ONU of an allocation's grant in a list, or that it has none
+  function automatic void expect_grant_onu(gdb_ref_list list, int alloc, int onu, string name);
+    int found;
+    found = -1;
+    foreach (list.grants[i]) if (list.grants[i].alloc == alloc) found = i;
+    if (onu < 0) begin
+      check(found < 0, $sformatf("%s: no grant for %0d", name, alloc));
+    end else if (found < 0) begin
+      check(0, $sformatf("%s: grant for %0d", name, alloc));
+    end else begin
+      check_value(list.grants[found].onu, onu, $sformatf("%s: ONU of %0d", name, alloc));
+    end
+  endfunction
+
+  // Polls of a swap frame. With poll_log2 = 2, count 2 makes 2, 6 and 10 due.
+  // The bank moves 2 from ONU 1 to ONU 2 and 10 from ONU 1 to ONU 4, and
+  // keeps 6 on ONU 3. 10 was linked by a report before the swap, so the sweep
+  // leaves it, and the walk finds it under ONU 1 and unlinks it. The sweep
+  // waits for the last SLA copy word in cycle s + 515, and with the cutoff at
+  // position 50 the walk waits for it.
+  function automatic void sweep_swap_case(int cutoff, string name);
+    gdb_ref_tables tables;
+    gdb_ref_tables moved;
+    gdb_ref_model  model;
+    gdb_ref_list   list;
+    longint        swap_cycle;
+    tables = base_tables();
+    tables.cfg.cutoff = WORD_W'(cutoff);
+    tables.cfg.poll_log2 = 2;
+    tables.cfg.assured_poll_log2 = 2;
+    tables.cfg.poll_slots = 4;
+    tables.sla[2]  = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[6]  = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[10] = make_sla(1, 2, 1, 1, 0, 0, 0, 100);
+    model = new_model(tables);
+    moved = tables.copy();
+    moved.sla[2].onu  = 2;
+    moved.sla[10].onu = 4;
+    model.commit(0, moved, frame_cycle(1, 10));
+
+    // 10 keeps 900 words of demand after its grant of 100
+    model.report(0, make_report(10, 1000, 0), frame_cycle(1, 5));
+    run_to(model, frame_cycle(1, DEADLINE));
+    expect_grant_onu(model.ready[0], 10, 1, {name, ", before the swap"});
+    void'(model.next_list(0, list));
+
+    // A report of 6 with no demand waits behind the sweep
+    swap_cycle = frame_cycle(2, 0);
+    model.report(0, make_report(6, 0, 2), swap_cycle + 1);
+    if (cutoff > 515) begin
+      run_to(model, swap_cycle + 514);
+      check(model.port[0].copying && model.port[0].sweep_pending() && !model.port[0].linked[2] &&
+            !model.port[0].linked[6],
+            {name, ": sweep waits to the last copy word"});
+      run_to(model, swap_cycle + 515);
+      check(!model.port[0].linked[2], {name, ": no link in the last copy word's cycle"});
+      run_to(model, swap_cycle + 516);
+      check(!model.port[0].sweep_pending(), {name, ": sweep runs after the last copy word"});
+      check(model.port[0].linked[2] && model.port[0].linked_onu[2] == 2 &&
+            model.port[0].poll_mark[2], {name, ": 2 linked under ONU 2 with a mark"});
+      check(model.port[0].linked[6] && model.port[0].linked_onu[6] == 3 &&
+            model.port[0].poll_mark[6], {name, ": 6 linked under ONU 3 with a mark"});
+      check(model.port[0].linked[10] && model.port[0].linked_onu[10] == 1 &&
+            !model.port[0].poll_mark[10], {name, ": 10 left under ONU 1 without a mark"});
+    end
+
+    // Polls of report_words under the new ONUs, none for 10
+    run_to(model, frame_cycle(2, DEADLINE));
+    if (!model.next_list(0, list)) begin
+      check(0, {name, ": no list"});
+      return;
+    end
+    check_value(list.frame_count, 3, {name, ": frame"});
+    check_value(list.grants.size(), 2, {name, ": entries"});
+    expect_grant_onu(list, 2, 2, name);
+    expect_grant_onu(list, 6, 3, name);
+    expect_grant_onu(list, 10, -1, name);
+    check(!model.port[0].linked[10] && model.demand(0, 10) == 0,
+          {name, ": 10 unlinked and cleared under its old ONU"});
+  endfunction
+
+  // After a reset the port is out of sync, so the commit swaps when its slot
+  // ends, 100 cycles before the sync pulse of cycle 4010. The first frame
+  // start (4011, count 1) falls in the copy before the words of 401 and 405,
+  // so its sweep waits for the last SLA word in cycle 3914 + 511 and links
+  // them under ONUs 2 and 3, not under the ONU 0 that reset left in the copy.
+  function automatic void sweep_after_reset_case();
+    gdb_ref_tables tables;
+    gdb_ref_model  model;
+    gdb_ref_list   list;
+    onu_live_t     live;
+    tables = base_tables();
+    tables.cfg.cutoff = 700;
+    tables.cfg.poll_log2 = 2;
+    tables.cfg.assured_poll_log2 = 2;
+    tables.cfg.poll_slots = 4;
+    tables.sla[401] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[405] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    model = new(1, FRAME);
+    model.commit_walk_cycles = 1000;
+    for (int o = 1; o <= 4; o++) begin
+      live = '0;
+      live.ranged = 1;
+      live.power = POWER_ACTIVE;
+      model.port[0].live[o] = live;
+    end
+    run_to(model, 2909);
+    model.commit(0, tables, 2910);
+    run_to(model, 4424);
+    check(model.port[0].in_sync && model.port[0].copying && model.port[0].sweep_pending() &&
+          !model.port[0].linked[401], "sweep after reset: waits for the copy");
+    run_to(model, 4425);
+    check(!model.port[0].linked[401], "sweep after reset: no link in the last copy word's cycle");
+    run_to(model, 4426);
+    check(model.port[0].linked[401] && model.port[0].linked_onu[401] == 2 &&
+          model.port[0].linked[405] && model.port[0].linked_onu[405] == 3,
+          "sweep after reset: linked under the new ONUs");
+    run_to(model, 4011 + DEADLINE);
+    if (!model.next_list(0, list)) begin
+      check(0, "sweep after reset: no list");
+      return;
+    end
+    check_value(list.frame_count, 2, "sweep after reset: frame");
+    expect_grant_onu(list, 401, 2, "sweep after reset");
+    expect_grant_onu(list, 405, 3, "sweep after reset");
+  endfunction
+
+  // Reports of allocations that the swap of frame 2 moves from ONU 1 to
+  // ONU 2. A word that leaves the FIFO by the swap cycle s takes ONU 1, and
+  // the walk unlinks it. A word still in the FIFO at the swap pulse waits for
+  // the copy and takes ONU 2. With backlog set, a freeze held by hand holds
+  // five words and ends in cycle s - 3, so four leave by s and the fifth
+  // waits. Without it, the word taken in s - 1 leaves in s and the one taken
+  // in s waits.
+  function automatic void fifo_at_swap_case(bit backlog, string name);
+    gdb_ref_tables tables;
+    gdb_ref_tables moved;
+    gdb_ref_model  model;
+    gdb_ref_list   list;
+    longint        swap_cycle;
+    int            count;
+    tables = base_tables();
+    tables.cfg.cutoff = 700;
+    count = backlog ? 5 : 2;
+    for (int a = 300; a < 300 + count; a++) tables.sla[a] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    moved = tables.copy();
+    for (int a = 300; a < 300 + count; a++) moved.sla[a].onu = 2;
+    model.commit(0, moved, frame_cycle(1, 10));
+    swap_cycle = frame_cycle(2, 0);
+    if (backlog) begin
+      run_to(model, swap_cycle - 20);
+      model.port[0].frozen = 1;
+      for (int i = 0; i < count; i++) model.report(0, make_report(300 + i, 40, 1), swap_cycle - 10 + i);
+      run_to(model, swap_cycle - 4);
+      model.release_freeze(0);
+    end else begin
+      model.report(0, make_report(300, 40, 1), swap_cycle - 1);
+      model.report(0, make_report(301, 40, 1), swap_cycle);
+    end
+    run_to(model, swap_cycle + 1);
+    for (int a = 300; a < 299 + count; a++) begin
+      check(model.port[0].linked[a] && model.port[0].linked_onu[a] == 1,
+            $sformatf("%s: %0d left the FIFO before the pulse, under ONU 1", name, a));
+    end
+    check(!model.port[0].linked[299 + count], {name, ": last word held at the pulse"});
+    run_to(model, swap_cycle + 517);
+    check(model.port[0].linked[299 + count] && model.port[0].linked_onu[299 + count] == 2,
+          {name, ": last word applied after the copy under ONU 2"});
+    run_to(model, frame_cycle(2, DEADLINE));
+    if (!model.next_list(0, list)) begin
+      check(0, {name, ": no list"});
+      return;
+    end
+    check_value(list.grants.size(), 1, {name, ": entries"});
+    for (int a = 300; a < 299 + count; a++) expect_grant_onu(list, a, -1, name);
+    expect_grant_onu(list, 299 + count, 2, name);
+  endfunction
+
+  function automatic void test_swap_sweep();
+    sweep_swap_case(700, "swap sweep");
+    sweep_swap_case(CUTOFF, "swap sweep, cutoff in the copy");
+    sweep_after_reset_case();
+    fifo_at_swap_case(0, "FIFO at a swap");
+    fifo_at_swap_case(1, "FIFO at a swap, backlog");
   endfunction
 
   // A hint in the cycle before the cutoff counts for it, one in the cutoff cycle not
@@ -1277,6 +1477,7 @@ module tb_ref_model;
     run_to(model, frame_cycle(1, DEADLINE + 1));
     check_value(model.demand(0, 232), 0, "records held: report still held at the deadline");
     model.list_started(0, 1, frame_cycle(1, DEADLINE + 2));
+    run_to(model, frame_cycle(1, DEADLINE + 2));
     check_value(model.demand(0, 231), 40, "records held: no write-back");
     check_value(model.demand(0, 232), 30, "records held: report applied after the fallback");
     check_value(model.warnings, 0, "records held: model warnings");
@@ -1318,6 +1519,7 @@ module tb_ref_model;
     check(!model.port[0].linked[225], "release while frozen: activation held by the freeze");
     run_to(model, frame_cycle(1, DEADLINE + 19));
     model.list_started(0, 1, frame_cycle(1, DEADLINE + 20));
+    run_to(model, frame_cycle(1, DEADLINE + 21));
     check(model.port[0].linked[225] && model.port[0].linked[232],
           "release while frozen: both linked at the end of the freeze");
     check(ring_index(model, 4) >= 0 && ring_index(model, 4) < ring_index(model, 1),
@@ -2192,6 +2394,7 @@ module tb_ref_model;
     test_staleness();
     test_split_reserve();
     test_copy();
+    test_swap_sweep();
     test_hint_edges();
     test_activation_order();
     test_freeze_end();
