@@ -233,6 +233,15 @@ module gdb_regs
   logic [LIVE_READ_PORTS:0][ONU_W-1:0] live_read_onu;
   gdb_pkg::onu_live_t [LIVE_READ_PORTS:0] live_read_data;
 
+  // ONU indices at the width of the tables. Packed arrays of another element
+  // width would be joined bit by bit at the ports, so each index is narrowed
+  // on its own.
+  logic [TABLE_READS-1:0][T_ONU_W-1:0] table_onu_index;
+  logic [NUM_PORTS-1:0][T_ONU_W-1:0] fallback_onu_index;
+  logic [LIVE_READ_PORTS:0][T_ONU_W-1:0] live_onu_index;
+  logic [NUM_PORTS-1:0][T_ONU_W-1:0] ranging_onu_index;
+  logic [NUM_PORTS-1:0][T_ONU_W-1:0] wake_onu_index;
+
   // Events
   logic [NUM_PORTS-1:0][EVENTS-1:0] events;
   logic [NUM_PORTS-1:0] port_pending;
@@ -431,19 +440,19 @@ module gdb_regs
       .o_lc_copy_alloc    (port_lc_copy_alloc),
       .i_onu_read         (i_onu_read_valid),
       .i_onu_port         (i_onu_read_port),
-      .i_onu_index        (i_onu_read_index),
+      .i_onu_index        (table_onu_index),
       .o_onu_data         (o_onu_read_data),
       .i_window_read      (i_window_read_valid),
       .i_window_port      (i_window_read_port),
       .i_window_index     (i_window_read_index),
       .o_window_data      (o_window_read_data),
       .i_fallback_read    (i_fallback_read_valid),
-      .i_fallback_index   (i_fallback_read_onu),
+      .i_fallback_index   (fallback_onu_index),
       .o_fallback_data    (o_fallback_read_entry),
       .o_power_ready      (power_ready),
       .i_power_read       (power_read),
       .i_power_port       (i_power_read_port),
-      .i_power_index      (i_power_read_onu),
+      .i_power_index      (T_ONU_W'(i_power_read_onu)),
       .o_power_data       (o_power_read_entry)
   );
 
@@ -599,19 +608,19 @@ module gdb_regs
       .o_response      (live_response),
       .i_read_valid    (live_read_valid),
       .i_read_port     (live_read_port),
-      .i_read_onu      (live_read_onu),
+      .i_read_onu      (live_onu_index),
       .o_read_data     (live_read_data),
       .i_walk_port     (walk_port),
       .i_walk_onu      (walk_live_onu),
       .o_walk_data     (walk_live_data),
       .i_ranging_valid (i_ranging_write_valid),
       .o_ranging_ready (o_ranging_write_ready),
-      .i_ranging_onu   (i_ranging_write_onu),
+      .i_ranging_onu   (ranging_onu_index),
       .i_ranging_eqd   (i_ranging_write_eqd),
       .i_ranging_ranged(i_ranging_write_ranged),
       .i_wake_valid    (i_wake_write_valid),
       .o_wake_ready    (o_wake_write_ready),
-      .i_wake_onu      (i_wake_write_onu),
+      .i_wake_onu      (wake_onu_index),
       .i_wake_awake    (i_wake_write_awake)
   );
 
@@ -738,6 +747,20 @@ module gdb_regs
   assign live_read_valid = {power_read, i_live_read_valid};
   assign live_read_port = {i_power_read_port, i_live_read_port};
   assign live_read_onu = {i_power_read_onu, i_live_read_onu};
+
+  always_comb begin
+    for (int read = 0; read < TABLE_READS; read++) begin
+      table_onu_index[read] = T_ONU_W'(i_onu_read_index[read]);
+    end
+    for (int read = 0; read <= LIVE_READ_PORTS; read++) begin
+      live_onu_index[read] = T_ONU_W'(live_read_onu[read]);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      fallback_onu_index[port] = T_ONU_W'(i_fallback_read_onu[port]);
+      ranging_onu_index[port]  = T_ONU_W'(i_ranging_write_onu[port]);
+      wake_onu_index[port]     = T_ONU_W'(i_wake_write_onu[port]);
+    end
+  end
   assign o_live_read_data = live_read_data[LIVE_READ_PORTS-1:0];
   assign o_power_read_live = live_read_data[LIVE_READ_PORTS];
 
