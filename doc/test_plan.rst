@@ -76,7 +76,11 @@ listed in the following table.
                                        reports, activations and hints on every port, the freeze
                                        and held words, walk decisions, unlinks, polls, ONU
                                        mismatch, write-back and rotation, configuration copies,
-                                       RAM sleep and activity, and reset in mid-traffic
+                                       RAM sleep and activity, and reset in mid-traffic. A
+                                       directed case swaps a bank at a frame start during a
+                                       freeze, with a delayed SLA copy and a cutoff in it, and
+                                       checks that no word leaves the FIFO and no poll link is
+                                       made before the last copy word
    2.4   ``tb_credit``                 Credit engine against a token bucket model, with lookups,    exists
                                        debits of allocations in flight, long elapsed frame counts,
                                        table changes, host reads, the enable and RAM sleep
