@@ -76,7 +76,11 @@ listed in the following table.
                                        reports, activations and hints on every port, the freeze
                                        and held words, walk decisions, unlinks, polls, ONU
                                        mismatch, write-back and rotation, configuration copies,
-                                       RAM sleep and activity, and reset in mid-traffic
+                                       RAM sleep and activity, and reset in mid-traffic. A
+                                       directed case swaps a bank at a frame start during a
+                                       freeze, with a delayed SLA copy and a cutoff in it, and
+                                       checks that no word leaves the FIFO and no poll link is
+                                       made before the last copy word
    2.4   ``tb_credit``                 Credit engine against a token bucket model, with lookups,    exists
                                        debits of allocations in flight, long elapsed frame counts,
                                        table changes, host reads, the enable and RAM sleep
@@ -138,6 +142,11 @@ listed in the following table.
                                        change in either clock phase
    2.19  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
                                        ``tb_gdb_ram_1r1w``, with random masks
+   2.20  ``tb_regs_onus``              Register unit at 16 ONUs per port: ONU tables made active    exists
+                                       by commits, live states by ranging and wake writes, then
+                                       both datapath ONU reads, the fallback reads, the four live
+                                       reads and the wake sweep read in every cycle, each with its
+                                       own port and ONU
    ====  ============================  ===========================================================  ========
 
 3. Top-level tests
