@@ -340,7 +340,9 @@ specification alone. Every due allocation must have exactly one poll of
 ``report_words`` under its new ONU, and no other grant. Four moved
 allocations reported 60 cycles before the frame sync must get no grant,
 because the walk finds them under their old ONU, and four reported 40
-cycles after it must get one grant under their new ONU. Sixteen more are
+cycles after it must get one grant under their new ONU, except one that
+the poll of the frame before still holds linked under its old ONU, which
+the walk unlinks. Sixteen more are
 reported one per cycle from 8 cycles before the frame sync, so the words
 on either side of the swap pulse are judged by the scoreboard, which
 compares every list with the model. In the second phase the block is reset

@@ -185,13 +185,17 @@ class test_swap_sweep_onu extends gdb_test_base;
     end
 
     // The walk finds the backlogged allocation and the early reported ones
-    // under their old ONUs. The late reported ones wait for the copy.
+    // under their old ONUs. The late reported ones wait for the copy, and
+    // are granted unless the poll of the frame before still held them
+    // linked under the old ONU.
     if (phase == 0) begin
       for (int unsigned a = LINKED_ALLOC; a < AROUND_FIRST; a++) begin
         int unsigned grants;
         bit          late;
         if (a > LINKED_ALLOC && a < EARLY_FIRST) continue;
-        late = a >= LATE_FIRST;
+        late = a >= LATE_FIRST &&
+            a % (1 << env.setups[PORT].active.cfg.poll_log2) !=
+            ((sweep_count - 1) & 16'hFFFF) % (1 << env.setups[PORT].active.cfg.poll_log2);
         grants = 0;
         foreach (list.grants[i]) begin
           if (list.grants[i].alloc != a) continue;
@@ -206,7 +210,7 @@ class test_swap_sweep_onu extends gdb_test_base;
               "frame %0d: allocation %0d, %s, %0s",
               frame_count,
               a,
-              late ? "reported after the frame start" : "linked under its old ONU",
+              late ? "reported after the frame start" : "linked under its old ONU at the swap",
               late ? $sformatf("expected one grant under ONU %0d", bank_onu(a, 1)) :
                   "granted although the walk unlinks it"
               ));
