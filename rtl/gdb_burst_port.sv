@@ -19,6 +19,9 @@ module gdb_burst_port
     input logic                   i_init_write,
     input logic [ONU_INDEX_W-1:0] i_init_index,
 
+    // In sync, or still checking the events taken before the port left sync
+    input logic i_checking,
+
     // Frame timing, settings and the discovery windows being scheduled
     // Only the strobes, the sync flag and the count are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,6 +46,7 @@ module gdb_burst_port
     /* verilator lint_off UNUSEDSIGNAL */
     input  burst_event_t i_event,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         i_event_ahead,
 
     // List buffer reads, entry in the next cycle
     output logic                      o_list_read,
@@ -123,8 +127,9 @@ module gdb_burst_port
   logic                  previous_closed_r;
   logic                  armed_r;
   logic                  close_r;
+  logic      [TAG_W-1:0] tag_r;
 
-  logic                  in_sync;
+  logic                  checking;
   logic                  frame_start;
   logic                  current_governed;
   logic                  previous_governed;
@@ -144,16 +149,28 @@ module gdb_burst_port
   settings_t             settings_published;
   settings_t             checked_settings;
 
-  assign in_sync           = i_frame_status.in_sync;
+  assign checking          = i_checking;
   assign frame_start       = i_frame_status.frame_start;
   assign current_governed  = current_live_r && i_current.valid;
   assign previous_governed = previous_live_r && i_previous.valid;
   assign previous_open     = previous_governed && !previous_closed_r;
   assign checked_open      = previous_open || current_governed;
   assign checked_count     = previous_open ? i_previous.count : i_current.count;
-  assign armed             = in_sync && (armed_r || current_governed);
-  assign tag_current       = i_frame_status.count[TAG_W-1:0];
+  assign armed             = checking && (armed_r || current_governed);
+  assign tag_current       = tag_r;
   assign tag_previous      = tag_current - 1'b1;
+
+  // The frame flops move one cycle after the strobes, and the event at the
+  // FIFO head left the stream a cycle before at the earliest. The tags lag
+  // the count by the same cycle, so an event taken from the stream in the
+  // last cycle of a frame is checked in that frame.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r <= '0;
+    end else begin
+      tag_r <= i_frame_status.count[TAG_W-1:0];
+    end
+  end
 
   // A fallback list carries no discovery window.
   always_comb begin
@@ -213,7 +230,7 @@ module gdb_burst_port
       previous_closed_r  <= 1'b0;
       armed_r            <= 1'b0;
       close_r            <= 1'b0;
-    end else if (!in_sync) begin
+    end else if (!checking) begin
       windows_next_r     <= '0;
       windows_current_r  <= '0;
       windows_previous_r <= '0;
@@ -269,7 +286,7 @@ module gdb_burst_port
   logic   [QUEUE_CNT_W-1:0] queue_count_r;
   logic                     queue_room;
 
-  assign walk_flush = !in_sync || close_done || (frame_start && previous_open) || !checked_open;
+  assign walk_flush = !checking || close_done || (frame_start && previous_open) || !checked_open;
 
   assign queue_room = (32'(queue_count_r) + 32'(stage_a_valid_r) + 32'(stage_b_valid_r))
                       < QUEUE_DEPTH;
@@ -450,7 +467,7 @@ module gdb_burst_port
     close_done  = 1'b0;
     handle      = 1'b0;
 
-    if (step && in_sync && close_r) begin
+    if (step && checking && close_r) begin
       if (current_valid) begin
         queue_pop  = 1'b1;
         op_valid   = 1'b1;
@@ -461,6 +478,9 @@ module gdb_burst_port
     end else if (step && i_event_valid) begin
       if (!armed) begin
         event_take = 1'b1;
+      end else if (i_event_ahead) begin
+        event_take  = 1'b1;
+        error_pulse = 1'b1;
       end else if (i_event.rx_tag == tag_current) begin
         if (previous_open) begin
           close_start = 1'b1;
@@ -542,7 +562,7 @@ module gdb_burst_port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_valid_r <= 1'b0;
-    end else if (!in_sync) begin
+    end else if (!checking) begin
       open_valid_r <= 1'b0;
     end else if (open_set) begin
       open_valid_r <= 1'b1;
@@ -732,7 +752,7 @@ module gdb_burst_port
 
   a_previous_closed_at_frame_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      frame_start && in_sync |-> !previous_open)
+      frame_start && checking |-> !previous_open)
   else $error("gdb_burst_port: frame start with the previous frame still open");
 
   a_host_request_held :

@@ -77,6 +77,7 @@ module gdb_burst_supervisor
 
   // Supervisor FIFO word
   typedef struct packed {
+    logic              ahead;
     logic [WORD_W-1:0] value_a;
     logic [ONU_W-1:0]  onu;
     logic [TAG_W-1:0]  rx_tag;
@@ -138,6 +139,12 @@ module gdb_burst_supervisor
     logic              [ BACKLOG_W-1:0] backlog_r;
     logic              [   BACKLOG_W:0] backlog_sum;
     logic                               error_out;
+    logic                               in_sync;
+    logic                               sync_r;
+    logic                               sync_stop;
+    logic                               fifo_pop;
+    logic              [FIFO_CNT_W-1:0] drain_r;
+    logic                               checking;
 
     // =========================================================================
     // Routing by kind
@@ -182,6 +189,10 @@ module gdb_burst_supervisor
     assign o_ranging_valid[port]     = i_burst_event_valid[port] && !init_active && to_ranging;
     assign o_routed_event[port]      = stream_word;
 
+    // A tag one frame ahead of the count is stale however long the event
+    // waits in the FIFO.
+    assign fifo_push_data.ahead      = stream_word.rx_tag
+                                       == (i_frame_status[port].count[TAG_W-1:0] + 1'b1);
     assign fifo_push_data.value_a    = stream_word.value_a;
     assign fifo_push_data.onu        = stream_word.onu;
     assign fifo_push_data.rx_tag     = stream_word.rx_tag;
@@ -211,6 +222,36 @@ module gdb_burst_supervisor
     end
 
     // =========================================================================
+    // Drain at a sync loss
+    // =========================================================================
+
+    // The events taken from the stream while the port was in sync are still
+    // checked after it leaves sync, so the port keeps its frames until they
+    // have left the FIFO. An acquisition ends the drain, and the port drops
+    // its frames for one cycle, ignoring that frame start, which starts an
+    // ungoverned frame anyway.
+    assign in_sync   = i_frame_status[port].in_sync;
+    assign sync_stop = sync_r && !in_sync;
+    assign fifo_pop  = fifo_pop_valid && fifo_pop_ready;
+    assign checking  = in_sync ? (drain_r == '0) : (sync_stop || (drain_r != '0));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sync_r  <= 1'b0;
+        drain_r <= '0;
+      end else begin
+        sync_r <= in_sync;
+        if (in_sync) begin
+          drain_r <= '0;
+        end else if (sync_stop) begin
+          drain_r <= fifo_count - FIFO_CNT_W'(fifo_pop);
+        end else if (fifo_pop && (drain_r != '0)) begin
+          drain_r <= drain_r - 1'b1;
+        end
+      end
+    end
+
+    // =========================================================================
     // Matching and counters
     // =========================================================================
 
@@ -225,6 +266,7 @@ module gdb_burst_supervisor
         .i_init              (init_active),
         .i_init_write        (init_write),
         .i_init_index        (ONU_INDEX_W'(init_count_r)),
+        .i_checking          (checking),
         .i_frame_status      (i_frame_status[port]),
         .i_port_cfg          (i_port_cfg[port]),
         .i_profiles          (i_profiles[port]),
@@ -235,6 +277,7 @@ module gdb_burst_supervisor
         .i_event_valid       (fifo_pop_valid),
         .o_event_ready       (fifo_pop_ready),
         .i_event             (port_event),
+        .i_event_ahead       (fifo_pop_data.ahead),
         .o_list_read         (o_list_read[port]),
         .o_list_read_previous(o_list_read_previous[port]),
         .o_list_read_index   (o_list_read_index[port]),
@@ -296,6 +339,10 @@ module gdb_burst_supervisor
         {to_supervisor, to_usage, to_ranging, malformed}
     ))
     else $error("gdb_burst_supervisor: word routed twice on port %0d", port);
+
+    a_drain_in_fifo :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r <= fifo_count)
+    else $error("gdb_burst_supervisor: drain past the FIFO level on port %0d", port);
 
     a_fifo_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) <= EVENT_FIFO_DEPTH)

@@ -353,6 +353,7 @@ module tb_burst_supervisor;
   bit              traffic;
   bit              closing_by_tag  [PORTS];
   bit              shift_pending   [PORTS];
+  bit              force_loss      [PORTS];
   bit              directed;
   bit              swap_settings;
   int unsigned     settings_swaps;
@@ -902,6 +903,12 @@ module tb_burst_supervisor;
           if (sync_off_frames[port] > 0) begin
             sync_off_frames[port]--;
             if (sync_off_frames[port] == 0) in_sync[port] = 1;
+          end else if (force_loss[port]) begin
+            in_sync[port] = 0;
+            sync_off_frames[port] = 1;
+            force_loss[port] = 0;
+            model[port].sync_lost();
+            next_list[port] = -1;
           end else if (traffic && ($urandom_range(24) == 0)) begin
             in_sync[port] = 0;
             sync_off_frames[port] = $urandom_range(1, 2);
@@ -921,6 +928,28 @@ module tb_burst_supervisor;
       end
       extra_enable = ($urandom_range(7) == 0);
     end
+  endtask
+
+  task automatic run_to_position(int port, int unsigned target);
+    do run_cycles(1); while (position[port] != target);
+  endtask
+
+  // Port 0 counts against the model and against the expected change since
+  // the snapshot
+  task automatic check_counts(int lost_before, int rogue_before, int errors_before,
+                              int lost_change, int rogue_change, int errors_change,
+                              string what);
+    check((seen_lost[0] - lost_before == lost_change)
+            && (seen_rogue[0] - rogue_before == rogue_change)
+            && (seen_errors[0] - errors_before == errors_change), $sformatf(
+          "%s: lost %0d, rogue %0d, errors %0d, expected %0d, %0d, %0d", what,
+          seen_lost[0] - lost_before, seen_rogue[0] - rogue_before, seen_errors[0] - errors_before,
+          lost_change, rogue_change, errors_change));
+    check((seen_lost[0] == model[0].port_lost) && (seen_rogue[0] == model[0].port_rogue)
+            && (seen_errors[0] == expected_errors[0] + model[0].errors), $sformatf(
+          "%s: port 0 lost %0d, rogue %0d, errors %0d, model %0d, %0d, %0d", what, seen_lost[0],
+          seen_rogue[0], seen_errors[0], model[0].port_lost, model[0].port_rogue,
+          expected_errors[0] + model[0].errors));
   endtask
 
   // Accepted words leave the queue at the edge
@@ -970,6 +999,7 @@ module tb_burst_supervisor;
       ranging_routed[port]           = 0;
       closing_by_tag[port]           = 0;
       shift_pending[port]            = 0;
+      force_loss[port]               = 0;
       port_cfg[port].burst_tolerance = 8'(2 + 3 * port);
       port_cfg[port].mgmt_words      = 8'(4 + port);
       port_cfg[port].serial_start    = 16'(2600);
@@ -1056,6 +1086,62 @@ module tb_burst_supervisor;
       host_read(0, 14, 1'b1);
     end
     port_cfg[0].burst_tolerance = 8'd2;
+
+    // Events in the last cycles of a frame, taken with the frame that ends.
+    // The start at word 1000 skips the four bursts one per cycle, so the
+    // events behind it leave the FIFO after the frame start. The tag one
+    // ahead is stale when it is taken, although the frame it names has
+    // started before it is matched.
+    directed        = 1;
+    directed_bursts = 4;
+    run_to_position(0, DEADLINE + 1);
+    run_to_position(0, CUTOFF + 300);
+    begin
+      int tag;
+      int lost_before;
+      int rogue_before;
+      int errors_before;
+      tag           = frame_number[0] & 15;
+      lost_before   = seen_lost[0];
+      rogue_before  = seen_rogue[0];
+      errors_before = seen_errors[0];
+      run_to_position(0, FRAME - 4);
+      push_event(0, make_event(EVENT_START, tag, 99, 1000));
+      run_cycles(1);
+      push_event(0, make_event(EVENT_IDLE_ENERGY, tag, 0, 1100));
+      run_cycles(1);
+      push_event(0, make_event(EVENT_IDLE_ENERGY, tag + 1, 0, 1200));
+      run_cycles(50);
+      check_counts(lost_before, rogue_before, errors_before, 4, 2, 1, "events at a frame start");
+      host_read(0, 99, 1'b1);
+    end
+
+    // Events in the last cycles before a sync loss are still checked, and
+    // the event of the loss cycle is dropped
+    run_to_position(0, CUTOFF + 300);
+    begin
+      int tag;
+      int lost_before;
+      int rogue_before;
+      int errors_before;
+      tag           = frame_number[0] & 15;
+      lost_before   = seen_lost[0];
+      rogue_before  = seen_rogue[0];
+      errors_before = seen_errors[0];
+      run_to_position(0, FRAME - 3);
+      push_event(0, make_event(EVENT_START, tag, 99, 1000));
+      run_cycles(1);
+      push_event(0, make_event(EVENT_IDLE_ENERGY, tag, 0, 1100));
+      run_cycles(1);
+      push_event(0, make_event(EVENT_IDLE_ENERGY, tag, 0, 1200));
+      force_loss[0] = 1;
+      run_cycles(50);
+      check(!in_sync[0], "port 0 out of sync after the forced loss");
+      check_counts(lost_before, rogue_before, errors_before, 4, 2, 0, "events at a sync loss");
+      host_read(0, 99, 1'b1);
+    end
+    directed = 0;
+    run_frames(3);
 
     // Random frames
     traffic = 1;
