@@ -360,9 +360,9 @@ deadline strobe. The other units react as listed below.
                          sync is abandoned without write-back (section 8)
    Grant output          Publishes no list, not even a fallback list. A stream that has begun
                          finishes (section 11)
-   Burst supervisor      Stops checking in the cycle the port leaves sync and drops start, end,
-                         loss and idle-energy events uncounted until the first governed frame
-                         (section 15)
+   Burst supervisor      Checks the start, end, loss and idle-energy events accepted before the
+                         port leaves sync, and drops those accepted from then on uncounted until
+                         the first governed frame (section 15.4)
    Ingress and monitor   Take reports, hints and usage events as usual. Nothing is frozen, because
                          no cutoff occurs
    Discovery             The discovery schedule and the ranging time-out hold, because they advance
@@ -4196,9 +4196,16 @@ At the close, every burst from the cursor to the end is lost. The event
 that closed the frame is then handled in frame n+1. An event tagged
 neither the port's current frame nor the frame before it, or tagged a
 frame that has closed, is stale. It is dropped and counted as a
-burst-event error. The current frame is the one whose frame start the
-port's timer gave last (section 4), so an event tagged for a frame that
-has not started yet is stale as well.
+burst-event error. The current frame of an event is the one whose frame
+start strobe the port's timer gave last, in or before the cycle in which
+the event is accepted (section 4), so an event tagged for a frame that has
+not started yet is stale as well. An event accepted in the last cycle of
+frame n, in which ``i_frame_sync[p]`` carries the pulse of frame n+1,
+therefore belongs to frame n, and one accepted in the next cycle, which
+has the frame start strobe, belongs to frame n+1. The supervisor matches an
+event in the cycle after its acceptance at the earliest, and later while
+the events ahead of it, a close or the walk of the list hold it, but that
+wait never changes the current frame of the event.
 
 A close at the cutoff reads entry j of frame n's list no later than j + 1
 cycles after the cutoff, so it stays ahead of a placer that reuses the
@@ -4212,9 +4219,25 @@ are dropped without being counted. This is the case for the frame in which
 sync is acquired and for a frame after a missed deadline that had no last
 good list (section 11.3). From reset or a loss of sync until the first
 frame with a governing list starts, every start, end, loss and idle-energy
-event is dropped without being counted. When the port leaves sync the
-supervisor stops in that cycle, and the bursts of the frames being
-checked are not counted.
+event is dropped without being counted.
+
+When the port leaves sync, the cycle in which an event was accepted decides
+whether it is checked. Every start, end, loss and idle-energy event
+accepted while ``in_sync`` is high is checked in full, with the bursts it
+skips and the frame it closes, and its outcomes are counted, also when the
+supervisor reaches it after ``in_sync`` has fallen. Events accepted from
+the cycle in which ``in_sync`` falls are dropped without being counted.
+Once the events accepted before that cycle are checked, the supervisor
+forgets its frames, and their bursts that are not counted by then are
+never counted. A commit that disables the port and swaps at the frame
+start strobe in cycle S makes ``in_sync`` fall in cycle S+2 (sections 4.5
+and 6.4), so the events accepted up to cycle S+1 are checked. At a sync
+loss ``in_sync`` falls in the cycle of the fourth missed wrap, so the
+events accepted up to the cycle before it are checked. An acquisition ends
+this drain. Events accepted before the loss that the supervisor has not
+reached by the frame start of the acquisition are dropped without being
+counted, which needs a pulse soon after the loss, while such events still
+wait in the supervisor FIFO.
 
 15.5 Counters and interrupts
 ----------------------------
@@ -4358,8 +4381,9 @@ They are dropped without being counted, as given in the following table.
    ========================================================  =========
    Input                                                     Section
    ========================================================  =========
-   Supervisor events of a port that is disabled or out of    4.4, 15.4
-   sync, or of a frame without a governing list
+   Supervisor events accepted while ``in_sync`` of the port  4.4, 15.4
+   is low, disabled ports included, or tagged for a frame
+   without a governing list
    ``USAGE`` for a disabled or reporting allocation          12.1
    Events inside an open discovery window                    15.3
    ========================================================  =========
