@@ -128,11 +128,16 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 | `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | unchanged |
 | `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
 | `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
-| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | unchanged |
+| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,864 / 5,042 / 4 / 4,142 |
 | `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | unchanged |
 | `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
 | `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
 | `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
+
+The `gdb_burst_supervisor` row was synthesized again after the unit's frame
+tags and its checking after a sync loss changed. The tree before that
+change gave 21,424 / 4,938 / 4 / 4,081, so the change added 440 cells, 104
+flops and 61 um2. The `gdb_top` row predates it.
 
 In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
 tables 14 register files, the fallback ONU copies 4 and the phase table 8.
@@ -178,7 +183,7 @@ The table below gives the figures of `make pnr`, except the last column,
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_frame_timer` | Full | 317 | 0 | +1491.5 | +45.6 | +1815.4 | +20.3 | 0 | 351 of 351 | Equivalent (6 s) |
 | `gdb_discovery` | Full | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | 0 | 4,662 of 4,662 | Equivalent (9 s) |
-| `gdb_burst_supervisor` | Full | 26,665 | 4 | +471.0 | +18.2 | +791.5 | +18.6 | 0 | 28,098 of 28,098 | Equivalent (66 s) |
+| `gdb_burst_supervisor` | Full | 26,535 | 4 | +463.1 | +31.2 | +801.4 | +19.1 | 0 | 28,130 of 28,130 | Equivalent (27 s) |
 | `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
 | `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
 | `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
@@ -208,7 +213,8 @@ the platform's abstract the macro pins of `gdb_burst_supervisor`,
 router violations, and with the corrected copy none. The four register
 files of `gdb_solver` routed clean with either abstract. The row of
 `gdb_traffic_monitor` was measured after its activation release changed,
-and the other rows on the same RTL of their units.
+that of `gdb_burst_supervisor` after its frame tags and its checking after a
+sync loss changed, and the other rows on the same RTL of their units.
 
 ### Gate level
 
