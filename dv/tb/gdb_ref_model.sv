@@ -848,7 +848,11 @@ class gdb_ref_model;
     longint            frame;
     state = port[p];
     supervisor = state.supervisor;
-    if (!state.tables.cfg.enable || !state.in_sync || !supervisor.started) return;
+
+    // A disable stops the supervisor only when the timer leaves sync, two
+    // cycles after the swap, so the events of the swap cycle and the next
+    // one are still checked
+    if (!state.in_sync || !supervisor.started) return;
     frame = supervisor.tagged_frame(word.rx_tag, state.count);
     if (frame < 0) begin
       state.pulse_event(EVENT_BURST_ERROR);
