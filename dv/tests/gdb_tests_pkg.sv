@@ -58,6 +58,7 @@ package gdb_tests_pkg;
   `include "test_supervision_populations.svh"
   `include "test_wake_during_copy.svh"
   `include "test_supervisor_settings_at_commit.svh"
+  `include "test_supervisor_port_disable.svh"
   `include "test_burst_event_onu_range.svh"
   `include "test_ranging_limit_during_commit.svh"
   `include "test_stream_stalls.svh"
@@ -116,6 +117,7 @@ package gdb_tests_pkg;
     test_supervision_populations       supervision_populations;
     test_wake_during_copy              wake_during_copy;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
+    test_supervisor_port_disable       supervisor_port_disable;
     test_burst_event_onu_range         burst_event_onu_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
     test_stream_stalls                 stream_stalls;
@@ -310,6 +312,10 @@ package gdb_tests_pkg;
       "test_supervisor_settings_at_commit": begin
         supervisor_settings_at_commit = new();
         return supervisor_settings_at_commit;
+      end
+      "test_supervisor_port_disable": begin
+        supervisor_port_disable = new();
+        return supervisor_port_disable;
       end
       "test_burst_event_onu_range": begin
         burst_event_onu_range = new();
