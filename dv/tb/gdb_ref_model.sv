@@ -519,7 +519,27 @@ class gdb_ref_model;
     held = port[p].usage_held;
     port[p].usage_held.delete();
     port[p].usage_hold_end = -1;
+    port[p].usage_hold_sure_end = -1;
     foreach (held[i]) apply(held[i]);
+  endfunction
+
+  // Last cycle in which the block certainly still holds usage events. The
+  // walk starts two cycles after the phase read at the earliest, its first
+  // entry leaves three cycles later and one entry follows per cycle. The
+  // estimate of an enabled, non-reporting entry of its own ONU must be read,
+  // and not before the entry arrives, so the hold lasts at least until the
+  // cycle before the last such entry. Without one, only the cutoff cycle is
+  // certain.
+  function longint sure_hold_end(gdb_ref_solve solver, longint cutoff_cycle);
+    longint last;
+    last = cutoff_cycle;
+    foreach (solver.walk[i]) begin
+      if (solver.walk[i].sla.enable && !solver.walk[i].sla.reporting &&
+          solver.walk[i].sla.onu == solver.walk[i].onu) begin
+        last = cutoff_cycle + 4 + i;
+      end
+    end
+    return last;
   endfunction
 
   function void apply(gdb_ref_event_t event_item);
@@ -826,8 +846,13 @@ class gdb_ref_model;
           return;
         end
         event_item.kind = REF_USAGE;
-        if (state.usage_hold_end >= 0) state.usage_held.push_back(event_item);
-        else apply(event_item);
+        if (state.usage_hold_end >= 0) begin
+          state.usage_held.push_back(event_item);
+          state.usage_held_total++;
+          if (now <= state.usage_hold_sure_end) state.usage_held_sure++;
+        end else begin
+          apply(event_item);
+        end
       end
       EVENT_RANGING: begin
         if (word.onu >= onus) state.pulse_event(EVENT_BURST_ERROR);
@@ -1219,6 +1244,7 @@ class gdb_ref_model;
     build[p] = item;
     state.frozen = 1;
     state.usage_hold_end = item.gather_end;
+    state.usage_hold_sure_end = sure_hold_end(item.solver, t);
     if (trace_solves) $display("gdb_ref_model: %s", solve_summary(item));
   endfunction
 
@@ -1470,6 +1496,7 @@ class gdb_ref_model;
     gdb_ref_build item;
     item = build[p];
     item.abandoned = 1;
+    port[p].usage_hold_sure_end = -1;
     if (solver_free == item.writeback_end - 1) begin
       if (now < item.walk_start) solver_free = item.walk_start - 1;
       else if (now < item.gather_end) solver_free = item.gather_end;

@@ -86,6 +86,12 @@ class gdb_ref_port;
   longint                              usage_hold_end;
   gdb_ref_event_t                      usage_held          [$          ];
 
+  // The block's hold has no end the ports show. Up to usage_hold_sure_end
+  // it is held for certain, and events taken by then are counted apart.
+  longint                              usage_hold_sure_end;
+  longint                              usage_held_total;
+  longint                              usage_held_sure;
+
   // Lists that govern frames, by superframe count, and the frame in which
   // sync was last acquired
   gdb_ref_list                         governing[int];
@@ -215,6 +221,9 @@ class gdb_ref_port;
     held.delete();
     usage_hold_end = -1;
     usage_held.delete();
+    usage_hold_sure_end = -1;
+    usage_held_total = 0;
+    usage_held_sure = 0;
     governing.delete();
     acquired = 0;
     acquired_frame = 0;

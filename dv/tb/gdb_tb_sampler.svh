@@ -32,6 +32,9 @@ class gdb_tb_sampler;
   burst_event_t   event_word    [NUM_PORTS];
   bit             usage_open    [NUM_PORTS];
   longint         estimate      [NUM_PORTS];
+  longint         held_total    [NUM_PORTS];
+  longint         held_sure     [NUM_PORTS];
+  bit             monitored     [NUM_PORTS];
 
   function new(gdb_tb_coverage cover_points, gdb_ref_model ref_model);
     coverage = cover_points;
@@ -113,11 +116,12 @@ class gdb_tb_sampler;
         if (word.alloc >= ALLOCS_PER_PORT) coverage.malformed(MALFORMED_USAGE_ALLOC);
         else if (word.value_a == 0 || word.value_b > word.value_a) begin
           coverage.malformed(MALFORMED_USAGE_WORDS);
-        end else if (state.usage_hold_end >= 0 && model.now < state.usage_hold_end) begin
-          coverage.monitor(MONITOR_HELD_IN_GATHER);
         end else if (word.alloc < model.allocs) begin
           usage_open[p] = 1;
           estimate[p]   = state.estimate[word.alloc];
+          held_total[p] = state.usage_held_total;
+          held_sure[p]  = state.usage_held_sure;
+          monitored[p]  = state.copy_monitored[word.alloc];
         end
       end
       EVENT_RANGING: begin
@@ -178,10 +182,20 @@ class gdb_tb_sampler;
     if (model.activations != activations) coverage.monitor(MONITOR_ACTIVATION);
   endfunction
 
+  // The model holds an event taken from the cutoff on until its own end of
+  // the Gather phase, which comes later than the block's. Only an event
+  // taken while the block certainly holds it counts as held, and an event
+  // that the model held, or that names an allocation the monitor drops, has
+  // no outcome here.
   function void usage_outcome(int unsigned p);
+    gdb_ref_port  state;
     burst_event_t word;
     longint       now_estimate;
-    word = event_word[p];
+    state = model.port[p];
+    word  = event_word[p];
+    if (state.usage_held_sure != held_sure[p]) coverage.monitor(MONITOR_HELD_IN_GATHER);
+    if (state.usage_held_total != held_total[p]) return;
+    if (!monitored[p] || !state.copy_monitored[word.alloc]) return;
     now_estimate = model.port[p].estimate[word.alloc];
     if (now_estimate > estimate[p]) coverage.monitor(MONITOR_RAISE);
     else if (now_estimate < estimate[p]) coverage.monitor(MONITOR_LOWER);
