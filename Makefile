@@ -85,7 +85,7 @@ TESTS         := $(filter-out test_random,$(TESTS)) $(addprefix test_random@,$(R
 
 # Tests that fail on a listed known issue (README, Known issues). They still
 # run, and each failure is printed, but it does not fail the target.
-KNOWN_FAILING :=
+KNOWN_FAILING := test_supervisor_port_disable
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))

@@ -292,6 +292,11 @@ test covers.
                                                  window, on its first and last words included, and inside a
                                                  ranging window are dropped without a count, and idle energy
                                                  one word outside the serial-number window is rogue
+   3.52  ``test_supervisor_port_disable``        Starts, ends, losses and idle energy taken one per cycle from   Sections 4.4, 15        fails
+                                                 the cycle before a frame start to three cycles after it, with
+                                                 no commit and with a commit that disables the port in that
+                                                 frame start, are checked up to the cycle before the port
+                                                 leaves sync and dropped from it, per port and per ONU
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -326,6 +331,12 @@ the two of a table read held through the sweep and one more because its
 word was written in the cycle before. In the copy cases a read is held
 until the copy ends and must return the copied word, but the ports do not
 show that it was served in the cycle right after the last copy word.
+
+Test 3.52 sends every event tagged for the frame before the frame start,
+which stays open, and names ONUs without bursts, so each checked event
+has one outcome that does not depend on the list. It fails on the block,
+as listed among the known issues of the README, and is listed in
+``KNOWN_FAILING``.
 
 Test 3.49 runs without burst events, because a supervisor read of the
 buffer being streamed lengthens the stream. Port 0 writes the delay of one
@@ -702,6 +713,12 @@ so a burst lost by a frame close is counted when the event of the next
 frame closes it. An event inside a discovery window is judged after the
 model has taken it, against the list of the event's own frame, and a loss
 with a stale tag counts as a stale event, not as a loss without a match.
-The fill skipping an ONU is inferred from the final state of the model's
+A usage event counts as held during Gather only when it is taken between
+the cutoff cycle and the cycle before the earliest arrival of the last
+walk entry whose estimate must be read (enabled, not reporting and under
+its own ONU), because the specification makes the hold certain only there.
+The model holds the events longer, so the raise, lower and no-change bins
+skip an event that the model held, and one for an allocation that the
+monitor drops. The fill skipping an ONU is inferred from the final state of the model's
 solve, and the ranging outcomes from changes of the model's ranging
 result.
