@@ -838,6 +838,14 @@ class gdb_ref_model;
     burst_event_t word;
     state = port[event_item.port];
     word  = burst_event_t'(event_item.data);
+
+    // The ONU field of every known kind is checked first, whether the kind
+    // uses it or not
+    if (word.kind inside {EVENT_START, EVENT_END, EVENT_LOSS, EVENT_IDLE_ENERGY, EVENT_USAGE,
+                          EVENT_RANGING} && word.onu >= onus) begin
+      state.pulse_event(EVENT_BURST_ERROR);
+      return;
+    end
     case (word.kind)
       EVENT_USAGE: begin
         if (word.alloc >= allocs || word.value_a == 0 ||
@@ -854,15 +862,8 @@ class gdb_ref_model;
           apply(event_item);
         end
       end
-      EVENT_RANGING: begin
-        if (word.onu >= onus) state.pulse_event(EVENT_BURST_ERROR);
-        else match_ranging(event_item);
-      end
-      EVENT_START, EVENT_END, EVENT_LOSS: begin
-        if (word.onu >= onus) state.pulse_event(EVENT_BURST_ERROR);
-        else supervise(event_item.port, word);
-      end
-      EVENT_IDLE_ENERGY: supervise(event_item.port, word);
+      EVENT_RANGING: match_ranging(event_item);
+      EVENT_START, EVENT_END, EVENT_LOSS, EVENT_IDLE_ENERGY: supervise(event_item.port, word);
       default: state.pulse_event(EVENT_BURST_ERROR);
     endcase
   endfunction

@@ -107,7 +107,7 @@ class gdb_tb_sampler;
       coverage.malformed(MALFORMED_EVENT_KIND);
       return;
     end
-    if (word.onu >= ONUS_PER_PORT) begin
+    if (word.onu >= model.onus) begin
       coverage.malformed(MALFORMED_EVENT_ONU);
       return;
     end
