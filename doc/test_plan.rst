@@ -295,8 +295,9 @@ test covers.
    3.53  ``test_supervisor_port_disable``        Starts, ends, losses and idle energy taken one per cycle from   Sections 4.4, 15        fails
                                                  the cycle before a frame start to three cycles after it, with
                                                  no commit and with a commit that disables the port in that
-                                                 frame start, are checked up to the cycle before the port
-                                                 leaves sync and dropped from it, per port and per ONU
+                                                 frame start, and around the wrap at which the port loses sync,
+                                                 are checked up to the cycle before the port leaves sync and
+                                                 dropped from it, per port and per ONU
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -332,8 +333,8 @@ word was written in the cycle before. In the copy cases a read is held
 until the copy ends and must return the copied word, but the ports do not
 show that it was served in the cycle right after the last copy word.
 
-Test 3.53 sends every event tagged for the frame before the frame start,
-which stays open, and names ONUs without bursts, so each checked event
+Test 3.53 sends every event tagged for a frame that stays open, and names
+ONUs without bursts, so each checked event
 has one outcome that does not depend on the list. It fails on the block,
 as listed among the known issues of the README, and is listed in
 ``KNOWN_FAILING``.

@@ -278,7 +278,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model ends the hold of usage events later than the block | The specification gives no cycle that the ports show for the end of the hold. It lasts until the Gather phase has read its last estimate (section 8.1), and the walk waits for `o_settled`, which rises within 36 cycles of the cutoff (section 12.3), its entries may come later than their earliest cycle, and which entries read an estimate is not stated. The model ends the hold at its own estimate of the end of the Gather phase, which puts 65 cycles before the walk. In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way and the activations they mark wait for the deadline, and the tests read estimates only far from a cutoff, where both have applied them. The `held_in_gather` bin now counts only an event taken from the cutoff cycle up to the cycle before the earliest arrival of the last walk entry whose estimate must be read (enabled, not reporting, under its own ONU), where the hold is certain, and the raise, lower and no-change bins skip events that the model held. `test_stream_stalls` reaches the bin with 32 events. `test_traffic_monitor` counts the usage events of the 64 cycles after the cutoff as held, and in a run on the default seed none of them fell in the certain part, so that test does not show that the block held any |
-| `test_supervisor_port_disable` fails: the block drops supervisor events taken in the cycle after the swap of a port disable, and the counts of a rogue start taken in the swap cycle | A commit that disables an in-sync port swaps in the frame start cycle S, the new bank is active from S + 1 and the port leaves sync in S + 2, where the supervisor stops (specification, sections 4.4, 4.5 and 15.4). The model and the test therefore check the events taken in S and S + 1. In the test and in single-event probes, the block counted an idle-energy event taken in S but dropped the same event taken in S + 1. It counted nothing for a rogue start taken in S, on the port or for its ONU, nor for an end or an unmatched loss taken in S + 1. Events taken from S + 2 on are dropped by both. The specification gives no delay between taking a supervisor event and checking it, and section 16.2 lists the events of a disabled port as dropped, so whether the RTL or the specification changes is for the designers to decide. A sync loss was not probed in the same way. Only counters and interrupts differ, no list. The test is in `KNOWN_FAILING` |
+| `test_supervisor_port_disable` fails: the block drops supervisor events taken in the last cycle before a port leaves sync, at a disable and at a sync loss, and the counts of a rogue start taken in the cycle before that | A commit that disables an in-sync port swaps in the frame start cycle S, the new bank is active from S + 1 and the port leaves sync in S + 2, where the supervisor stops (specification, sections 4.4, 4.5 and 15.4). The model and the test therefore check the events taken in S and S + 1. In the test and in single-event probes, the block counted an idle-energy event taken in S but dropped the same event taken in S + 1. It counted nothing for a rogue start taken in S, on the port or for its ONU, nor for an end or an unmatched loss taken in S + 1. Events taken from S + 2 on are dropped by both. At a sync loss in cycle L the block does the same: an idle-energy event taken in L - 2 is counted, one taken in L - 1 is dropped, and a rogue start taken in L - 2 counts nothing, where the model checks every event taken before L. The specification gives no delay between taking a supervisor event and checking it, and section 16.2 lists the events of a disabled port as dropped, so whether the RTL or the specification changes is for the designers to decide. Only counters and interrupts differ, no list. The test is in `KNOWN_FAILING` |
 | A supervisor event taken in the last cycle of its frame is counted as a burst-event error | An idle-energy event tagged frame n - 1 and taken in the cycle that carries the pulse of frame n, the last cycle of frame n - 1, is counted by the block as a burst-event error instead of a rogue event, with or without a commit in the next cycle. Taken one cycle earlier or later, the same event is rogue. By section 15.4, frame n - 1 is the current frame in that cycle and is still open in the next, so the event is not stale, and the model counts it as rogue. Round 1 of `test_supervisor_port_disable`, without a commit, shows it (block: rogue 3 and errors 2, specification and model: rogue 4 and errors 1). Only counters and interrupts differ |
 | No top-level test sends a burst event whose ONU field is out of range | At the default sizes the seven-bit field always names one of the 128 ONUs of a port, so `test_burst_event_onu_range` checks only that every value is taken. The drop needs a build with fewer ONUs per port. A trial build of the top-level testbench with `gdb_top` at 16 ONUs per port counted events of every known kind naming ONU 16 or 127 as burst-event errors and nothing else, as section 16.1 states, but in that build no list matched the model (next row), so the test was not added |
 | `gdb_top` built with 16 ONUs per port grants some ONUs with other profiles and starts than its tables give | In the trial build above, with 8 ONUs on port 0 and the ONU table and live state reading back over APB as written, the grants of ONUs 1, 3 and 7 carried profile 0 and other starts than the model, and ONU 6 carried profile 1 where its entry holds 2, from the first list on. ONUs 0, 2 and 4 matched. The shipped build has 128 ONUs per port, where this was not seen. No top-level test runs a reduced build |
