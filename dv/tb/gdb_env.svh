@@ -26,14 +26,15 @@ class gdb_env;
   int unsigned         report_offset                 = 200;
 
   function new(gdb_tally result, virtual gdb_sys_if sys_if, virtual gdb_apb_if apb_if,
-               virtual gdb_hint_if hint_if, virtual gdb_port_if port_if[NUM_PORTS]);
+               virtual gdb_hint_if hint_if, virtual gdb_port_if port_if[NUM_PORTS],
+               int unsigned onus = ONUS_PER_PORT);
     tally    = result;
     sys      = sys_if;
     apb_bus  = apb_if;
     hint_bus = hint_if;
     foreach (port_if[p]) port_bus[p] = port_if[p];
 
-    model = new();
+    model = new(NUM_PORTS, FRAME_WORDS, ALLOCS_PER_PORT, onus);
     model.auto_publish = 0;
     invariants = new();
     scoreboard = new(sys, hint_bus, model, invariants, tally);

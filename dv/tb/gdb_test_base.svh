@@ -9,6 +9,9 @@ virtual class gdb_test_base extends gdb_list_observer;
   gdb_env      env;
   longint      watchdog_cycles = 4_000_000;
 
+  // ONUs per port of the block, set by the harness before attach()
+  int unsigned dut_onus        = ONUS_PER_PORT;
+
   // Standard port settings
   int unsigned cutoff          = 20000;
   int unsigned deadline        = 36000;
@@ -21,7 +24,7 @@ virtual class gdb_test_base extends gdb_list_observer;
 
   function void attach(virtual gdb_sys_if sys, virtual gdb_apb_if apb, virtual gdb_hint_if hint,
                        virtual gdb_port_if ports[NUM_PORTS]);
-    env = new(tally, sys, apb, hint, ports);
+    env = new(tally, sys, apb, hint, ports, dut_onus);
     env.scoreboard.observers.push_back(this);
   endfunction
 

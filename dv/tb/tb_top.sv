@@ -2,7 +2,10 @@
 // tb_top.sv : top-level testbench harness around gdb_top
 // =============================================================================
 
-module tb_top;
+module tb_top #(
+    // ONUs per port of the block, fewer than the package's in a reduced build
+    parameter int unsigned DUT_ONUS_PER_PORT = gdb_pkg::ONUS_PER_PORT
+);
 
   timeunit 1ps; timeprecision 1ps;
 
@@ -81,7 +84,21 @@ module tb_top;
   // Block under test
   // ===========================================================================
 
+  // The netlist has the package's sizes and no parameters
+`ifndef GDB_NETLIST
+  gdb_top #(
+      .ONUS_PER_PORT(DUT_ONUS_PER_PORT)
+  ) dut (
+`else
+  initial begin
+    if (DUT_ONUS_PER_PORT != ONUS_PER_PORT) begin
+      $fatal(1, "tb_top: the netlist has %0d ONUs per port, not %0d", ONUS_PER_PORT,
+             DUT_ONUS_PER_PORT);
+    end
+  end
+
   gdb_top dut (
+`endif
       .i_clk              (clk),
       .i_rst_n            (sys.rst_n),
       .i_psel             (apb.psel),
@@ -154,6 +171,8 @@ module tb_top;
       $display("%s: 0 passed, 1 failed", name);
       $fatal(1, "tb_top: no test named %s", name);
     end
+
+    test.dut_onus = DUT_ONUS_PER_PORT;
 
     // Interface handles are filled in by the generate blocks at time 0
     #1;
