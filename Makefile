@@ -83,9 +83,15 @@ TESTS         := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.svh))))
 RANDOM_SEEDS  := 1 2 3 4 5 6 7 12
 TESTS         := $(filter-out test_random,$(TESTS)) $(addprefix test_random@,$(RANDOM_SEEDS))
 
+# Tests on a build with other sizes than the package's, given as parameters
+# of the harness. The coverage build has the package's sizes, so coverage
+# leaves them out.
+SIZED_TESTS := test_burst_event_onu_out_of_range
+TEST_ARGS_test_burst_event_onu_out_of_range := -G DUT_ONUS_PER_PORT=16
+
 # Tests that fail on a listed known issue (README, Known issues). They still
 # run, and each failure is printed, but it does not fail the target.
-KNOWN_FAILING := test_supervisor_port_disable
+KNOWN_FAILING := test_supervisor_port_disable test_burst_event_onu_out_of_range
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))

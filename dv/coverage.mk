@@ -29,9 +29,10 @@ COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 # that the test package can create. A coverage run takes the plusargs of
 # TEST_ARGS_<name> unless COVERAGE_ARGS_<name> is set, so a long measured
 # target can run at its default length here. Tests that fail on a known
-# issue leave no coverage data and are left out.
+# issue leave no coverage data and are left out, and so are the tests of
+# builds with other sizes.
 COVERAGE_UNITS     := $(UNIT_TESTS)
-COVERAGE_TOP_TESTS := $(filter-out $(KNOWN_FAILING),$(or $(TESTS),$(shell sed -n -E \
+COVERAGE_TOP_TESTS := $(filter-out $(KNOWN_FAILING) $(SIZED_TESTS),$(or $(TESTS),$(shell sed -n -E \
                         's/^[[:space:]]*"(test_[a-z0-9_]+)":.*/\1/p' dv/tests/gdb_tests_pkg.sv)))
 
 coverage_args = $(if $(filter undefined,$(origin COVERAGE_ARGS_$(1))),\

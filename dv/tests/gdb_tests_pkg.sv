@@ -60,6 +60,7 @@ package gdb_tests_pkg;
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_supervisor_port_disable.svh"
   `include "test_burst_event_onu_range.svh"
+  `include "test_burst_event_onu_out_of_range.svh"
   `include "test_ranging_limit_during_commit.svh"
   `include "test_stream_stalls.svh"
   `include "test_table_read_at_copy_end.svh"
@@ -119,6 +120,7 @@ package gdb_tests_pkg;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_supervisor_port_disable       supervisor_port_disable;
     test_burst_event_onu_range         burst_event_onu_range;
+    test_burst_event_onu_out_of_range  burst_event_onu_out_of_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
     test_stream_stalls                 stream_stalls;
     test_table_read_at_copy_end        table_read_at_copy_end;
@@ -320,6 +322,10 @@ package gdb_tests_pkg;
       "test_burst_event_onu_range": begin
         burst_event_onu_range = new();
         return burst_event_onu_range;
+      end
+      "test_burst_event_onu_out_of_range": begin
+        burst_event_onu_out_of_range = new();
+        return burst_event_onu_out_of_range;
       end
       "test_ranging_limit_during_commit": begin
         ranging_limit_during_commit = new();
