@@ -298,14 +298,21 @@ test covers.
                                                  frame start, and around the wrap at which the port loses sync,
                                                  are checked up to the cycle before the port leaves sync and
                                                  dropped from it, per port and per ONU
+   3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              fails
+                                                 or 127 are dropped and counted as burst-event errors, and the
+                                                 same kinds naming ONU 15 take their usual course
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
 specification: the wake of a report during a configuration copy, the
 settings with which the supervisor checks a list, and the range check of
 the ONU field of burst events. At the default sizes the seven-bit ONU field
-always names an ONU, so test 3.43 checks only that every value passes, and
-no top-level test sends an ONU out of range.
+always names an ONU, so test 3.43 checks only that every value passes.
+Test 3.54 runs on a build of the testbench whose ``gdb_top`` has 16 ONUs
+per port, given by the harness parameter ``DUT_ONUS_PER_PORT`` in the
+Makefile's ``TEST_ARGS``, and the reference model is built with the same
+count. ``make coverage`` builds the testbench at the package sizes, so it
+leaves that test out.
 
 Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
 each, and in ``make stability`` for 10,000 frames split over eight seeds.
