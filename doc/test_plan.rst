@@ -309,14 +309,27 @@ test covers.
                                                  pulse and a linked one are unlinked, those reported after it
                                                  are granted under their new ONUs, and the polls are checked
                                                  again after a reset whose first frame start falls in the copy
+   3.53  ``test_supervisor_port_disable``        Starts, ends, losses and idle energy taken one per cycle from   Sections 4.4, 15        fails
+                                                 the cycle before a frame start to three cycles after it, with
+                                                 no commit and with a commit that disables the port in that
+                                                 frame start, and around the wrap at which the port loses sync,
+                                                 are checked up to the cycle before the port leaves sync and
+                                                 dropped from it, per port and per ONU
+   3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              fails
+                                                 or 127 are dropped and counted as burst-event errors, and the
+                                                 same kinds naming ONU 15 take their usual course
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
 specification: the wake of a report during a configuration copy, the
 settings with which the supervisor checks a list, and the range check of
 the ONU field of burst events. At the default sizes the seven-bit ONU field
-always names an ONU, so test 3.43 checks only that every value passes, and
-no top-level test sends an ONU out of range.
+always names an ONU, so test 3.43 checks only that every value passes.
+Test 3.54 runs on a build of the testbench whose ``gdb_top`` has 16 ONUs
+per port, given by the harness parameter ``DUT_ONUS_PER_PORT`` in the
+Makefile's ``TEST_ARGS``, and the reference model is built with the same
+count. ``make coverage`` builds the testbench at the package sizes, so it
+leaves that test out.
 
 Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
 each, and in ``make stability`` for 10,000 frames split over eight seeds.
@@ -359,6 +372,12 @@ and the port is out of sync, so its commit swaps when the walk slot ends.
 The request is timed so that this is about 60 cycles before a frame sync,
 and the first frame start then falls in the copy, before the copy words of
 the due allocations.
+
+Test 3.53 sends every event tagged for a frame that stays open, and names
+ONUs without bursts, so each checked event
+has one outcome that does not depend on the list. It fails on the block,
+as listed among the known issues of the README, and is listed in
+``KNOWN_FAILING``.
 
 Test 3.49 runs without burst events, because a supervisor read of the
 buffer being streamed lengthens the stream. Port 0 writes the delay of one
@@ -735,6 +754,12 @@ so a burst lost by a frame close is counted when the event of the next
 frame closes it. An event inside a discovery window is judged after the
 model has taken it, against the list of the event's own frame, and a loss
 with a stale tag counts as a stale event, not as a loss without a match.
-The fill skipping an ONU is inferred from the final state of the model's
+A usage event counts as held during Gather only when it is taken between
+the cutoff cycle and the cycle before the earliest arrival of the last
+walk entry whose estimate must be read (enabled, not reporting and under
+its own ONU), because the specification makes the hold certain only there.
+The model holds the events longer, so the raise, lower and no-change bins
+skip an event that the model held, and one for an allocation that the
+monitor drops. The fill skipping an ONU is inferred from the final state of the model's
 solve, and the ranging outcomes from changes of the model's ranging
 result.
