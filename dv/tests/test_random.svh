@@ -425,14 +425,50 @@ class test_random extends gdb_test_base;
     return 1;
   endfunction
 
+  // The fallback at the deadline is made from the last good list. A complete
+  // list with nothing to stream tells the model of its publication only at
+  // this cutoff, one cycle on, so its entries are judged in place of the
+  // model's list. The model's list is still made, because every object made
+  // here moves this thread's random sequence.
   function bit fallback_due(int unsigned port);
-    gdb_ref_list list;
-    list = env.model.fallback_list(port, (env.model.port[port].count + 1) &
-                                   gdb_ref_model::COUNT_MASK);
+    gdb_ref_list  list;
+    gdb_ref_build item;
+    int unsigned  frame_count;
+    frame_count = (env.model.port[port].count + 1) & gdb_ref_model::COUNT_MASK;
+    list = env.model.fallback_list(port, frame_count);
+    item = env.model.build[port];
+    if (item != null && item.has_solve && item.deadline_seen && !item.resolved &&
+        item.complete_list.grants.size() == 0) begin
+      return active_window_due(port, item.place.entries, frame_count);
+    end
     foreach (list.grants[i]) begin
       if (env.model.port[port].live[list.grants[i].onu].power == POWER_ACTIVE) return 1;
     end
     return 0;
+  endfunction
+
+  // A window of an active ONU that the fallback of the frame streams
+  function bit active_window_due(int unsigned port, list_entry_t entries[$],
+                                 int unsigned frame_count);
+    foreach (entries[i]) begin
+      grant_t grant;
+      grant = entries[i].grant;
+      if (grant.kind != GRANT_WINDOW || grant.size == 0) continue;
+      if ((frame_count & ((1 << entries[i].period_log2) - 1)) != entries[i].phase) continue;
+      if (!env.model.port[port].eligible(grant.onu, frame_count)) continue;
+      if (env.model.port[port].live[grant.onu].power == POWER_ACTIVE) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The held solve missed its deadline, whose fallback must stream, or the
+  // frame has no list that the scoreboard can tell from a late one
+  function void check_held_fallback(int unsigned port);
+    gdb_ref_build item;
+    item = env.model.build[port];
+    check(item != null && item.deadline_seen && item.fallback_list != null &&
+          item.fallback_list.grants.size() != 0, $sformatf(
+          "port %0d: the fallback list of the held solve was due, and the model has none", port));
   endfunction
 
   // The solver's records are held from the port's cutoff to past its
@@ -448,6 +484,7 @@ class test_random extends gdb_test_base;
       $display("[%0d] port %0d: solve held from the cutoff past the deadline", env.sys.edges_total,
                port);
       stall_solve(port, hold_cycles);
+      check_held_fallback(port);
       quiet_until = env.sys.edges_total + FRAME_WORDS / 2;
       stalls++;
     end else begin
