@@ -427,9 +427,13 @@ live-state write out of fallback streams, which the reference model does
 not yet follow. The hold is also cancelled when any port is ranging, when
 a port other than the held one has commands that a discovery frame can
 take, when a solve that the hold delays would end less than 6,000 cycles
-before its deadline, or when the model's fallback list holds no window of
-an active ONU. An empty fallback list streams nothing, and the model would
-then have to tell it from an empty complete list by its cycle figures.
+before its deadline, or when the fallback list of the held deadline would
+hold no window of an active ONU. That list is made from the last good
+list, which is the list published at the previous deadline whenever that
+build was complete, also when it had nothing to stream. An empty fallback
+list streams nothing, and the model would then have to tell it from an
+empty complete list by its cycle figures, so after each hold the test
+checks that the model's fallback list of that deadline is not empty.
 Writes of the delay word and ranging commands leave out ONUs that are
 queued for ranging or being ranged. Banks draw ``ranging_timeout`` freely,
 also on a port that is ranging, so a swap can change the value while a
