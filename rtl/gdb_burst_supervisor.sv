@@ -127,6 +127,7 @@ module gdb_burst_supervisor
     logic                               to_ranging;
     logic                               event_ready;
     logic                               accept;
+    logic              [     TAG_W-1:0] tag_ahead;
     logic                               fifo_push_ready;
     logic                               fifo_pop_valid;
     logic                               fifo_pop_ready;
@@ -191,8 +192,9 @@ module gdb_burst_supervisor
 
     // A tag one frame ahead of the count is stale however long the event
     // waits in the FIFO.
-    assign fifo_push_data.ahead      = stream_word.rx_tag
-                                       == (i_frame_status[port].count[TAG_W-1:0] + 1'b1);
+    assign tag_ahead                 = i_frame_status[port].count[TAG_W-1:0] + 1'b1;
+
+    assign fifo_push_data.ahead      = stream_word.rx_tag == tag_ahead;
     assign fifo_push_data.value_a    = stream_word.value_a;
     assign fifo_push_data.onu        = stream_word.onu;
     assign fifo_push_data.rx_tag     = stream_word.rx_tag;
