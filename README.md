@@ -183,7 +183,7 @@ The table below gives the figures of `make pnr`, except the last column,
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_frame_timer` | Full | 317 | 0 | +1491.5 | +45.6 | +1815.4 | +20.3 | 0 | 351 of 351 | Equivalent (6 s) |
 | `gdb_discovery` | Full | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | 0 | 4,662 of 4,662 | Equivalent (9 s) |
-| `gdb_burst_supervisor` | Full | 26,535 | 4 | +463.1 | +31.2 | +801.4 | +19.1 | 0 | 28,130 of 28,130 | Equivalent (27 s) |
+| `gdb_burst_supervisor` | Full | 26,535 | 4 | +463.1 | +31.2 | +801.4 | +19.1 | 0 | 28,130 of 28,130 | Equivalent (21 s) |
 | `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
 | `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
 | `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
