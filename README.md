@@ -186,7 +186,7 @@ The table below gives the figures of `make pnr`, except the last column,
 | `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,485 | 8 | +732.3 | +28.7 | +920.9 | +19.6 | 0 | 25,720 of 25,720 | Equivalent (17 s), x of the reference free |
 | `gdb_solver` | Full | 41,330 | 4 | +436.6 | +32.8 | +795.7 | +18.0 | 0 | 43,472 of 43,472 | Equivalent (146 s) |
 | `gdb_report_ingress` | `PORTS=1 ALLOCS=256 ONUS=16` | 42,977 | 10 | +354.4 | +33.7 | +736.8 | +17.7 | 0 | 43,689 of 43,689 | Equivalent (39 s), x of the reference free |
-| `gdb_regs` | `NUM_PORTS=1 ONUS_PER_PORT=16` | 54,994 | 29 | +599.8 | +39.6 | +834.2 | +11.6 | 0 | 56,592 of 56,592 | Equivalent (67 s), x of the reference free |
+| `gdb_regs` | `NUM_PORTS=1 ONUS_PER_PORT=16` | 55,553 | 29 | +535.0 | +31.2 | +798.4 | +17.7 | 0 | 56,729 of 56,729 | Equivalent (54 s), x of the reference free |
 
 Every unit meets the layout criteria: every net is routed, the router
 leaves no DRC violation, and no setup or hold slack is negative at either
@@ -197,20 +197,21 @@ corner, so no path goes back to the RTL. The sizes were chosen as follows.
 | `gdb_solver` | Synthesis for layout gives 35,909 cells, so it is taken whole |
 | `gdb_traffic_monitor` | 44,804 cells at four ports, so it is taken at two |
 | `gdb_report_ingress` | 47,503 cells at one port with 512 allocations and 16 ONUs, and 40,073 at 256 allocations and 32 ONUs. At 256 allocations and 16 ONUs it has 36,971 cells. Its kept, demand, flight and hint RAMs stay in 10 register files there, and only the next-link RAM (256 words of 9 bits) falls below the 4,096 bits under which the RAM wrappers use flops |
-| `gdb_regs` | 90,601 cells at one port with 128 ONUs and 42,934 with 32. At 16 ONUs it has 35,064 cells and 29 macros (20 SLA, 4 CE, 2 window, 2 phase and 1 fallback), and its three ONU table copies of 8 words are flops. Allocations stay at 512, because the CE banks fall to flops below that. The ONU table stays in register files only with 256 ONUs over all ports, and the smallest such build has 84,870 cells |
+| `gdb_regs` | 90,601 cells at one port with 128 ONUs and 42,934 with 32. At 16 ONUs it has 35,179 cells and 29 macros (20 SLA, 4 CE, 2 window, 2 phase and 1 fallback), and its three ONU table copies of 8 words are flops. Allocations stay at 512, because the CE banks fall to flops below that. The ONU table stays in register files only with 256 ONUs over all ports, and the smallest such build has 84,870 cells |
 
 `gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
 drawn at 20% utilization instead of 45% to give the pins room. In the routed
-register unit the hold repair added 15,122 buffers and the placement 2,329
-at its ports, so it holds 54,994 cells against 35,064 after synthesis. With
+register unit the hold repair added 15,463 buffers and the placement 2,325
+at its ports, so it holds 55,553 cells against 35,179 after synthesis. With
 the platform's abstract the macro pins of `gdb_burst_supervisor`,
 `gdb_credit_engine` and `gdb_traffic_monitor` left 719, 2,384 and 1,256
 router violations, and with the corrected copy none. The four register
 files of `gdb_solver` routed clean with either abstract. The row of
 `gdb_traffic_monitor` was measured after its activation release changed,
 the row of `gdb_report_ingress` after the hold of its FIFO and poll sweep
-from a bank swap to the end of the SLA copy, and the other rows on the same
-RTL of their units.
+from a bank swap to the end of the SLA copy, the row of `gdb_regs` after
+its ONU indices were narrowed one by one for the reduced size, and the other
+rows on the same RTL of their units.
 
 ### Gate level
 
@@ -287,7 +288,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
-| The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port and per-ONU arrays past their end for numbers that do not exist at that size, which gives x. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 39 s and 67 s. The netlist is not compared where the reference is x |
+| The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port and per-ONU arrays past their end for numbers that do not exist at that size, which gives x. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 39 s and 54 s. The netlist is not compared where the reference is x |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
