@@ -124,8 +124,8 @@ EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
 EQUIV_KEYS_gdb_traffic_monitor := golden_x: dont_care
 
 # The report ingress and the register unit, built at one port, read per-port
-# and per-ONU arrays past their end for numbers that do not exist at that
-# size, and their references hold x there. Under golden_x: free both jobs
+# arrays past their end for port numbers that do not exist at that size, and
+# their references hold x there. Under golden_x: free both jobs
 # gave no answer at the budget.
 EQUIV_KEYS_gdb_report_ingress := golden_x: dont_care
 EQUIV_KEYS_gdb_regs           := golden_x: dont_care
