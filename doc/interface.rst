@@ -1556,7 +1556,9 @@ sweep clears the RAMs.
 Let f be the report's ``rx_tag``, R its occupancy, and G and g the
 allocation's in-flight words and tag. The report was sent before the
 in-flight grant was used exactly when f is earlier than g, that is when
-``d = (g - f) mod 16`` lies in 1 to 7. A report is written as given in the
+``d = (g - f) mod 16`` lies in 1 to 7. A report that leaves the FIFO in
+cycle t is checked in cycle t and written in cycle t + 1, which is also the
+cycle of its wake request (section 14.2). It is written as given in the
 following table, whether or not it was held over a freeze.
 
 .. table:: Report write
