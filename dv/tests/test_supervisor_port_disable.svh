@@ -18,9 +18,8 @@
 // the fourth missed wrap L, so of the events taken in L - 3 to L + 1 the
 // first three are checked.
 //
-// The specification gives no delay between taking an event and checking
-// it, so an event is judged in the cycle it is taken, as the reference
-// model does.
+// The cycle in which an event is taken decides whether it is checked,
+// however long it then waits in the supervisor's FIFO.
 class test_supervisor_port_disable extends gdb_test_base;
 
   localparam int unsigned PORT = 0;
