@@ -309,13 +309,13 @@ test covers.
                                                  pulse and a linked one are unlinked, those reported after it
                                                  are granted under their new ONUs, and the polls are checked
                                                  again after a reset whose first frame start falls in the copy
-   3.53  ``test_supervisor_port_disable``        Starts, ends, losses and idle energy taken one per cycle from   Sections 4.4, 15        fails
+   3.53  ``test_supervisor_port_disable``        Starts, ends, losses and idle energy taken one per cycle from   Sections 4.4, 15        exists
                                                  the cycle before a frame start to three cycles after it, with
                                                  no commit and with a commit that disables the port in that
                                                  frame start, and around the wrap at which the port loses sync,
                                                  are checked up to the cycle before the port leaves sync and
                                                  dropped from it, per port and per ONU
-   3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              fails
+   3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              exists
                                                  or 127 are dropped and counted as burst-event errors, and the
                                                  same kinds naming ONU 15 take their usual course
    ====  ======================================  ==============================================================  ======================  ========
@@ -374,10 +374,8 @@ and the first frame start then falls in the copy, before the copy words of
 the due allocations.
 
 Test 3.53 sends every event tagged for a frame that stays open, and names
-ONUs without bursts, so each checked event
-has one outcome that does not depend on the list. It fails on the block,
-as listed among the known issues of the README, and is listed in
-``KNOWN_FAILING``.
+ONUs without bursts, so each checked event has one outcome that does not
+depend on the list.
 
 Test 3.49 runs without burst events, because a supervisor read of the
 buffer being streamed lengthens the stream. Port 0 writes the delay of one

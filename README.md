@@ -287,9 +287,6 @@ check that is not run and every weakness that is known. CI passes with them.
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model ends the hold of usage events later than the block | The specification gives no cycle that the ports show for the end of the hold. It lasts until the Gather phase has read its last estimate (section 8.1), and the walk waits for `o_settled`, which rises within 36 cycles of the cutoff (section 12.3), its entries may come later than their earliest cycle, and which entries read an estimate is not stated. The model ends the hold at its own estimate of the end of the Gather phase, which puts 65 cycles before the walk. In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way and the activations they mark wait for the deadline, and the tests read estimates only far from a cutoff, where both have applied them. The `held_in_gather` bin now counts only an event taken from the cutoff cycle up to the cycle before the earliest arrival of the last walk entry whose estimate must be read (enabled, not reporting, under its own ONU), where the hold is certain, and the raise, lower and no-change bins skip events that the model held. `test_stream_stalls` reaches the bin with 32 events. `test_traffic_monitor` counts the usage events of the 64 cycles after the cutoff as held, and in a run on the default seed none of them fell in the certain part, so that test does not show that the block held any |
-| `test_supervisor_port_disable` fails: the block drops supervisor events taken in the last cycle before a port leaves sync, at a disable and at a sync loss, and the counts of a rogue start taken in the cycle before that | A commit that disables an in-sync port swaps in the frame start cycle S, the new bank is active from S + 1 and the port leaves sync in S + 2, where the supervisor stops (specification, sections 4.4, 4.5 and 15.4). The model and the test therefore check the events taken in S and S + 1. In the test and in single-event probes, the block counted an idle-energy event taken in S but dropped the same event taken in S + 1. It counted nothing for a rogue start taken in S, on the port or for its ONU, nor for an end or an unmatched loss taken in S + 1. Events taken from S + 2 on are dropped by both. At a sync loss in cycle L the block does the same: an idle-energy event taken in L - 2 is counted, one taken in L - 1 is dropped, and a rogue start taken in L - 2 counts nothing, where the model checks every event taken before L. The specification gives no delay between taking a supervisor event and checking it, and section 16.2 lists the events of a disabled port as dropped, so whether the RTL or the specification changes is for the designers to decide. Only counters and interrupts differ, no list. The test is in `KNOWN_FAILING` |
-| A supervisor event taken in the last cycle of its frame is counted as a burst-event error | An idle-energy event tagged frame n - 1 and taken in the cycle that carries the pulse of frame n, the last cycle of frame n - 1, is counted by the block as a burst-event error instead of a rogue event, with or without a commit in the next cycle. Taken one cycle earlier or later, the same event is rogue. By section 15.4, frame n - 1 is the current frame in that cycle and is still open in the next, so the event is not stale, and the model counts it as rogue. Round 1 of `test_supervisor_port_disable`, without a commit, shows it (block: rogue 3 and errors 2, specification and model: rogue 4 and errors 1). Only counters and interrupts differ |
-| `test_burst_event_onu_out_of_range` fails: `gdb_top` built with 16 ONUs per port grants some ONUs with other profiles and starts than its tables give | The test runs the top-level testbench with `gdb_top` at 16 ONUs per port (`SIZED_TESTS` in the Makefile), because at the default sizes the seven-bit ONU field always names an ONU. In that build, with 8 ONUs on port 0 and the ONU table and live state reading back over APB as written, the grants of ONUs 1, 3 and 7 carried profile 0 and other starts than the model, and ONU 6 carried profile 1 where its entry holds 2, from the first list on. ONUs 0, 2 and 4 matched, and the shipped build of 128 ONUs per port does not show it. The part the test is for behaved as section 16.1 states: events of every known kind naming ONU 16 or 127 were counted as burst-event errors and had no other effect. With the register unit corrected for reduced sizes, in a trial on a copy of the tree, the test passed (41 checks). The test is in `KNOWN_FAILING`, and `make coverage` leaves it out because its build has the package sizes |
 | `test_random` has not completed its 10,000 frames on the final test | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each, and a seed takes 45 minutes or more on a loaded machine. The one run made used the RTL of this release with the test and model of an earlier commit. Seeds 1 to 5 completed and seeds 6 to 8 were stopped after about 45 minutes each. Seed 2 passed (36,180 checks). Seeds 1, 4, 5, 7 and 8 first differed from the model at a ranging result whose time-out a later commit had changed, which the model then took from the new bank and now takes from the bank at publication, as section 13.4 states. In seeds 1, 5 and 8 the invariant checker then reported ranging grants and bursts over windows, judged with the model's ranging state and delays, which had diverged at that ranging result. A rerun of seed 1 with only the model corrected matched the model through frame 1,000 (28,143 checks). A rerun of seeds 3, 5, 6 and 8 on the final tree was stopped before it reached the frames of the earlier differences, with no check failed. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | After a reset, the first poll sweep on a swap frame links allocations under their new ONU where the model links them under ONU 0 (`test_random` seeds 3 and 6 at 1,250 frames) | In seed 3 port 2 commits a bank that swaps in at the first frame start after a reset. The poll sweep of that frame visits its due allocations before their ONU copy words, so by section 7.7 it links them under the ONU that reset left in the copy (0), and the first walk unlinks them (section 8.3.3). The block keeps them linked under their new ONUs instead, so they stand ahead of allocations linked in the next frames. In frame 13 every allocation still gets the model's words, in another order within the bursts of ONUs 9, 13, 14 and 23 (allocation 233 with 1,457 words where the model has allocation 232 with 34), and from frame 14 on the grant sizes differ as well. Seed 6 first differs on port 1 two frames after a reset in the same way and was not traced further. Section 7.7 lets the ONU depend on when the sweep starts, which no port shows, and the model assumes the earliest start, so whether the RTL or the model is at fault has not been decided. No grant went to another ONU and the invariant checker found no overlap in these seeds. The difference needs about 33 million cycles, so it is not a seed of `make test` |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
