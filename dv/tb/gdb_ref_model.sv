@@ -14,6 +14,10 @@ class gdb_ref_model;
   localparam int unsigned DECISION_LATENCY = 5;
   localparam int unsigned LEVEL_CYCLES = 90;
   localparam int unsigned ROTATION_CYCLES = 2;
+
+  // A report is written this many cycles after it leaves the ingress FIFO,
+  // and its wake sets the ONU's awake flag then
+  localparam int unsigned REPORT_WRITE_LATENCY = 2;
   localparam longint unsigned SLOT_NOT_STARTED = 64'h1000_0000_0000_0000;
 
   int unsigned     num_ports;
@@ -44,6 +48,12 @@ class gdb_ref_model;
   longint          now;
   gdb_ref_event_t  waiting            [$ ];
   gdb_ref_event_t  hint_checks        [$ ];
+
+  // Wakes of written reports, set in their write cycle after the host's
+  // live-state writes of that cycle
+  int              wake_port          [$ ];
+  int unsigned     wake_onu           [$ ];
+  longint          wake_cycle         [$ ];
 
   // Configuration copy streams, one port at a time
   int              copy_port;
@@ -127,6 +137,9 @@ class gdb_ref_model;
     end
     ready.delete();
     waiting.delete();
+    wake_port.delete();
+    wake_onu.delete();
+    wake_cycle.delete();
     hint_checks.delete();
     copy_port  = -1;
     copy_first = 0;
@@ -421,6 +434,7 @@ class gdb_ref_model;
       end
       waiting = later;
     end
+    if (wake_port.size() != 0) apply_wakes(t, -1);
 
     offer_activation(t);
 
@@ -638,7 +652,23 @@ class gdb_ref_model;
 
     // Wake on backlog
     if (state.copy_reporting[alloc] && occupancy > state.tables.cfg.wake_threshold) begin
-      wake(event_item.port, state.copy_onu[alloc]);
+      wake_port.push_back(event_item.port);
+      wake_onu.push_back(state.copy_onu[alloc]);
+      wake_cycle.push_back(now + REPORT_WRITE_LATENCY);
+    end
+  endfunction
+
+  // Wakes due by the cycle, of one port or of all ports when p is negative
+  function void apply_wakes(longint t, int p);
+    for (int i = 0; i < wake_port.size(); ) begin
+      if (wake_cycle[i] <= t && (p < 0 || wake_port[i] == p)) begin
+        wake(wake_port[i], wake_onu[i]);
+        wake_port.delete(i);
+        wake_onu.delete(i);
+        wake_cycle.delete(i);
+      end else begin
+        i++;
+      end
     end
   endfunction
 
@@ -1153,6 +1183,7 @@ class gdb_ref_model;
       copy_wait_end = copy_end(p);
     end
     flush(p, t);
+    apply_wakes(t + REPORT_WRITE_LATENCY, p);
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;

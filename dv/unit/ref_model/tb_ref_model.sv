@@ -1037,6 +1037,28 @@ module tb_ref_model;
   endfunction
 
   // Waking by backlog and by the host, and the end of the awake state
+  // A report taken in cycle r leaves the FIFO in r + 1 and is written, with
+  // its wake, in r + 3. A host power write in that cycle is applied first,
+  // so the ONU ends awake, and one a cycle later clears the flag.
+  function automatic void wake_and_host_write_case(int offset, bit awake, string name);
+    gdb_ref_tables tables;
+    gdb_ref_model  model;
+    onu_live_t     live;
+    longint        taken;
+    tables = base_tables();
+    tables.cfg.wake_threshold = 100;
+    tables.sla[240] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    live = model.port[0].live[3];
+    live.power = POWER_SLEEP;
+    model.set_onu_live(0, 3, live, 1);
+    taken = frame_cycle(1, 20);
+    model.report(0, make_report(240, 500, 0), taken);
+    model.set_onu_live_word(0, 3, 1, 32'(POWER_DOZE), taken + offset);
+    run_to(model, taken + 5);
+    check_value(model.port[0].live[3].awake, awake, name);
+  endfunction
+
   function automatic void test_wake();
     gdb_ref_tables tables;
     gdb_ref_model  model;
@@ -1051,6 +1073,8 @@ module tb_ref_model;
     live = model.port[0].live[3];
     live.power = POWER_SLEEP;
     model.set_onu_live(0, 3, live, 1);
+    wake_and_host_write_case(3, 1, "wake: host write in the write cycle comes first");
+    wake_and_host_write_case(4, 0, "wake: host write a cycle later clears it");
 
     // 500 > 100 wakes ONU 3, so it is granted in frame 2 (r 10, start 90)
     model.report(0, make_report(240, 500, 0), frame_cycle(1, 5));
