@@ -15,9 +15,9 @@ class gdb_ref_model;
   localparam int unsigned LEVEL_CYCLES = 90;
   localparam int unsigned ROTATION_CYCLES = 2;
 
-  // A report is written this many cycles after it leaves the ingress FIFO,
-  // and its wake sets the ONU's awake flag then
-  localparam int unsigned REPORT_WRITE_LATENCY = 2;
+  // A report is written, and its wake applied, in the cycle after it leaves
+  // the ingress FIFO
+  localparam int unsigned REPORT_WRITE_LATENCY = 1;
   localparam longint unsigned SLOT_NOT_STARTED = 64'h1000_0000_0000_0000;
 
   int unsigned     num_ports;

@@ -1038,7 +1038,7 @@ module tb_ref_model;
 
   // Waking by backlog and by the host, and the end of the awake state
   // A report taken in cycle r leaves the FIFO in r + 1 and is written, with
-  // its wake, in r + 3. A host power write in that cycle is applied first,
+  // its wake, in r + 2. A host power write in that cycle is applied first,
   // so the ONU ends awake, and one a cycle later clears the flag.
   function automatic void wake_and_host_write_case(int offset, bit awake, string name);
     gdb_ref_tables tables;
@@ -1073,8 +1073,8 @@ module tb_ref_model;
     live = model.port[0].live[3];
     live.power = POWER_SLEEP;
     model.set_onu_live(0, 3, live, 1);
-    wake_and_host_write_case(3, 1, "wake: host write in the write cycle comes first");
-    wake_and_host_write_case(4, 0, "wake: host write a cycle later clears it");
+    wake_and_host_write_case(2, 1, "wake: host write in the write cycle comes first");
+    wake_and_host_write_case(3, 0, "wake: host write a cycle later clears it");
 
     // 500 > 100 wakes ONU 3, so it is granted in frame 2 (r 10, start 90)
     model.report(0, make_report(240, 500, 0), frame_cycle(1, 5));
