@@ -6,6 +6,7 @@ class test_random extends gdb_test_base;
 
   localparam int unsigned COMMIT_SLOT = 10000;
   localparam int unsigned SWEEP_WAITS = 512;
+  localparam int unsigned POST_COPY_CYCLES = 600;
   localparam int unsigned RANGING_QUEUE_DEPTH = 8;
   localparam int unsigned EQD_FIELD_MOST = (1 << 17) - 1;
   localparam int unsigned RANGING_VALUE_MOST = (1 << 24) - 1;
@@ -191,6 +192,11 @@ class test_random extends gdb_test_base;
 
     if (result.passed && code == 0) begin
       commits_passed++;
+
+      // The words held through the copy are written after the sweep, whose
+      // cycles section 7.7 bounds but does not fix. The live-state writes wait
+      // until they are written, so a power write never meets their wakes.
+      env.wait_cycles(POST_COPY_CYCLES);
       for (int unsigned o = 0; o < bank.onus; o++) setup.live[o] = bank.live[o];
       for (int unsigned o = 0; o < setup.onus_used; o++) begin
         if (ranging_busy(port, o)) continue;
