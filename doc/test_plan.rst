@@ -412,7 +412,12 @@ an earlier check catches is judged correctly.
 The first commit of a port is made while the port is out of sync, at the
 position that ``align_commit`` picks. Later commits of an in-sync port are
 requested at random positions, a third of them so that the walk slot ends
-within eight cycles of a frame start. Traffic is drawn again for every
+within eight cycles of a frame start. After a passed commit the test waits
+600 cycles before it writes the live state of the new bank. The report
+words that the port's FIFO held through the copy are written after the
+poll sweep, whose cycles section 7.7 bounds but does not fix, and a power
+write among them would meet their wakes in an order the model cannot
+tell. Traffic is drawn again for every
 port and frame from ``gdb_rand_traffic``: the share of allocations whose
 load changes, the loads, the hint share, grant backpressure and stalls,
 gaps in the report and burst-event streams, lost and late bursts and the
