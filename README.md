@@ -102,11 +102,11 @@ this tree. Each names the make target that measured it.
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.66% | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.27% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
-| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,000 frames without reconfiguration on the RTL of this release (60,016 checks passed, 0 failed, 85 minutes on a loaded machine). The random test's 10,000 frames have not completed, see Known issues | `make stability` |
+| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,000 frames without reconfiguration on the RTL of this release (60,016 checks passed, 0 failed, about 95 minutes at one thread on a loaded machine). The random test's 10,000 frames with reconfiguration have not all passed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4306 of 4312), branches 99.4% (1401 of 1410), covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +10.7 ps (path reports +22.7 ps, second timing run: setup +658.9 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
-| Size of `gdb_top` after synthesis | none | 592,929 cells, 112,208 flops, 266 RAM macros, 159,948 um2 | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +29.7 ps (path reports +7.4 ps, second timing run: setup +509.7 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
+| Size of `gdb_top` after synthesis | none | 585,488 cells, 112,304 flops, 266 RAM macros, 159,412 um2 | `make synth` |
 
 ## Size by unit
 
@@ -121,11 +121,11 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 
 | Build | Before | After |
 | --- | --- | --- |
-| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 592,929 / 112,208 / 266 / 159,948 |
+| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 585,488 / 112,304 / 266 / 159,412 |
 | `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
 | `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,436 / 7,292 / 4 / 6,042 |
 | `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
-| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | unchanged |
+| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | not synthesized again |
 | `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
 | `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
 | `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,864 / 5,042 / 4 / 4,142 |
@@ -137,7 +137,10 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 The `gdb_burst_supervisor` row was synthesized again after the unit's frame
 tags and its checking after a sync loss changed. The tree before that
 change gave 21,424 / 4,938 / 4 / 4,081, so the change added 440 cells, 104
-flops and 61 um2. The `gdb_top` row predates it.
+flops and 61 um2. The `gdb_top` row was measured on the RTL of this
+release. The report ingress changed after its last synthesis at full size
+by the hold of its FIFO and poll sweep during an SLA copy, and was not
+synthesized on its own again.
 
 In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
 tables 14 register files, the fallback ONU copies 4 and the phase table 8.
@@ -247,14 +250,18 @@ unknown. The unit test of `gdb_power` passed on its synthesized and on its
 routed netlist (374,989 checks).
 
 `make gate-level UNITS=gdb_top` takes the flat netlist of `gdb_top` from
-`make synth` (592,929 cells, 112,208 flops, 266 RAM macros on this tree). On
-that netlist the reset check (2,048 checks) and `top_smoke` (15 checks)
-passed. The top-level tests of `GATE_TOP_TESTS` ran on the netlist of the
-tree before the activation release of the traffic monitor changed (592,148
-cells), with the results in the following table, next to those of the same
-tests on the RTL. At one simulator thread on a loaded machine the two tests
-of the default list took 23 and 44 minutes on the netlist, and
-`test_random` took 35 minutes at three threads.
+`make synth` (585,488 cells, 112,304 flops, 266 RAM macros). The netlist
+run was made from the tree of the stability run, whose RTL differs from this
+release only in one supervisor expression split over two lines, and whose
+synthesis gave the same figures. On that netlist the reset check (2,048 checks, with the same
+three data outputs unknown as on the RTL), `top_smoke` (15 checks) and
+`test_end_to_end` (`GATE_TOP_TESTS=test_end_to_end`, 115 checks) passed, in
+22 minutes at two simulator threads on a loaded machine. The other rows of
+the following table ran on the netlist of an earlier tree, before the
+traffic monitor's activation release and this release's copy hold and
+supervisor changes (592,148 cells), next to the same tests on the RTL of
+that tree. There the two tests of the default list took 23 and 44 minutes
+at one thread, and `test_random` took 35 minutes at three threads.
 
 | Test | Testbench | Result on the netlist | Result on the RTL |
 | --- | --- | --- | --- |
@@ -278,7 +285,7 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` after synthesis is thin | `make synth` passes with +10.7 ps on the layout estimate and +22.7 ps in the synthesis path reports, which assume unbuffered fan-out (second timing run: setup +658.9 ps, hold +29.8 ps). The worst path runs in the report ingress of port 2, from an allocation register through fan-outs of 171 and 323 loads into the poll summary. The same RTL of the ingress gave +86.6 ps before the traffic monitor's activation release changed, so the figure moves with the synthesis of the rest of the block, and the synthesis is repeatable for one tree (three and four threads gave the same result). Every unit meets timing in its own layout with at least +325.6 ps of setup slack at WC (the report ingress at one port), but `gdb_top` is not laid out whole, so the paths between units and the full-size fan-out of the ingress are not timed after layout. `make synth TOP=gdb_regs` gave +143.8 ps on the layout estimate before this release's changes |
+| Timing margin of `gdb_top` after synthesis is thin | `make synth` passes with +29.7 ps on the layout estimate and +7.4 ps in the synthesis path reports, which assume unbuffered fan-out (second timing run: setup +509.7 ps, hold +29.8 ps). The worst estimated path runs in the register unit, from the port register of the commit walk through a fan-out of 267 loads into the capacity sum of the walk. The worst reported path runs in the placer, from its first-entry flag through an adder chain into the ready of its staged FIFO. The worst paths move between units as the synthesis of the rest of the block changes: on the tree before this release's copy hold the worst path ran in the report ingress, from the allocation register of the write stage through fan-outs of 171 and 323 loads into the poll summary (+10.7 ps), and with the copy hold but without the supervisor's changes the estimate read +62.3 ps and the path reports -0.2 ps. A variant of the ingress that registers the hit of its in-flight bypass from the read address and applies the list insert last raised the ingress alone from +189.2 ps to +367.7 ps between registers (`make synth TOP=gdb_report_ingress`), but gave +48.2 ps on the layout estimate of `gdb_top` with the worst path moved into the solver, so it is not in this release. Every unit meets timing in its own layout, but `gdb_top` is not laid out whole, so the paths between units and the full-size fan-outs are not timed after layout |
 | Reset input timing rests on an assumed synchronizer placement | `i_rst_n` reaches only flop resets and one gate at each stream ready, `o_grant_valid`, the APB response and `o_irq`, and `syn/gdb_top.sdc` gives it an input delay of a tenth of the period, on the assumption that the reset synchronizer sits at the block's edge. The reset tree is left to layout, which has not been run on `gdb_top` |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
@@ -287,11 +294,14 @@ check that is not run and every weakness that is known. CI passes with them.
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model ends the hold of usage events later than the block | The specification gives no cycle that the ports show for the end of the hold. It lasts until the Gather phase has read its last estimate (section 8.1), and the walk waits for `o_settled`, which rises within 36 cycles of the cutoff (section 12.3), its entries may come later than their earliest cycle, and which entries read an estimate is not stated. The model ends the hold at its own estimate of the end of the Gather phase, which puts 65 cycles before the walk. In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way and the activations they mark wait for the deadline, and the tests read estimates only far from a cutoff, where both have applied them. The `held_in_gather` bin now counts only an event taken from the cutoff cycle up to the cycle before the earliest arrival of the last walk entry whose estimate must be read (enabled, not reporting, under its own ONU), where the hold is certain, and the raise, lower and no-change bins skip events that the model held. `test_stream_stalls` reaches the bin with 32 events. `test_traffic_monitor` counts the usage events of the 64 cycles after the cutoff as held, and in a run on the default seed none of them fell in the certain part, so that test does not show that the block held any |
-| `test_random` has not completed its 10,000 frames on the final test | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each, and a seed takes 45 minutes or more on a loaded machine. The one run made used the RTL of this release with the test and model of an earlier commit. Seeds 1 to 5 completed and seeds 6 to 8 were stopped after about 45 minutes each. Seed 2 passed (36,180 checks). Seeds 1, 4, 5, 7 and 8 first differed from the model at a ranging result whose time-out a later commit had changed, which the model then took from the new bank and now takes from the bank at publication, as section 13.4 states. In seeds 1, 5 and 8 the invariant checker then reported ranging grants and bursts over windows, judged with the model's ranging state and delays, which had diverged at that ranging result. A rerun of seed 1 with only the model corrected matched the model through frame 1,000 (28,143 checks). A rerun of seeds 3, 5, 6 and 8 on the final tree was stopped before it reached the frames of the earlier differences, with no check failed. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
-| After a reset, the first poll sweep on a swap frame links allocations under their new ONU where the model links them under ONU 0 (`test_random` seeds 3 and 6 at 1,250 frames) | In seed 3 port 2 commits a bank that swaps in at the first frame start after a reset. The poll sweep of that frame visits its due allocations before their ONU copy words, so by section 7.7 it links them under the ONU that reset left in the copy (0), and the first walk unlinks them (section 8.3.3). The block keeps them linked under their new ONUs instead, so they stand ahead of allocations linked in the next frames. In frame 13 every allocation still gets the model's words, in another order within the bursts of ONUs 9, 13, 14 and 23 (allocation 233 with 1,457 words where the model has allocation 232 with 34), and from frame 14 on the grant sizes differ as well. Seed 6 first differs on port 1 two frames after a reset in the same way and was not traced further. Section 7.7 lets the ONU depend on when the sweep starts, which no port shows, and the model assumes the earliest start, so whether the RTL or the model is at fault has not been decided. No grant went to another ONU and the invariant checker found no overlap in these seeds. The difference needs about 33 million cycles, so it is not a seed of `make test` |
+| A pulse soon after a sync loss drops supervisor events accepted before the loss | The specification (section 15.4) checks every start, end, loss and idle-energy event accepted while the port is in sync, also after it leaves sync, but an acquisition ends that drain. Events still waiting in the supervisor FIFO are then dropped without a count, while the reference model judges each event when it is accepted and counts it. This needs events queued at the loss (up to 16, each held by skips, a close or the list walk) and a pulse within those cycles. No test sends it and the unit test has no directed case for it. It was found by reasoning |
+| A commit's SLA copy can delay the walk of its port | The report FIFO and the poll sweep of a port wait from its bank swap until its SLA copy ends (specification, sections 7.7 and 7.12), at most 2,057 cycles after the swap plus datapath reads, and the walk comes after the words taken before the cutoff (section 7.5). A cutoff that falls in that time therefore starts its walk late, and its list comes later by as much. With the measured 3,744 cycles from cutoff to the last list this stays within the 16,000 cycles of the requirements, but no test measures the latency of such a frame. It was found by reasoning |
+| The ingress activity output stays high while a walk request waits for an SLA copy | The activity table of the report ingress (specification, section 7.15) does not list a walk request that waits for the copy to end, so the unit is active in the gaps of a copy stream where the table counts no work. Only commits with a cutoff in the copy are affected. It was found by reading the RTL |
+| The cycle of the first report after an SLA copy is not fixed by the specification | After the copy the sweep spends one cycle without a visit for each summarized group whose candidates are gone (section 7.7), which the ports do not show, so the reference model cannot time the words the copy held to the cycle. A wake of such a report and a host write of the same ONU's power state in those cycles can then meet in another order in the model than in the block. `test_random` waits 600 cycles after a passed commit before it writes the live state of the port, so that no such meeting is generated. A host that writes the power state of an ONU right after a commit may see either order |
+| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now waits 600 cycles after a passed commit before it writes live state (see the row on the first report after an SLA copy). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. For seed 5, where a monitor activation is taken before a report in the block and after it in the model, the cause has not been decided. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
-| `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (592,148 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
+| `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (585,488 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port arrays past their end for port numbers that do not exist at that size, which gives x. The findings of the reference list 10 such reads in the report ingress and 28 in the register unit, all of arrays of one port, and the same 28 before and after the register unit's ONU indices were narrowed. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 39 s and 54 s. The netlist is not compared where the reference is x |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
