@@ -479,8 +479,12 @@ live-state write out of fallback streams, which the reference model does
 not yet follow. The hold is also cancelled when any port is ranging, when
 a port other than the held one has commands that a discovery frame can
 take, when a solve that the hold delays would end less than 6,000 cycles
-before its deadline, or when the fallback list of the held deadline would
-hold no window of an active ONU. That list is made from the last good
+before its deadline, when the model's solver was busy in the 1,000 cycles
+before the hold, or when the fallback list of the held deadline would
+hold no window of an active ONU. The solver must be idle because the model
+delays another port's running solve by the whole hold, also when its
+records went out before the hold, and would then take back the walk of
+the held solve that the block made. That list is made from the last good
 list, which is the list published at the previous deadline whenever that
 build was complete, also when it had nothing to stream. An empty fallback
 list streams nothing, and the model would then have to tell it from an

@@ -6,6 +6,7 @@ class test_random extends gdb_test_base;
 
   localparam int unsigned COMMIT_SLOT = 10000;
   localparam int unsigned SWEEP_WAITS = 512;
+  localparam int unsigned SOLVER_IDLE_CYCLES = 1000;
   localparam int unsigned RANGING_QUEUE_DEPTH = 8;
   localparam int unsigned EQD_FIELD_MOST = (1 << 17) - 1;
   localparam int unsigned RANGING_VALUE_MOST = (1 << 24) - 1;
@@ -398,12 +399,19 @@ class test_random extends gdb_test_base;
   // active ONU. An empty fallback streams nothing, and the model can then
   // tell a missed deadline from an empty complete list only by its own
   // cycle figures.
+  //
+  // The held solve must also find the solver idle for some time. The model
+  // delays a solve of another port that is still running by the whole hold,
+  // even when its records all went out before the hold, so it can queue the
+  // held solve past its deadline and take its walk back while the block has
+  // walked it and keeps its unlinks (abandon in Grant).
   function bit solver_alone(int unsigned port, longint hold_cycles);
     gdb_ref_build item;
     port_cfg_t    cfg;
     longint       hold_end;
     longint       cutoff_tick;
     longint       deadline_tick;
+    if (env.model.solver_free + SOLVER_IDLE_CYCLES >= env.sys.edge_now()) return 0;
     hold_end = env.sys.edges_total + hold_cycles;
     for (int unsigned q = 0; q < NUM_PORTS; q++) begin
       if (q == port || !env.setups[q].active.cfg.enable) continue;
