@@ -3481,7 +3481,11 @@ meantime. When a report and an activation of one port reach the ingress
 FIFO in the same cycle, the report is written first (section 7.11).
 
 A port is released when it is outside its hold, which runs from its
-cutoff cycle through its deadline cycle. The marks of a port in its hold
+cutoff cycle through its deadline cycle. Release is judged in the cycle in
+which the monitor takes the allocation for its offer, the cycle before the
+offer is made. An allocation taken in the cycle before its port's cutoff
+is therefore offered in the cutoff cycle, and counts as offered before the
+cutoff (section 7.5). The marks of a port in its hold
 wait and compete from the cycle after its deadline, so the allocations
 marked during the hold are offered lowest index first from two cycles
 after the deadline. The solver's ``busy`` plays no part. An offer taken
