@@ -68,6 +68,7 @@ class gdb_ref_model;
   int              offer_port;
   int unsigned     offer_alloc;
   longint          activations;
+  longint          report_wakes;
   bit              in_hold            [];
   bit              report_free        [];
   longint          report_free_cycle;
@@ -694,6 +695,7 @@ class gdb_ref_model;
 
   function void wake(int p, int unsigned onu);
     if (port[p].live[onu].power == POWER_DOZE || port[p].live[onu].power == POWER_SLEEP) begin
+      if (!port[p].live[onu].awake) report_wakes++;
       port[p].live[onu].awake = 1;
     end
   endfunction

@@ -23,11 +23,10 @@ class gdb_tb_sampler;
   int unsigned    check_frame   [NUM_PORTS];
   int unsigned    slot_queue;
   longint         activations;
+  longint         report_wakes;
   bit             awake_seen    [NUM_PORTS][];
 
   // Words of the edge that need the state after the step
-  bit             report_wake   [NUM_PORTS];
-  int unsigned    report_onu    [NUM_PORTS];
   bit             event_seen    [NUM_PORTS];
   burst_event_t   event_word    [NUM_PORTS];
   bit             usage_open    [NUM_PORTS];
@@ -60,7 +59,6 @@ class gdb_tb_sampler;
       ranging_result[p] = state.ranging_result;
       check_frame[p]    = state.supervisor.check_frame;
       foreach (totals[p][k]) totals[p][k] = state.event_total[k];
-      report_wake[p]    = 0;
       event_seen[p]     = 0;
       usage_open[p]     = 0;
 
@@ -80,16 +78,12 @@ class gdb_tb_sampler;
     end
     slot_queue  = model.slot_queue.size();
     activations = model.activations;
+    report_wakes = model.report_wakes;
   endfunction
 
   function void report(int unsigned p, report_t word);
-    gdb_ref_port state;
-    state = model.port[p];
     if (word.reserved != 0) coverage.malformed(MALFORMED_REPORT_RESERVED);
     if (word.alloc >= ALLOCS_PER_PORT) coverage.malformed(MALFORMED_REPORT_ALLOC);
-    if (word.reserved != 0 || word.alloc >= model.allocs) return;
-    report_onu[p] = state.copy_onu[word.alloc];
-    report_wake[p] = report_onu[p] < model.onus && !state.live[report_onu[p]].awake;
   endfunction
 
   function void hint(hint_t word);
@@ -174,12 +168,12 @@ class gdb_tb_sampler;
         endcase
       end
 
-      if (report_wake[p] && state.live[report_onu[p]].awake) coverage.power_seen(POWER_AWAKE_BY_REPORT);
       if (usage_open[p]) usage_outcome(p);
       if (event_seen[p]) supervisor_outcome(p);
     end
     if (model.slot_queue.size() > slot_queue) coverage.commit_seen(COMMIT_ITEM_WALK_QUEUED);
     if (model.activations != activations) coverage.monitor(MONITOR_ACTIVATION);
+    if (model.report_wakes != report_wakes) coverage.power_seen(POWER_AWAKE_BY_REPORT);
   endfunction
 
   // The model holds an event taken from the cutoff on until its own end of
