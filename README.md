@@ -299,7 +299,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | The ingress activity output stays high while a walk request waits for an SLA copy | The activity table of the report ingress (specification, section 7.15) does not list a walk request that waits for the copy to end, so the unit is active in the gaps of a copy stream where the table counts no work. Only commits with a cutoff in the copy are affected. It was found by reading the RTL |
 | The cycle of the first report after an SLA copy is not fixed by the specification | After the copy the sweep spends one cycle without a visit for each summarized group whose candidates are gone (section 7.7), which the ports do not show, so the reference model cannot time the words the copy held to the cycle. A wake of such a report and a host write of the same ONU's power state in those cycles can then meet in another order in the model than in the block. `test_random` waits 600 cycles after a passed commit before it writes the live state of the port, so that no such meeting is generated. A host that writes the power state of an ONU right after a commit may see either order |
 | The cover bin `awake_by_report` was missed in the last coverage run | The sampler counted the bin when the model showed the ONU awake in the cycle of the report's acceptance, and the model now writes the wake in the cycle after the report leaves the FIFO (specification, section 7.3). The sampler now counts the model's report wakes instead, and `make coverage` has not been run on it |
-| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now waits 600 cycles after a passed commit before it writes live state (see the row on the first report after an SLA copy). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. A trace to confirm it had not reached the point of difference when this release was made. In seed 5 the block takes a monitor activation in its port's cutoff cycle, which the monitor had taken for its offer in the cycle before, while the port was still released, and the model held it to the deadline. Section 12.4 judges release when the monitor takes the allocation, so the block is right, and the section now says so in as many words. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| The reference model judges an activation's release one cycle late | Section 12.4 judges whether a port is released in the cycle in which the monitor takes an allocation for its offer, the cycle before the offer is made. The model judges it in the cycle of the offer, so for a usage event six cycles before a cutoff it holds the activation to the deadline, where the block offers it in the cutoff cycle and the ingress holds it in the freeze. The lists then differ only in the order of an ONU's allocations (`test_random` seed 5 at 1,250 frames). The model was not corrected in this release |
+| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now waits 600 cycles after a passed commit before it writes live state (see the row on the first report after an SLA copy). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. A trace to confirm it had not reached the point of difference when this release was made. In seed 5 the block takes a monitor activation in its port's cutoff cycle, which the monitor had taken for its offer in the cycle before, while the port was still released, and the model held it to the deadline. Section 12.4 judges release when the monitor takes the allocation, so the block is right, and the section now says so in as many words. The model still judges release in the cycle of the offer (see the row on it). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (585,488 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
