@@ -3,7 +3,10 @@
 # draw.py : draw mutant lines and pick their faults
 # =============================================================================
 
-"""Usage: scripts/mutants/draw.py COUNT TABLE REVISION"""
+"""Usage: scripts/mutants/draw.py COUNT TABLE REVISION [--weighted]
+
+With --weighted the rows are shared out over the units so that the whole
+table follows their logic lines, and the weights are printed."""
 
 import csv
 import fnmatch
@@ -192,10 +195,14 @@ def list_files(revision, list_file):
 def unit_tests(revision):
     """Each RTL file goes with the unit test that reads the fewest RTL files."""
     owner = {}
+    # The top is left to the top-level tests.
+    skipped = {"rtl/gdb_top.sv"}
     for test_list in git_files(revision, "dv/unit/*/test.f"):
         test = os.path.basename(os.path.dirname(test_list))
         rtl = [path for path in list_files(revision, test_list) if path.startswith("rtl/")]
         for path in rtl:
+            if path in skipped:
+                continue
             if path not in owner or len(rtl) < owner[path][1]:
                 owner[path] = (test, len(rtl))
     return {path: test for path, (test, _) in owner.items()}
@@ -293,10 +300,55 @@ def shuffle(items, count):
 # -----------------------------------------------------------------------------
 
 
+def unit_quotas(count, lines, drawn):
+    """Rows of each unit, by the largest remainder of its weight.
+
+    A unit's weight is the number of rows that its share of the logic lines
+    would give it in the whole table, less the rows it already has."""
+    total_rows = count + sum(drawn.values())
+    total_lines = sum(lines.values())
+    weights = {
+        unit: max(0.0, total_rows * lines[unit] / total_lines - drawn.get(unit, 0))
+        for unit in lines
+    }
+    scale = count / sum(weights.values())
+    shares = {unit: weight * scale for unit, weight in weights.items()}
+    quotas = {unit: int(share) for unit, share in shares.items()}
+    order = sorted(shares, key=lambda unit: (quotas[unit] - shares[unit], unit))
+    for unit in order[: count - sum(quotas.values())]:
+        quotas[unit] += 1
+    return weights, quotas
+
+
+def class_quotas(quotas, pools, count):
+    """Half of each unit's rows in control logic, the odd ones in turn."""
+    split = {}
+    for unit, quota in quotas.items():
+        split[unit] = {"control": quota // 2, "data": quota // 2}
+    odd = sorted((unit for unit, quota in quotas.items() if quota % 2),
+                 key=lambda unit: (-quotas[unit], unit))
+    for index, unit in enumerate(odd):
+        kind = "control" if index % 2 == 0 else "data"
+        split[unit][kind] += 1
+    # A unit short of data lines takes control lines in their place.
+    for unit, kinds in split.items():
+        spare = kinds["data"] - len(pools["data"].get(unit, []))
+        if spare > 0:
+            kinds["data"] -= spare
+            kinds["control"] += spare
+    for kind in ("control", "data"):
+        total = sum(kinds[kind] for kinds in split.values())
+        if total != count // 2 + (count % 2 if kind == "control" else 0):
+            sys.exit(f"draw.py: {total} {kind} rows, not half of {count}")
+    return split
+
+
 def main():
-    if len(sys.argv) != 4:
+    arguments = [argument for argument in sys.argv[1:] if argument != "--weighted"]
+    weighted = len(arguments) != len(sys.argv) - 1
+    if len(arguments) != 3:
         sys.exit(__doc__)
-    count, table, revision = int(sys.argv[1]), sys.argv[2], sys.argv[3]
+    count, table, revision = int(arguments[0]), arguments[1], arguments[2]
 
     # Rows of earlier draws stay, and their lines are not drawn again.
     rows = []
@@ -304,25 +356,50 @@ def main():
         with open(table, newline="") as handle:
             rows = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
 
     owners = unit_tests(revision)
-    pools = {"control": [], "data": []}
+    pools = {"control": {}, "data": {}}
+    ordered = {"control": [], "data": []}
     codes = {}
+    lines = {}
     for path in git_files(revision, "rtl/gdb_*.sv"):
         if path.endswith("_pkg.sv") or path not in owners:
             continue
         for number, code in candidates(revision, path):
             key = f"{path}:{number}"
-            if (path, str(number)) in taken:
-                continue
             if not any(mutate(code, operator) for operator in OPERATORS):
                 continue
+            lines[owners[path]] = lines.get(owners[path], 0) + 1
+            if (path, str(number)) in taken or (path, code.strip()) in taken_text:
+                continue
             codes[key] = code
-            pools["control" if is_control(code) else "data"].append(key)
+            kind = "control" if is_control(code) else "data"
+            pools[kind].setdefault(owners[path], []).append(key)
+            ordered[kind].append(key)
+
+    # One pool per class, or with weights one per class and unit
+    units = sorted(lines)
+    if weighted:
+        drawn = {}
+        for row in rows:
+            drawn[row["test"]] = drawn.get(row["test"], 0) + 1
+        weights, quotas = unit_quotas(count, lines, drawn)
+        split = class_quotas(quotas, pools, count)
+        print(f"{'unit':<20} {'lines':>6} {'drawn':>6} {'weight':>7} {'control':>8} {'data':>5}")
+        for unit in sorted(units, key=lambda unit: (-lines[unit], unit)):
+            print(f"{unit:<20} {lines[unit]:>6} {drawn.get(unit, 0):>6} {weights[unit]:>7.2f}"
+                  f" {split[unit]['control']:>8} {split[unit]['data']:>5}")
+        draws = [(kind, pools[kind].get(unit, []), split[unit][kind])
+                 for kind in ("control", "data") for unit in units]
+    else:
+        draws = [(kind, ordered[kind], count // 2) for kind in ("control", "data")]
 
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
-    for kind in ("control", "data"):
-        for key in shuffle(pools[kind], count // 2):
+    for kind, pool, number_of_rows in draws:
+        if number_of_rows == 0:
+            continue
+        for key in shuffle(pool, number_of_rows):
             path, number = key.rsplit(":", 1)
             code = codes[key]
             applicable = [operator for operator in OPERATORS if mutate(code, operator)]
