@@ -462,10 +462,10 @@ mutants:
 	  fi; \
 	  printf '%-5s %s\n' $$id "$$result"; \
 	done | tee $(BUILD)/mutants/summary.txt
-	@for outcome in killed survived 'no build' gone 'not run'; do \
+	@for outcome in killed survived 'timed out' 'no build' gone 'not run'; do \
 	  printf '%s %s, ' "$$(grep -c "^M[0-9]* *$$outcome" $(BUILD)/mutants/summary.txt)" "$$outcome"; \
 	done; echo "of $(words $(MUTANT_IDS))"
-	@! grep -q -E '^M[0-9]+ +(survived|no result|not run)' $(BUILD)/mutants/summary.txt
+	@! grep -q -E '^M[0-9]+ +(survived|timed out|no result|not run)' $(BUILD)/mutants/summary.txt
 
 mutant-baselines: $(MUTANT_BASELINES)
 mutant-results: $(MUTANT_RESULTS)
@@ -473,9 +473,9 @@ mutant-results: $(MUTANT_RESULTS)
 $(BUILD)/mutants/baseline/%.result: force
 	$(call run_test,$@,$(BUILD)/mutants/baseline/$*.log,dv/unit/$*/test.f,tb_$*,$(SEED),,tb_$*)
 
-# A kill is a failed test, a failed assertion, the cycle watchdog of the test
-# or a run past the time limit. A mutant that does not build is no kill, and
-# its row leaves the table.
+# A kill is a failed test, a failed assertion or the cycle watchdog of the
+# test. A mutant that does not build is no kill, and its row leaves the table.
+# A run past the wall-clock limit is no kill either and fails the target.
 $(BUILD)/mutants/%.result: force
 	@mkdir -p $(BUILD)/mutants
 	@folder=$(BUILD)/mutants/$*; \
@@ -504,7 +504,7 @@ $(BUILD)/mutants/%.result: force
 	seconds=$$(( $$(date +%s) - started )); \
 	line="$$(grep -E "^tb_$$test: [0-9]+ passed, [0-9]+ failed$$" $$folder.log | tail -n 1)"; \
 	if [[ $$status -eq 124 ]]; then \
-	  echo "killed: timed out after $(MUTANT_TIMEOUT) s ($$test)" > $@; \
+	  echo "timed out: no kill after $(MUTANT_TIMEOUT) s ($$test)" > $@; \
 	elif [[ $$status -ne 0 ]]; then \
 	  echo "killed: exit $$status, $${line:-no result line} ($$test, $$seconds s)" > $@; \
 	elif [[ -z "$$line" || ! "$$line" =~ ' 0 failed'$$ ]]; then \
