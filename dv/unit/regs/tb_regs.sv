@@ -1178,6 +1178,16 @@ module tb_regs;
     expect_true(!error && (data === 32'h0), "last swept window word read after the sweep");
     expect_equal(waits, SWEEP - 100 + 2, "wait states of a table read after the sweep");
 
+    // An access answered without a target waits for the sweep too
+    rst_n = 1'b0;
+    drive_idle();
+    step(3);
+    rst_n = 1'b1;
+    step(100);
+    apb(0, 'h00018, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "unmapped word read in the sweep");
+    expect_equal(waits, SWEEP - 100, "wait states of an unmapped read until the sweep ends");
+
     rst_n = 1'b0;
     drive_idle();
     step(3);
@@ -2108,6 +2118,44 @@ module tb_regs;
     expect_equal(32'(onu_data), model[2].onu[6], "active entry of the first commit after reset");
   endtask
 
+  // Placer reads that delay the window words past SLA entry 511 make the
+  // last window word end the copy, and a host read held through the copy
+  // returns that word as copied.
+  task automatic test_window_copy_last();
+    logic [31:0] data;
+    logic [31:0] old_word;
+    bit error;
+    int waits;
+    int state, commit_error, entry;
+
+    old_word = model[2].window[63][1];
+    set_window(2, 63, 1, 2000, 40, 7, 0, 0, 0, 3);
+    expect_true(model[2].window[63][1] != old_word, "last window changed by the commit");
+    model[2].check();
+    write_word(port_base(2) + OFF_COMMIT, 1);
+    while (!bank_swap[2]) step();
+    fork
+      begin
+        for (int t = 0; t < 600; t++) begin
+          window_read_valid = 1'b1;
+          window_read_port  = PORT_W'(t % P);
+          window_read_index = WINDOW_W'(t % WINDOWS_PER_PORT);
+          step();
+        end
+        window_read_valid = 1'b0;
+      end
+      begin
+        step(10);
+        apb(0, port_base(2) + OFF_WINDOW + 8 * 63 + 4, 0, 0, data, error, waits);
+        expect_true(!error && (data == model[2].window[63][1]),
+                    "host read of the last window word after a copy that it ends");
+        expect_true(waits > 590, $sformatf("host read waits for the window copy (%0d)", waits));
+      end
+    join
+    wait_commit(2, state, commit_error, entry);
+    expect_equal(state, 2, "commit done after a copy that its window words end");
+  endtask
+
   // Counters, interrupts and o_irq
   task automatic test_events();
     logic [31:0] data;
@@ -2570,6 +2618,7 @@ module tb_regs;
     test_reset_in_traffic();
     test_port_reads();
     test_shared_storage();
+    test_window_copy_last();
 
     expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
     expect_true(shadow_cycles > 1000, "shadow accesses seen");
