@@ -71,7 +71,9 @@ listed in the following table.
                                        the readers of the shared table RAMs, a background copy
                                        whose words meet host writes of another port, a reset in
                                        the middle of a copy and a table write held through the
-                                       initialization sweep
+                                       initialization sweep. An unmapped read held through the
+                                       sweep, and a host read held through a copy whose window
+                                       words placer reads delay past the last SLA word
    2.3   ``tb_ingress``                Report ingress against a list and occupancy model, with      exists
                                        reports, activations and hints on every port, the freeze
                                        and held words, walk decisions, unlinks, polls, ONU
@@ -580,7 +582,7 @@ The runs below complete the plan. Each has its own make target.
    5.2   ``make coverage``    Line and branch coverage of ``rtl/*.sv`` over the unit and       exists
                               top-level tests merged, target 90 percent, and the cover
                               points of section 6
-   5.3   ``make mutants``     30 one-line faults of ``dv/mutants/mutants.csv``, each run       exists
+   5.3   ``make mutants``     59 one-line faults of ``dv/mutants/mutants.csv``, each run       exists
                               against the unit test named for it
    ====  ===================  ===============================================================  ========
 
@@ -686,9 +688,13 @@ full usage FIFO, exhausted list entries and the stream stalls).
 5.3 Mutants
 ~~~~~~~~~~~
 
-The latest ``make mutants`` run applied 30 deliberate one-line faults, each
-to its own copy of the tree, and ran the unit test named for it. 29 were
-killed. Mutant M02 survived and is waived with its reason, which is that
+The latest ``make mutants`` run applied 59 deliberate one-line faults, the 29
+rows of the first draw and the 30 of the second (M31 to M60), each to its
+own copy of the tree, and ran the unit test named for it. 58 were killed.
+Mutants M38 and M40 survived their first run and are killed by two directed
+cases of the register unit test, an unmapped read during the initialization
+sweep and a host read held through a copy that its last window word ends.
+Mutant M02 survived and is waived with its reason, which is that
 the solver uses the guaranteed and the sharing ONU charges only as their
 sum, so moving a charge from one to the other changes no output.
 ``make mutant-equivalence`` runs eqy on it and leaves the partition of the charge
