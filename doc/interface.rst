@@ -4234,16 +4234,34 @@ skips and the frame it closes, and its outcomes are counted, also when the
 supervisor reaches it after ``in_sync`` has fallen. Events accepted from
 the cycle in which ``in_sync`` falls are dropped without being counted.
 Once the events accepted before that cycle are checked, the supervisor
-forgets its frames, and their bursts that are not counted by then are
-never counted. A commit that disables the port and swaps at the frame
-start strobe in cycle S makes ``in_sync`` fall in cycle S+2 (sections 4.5
-and 6.4), so the events accepted up to cycle S+1 are checked. At a sync
-loss ``in_sync`` falls in the cycle of the fourth missed wrap, so the
-events accepted up to the cycle before it are checked. An acquisition ends
-this drain. Events accepted before the loss that the supervisor has not
-reached by the frame start of the acquisition are dropped without being
-counted, which needs a pulse soon after the loss, while such events still
-wait in the supervisor FIFO.
+forgets its frames and the open burst, and their bursts that are not
+counted by then are never counted. This drain ends at most 1,100 cycles
+after ``in_sync`` falls. A commit that disables the port and swaps at the
+frame start strobe in cycle S makes ``in_sync`` fall in cycle S+2
+(sections 4.5 and 6.4), so the events accepted up to cycle S+1 are
+checked. At a sync loss ``in_sync`` falls in the cycle of the fourth
+missed wrap, so the events accepted up to the cycle before it are checked.
+
+A pulse can acquire sync again before the drain ends. The drain then goes
+on, and every event accepted before the loss is still checked in full. Let
+n be the last frame that started before the loss. The acquisition starts
+frame n+1 (section 4.1), which has no governing list, and the events that
+still drain take its frame start as an ordinary one. Frame n is then the
+frame before the current one, so its events are matched against its list
+as before, and it is closed at the cutoff of frame n+1 if the drain is
+still running then. That close counts the bursts of frame n from the
+cursor on as lost, and an event tagged ``n mod 16`` that the supervisor
+reaches after it is stale, including one whose matching had not ended at
+the cutoff. The events accepted from the cycle in which ``in_sync`` falls
+wait behind the drained ones. When the last event accepted before the
+loss has been checked, the supervisor forgets frame n and the open burst
+as at the end of any drain, and keeps frame n+1, so the bursts of frame n
+that are not counted by then are never counted. The events behind are
+then handled as after any acquisition. Those accepted out of sync, and
+those accepted in frame n+1, are dropped without being counted and close
+no frame. With a cutoff setting of at least 1,100
+the drain always ends before that cutoff, and the pulse changes no outcome
+of the drain.
 
 15.5 Counters and interrupts
 ----------------------------

@@ -21,6 +21,8 @@ module gdb_burst_port
 
     // In sync, or still checking the events taken before the port left sync
     input logic i_checking,
+    // Those events are checked, and their frames are forgotten in this cycle
+    input logic i_forget,
 
     // Frame timing, settings and the discovery windows being scheduled
     // Only the strobes, the sync flag and the count are read.
@@ -130,6 +132,7 @@ module gdb_burst_port
   logic      [TAG_W-1:0] tag_r;
 
   logic                  checking;
+  logic                  forget;
   logic                  frame_start;
   logic                  current_governed;
   logic                  previous_governed;
@@ -150,13 +153,14 @@ module gdb_burst_port
   settings_t             checked_settings;
 
   assign checking          = i_checking;
+  assign forget            = i_forget;
   assign frame_start       = i_frame_status.frame_start;
   assign current_governed  = current_live_r && i_current.valid;
   assign previous_governed = previous_live_r && i_previous.valid;
   assign previous_open     = previous_governed && !previous_closed_r;
   assign checked_open      = previous_open || current_governed;
   assign checked_count     = previous_open ? i_previous.count : i_current.count;
-  assign armed             = checking && (armed_r || current_governed);
+  assign armed             = checking && !forget && (armed_r || current_governed);
   assign tag_current       = tag_r;
   assign tag_previous      = tag_current - 1'b1;
 
@@ -260,6 +264,16 @@ module gdb_burst_port
       end else if ((i_frame_status.cutoff && previous_open) || close_start) begin
         close_r <= 1'b1;
       end
+
+      // After an acquisition during the drain, only the frame of the
+      // acquisition and its deadline are kept.
+      if (forget) begin
+        windows_previous_r <= '0;
+        previous_live_r    <= 1'b0;
+        previous_closed_r  <= 1'b0;
+        armed_r            <= 1'b0;
+        close_r            <= 1'b0;
+      end
     end
   end
 
@@ -286,7 +300,8 @@ module gdb_burst_port
   logic   [QUEUE_CNT_W-1:0] queue_count_r;
   logic                     queue_room;
 
-  assign walk_flush = !checking || close_done || (frame_start && previous_open) || !checked_open;
+  assign walk_flush = !checking || forget || close_done || (frame_start && previous_open)
+                      || !checked_open;
 
   assign queue_room = (32'(queue_count_r) + 32'(stage_a_valid_r) + 32'(stage_b_valid_r))
                       < QUEUE_DEPTH;
@@ -467,7 +482,7 @@ module gdb_burst_port
     close_done  = 1'b0;
     handle      = 1'b0;
 
-    if (step && checking && close_r) begin
+    if (step && checking && !forget && close_r) begin
       if (current_valid) begin
         queue_pop  = 1'b1;
         op_valid   = 1'b1;
@@ -562,7 +577,7 @@ module gdb_burst_port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_valid_r <= 1'b0;
-    end else if (!checking) begin
+    end else if (!checking || forget) begin
       open_valid_r <= 1'b0;
     end else if (open_set) begin
       open_valid_r <= 1'b1;

@@ -145,7 +145,9 @@ module gdb_burst_supervisor
     logic                               sync_stop;
     logic                               fifo_pop;
     logic              [FIFO_CNT_W-1:0] drain_r;
+    logic                               held_r;
     logic                               checking;
+    logic                               forget;
 
     // =========================================================================
     // Routing by kind
@@ -229,26 +231,31 @@ module gdb_burst_supervisor
 
     // The events taken from the stream while the port was in sync are still
     // checked after it leaves sync, so the port keeps its frames until they
-    // have left the FIFO. An acquisition ends the drain, and the port drops
-    // its frames for one cycle, ignoring that frame start, which starts an
-    // ungoverned frame anyway.
+    // have left the FIFO. An acquisition does not end the drain. Its frame
+    // start moves the frames on as in sync, and once the drain ends the port
+    // forgets the frames from before the loss, keeping the acquisition frame.
     assign in_sync   = i_frame_status[port].in_sync;
     assign sync_stop = sync_r && !in_sync;
     assign fifo_pop  = fifo_pop_valid && fifo_pop_ready;
-    assign checking  = in_sync ? (drain_r == '0) : (sync_stop || (drain_r != '0));
+    assign checking  = in_sync || sync_stop || (drain_r != '0);
+    assign forget    = held_r && (drain_r == '0);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         sync_r  <= 1'b0;
         drain_r <= '0;
+        held_r  <= 1'b0;
       end else begin
         sync_r <= in_sync;
-        if (in_sync) begin
-          drain_r <= '0;
-        end else if (sync_stop) begin
+        if (sync_stop) begin
           drain_r <= fifo_count - FIFO_CNT_W'(fifo_pop);
         end else if (fifo_pop && (drain_r != '0)) begin
           drain_r <= drain_r - 1'b1;
+        end
+        if (sync_stop) begin
+          held_r <= 1'b1;
+        end else if (drain_r == '0) begin
+          held_r <= 1'b0;
         end
       end
     end
@@ -269,6 +276,7 @@ module gdb_burst_supervisor
         .i_init_write        (init_write),
         .i_init_index        (ONU_INDEX_W'(init_count_r)),
         .i_checking          (checking),
+        .i_forget            (forget),
         .i_frame_status      (i_frame_status[port]),
         .i_port_cfg          (i_port_cfg[port]),
         .i_profiles          (i_profiles[port]),
@@ -345,6 +353,20 @@ module gdb_burst_supervisor
     a_drain_in_fifo :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r <= fifo_count)
     else $error("gdb_burst_supervisor: drain past the FIFO level on port %0d", port);
+
+    // Bound of a drain: one take per FIFO word, and two list walks and the
+    // bursts of two lists after a disable, with the unit enabled throughout
+    localparam int unsigned DRAIN_CYCLES = 1100;
+
+    a_drain_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sync_stop |-> ##[1:DRAIN_CYCLES] !held_r)
+    else $error("gdb_burst_supervisor: drain past its bound on port %0d", port);
+
+    a_drain_in_acquisition_frame :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_r && sync_r |-> !i_frame_status[port].frame_start)
+    else $error("gdb_burst_supervisor: drain past the frame of the acquisition on port %0d", port);
 
     a_fifo_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) <= EVENT_FIFO_DEPTH)

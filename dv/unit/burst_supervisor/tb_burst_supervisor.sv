@@ -354,10 +354,15 @@ module tb_burst_supervisor;
   bit              closing_by_tag  [PORTS];
   bit              shift_pending   [PORTS];
   bit              force_loss      [PORTS];
+  int unsigned     quick_acquire   [PORTS];
+  int unsigned     acquire_in      [PORTS];
+  bit              acquire_start   [PORTS];
+  int unsigned     cutoff_at       [PORTS];
   bit              directed;
   bit              swap_settings;
   int unsigned     settings_swaps;
   int              directed_bursts;
+  int              directed_long;
 
   initial begin
     clk = 1'b0;
@@ -478,6 +483,17 @@ module tb_burst_supervisor;
     frame.ranging_start = int'(port_cfg[port].ranging_start);
     frame.ranging_end = int'(port_cfg[port].ranging_start) + int'(port_cfg[port].ranging_size);
     frame.tolerance = int'(port_cfg[port].burst_tolerance);
+
+    // Long list of profile 0 bursts 30 words apart, eight ONUs in turn
+    if (directed && (port == 0) && (directed_long > 0)) begin
+      for (int burst = 0; burst < directed_long; burst++) begin
+        add_entry(port, number, GRANT_DYNAMIC, 20 + burst % 8, 112 + 30 * burst, 10, 0, 1, 0, 0);
+        frame.expected.push_back(100 + 30 * burst);
+        frame.owner.push_back(20 + burst % 8);
+      end
+      lists[port][number].model_frame = frame;
+      return;
+    end
 
     // Four known bursts of profile 0 (preamble 10, delimiter 2)
     if (directed && (port == 0)) begin
@@ -748,8 +764,8 @@ module tb_burst_supervisor;
     frame_status[port].position = WORD_W'(position[port]);
     frame_status[port].count    = SFC_W'(frame_number[port]);
     if (in_sync[port]) begin
-      frame_status[port].frame_start = (position[port] == 0);
-      frame_status[port].cutoff      = (position[port] == CUTOFF);
+      frame_status[port].frame_start = (position[port] == 0) || acquire_start[port];
+      frame_status[port].cutoff      = (position[port] == cutoff_at[port]);
       frame_status[port].deadline    = (position[port] == DEADLINE);
     end
   endfunction
@@ -811,6 +827,23 @@ module tb_burst_supervisor;
       if ($urandom_range(3) == 0) begin
         push_event(port, make_event(EVENT_IDLE_ENERGY, number & 15, 0, $urandom_range(3000)));
       end
+    end
+    // A loss with events of the frame still queued, and a pulse soon after.
+    // A start from another ONU late in the frame skips bursts one by one, so
+    // the events behind it wait in the FIFO.
+    if ((position[port] == FRAME - 8) && lists[port].exists(number) && !force_loss[port]
+        && ($urandom_range(9) == 0)) begin
+      size = lists[port][number].model_frame.expected.size();
+      if (size > 0) begin
+        int first;
+        first = $urandom_range(size - 1);
+        push_event(port, make_event(EVENT_START, number & 15,
+                                    (lists[port][number].model_frame.owner[first] + 1) % ONUS,
+                                    lists[port][number].model_frame.expected[first]));
+        push_frame_events(port, number, first, size);
+      end
+      force_loss[port]    = 1;
+      quick_acquire[port] = $urandom_range(1, 12);
     end
     if ((position[port] == CUTOFF + 300) && lists[port].exists(number)) begin
       size = lists[port][number].model_frame.expected.size();
@@ -899,19 +932,39 @@ module tb_burst_supervisor;
           shift_pending[port] = 0;
         end
         position[port] = (position[port] + 1) % FRAME;
-        if (position[port] == 0) begin
+        // A pulse soon after the loss, which the timer takes at once. The
+        // frame of the acquisition is cut short to keep the phase of the
+        // frames and of the host reads, which the supervisor cannot see.
+        acquire_start[port] = 0;
+        if (acquire_in[port] > 0) begin
+          acquire_in[port]--;
+          if (acquire_in[port] == 0) begin
+            in_sync[port]       = 1;
+            acquire_start[port] = 1;
+            frame_number[port]++;
+          end
+        end else if (position[port] == 0) begin
           if (sync_off_frames[port] > 0) begin
             sync_off_frames[port]--;
             if (sync_off_frames[port] == 0) in_sync[port] = 1;
           end else if (force_loss[port]) begin
             in_sync[port] = 0;
-            sync_off_frames[port] = 1;
+            if (quick_acquire[port] > 0) begin
+              acquire_in[port] = quick_acquire[port];
+            end else begin
+              sync_off_frames[port] = 1;
+            end
+            quick_acquire[port] = 0;
             force_loss[port] = 0;
             model[port].sync_lost();
             next_list[port] = -1;
           end else if (traffic && ($urandom_range(24) == 0)) begin
             in_sync[port] = 0;
-            sync_off_frames[port] = $urandom_range(1, 2);
+            if ($urandom_range(2) == 0) begin
+              acquire_in[port] = $urandom_range(1, 40);
+            end else begin
+              sync_off_frames[port] = $urandom_range(1, 2);
+            end
             model[port].sync_lost();
             next_list[port] = -1;
             for (int noise = 0; noise < 4; noise++) push_noise(port, $urandom_range(15));
@@ -951,6 +1004,17 @@ module tb_burst_supervisor;
           seen_rogue[0], seen_errors[0], model[0].port_lost, model[0].port_rogue,
           expected_errors[0] + model[0].errors));
   endtask
+
+  // Acquisitions that meet a drain, counted for the summary
+  int unsigned drain_acquisitions[PORTS];
+  always @(posedge clk) begin
+    if (rst_n && frame_status[0].frame_start && (dut.g_port[0].drain_r != '0)) begin
+      drain_acquisitions[0]++;
+    end
+    if (rst_n && frame_status[1].frame_start && (dut.g_port[1].drain_r != '0)) begin
+      drain_acquisitions[1]++;
+    end
+  end
 
   // Accepted words leave the queue at the edge
   always @(posedge clk) begin
@@ -1000,6 +1064,11 @@ module tb_burst_supervisor;
       closing_by_tag[port]           = 0;
       shift_pending[port]            = 0;
       force_loss[port]               = 0;
+      drain_acquisitions[port]       = 0;
+      quick_acquire[port]            = 0;
+      acquire_in[port]               = 0;
+      acquire_start[port]            = 0;
+      cutoff_at[port]                = CUTOFF;
       port_cfg[port].burst_tolerance = 8'(2 + 3 * port);
       port_cfg[port].mgmt_words      = 8'(4 + port);
       port_cfg[port].serial_start    = 16'(2600);
@@ -1029,6 +1098,7 @@ module tb_burst_supervisor;
     end
     directed        = 1;
     directed_bursts = 0;
+    directed_long   = 0;
     run_frames(1);
     check(init_done, "sweep over within a frame");
 
@@ -1140,6 +1210,94 @@ module tb_burst_supervisor;
       check_counts(lost_before, rogue_before, errors_before, 4, 2, 0, "events at a sync loss");
       host_read(0, 99, 1'b1);
     end
+    run_frames(3);
+
+    // A full FIFO at a sync loss and a pulse three cycles later. The start
+    // at the head skips 30 bursts one by one and 15 idle-energy events wait
+    // behind it, so the drain runs into the frame of the acquisition. Every
+    // event is still checked, and the bursts behind the cursor are forgotten
+    // when the drain ends, not lost at the cutoff of the acquisition frame.
+    // A start of the acquisition frame waits behind them and is dropped.
+    directed_long = 60;
+    run_to_position(0, DEADLINE + 1);
+    run_to_position(0, CUTOFF + 300);
+    begin
+      int tag;
+      int lost_before;
+      int rogue_before;
+      int errors_before;
+      tag           = frame_number[0] & 15;
+      lost_before   = seen_lost[0];
+      rogue_before  = seen_rogue[0];
+      errors_before = seen_errors[0];
+      run_to_position(0, FRAME - 20);
+      push_event(0, make_event(EVENT_START, tag, 99, 1000));
+      for (int idle = 0; idle < 15; idle++) begin
+        push_event(0, make_event(EVENT_IDLE_ENERGY, tag, 0, 2200 + idle));
+      end
+      force_loss[0]    = 1;
+      quick_acquire[0] = 3;
+      run_to_position(0, FRAME - 1);
+      check(pending[0].size() == 0, "drain: every event accepted before the loss");
+      run_cycles(1);
+      check(!in_sync[0], "drain: port 0 out of sync");
+      run_cycles(3);
+      check(in_sync[0] && frame_status[0].frame_start,
+            "drain: port 0 acquired three cycles after the loss");
+      push_event(0, make_event(EVENT_START, frame_number[0] & 15, 21, 130));
+      run_cycles(200);
+      check_counts(lost_before, rogue_before, errors_before, 30, 16, 0,
+                   "drain through an acquisition");
+      run_to_position(0, CUTOFF + 10);
+      check_counts(lost_before, rogue_before, errors_before, 30, 16, 0,
+                   "drain through an acquisition, after the next cutoff");
+      for (int onu = 20; onu < 28; onu++) host_read(0, onu, 1'b0);
+      host_read(0, 99, 1'b1);
+    end
+
+    // The same with a cutoff of the acquisition frame inside the drain. The
+    // start at the head skips all 60 bursts, and the cutoff comes before it
+    // is done. The close counts the bursts from the cursor on as lost, the
+    // start is taken again in the acquisition frame, where its frame is
+    // closed, and it and the events behind it are stale.
+    run_to_position(0, DEADLINE + 1);
+    run_to_position(0, CUTOFF + 300);
+    begin
+      int tag;
+      int lost_before;
+      int rogue_before;
+      int errors_before;
+      tag           = frame_number[0] & 15;
+      lost_before   = seen_lost[0];
+      rogue_before  = seen_rogue[0];
+      errors_before = seen_errors[0];
+      run_to_position(0, FRAME - 20);
+      push_event(0, make_event(EVENT_START, tag, 99, 2300));
+      for (int idle = 0; idle < 15; idle++) begin
+        push_event(0, make_event(EVENT_IDLE_ENERGY, tag, 0, 2200 + idle));
+      end
+      force_loss[0]    = 1;
+      quick_acquire[0] = 3;
+      cutoff_at[0]     = 5;
+      run_to_position(0, FRAME - 1);
+      check(pending[0].size() == 0, "drain and cutoff: every event accepted before the loss");
+      run_cycles(4);
+      check(in_sync[0] && frame_status[0].frame_start, "drain and cutoff: port 0 acquired");
+      run_to_position(0, 5);
+      check(dut.g_port[0].drain_r != '0, "drain and cutoff: the drain runs at the cutoff");
+      run_cycles(200);
+      cutoff_at[0] = CUTOFF;
+
+      // The model judged the events when they were accepted
+      model[0].port_rogue -= 16;
+      model[0].rogue[99]--;
+      model[0].errors += 16;
+      check_counts(lost_before, rogue_before, errors_before, 60, 0, 16,
+                   "drain through an acquisition with its cutoff");
+      for (int onu = 20; onu < 28; onu++) host_read(0, onu, 1'b0);
+      host_read(0, 99, 1'b1);
+    end
+    directed_long = 0;
     directed = 0;
     run_frames(3);
 
@@ -1178,9 +1336,10 @@ module tb_burst_supervisor;
     run_frames(3);
     for (int port = 0; port < PORTS; port++) begin
       $display(
-          "tb_burst_supervisor: port %0d on time %0d, lost %0d, late %0d, rogue %0d, errors %0d, dropped %0d",
+          "tb_burst_supervisor: port %0d on time %0d, lost %0d, late %0d, rogue %0d, errors %0d, dropped %0d, acquisitions in a drain %0d",
           port, model[port].on_time, model[port].port_lost, model[port].port_late,
-          model[port].port_rogue, model[port].errors, model[port].dropped);
+          model[port].port_rogue, model[port].errors, model[port].dropped,
+          drain_acquisitions[port]);
       check(seen_lost[port] == model[port].port_lost, $sformatf(
             "lost bursts of port %0d: %0d against %0d", port, seen_lost[port], model[port].port_lost
             ));
@@ -1205,6 +1364,7 @@ module tb_burst_supervisor;
       check(model[port].port_late > 10, $sformatf("late bursts seen on port %0d", port));
       check(model[port].on_time > 100, $sformatf("bursts on time on port %0d", port));
       check(model[port].dropped > 10, $sformatf("dropped events on port %0d", port));
+      check(drain_acquisitions[port] > 2, $sformatf("acquisitions in a drain on port %0d", port));
       for (int onu = 0; onu < ONUS; onu++) begin
         host_read(port, onu, 1'b0);
         host_read(port, onu, 1'b1);
