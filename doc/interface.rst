@@ -2061,14 +2061,18 @@ unit's flops and on its inputs in the same cycle.
    A word in its write stage                                        Occupancy and link RAM writes
    A poll sweep that is free to start, or runs                      Poll links
    The solver's ``busy`` changes during a freeze                    End of the freeze
-   A walk start, a walk, an empty-walk pulse or a decision pending  Link and occupancy RAM reads and writes
+   A walk start, or the cycle in which a requested walk begins      Walk request flop, first read or empty pulse
+   A walk, an empty-walk pulse or a decision pending                Link and occupancy RAM reads and writes
    A write-back word or rotation taken or being applied             Occupancy and link RAM writes
    A host read waits or is answered                                 Demand and flight RAM read
    ===============================================================  ==============================================
 
 A port that only holds words in its FIFO during a freeze or a copy, or a
 frame start that waits for the freeze to end or for the port's SLA copy,
-gives no activity. The sweep's summary and mask
+gives no activity. A walk request gives none of its own while it waits
+for the words and the sweep that come before its cutoff (section 7.5), so
+a request that waits while the port's SLA copy holds them counts nothing
+until the copy ends and its walk begins. The sweep's summary and mask
 registers (section 7.7) are loaded in every cycle, and their contents change
 only in cycles that the table counts as active.
 

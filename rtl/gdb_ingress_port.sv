@@ -640,8 +640,9 @@ module gdb_ingress_port
   // ===========================================================================
 
   // A cycle is active when it takes a word, applies one, reaches a RAM or
-  // changes a control flop. Words held by the freeze or the SLA copy and a
-  // sweep waiting for either change nothing.
+  // changes a control flop. Words held by the freeze or the SLA copy, a
+  // sweep waiting for either and a walk request waiting for them change
+  // nothing.
   assign o_active = i_push_valid
                     || (fifo_valid && (!frozen_r || (cut_ahead_r != '0)) && !copy_hold)
                     || b_valid_r
@@ -649,7 +650,8 @@ module gdb_ingress_port
                         && !copy_hold)
                     || i_frame_status.frame_start || i_frame_status.cutoff
                     || (frozen_r && (i_busy != busy_seen_r)) || i_sla_copy_valid
-                    || i_walk_start || o_walk_active || entry_valid_r || empty_r[0] || empty_r[1]
+                    || i_walk_start || walk_begin || walk_active_r || walking
+                    || entry_valid_r || empty_r[0] || empty_r[1]
                     || i_writeback_valid || (i_rotation_valid && o_rotation_ready)
                     || rotation_pending_r || rotation_busy || i_host_read_valid || host_pending_r
                     || host_answer_r;

@@ -239,6 +239,21 @@ module tb_ingress;
     sleep_occupancy = !(!rst_n || (sweep_count < INIT_CYCLES) || ram_active);
   end
 
+  // Every take, strobe, copy word, walk step and waiting host read of the
+  // cycle that ends at this edge
+  function automatic bit cycle_has_work();
+    bit work;
+    work = ((report_valid & report_ready) != '0) || (activate_valid && activate_ready)
+        || (hint_valid && hint_ready) || hint_taken_r || hint_read_valid || (bank_swap != '0)
+        || sla_copy_valid || lc_copy_valid || host_read_valid || walk_start || walk_valid
+        || walk_empty || decision_valid || (writeback_valid && writeback_ready)
+        || (rotation_valid && rotation_ready);
+    for (int port = 0; port < PORTS; port++) begin
+      work = work || frame_status[port].frame_start || frame_status[port].cutoff;
+    end
+    return work;
+  endfunction
+
   always @(posedge clk) begin
     bit work;
     if (!rst_n) begin
@@ -251,16 +266,8 @@ module tb_ingress;
       end
       hint_taken_r <= hint_valid && hint_ready;
 
-      // Every take, strobe, copy word, walk step and waiting host read must
-      // raise the active output in its own cycle
-      work = ((report_valid & report_ready) != '0) || (activate_valid && activate_ready)
-          || (hint_valid && hint_ready) || hint_taken_r || hint_read_valid || (bank_swap != '0)
-          || sla_copy_valid || lc_copy_valid || host_read_valid || walk_start || walk_valid
-          || walk_empty || decision_valid || (writeback_valid && writeback_ready)
-          || (rotation_valid && rotation_ready);
-      for (int port = 0; port < PORTS; port++) begin
-        work = work || frame_status[port].frame_start || frame_status[port].cutoff;
-      end
+      // Work must raise the active output in its own cycle
+      work = cycle_has_work();
       if (work || !init_done) begin
         check(active, "inactive in a cycle with work");
       end
@@ -1298,6 +1305,8 @@ module tb_ingress;
   } step_e;
 
   step_e       step;
+  bit          walk_waits_copy;
+  int          seen_walk_wait;
   int          step_wait;
   int          copy_index;
   int          tick_count;
@@ -1674,7 +1683,7 @@ module tb_ingress;
           walk_start_port <= PORT_W'(SWAP_PORT);
           walk_start_tick = tick_count + 1;
         end
-        if (copy_index == 40) begin
+        if ((copy_index == 40) || (copy_index == CUTOFF_WORD + 20)) begin
           step_wait = LONG_GAP;
         end else if ((copy_index % 23) == 7) begin
           step_wait = 1;
@@ -1692,6 +1701,9 @@ module tb_ingress;
              && (directed_due_valid.size() == 0) && !decision_valid)
             || (tick_count > walk_start_tick + WALK_LIMIT)) begin
           check(tick_count <= walk_start_tick + WALK_LIMIT, "directed: watchdog in the first walk");
+          check(seen_walk_wait >= LONG_GAP, $sformatf(
+                "directed: %0d idle cycles of the walk request waiting for the copy",
+                seen_walk_wait));
           first_walk_end_tick = tick_count;
           directed_model_first();
           directed_walk_expect();
@@ -1750,6 +1762,24 @@ module tb_ingress;
       end
     endcase
   endtask
+
+  // A walk request that waits for the SLA copy of its port, behind the words
+  // and the sweep the copy holds, is no work. The directed case sends the
+  // walk start during the copy, and the gaps of the copy after it must be
+  // idle.
+  always @(posedge clk) begin
+    if (!directed || (step != STEP_SWAP_COPY)) begin
+      walk_waits_copy <= 1'b0;
+    end else begin
+      if (walk_start && (walk_start_port == PORT_W'(SWAP_PORT))) begin
+        walk_waits_copy <= 1'b1;
+      end
+      if (walk_waits_copy && !cycle_has_work()) begin
+        check(!active, "active while a walk request waits for the SLA copy");
+        seen_walk_wait++;
+      end
+    end
+  end
 
   // Placer read answers come one cycle after the read
   logic hint_check_r;
