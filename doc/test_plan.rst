@@ -80,7 +80,9 @@ listed in the following table.
                                        directed case swaps a bank at a frame start during a
                                        freeze, with a delayed SLA copy and a cutoff in it, and
                                        checks that no word leaves the FIFO and no poll link is
-                                       made before the last copy word
+                                       made before the last copy word, and that the activity
+                                       output is low in the gaps of the copy while the walk
+                                       request of the cutoff waits for it
    2.4   ``tb_credit``                 Credit engine against a token bucket model, with lookups,    exists
                                        debits of allocations in flight, long elapsed frame counts,
                                        table changes, host reads, the enable and RAM sleep
@@ -109,7 +111,13 @@ listed in the following table.
    2.8   ``tb_burst_supervisor``       Burst supervisor against a reference model of one port,      exists
                                        with on-time, late, rogue, lost, early and closed bursts,
                                        discovery entries, placeholders, noise for other units,
-                                       the initialization sweep and reset in traffic
+                                       the initialization sweep and reset in traffic. Sync losses
+                                       with events queued in the FIFO are followed by a pulse
+                                       within the drain, at random and in two directed cases:
+                                       a full FIFO held by a start that skips 30 bursts, whose
+                                       drain ends before the cutoff of the acquisition frame,
+                                       and one held by a start that skips 60 bursts, whose drain
+                                       meets a cutoff two cycles after the acquisition
    2.9   ``tb_discovery``              Discovery unit against a reference model, with the           exists
                                        discovery schedule, a full command queue, a fallback that
                                        keeps the command, ranging done, time-out and out of range,
