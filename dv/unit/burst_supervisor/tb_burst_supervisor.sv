@@ -1253,6 +1253,19 @@ module tb_burst_supervisor;
                    "drain through an acquisition, after the next cutoff");
       for (int onu = 20; onu < 28; onu++) host_read(0, onu, 1'b0);
       host_read(0, 99, 1'b1);
+
+      // The burst that the start opened in the drain is forgotten with its
+      // frame, so an end of that ONU in the first governed frame is rogue
+      run_to_position(0, DEADLINE + 1);
+      run_to_position(0, 100);
+      lost_before   = seen_lost[0];
+      rogue_before  = seen_rogue[0];
+      errors_before = seen_errors[0];
+      push_event(0, make_event(EVENT_END, frame_number[0] & 15, 99, 2350));
+      run_cycles(50);
+      check_counts(lost_before, rogue_before, errors_before, 0, 1, 0,
+                   "end after a drain through an acquisition");
+      host_read(0, 99, 1'b1);
     end
 
     // The same with a cutoff of the acquisition frame inside the drain. The
