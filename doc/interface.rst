@@ -4263,9 +4263,8 @@ as at the end of any drain, and keeps frame n+1, so the bursts of frame n
 that are not counted by then are never counted. The events behind are
 then handled as after any acquisition. Those accepted out of sync, and
 those accepted in frame n+1, are dropped without being counted and close
-no frame. With a cutoff setting of at least 1,100
-the drain always ends before that cutoff, and the pulse changes no outcome
-of the drain.
+no frame. With a cutoff setting of at least 1,100 the drain always ends
+before that cutoff, and the pulse changes no outcome of the drain.
 
 15.5 Counters and interrupts
 ----------------------------
