@@ -128,7 +128,7 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 | `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | not synthesized again |
 | `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
 | `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
-| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,864 / 5,042 / 4 / 4,142 |
+| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,961 / 5,046 / 4 / 4,156 |
 | `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | unchanged |
 | `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
 | `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
@@ -137,7 +137,9 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 The `gdb_burst_supervisor` row was synthesized again after the unit's frame
 tags and its checking after a sync loss changed. The tree before that
 change gave 21,424 / 4,938 / 4 / 4,081, so the change added 440 cells, 104
-flops and 61 um2. The `gdb_top` row was measured on the RTL of this
+flops and 61 um2. It was synthesized again after its drain was made to
+continue through an acquisition, which added 97 cells, 4 flops and 14 um2
+to 21,864 / 5,042 / 4 / 4,142. The `gdb_top` row was measured on the RTL of this
 release. The report ingress changed after its last synthesis at full size
 by the hold of its FIFO and poll sweep during an SLA copy, and was not
 synthesized on its own again.
@@ -294,9 +296,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The reference model ends the hold of usage events later than the block | The specification gives no cycle that the ports show for the end of the hold. It lasts until the Gather phase has read its last estimate (section 8.1), and the walk waits for `o_settled`, which rises within 36 cycles of the cutoff (section 12.3), its entries may come later than their earliest cycle, and which entries read an estimate is not stated. The model ends the hold at its own estimate of the end of the Gather phase, which puts 65 cycles before the walk. In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way and the activations they mark wait for the deadline, and the tests read estimates only far from a cutoff, where both have applied them. The `held_in_gather` bin now counts only an event taken from the cutoff cycle up to the cycle before the earliest arrival of the last walk entry whose estimate must be read (enabled, not reporting, under its own ONU), where the hold is certain, and the raise, lower and no-change bins skip events that the model held. `test_stream_stalls` reaches the bin with 32 events. `test_traffic_monitor` counts the usage events of the 64 cycles after the cutoff as held, and in a run on the default seed none of them fell in the certain part, so that test does not show that the block held any |
-| A pulse soon after a sync loss drops supervisor events accepted before the loss | The specification (section 15.4) checks every start, end, loss and idle-energy event accepted while the port is in sync, also after it leaves sync, but an acquisition ends that drain. Events still waiting in the supervisor FIFO are then dropped without a count, while the reference model judges each event when it is accepted and counts it. This needs events queued at the loss (up to 16, each held by skips, a close or the list walk) and a pulse within those cycles. No test sends it and the unit test has no directed case for it. It was found by reasoning |
 | A commit's SLA copy can delay the walk of its port | The report FIFO and the poll sweep of a port wait from its bank swap until its SLA copy ends (specification, sections 7.7 and 7.12), at most 2,057 cycles after the swap plus datapath reads, and the walk comes after the words taken before the cutoff (section 7.5). A cutoff that falls in that time therefore starts its walk late, and its list comes later by as much. With the measured 3,744 cycles from cutoff to the last list this stays within the 16,000 cycles of the requirements, but no test measures the latency of such a frame. It was found by reasoning |
-| The ingress activity output stays high while a walk request waits for an SLA copy | The activity table of the report ingress (specification, section 7.15) does not list a walk request that waits for the copy to end, so the unit is active in the gaps of a copy stream where the table counts no work. Only commits with a cutoff in the copy are affected. It was found by reading the RTL |
 | The cycle of the first report after an SLA copy is not fixed by the specification | After the copy the sweep spends one cycle without a visit for each summarized group whose candidates are gone (section 7.7), which the ports do not show, so the reference model cannot time the words the copy held to the cycle. A wake of such a report and a host write of the same ONU's power state in those cycles can then meet in another order in the model than in the block. `test_random` waits 600 cycles after a passed commit before it writes the live state of the port, so that no such meeting is generated. A host that writes the power state of an ONU right after a commit may see either order |
 | The cover bin `awake_by_report` was missed in the last coverage run | The sampler counted the bin when the model showed the ONU awake in the cycle of the report's acceptance, and the model now writes the wake in the cycle after the report leaves the FIFO (specification, section 7.3). The sampler now counts the model's report wakes instead, and `make coverage` has not been run on it |
 | The reference model judges an activation's release one cycle late | Section 12.4 judges whether a port is released in the cycle in which the monitor takes an allocation for its offer, the cycle before the offer is made. The model judges it in the cycle of the offer, so for a usage event six cycles before a cutoff it holds the activation to the deadline, where the block offers it in the cutoff cycle and the ingress holds it in the freeze. The lists then differ only in the order of an ONU's allocations (`test_random` seed 5 at 1,250 frames). The model was not corrected in this release |
@@ -308,3 +308,4 @@ check that is not run and every weakness that is known. CI passes with them.
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
