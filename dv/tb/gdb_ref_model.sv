@@ -64,12 +64,16 @@ class gdb_ref_model;
 
   // Activation offers, one at a time over the ports. The offer waits for a
   // cycle in which its port's report stream is ready and carries no word.
+  // Release is judged in the cycle before the offer, so the hold of each
+  // port in the previous cycle is kept.
   int              offer_last;
   int              offer_port;
   int unsigned     offer_alloc;
   longint          activations;
   longint          report_wakes;
   bit              in_hold            [];
+  bit              held_cycle         [];
+  bit              held_before        [];
   bit              report_free        [];
   longint          report_free_cycle;
 
@@ -108,6 +112,8 @@ class gdb_ref_model;
     good_tables = new[num_ports];
     last_sync = new[num_ports];
     in_hold = new[num_ports];
+    held_cycle = new[num_ports];
+    held_before = new[num_ports];
     report_free = new[num_ports];
     foreach (port[p]) port[p] = new(p, allocs, onus);
     reset();
@@ -150,7 +156,11 @@ class gdb_ref_model;
     offer_last = -1;
     offer_port = -1;
     offer_alloc = 0;
-    foreach (in_hold[p]) in_hold[p] = 0;
+    foreach (in_hold[p]) begin
+      in_hold[p] = 0;
+      held_cycle[p] = 0;
+      held_before[p] = 0;
+    end
     foreach (report_free[p]) report_free[p] = 1;
     report_free_cycle = -1;
     slot_end = -1;
@@ -421,6 +431,7 @@ class gdb_ref_model;
     foreach (port[p]) if (frame_start[p]) on_frame_start(p, t);
     foreach (port[p]) begin
       if (cutoff[p]) in_hold[p] = 1;
+      held_cycle[p] = in_hold[p];
       if (!port[p].in_sync && in_hold[p]) end_hold(p, t);
     end
     foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
@@ -438,6 +449,7 @@ class gdb_ref_model;
     if (wake_port.size() != 0) apply_wakes(t, -1);
 
     offer_activation(t);
+    foreach (port[p]) held_before[p] = held_cycle[p];
 
     foreach (port[p]) begin
       if (port[p].ranging_timeout_due) begin
@@ -771,10 +783,13 @@ class gdb_ref_model;
   endfunction
 
   // One activation a cycle, ports in turn, lowest marked allocation first,
-  // from ports outside their hold. The solver's busy plays no part, so a
-  // port still frozen after its deadline is offered too. The offer is taken
-  // in the first cycle in which its port's report stream is ready and idle,
-  // and waits in the FIFO with the held reports when its port is frozen.
+  // from ports outside their hold. The monitor takes the allocation in the
+  // cycle before the offer and judges release there, so an offer can come
+  // in the cutoff cycle, and the first after a deadline two cycles after it.
+  // The solver's busy plays no part, so a port still frozen after its
+  // deadline is offered too. The offer is taken in the first cycle in which
+  // its port's report stream is ready and idle, and waits in the FIFO with
+  // the held reports when its port is frozen.
   function void offer_activation(longint t);
     if (offer_port < 0) begin
       for (int k = 1; k <= num_ports && offer_port < 0; k++) begin
@@ -782,7 +797,7 @@ class gdb_ref_model;
         gdb_ref_port state;
         p = (offer_last + k) % num_ports;
         state = port[p];
-        if (in_hold[p] || state.mark_count == 0) continue;
+        if (held_before[p] || state.mark_count == 0) continue;
         foreach (state.marked[a]) begin
           if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
             state.marked[a] = 0;
