@@ -25,16 +25,21 @@ class gdb_ref_build;
   int unsigned     ranging_onu;
 
   // Estimated walk start, ends of the Gather phase and of the write-back,
-  // and whether the write-back was applied or the solve abandoned
+  // and whether the write-back was applied or the solve abandoned. The
+  // earliest start and the length without held records let a queued solve
+  // move up when the one ahead of it is dropped.
   longint          walk_start;
   longint          gather_end;
   longint          writeback_end;
+  longint          earliest_start;
+  longint          solve_cycles;
   bit              written_back;
   bit              abandoned;
 
   // Candidate lists, decided by the publication
   gdb_ref_list     complete_list;
   gdb_ref_list     fallback_list;
+  bit              published_fallback;
 
   // ONUs whose power state the host wrote after the cutoff
   bit              power_written[int];

@@ -1363,6 +1363,8 @@ class gdb_ref_model;
       foreach (item.solver.entry[i]) if (item.solver.entry[i].work) work_entries++;
       at_level = item.solver.tier_stage[TIER_NON_ASSURED] == gdb_ref_solve::STAGE_LEVEL ||
           item.solver.tier_stage[TIER_BEST_EFFORT] == gdb_ref_solve::STAGE_LEVEL;
+      item.earliest_start = t + SCAN_CYCLES;
+      if (copy_wait_end + 1 > item.earliest_start) item.earliest_start = copy_wait_end + 1;
       item.walk_start = start;
       item.gather_end = start + WALK_LEAD;
       if (item.solver.walk.size() != 0) begin
@@ -1370,6 +1372,7 @@ class gdb_ref_model;
       end
       item.writeback_end = item.gather_end + (at_level ? LEVEL_CYCLES : 0) + 3 * work_entries +
           ROTATION_CYCLES;
+      item.solve_cycles = item.writeback_end - start;
       item.writeback_end += held_cycles(start, item.writeback_end);
       solver_free = item.writeback_end - 1;
     end
@@ -1505,10 +1508,23 @@ class gdb_ref_model;
     end
     item.deadline_seen = 1;
 
+    // A late solve publishes the fallback. Otherwise the stream tells, unless
+    // the complete list has nothing to stream.
     item.fallback_list = fallback_list(p, frame_count);
-    if (auto_publish || !item.has_solve) begin
+    if (solve_late(item, t)) resolve(p, 1);
+    else if (auto_publish || !item.has_solve || item.complete_list.grants.size() == 0) begin
       resolve(p, !item.has_solve);
     end
+  endfunction
+
+  // Every solve completes its list long before its deadline unless the
+  // testbench holds its records, and a solve whose records are held in the
+  // deadline cycle cannot complete by then. This takes the records of every
+  // solve not yet written back as held, which fails only for a solve that
+  // sent its last record before the hold began.
+  function bit solve_late(gdb_ref_build item, longint t);
+    if (!item.has_solve || item.written_back || item.abandoned) return 0;
+    return hold_start <= t && t < hold_end;
   endfunction
 
   function gdb_ref_list fallback_list(int p, int unsigned frame_count);
@@ -1554,8 +1570,17 @@ class gdb_ref_model;
     return list;
   endfunction
 
-  // The first grant word of a published list shows whether it is a fallback
+  // The first grant word of a published list shows whether it is a fallback.
+  // A publication already decided at the deadline only has to agree.
   function void list_started(int p, bit fallback, longint unsigned cycle);
+    if (build[p] != null && build[p].resolved && build[p].deadline_seen) begin
+      if (build[p].published_fallback != fallback) begin
+        warn($sformatf("port %0d %s list started where the model published a %s list", p,
+                       fallback ? "fallback" : "complete",
+                       build[p].published_fallback ? "fallback" : "complete"));
+      end
+      return;
+    end
     if (build[p] == null || build[p].resolved || !build[p].deadline_seen) begin
       warn($sformatf("port %0d list started with no publication pending", p));
       return;
@@ -1627,20 +1652,58 @@ class gdb_ref_model;
   // but a solve dropped while still queued never walked.
   function void drop_solve(int p);
     gdb_ref_build item;
+    longint       free_from;
     item = build[p];
     item.abandoned = 1;
     port[p].usage_hold_sure_end = -1;
-    if (solver_free == item.writeback_end - 1) begin
-      if (now < item.walk_start) solver_free = item.walk_start - 1;
-      else if (now < item.gather_end) solver_free = item.gather_end;
-      else solver_free = now;
-    end
+    if (now < item.walk_start) free_from = item.walk_start - 1;
+    else if (now < item.gather_end) free_from = item.gather_end;
+    else free_from = now;
+    start_queued(free_from);
     if (now < item.walk_start) begin
       port[p].restore_walk_state();
       release_usage(p);
       note($sformatf("port %0d frame %0d solve dropped before its walk", p, item.frame_count));
     end
     release_freeze(p);
+  endfunction
+
+  // The solves queued behind a dropped one start in turn from the cycle after
+  // it frees the solver, each at its own earliest start, so one that would
+  // have waited for the dropped write-back walks before its own deadline
+  function void start_queued(longint free_from);
+    gdb_ref_build queued[$];
+    longint       start;
+    foreach (build[q]) begin
+      gdb_ref_build item;
+      int           index;
+      item = build[q];
+      if (item == null || !item.has_solve || item.written_back || item.abandoned ||
+          item.walk_start <= free_from) begin
+        continue;
+      end
+      index = queued.size();
+      while (index > 0 && queued[index-1].walk_start > item.walk_start) index--;
+      queued.insert(index, item);
+    end
+    start = free_from + 1;
+    solver_free = free_from;
+    foreach (queued[i]) begin
+      gdb_ref_build item;
+      longint       gather_cycles;
+      item = queued[i];
+      if (item.earliest_start > start) start = item.earliest_start;
+      gather_cycles = item.gather_end - item.walk_start;
+      item.walk_start = start;
+      item.gather_end = start + gather_cycles;
+      item.writeback_end = start + item.solve_cycles;
+      item.writeback_end += held_cycles(start, item.writeback_end);
+      if (port[item.port].usage_hold_end >= 0 && build[item.port] == item) begin
+        port[item.port].usage_hold_end = item.gather_end;
+      end
+      start = item.writeback_end;
+      solver_free = item.writeback_end - 1;
+    end
   endfunction
 
   function void finish_solve(int p);
@@ -1658,6 +1721,7 @@ class gdb_ref_model;
     item = build[p];
     state = port[p];
     item.resolved = 1;
+    item.published_fallback = fallback;
     if (!fallback) begin
       if (!item.written_back) finish_solve(p);
 

@@ -256,7 +256,8 @@ class gdb_scoreboard;
     item = model.build[p];
     if (item == null || !item.deadline_seen) return 0;
     if (!item.resolved) return item.has_solve && item.complete_list.grants.size() == 0;
-    return !item.has_solve && item.fallback_list.grants.size() == 0;
+    if (item.published_fallback) return item.fallback_list.grants.size() == 0;
+    return item.complete_list.grants.size() == 0;
   endfunction
 
   // Where the port's frame stands at this edge

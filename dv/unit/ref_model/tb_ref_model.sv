@@ -1482,8 +1482,9 @@ module tb_ref_model;
           name, ": activation after the deadline"});
   endfunction
 
-  // Records held past the deadline: the freeze waits for the publication,
-  // which is a fallback, and nothing is written back
+  // Records held past the deadline: the solve is late, the fallback is
+  // published at the deadline, the freeze ends with it and nothing is
+  // written back. The stream's fallback mark then only agrees.
   function automatic void records_held_case();
     gdb_ref_tables   tables;
     gdb_ref_model    model;
@@ -1498,8 +1499,11 @@ module tb_ref_model;
     model.report(0, make_report(232, 30, 0), cutoff + 200);
     run_to(model, cutoff - 1);
     model.records_held(cutoff, DEADLINE - CUTOFF + 64);
-    run_to(model, frame_cycle(1, DEADLINE + 1));
+    run_to(model, frame_cycle(1, DEADLINE));
     check_value(model.demand(0, 232), 0, "records held: report still held at the deadline");
+    check_value(model.expected_event_count(0, EVENT_FALLBACK), 1,
+                "records held: fallback counted at the deadline");
+    run_to(model, frame_cycle(1, DEADLINE + 1));
     model.list_started(0, 1, frame_cycle(1, DEADLINE + 2));
     run_to(model, frame_cycle(1, DEADLINE + 2));
     check_value(model.demand(0, 231), 40, "records held: no write-back");
@@ -1513,9 +1517,9 @@ module tb_ref_model;
     return count;
   endfunction
 
-  // The freeze outlasts the deadline while the records are held. The mark
-  // set in the hold is still offered two cycles after the deadline, and the
-  // activation then waits in the FIFO behind the held report.
+  // The records are held past the deadline. The mark set in the hold is
+  // offered two cycles after the deadline, and the activation then comes
+  // behind the held report, which the freeze released at the deadline.
   function automatic void release_while_frozen_case();
     gdb_ref_tables   tables;
     gdb_ref_model    model;
@@ -1630,6 +1634,94 @@ module tb_ref_model;
     check_value(model.port[0].onu_ring[0], 2, "abandon queued: port 0 head left at ONU 2");
   endfunction
 
+  // A late solve whose complete and fallback lists are both empty streams
+  // nothing. It is still a missed deadline: the fallback is counted, nothing
+  // is written back and the freeze ends at the deadline.
+  function automatic void empty_late_case();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[231] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    model.auto_publish = 0;
+    cutoff = frame_cycle(1, CUTOFF);
+    model.report(0, make_report(231, 40, 0), cutoff + 200);
+    run_to(model, cutoff - 1);
+    model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+    run_to(model, frame_cycle(1, DEADLINE));
+    check(model.build[0].resolved && model.build[0].published_fallback,
+          "empty late: fallback published at the deadline");
+    check_value(model.expected_event_count(0, EVENT_FALLBACK), 1, "empty late: fallback counted");
+    expect_no_list(model, "empty late");
+    run_to(model, frame_cycle(1, DEADLINE + 3));
+    check_value(model.demand(0, 231), 40, "empty late: held report applied after the deadline");
+
+    // The next solve is not held, and its list is complete
+    run_to(model, frame_cycle(2, DEADLINE + 1));
+    model.list_started(0, 0, frame_cycle(2, DEADLINE + 2));
+    check(model.build[0].resolved && !model.build[0].published_fallback,
+          "empty late: next list complete");
+    check_value(model.expected_event_count(0, EVENT_FALLBACK), 1,
+                "empty late: one fallback in two frames");
+    check_value(model.warnings, 0, "empty late: model warnings");
+  endfunction
+
+  // Two ports miss together. Port 1 is queued behind port 0, whose records
+  // are held, and its deadline comes after port 0's but inside the hold.
+  // Port 0 is dropped at its deadline, so port 1 walks then, keeps the
+  // unlink of its walk and misses its own deadline too.
+  function automatic void two_late_case();
+    gdb_ref_tables   tables [2];
+    gdb_ref_model    model;
+    onu_live_t       live;
+    longint unsigned cutoff;
+    model = new(2, FRAME);
+    model.commit_walk_cycles = 0;
+    model.auto_publish = 0;
+    for (int p = 0; p < 2; p++) begin
+      tables[p] = base_tables();
+      tables[p].sla[10] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+      tables[p].sla[20] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+      model.set_tables(p, tables[p]);
+      for (int o = 1; o <= 4; o++) begin
+        live = '0;
+        live.ranged = 1;
+        live.power = POWER_ACTIVE;
+        model.port[p].live[o] = live;
+      end
+    end
+    tables[1].cfg.deadline = WORD_W'(DEADLINE + 20);
+    model.set_tables(1, tables[1]);
+    cutoff = frame_cycle(1, CUTOFF);
+    for (int p = 0; p < 2; p++) begin
+      model.report(p, make_report(10, 20, 0), frame_cycle(1, 5));
+      model.report(p, make_report(10, 0, 0), frame_cycle(1, 6));
+      model.report(p, make_report(20, 20, 0), frame_cycle(1, 7));
+    end
+    for (longint t = model.now + 1; t <= longint'(frame_cycle(1, DEADLINE + 30)); t++) begin
+      if (t >= 10 && (t - 10) % FRAME == 0) begin
+        model.frame_sync(0, t);
+        model.frame_sync(1, t);
+      end
+      if (t == longint'(cutoff)) model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+      model.advance(t);
+      if (t == longint'(frame_cycle(1, DEADLINE))) begin
+        check(model.build[1].walk_start <= longint'(frame_cycle(1, DEADLINE + 1)),
+              "two late: port 1 walks once port 0 is dropped");
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      check(model.build[p].resolved && model.build[p].published_fallback, $sformatf(
+            "two late: port %0d published a fallback", p));
+      check_value(model.expected_event_count(p, EVENT_FALLBACK), 1, $sformatf(
+                  "two late: port %0d fallback counted", p));
+      check(!model.port[p].linked[10], $sformatf("two late: port %0d unlinked 10 in its walk", p));
+      check_value(model.demand(p, 20), 20, $sformatf("two late: port %0d no write-back", p));
+    end
+    check_value(model.warnings, 0, "two late: model warnings");
+  endfunction
+
   function automatic void test_freeze_end();
     freeze_case(1, "freeze end");
     freeze_case(0, "freeze to publication");
@@ -1637,6 +1729,45 @@ module tb_ref_model;
     release_while_frozen_case();
     abandon_grant_case();
     abandon_queued_case();
+    empty_late_case();
+    two_late_case();
+  endfunction
+
+  // Release is judged when the monitor takes the allocation, the cycle
+  // before the offer. A usage event taken seven cycles before the cutoff is
+  // offered and taken in the cycle before it and linked before the walk. One
+  // taken six cycles before is offered in the cutoff cycle and held by the
+  // freeze, ahead of a report of the same ONU taken after the cutoff. One
+  // taken five cycles before waits for the deadline, behind the report.
+  function automatic void release_case(int offset, bit before_walk, bit ahead, string name);
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    burst_event_t    usage;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[225] = make_sla(1, 2, 1, 0, 0, 0, 0, 10000);
+    tables.sla[226] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    usage = '0;
+    usage.kind = EVENT_USAGE;
+    usage.alloc = 225;
+    usage.value_a = 8;
+    usage.value_b = 8;
+    cutoff = frame_cycle(1, CUTOFF);
+    model.burst_event(0, usage, longint'(cutoff) + offset);
+    model.report(0, make_report(226, 40, 0), cutoff + 10);
+    run_to(model, cutoff);
+    check_value(model.port[0].linked[225], before_walk, {name, ": linked before the walk"});
+    check_value(held_activations(model), offset == -6, {name, ": held in the freeze"});
+    run_to(model, frame_cycle(1, DEADLINE + 10));
+    check(model.port[0].linked[225] && model.port[0].linked[226], {name, ": both linked"});
+    check_value(model.port[0].alloc_ring[1][0] == 225, ahead, {name, ": activation ahead"});
+  endfunction
+
+  function automatic void test_activation_release();
+    release_case(-7, 1, 1, "release seven before the cutoff");
+    release_case(-6, 0, 1, "release six before the cutoff");
+    release_case(-5, 0, 0, "release five before the cutoff");
   endfunction
 
   // Discovery every frame, ranging time-out 1 and ONU 5 enabled
@@ -2313,6 +2444,7 @@ module tb_ref_model;
     gdb_ref_list         list;
     int                  lists;
     int                  violations;
+    bit                  missed;
     for (int run = 0; run < runs; run++) begin
       tables = random_tables();
       model = new_model(tables);
@@ -2360,10 +2492,13 @@ module tb_ref_model;
           word.words = 16'(pick(0, 80));
           if (pick(0, 1) == 1) model.hint(word, frame_cycle(frame, pick(1, FRAME - 2)));
         end
-        // One deadline in eight is missed, in the runs that wait for the publication
+        // One deadline in eight is missed, in the runs that wait for the
+        // publication, by holding the records from the cutoff
+        missed = !model.estimate_writeback && pick(0, 7) == 0;
+        run_to(model, frame_cycle(frame, CUTOFF) - 1);
+        if (missed) model.records_held(frame_cycle(frame, CUTOFF), DEADLINE - CUTOFF + 64);
         run_to(model, frame_cycle(frame, DEADLINE));
-        model.list_started(0, !model.estimate_writeback && pick(0, 7) == 0, frame_cycle(
-                           frame, DEADLINE + 1));
+        model.list_started(0, missed, frame_cycle(frame, DEADLINE + 1));
         run_to(model, frame_cycle(frame + 1, 0) - 1);
         while (model.next_list(
             0, list
@@ -2421,6 +2556,7 @@ module tb_ref_model;
     test_swap_sweep();
     test_hint_edges();
     test_activation_order();
+    test_activation_release();
     test_freeze_end();
     test_ranging_timing();
     test_wake();
