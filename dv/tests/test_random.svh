@@ -55,6 +55,9 @@ class test_random extends gdb_test_base;
   int unsigned         live_refused;
   int unsigned         stalls;
   int unsigned         stalls_skipped;
+  int unsigned         stalls_together;
+  int unsigned         missed_others;
+  int unsigned         empty_fallbacks;
   int unsigned         event_checks;
   int unsigned         event_checks_skipped;
 
@@ -400,25 +403,29 @@ class test_random extends gdb_test_base;
     return 1;
   endfunction
 
-  // Every other solve that the hold delays must still end well before its
-  // own deadline, and the fallback list of the port must hold a window of an
-  // active ONU. An empty fallback streams nothing, and the model can then
-  // tell a missed deadline from an empty complete list only by its own
-  // cycle figures.
+  // Other ports whose solves a hold of the given length from the port's
+  // cutoff delays. Such a solve misses its deadline when the deadline falls
+  // inside the hold, and completes when it falls 6,000 cycles or more after
+  // the hold, the budget of four queued solves. In between the model cannot
+  // tell which, so no such hold is made, and -1 is returned. Otherwise the
+  // ports that miss with it are marked, and their number returned.
   //
   // The held solve must also find the solver idle for some time. The model
   // delays a solve of another port that is still running by the whole hold,
-  // even when its records all went out before the hold, so it can queue the
-  // held solve past its deadline and take its walk back while the block has
-  // walked it and keeps its unlinks (abandon in Grant).
-  function bit solver_alone(int unsigned port, longint hold_cycles);
+  // even when its records all went out before the hold, so it would take
+  // that solve as late.
+  function int others_missing(int unsigned port, longint hold_cycles,
+                              output bit missing[NUM_PORTS]);
     gdb_ref_build item;
     port_cfg_t    cfg;
     longint       hold_end;
     longint       cutoff_tick;
     longint       deadline_tick;
-    if (env.model.solver_free + SOLVER_IDLE_CYCLES >= env.sys.edge_now()) return 0;
-    hold_end = env.sys.edges_total + hold_cycles;
+    int           count;
+    foreach (missing[q]) missing[q] = 0;
+    if (env.model.solver_free + SOLVER_IDLE_CYCLES >= env.sys.edge_now()) return -1;
+    hold_end = env.sys.edges_total + 1 + hold_cycles;
+    count = 0;
     for (int unsigned q = 0; q < NUM_PORTS; q++) begin
       if (q == port || !env.setups[q].active.cfg.enable) continue;
       cfg = env.setups[q].active.cfg;
@@ -429,78 +436,92 @@ class test_random extends gdb_test_base;
           !item.resolved) begin
         deadline_tick = env.position_tick(q, cfg.deadline);
         if (deadline_tick <= env.sys.edges_total) deadline_tick += FRAME_WORDS;
-      end else if (cutoff_tick <= hold_end) begin
+      end else if (cutoff_tick < hold_end) begin
         deadline_tick = cutoff_tick + cfg.deadline - cfg.cutoff;
       end else begin
         continue;
       end
-      if (deadline_tick <= hold_end + 6000) return 0;
+      if (deadline_tick < hold_end) begin
+        missing[q] = 1;
+        count++;
+      end else if (deadline_tick <= hold_end + 6000) begin
+        return -1;
+      end
     end
-    return 1;
+    return count;
   endfunction
 
-  // The fallback at the deadline is made from the last good list. A complete
-  // list with nothing to stream tells the model of its publication only at
-  // this cutoff, one cycle on, so its entries are judged in place of the
-  // model's list. The model's list is still made, because every object made
-  // here moves this thread's random sequence.
-  function bit fallback_due(int unsigned port);
-    gdb_ref_list  list;
+  // A hold that also covers the next deadline of another port, whose solve
+  // then misses together with the port's own, or the given hold when no
+  // other deadline can be reached before the port's next cutoff
+  function longint covering_hold(int unsigned port, longint hold_cycles);
+    port_cfg_t   cfg;
+    longint      cutoff_tick;
+    longint      reach;
+    int unsigned candidates[$];
+    longint      lengths   [$];
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      if (q == port || !env.setups[q].active.cfg.enable) continue;
+      cfg = env.setups[q].active.cfg;
+      cutoff_tick = env.position_tick(q, cfg.cutoff);
+      if (cutoff_tick <= env.sys.edges_total) cutoff_tick += FRAME_WORDS;
+      reach = cutoff_tick + cfg.deadline - cfg.cutoff - env.sys.edges_total + 64 +
+          $urandom_range(200);
+      if (reach > hold_cycles && reach < FRAME_WORDS - 400) begin
+        candidates.push_back(q);
+        lengths.push_back(reach);
+      end
+    end
+    if (candidates.size() == 0) return hold_cycles;
+    return lengths[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // The held solve and every solve that misses with it published a
+  // fallback in the model, which counts the empty ones
+  function void check_held_fallback(int unsigned port, bit missing[NUM_PORTS]);
     gdb_ref_build item;
-    int unsigned  frame_count;
-    frame_count = (env.model.port[port].count + 1) & gdb_ref_model::COUNT_MASK;
-    list = env.model.fallback_list(port, frame_count);
-    item = env.model.build[port];
-    if (item != null && item.has_solve && item.deadline_seen && !item.resolved &&
-        item.complete_list.grants.size() == 0) begin
-      return active_window_due(port, item.place.entries, frame_count);
+    for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      if (q != port && !missing[q]) continue;
+      item = env.model.build[q];
+      check(item != null && item.deadline_seen && item.resolved && item.published_fallback,
+            $sformatf("port %0d: the model published no fallback for a held solve", q));
+      if (item != null && item.fallback_list != null && item.fallback_list.grants.size() == 0) begin
+        empty_fallbacks++;
+      end
     end
-    foreach (list.grants[i]) begin
-      if (env.model.port[port].live[list.grants[i].onu].power == POWER_ACTIVE) return 1;
-    end
-    return 0;
-  endfunction
-
-  // A window of an active ONU that the fallback of the frame streams
-  function bit active_window_due(int unsigned port, list_entry_t entries[$],
-                                 int unsigned frame_count);
-    foreach (entries[i]) begin
-      grant_t grant;
-      grant = entries[i].grant;
-      if (grant.kind != GRANT_WINDOW || grant.size == 0) continue;
-      if ((frame_count & ((1 << entries[i].period_log2) - 1)) != entries[i].phase) continue;
-      if (!env.model.port[port].eligible(grant.onu, frame_count)) continue;
-      if (env.model.port[port].live[grant.onu].power == POWER_ACTIVE) return 1;
-    end
-    return 0;
-  endfunction
-
-  // The held solve missed its deadline, whose fallback must stream, or the
-  // frame has no list that the scoreboard can tell from a late one
-  function void check_held_fallback(int unsigned port);
-    gdb_ref_build item;
-    item = env.model.build[port];
-    check(item != null && item.deadline_seen && item.fallback_list != null &&
-          item.fallback_list.grants.size() != 0, $sformatf(
-          "port %0d: the fallback list of the held solve was due, and the model has none", port));
   endfunction
 
   // The solver's records are held from the port's cutoff to past its
-  // deadline
+  // deadline, and in half of the tries to past the deadline of another port
   task force_missed_deadline(int unsigned port);
     port_cfg_t cfg;
     longint    hold_cycles;
+    longint    longer;
+    bit        missing     [NUM_PORTS];
+    int        together;
     cfg = env.setups[port].active.cfg;
     hold_cycles = cfg.deadline - cfg.cutoff + 64 + $urandom_range(200);
     stall_pending = 1;
     env.wait_position(port, cfg.cutoff - 1);
-    if (may_stall(port) && solver_alone(port, hold_cycles) && fallback_due(port)) begin
-      $display("[%0d] port %0d: solve held from the cutoff past the deadline", env.sys.edges_total,
-               port);
+    together = -1;
+    if ($urandom_range(1)) begin
+      longer = covering_hold(port, hold_cycles);
+      if (longer != hold_cycles) begin
+        together = others_missing(port, longer, missing);
+        if (together > 0) hold_cycles = longer;
+      end
+    end
+    if (together <= 0) together = others_missing(port, hold_cycles, missing);
+    if (may_stall(port) && together >= 0) begin
+      $display("[%0d] port %0d: solve held from the cutoff past the deadline, %0d cycles, %0d %s",
+               env.sys.edges_total, port, hold_cycles, together,
+               together == 1 ? "other port misses" : "other ports miss");
       stall_solve(port, hold_cycles);
-      check_held_fallback(port);
+      check_held_fallback(port, missing);
       quiet_until = env.sys.edges_total + FRAME_WORDS / 2;
       stalls++;
+      if (together > 0) stalls_together++;
+      missed_others += together;
     end else begin
       stalls_skipped++;
     end
@@ -683,6 +704,9 @@ class test_random extends gdb_test_base;
     $display("test_random: %0d live writes, %0d of them refused", live_written, live_refused);
     $display("test_random: %0d missed deadlines forced, %0d skipped, %0d fallback lists", stalls,
              stalls_skipped, fallback_lists());
+    $display("test_random: %0d holds missed other ports too, %0d deadlines in all, %0d %s",
+             stalls_together, missed_others, empty_fallbacks,
+             "fallback lists of held solves empty");
     $display("test_random: %0d event checks, %0d skipped while ranging", event_checks,
              event_checks_skipped);
   endtask
