@@ -69,6 +69,11 @@ package gdb_tests_pkg;
   `include "test_frame_sync_pulses.svh"
   `include "test_supervisor_discovery_window.svh"
   `include "test_swap_sweep_onu.svh"
+  `include "test_activation_release_cutoff.svh"
+  `include "test_fallback_empty_late.svh"
+  `include "test_fallback_two_ports.svh"
+  `include "test_target_latency_sla_copy.svh"
+  `include "test_supervisor_sync_pulse_drain.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -130,6 +135,11 @@ package gdb_tests_pkg;
     test_frame_sync_pulses             frame_sync_pulses;
     test_supervisor_discovery_window   supervisor_discovery_window;
     test_swap_sweep_onu                swap_sweep_onu;
+    test_activation_release_cutoff     activation_release_cutoff;
+    test_fallback_empty_late           fallback_empty_late;
+    test_fallback_two_ports            fallback_two_ports;
+    test_target_latency_sla_copy       target_latency_sla_copy;
+    test_supervisor_sync_pulse_drain   supervisor_sync_pulse_drain;
     test_random                        random_banks;
 
     case (name)
@@ -360,6 +370,26 @@ package gdb_tests_pkg;
       "test_swap_sweep_onu": begin
         swap_sweep_onu = new();
         return swap_sweep_onu;
+      end
+      "test_activation_release_cutoff": begin
+        activation_release_cutoff = new();
+        return activation_release_cutoff;
+      end
+      "test_fallback_empty_late": begin
+        fallback_empty_late = new();
+        return fallback_empty_late;
+      end
+      "test_fallback_two_ports": begin
+        fallback_two_ports = new();
+        return fallback_two_ports;
+      end
+      "test_target_latency_sla_copy": begin
+        target_latency_sla_copy = new();
+        return target_latency_sla_copy;
+      end
+      "test_supervisor_sync_pulse_drain": begin
+        supervisor_sync_pulse_drain = new();
+        return supervisor_sync_pulse_drain;
       end
       "test_random": begin
         random_banks = new();
