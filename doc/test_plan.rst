@@ -275,9 +275,11 @@ test covers.
    3.45  ``test_random``                         Random banks on one to four ports, faulty banks rejected with   Sections 5 to 16        exists
                                                  the code and entry of the commit-check model, new banks
                                                  committed at random positions, random traffic, ranging
-                                                 commands with every outcome, live-state writes and forced
-                                                 missed deadlines in random frames, and resets under traffic,
-                                                 with every list, result and counter compared with the model
+                                                 commands with every outcome, live-state writes, forced
+                                                 missed deadlines in random frames, on one port or on two or
+                                                 more ports in one hold, with empty fallback lists among them,
+                                                 and resets under traffic, with every list, result and counter
+                                                 compared with the model
    3.46  ``test_stream_stalls``                  Report, burst-event, usage and hint words offered through       Sections 12, 15, 17     exists
                                                  reset and the sweep wait 512 cycles and are taken and counted
                                                  in cycle 512, and 48 usage events sent at the cutoff fill the
@@ -318,6 +320,26 @@ test covers.
    3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              exists
                                                  or 127 are dropped and counted as burst-event errors, and the
                                                  same kinds naming ONU 15 take their usual course
+   3.55  ``test_activation_release_cutoff``      A usage event of an unlinked silent allocation taken at every   Section 12.4            exists
+                                                 offset from 12 cycles before a cutoff to 3 after it, and a
+                                                 report of another allocation of its ONU after the cutoff. The
+                                                 activation is linked before the walk from offset -7 down, held
+                                                 in the freeze ahead of the report at -6, and offered after the
+                                                 deadline behind the report from -5 up
+   3.56  ``test_fallback_empty_late``            Solves held past their deadlines whose complete and fallback    Sections 11.3 to 11.5   exists
+                                                 lists are both empty, the first one before any good list,
+                                                 publish nothing but count the fallback event, write nothing
+                                                 back and leave the rotation, which decides the head ONU of the
+                                                 next wake frame
+   3.57  ``test_fallback_two_ports``             One hold makes two ports miss together. The second port's       Sections 8.9, 11.3      exists
+                                                 solve waits behind the first, walks when the first is dropped
+                                                 at its deadline and misses its own. One fallback streams
+                                                 windows and the other is empty
+   3.58  ``test_supervisor_sync_pulse_drain``    Sixteen supervisor events taken in the 16 cycles before a sync  Sections 4.4, 15.4      exists
+                                                 loss, held behind a start that skips about 120 bursts, and a
+                                                 pulse 2 or 40 cycles after the loss, inside their drain. All
+                                                 of them are counted, per port and per ONU, with the interrupt
+                                                 bits
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the

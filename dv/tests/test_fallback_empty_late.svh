@@ -3,8 +3,8 @@
 // =============================================================================
 
 // Three sleeping ONUs share one wake phase in every fourth frame, and each
-// has one reporting allocation with a large backlog, so all three stay
-// linked and only the wake frames have grants. The port has no window, so
+// has one reporting allocation with a large backlog, below the wake
+// threshold, so all three stay linked and only the wake frames have grants. The port has no window, so
 // every fallback list is empty, and the complete list of every other frame
 // is empty too. Nothing is polled in the run.
 //
@@ -72,6 +72,9 @@ class test_fallback_empty_late extends gdb_test_base;
     standard_settings(PORT);
     setup.shadow.cfg.poll_log2 = 9;
     setup.shadow.cfg.assured_poll_log2 = 9;
+
+    // No report is above the wake threshold, so the ONUs never wake
+    setup.shadow.cfg.wake_threshold = '1;
     for (int unsigned k = 0; k < ONUS; k++) begin
       int unsigned alloc;
       alloc = FIRST_ALLOC + k;

@@ -158,7 +158,9 @@ class test_supervisor_sync_pulse_drain extends gdb_test_base;
   virtual task body();
     reset_and_wait();
     env.receivers[PORT].rogue_pct = 0;
-    bring_up(PORT, ONUS, 2, 200);
+    // Backlogs far above a frame's share, so every ONU keeps a burst through
+    // the carried frames, which bring no new traffic
+    bring_up(PORT, ONUS, 2, 2000);
     env.report_each_frame[PORT] = 1;
     arm_lists(PORT);
     env.wait_frames(PORT, 1);

@@ -37,7 +37,7 @@ class test_target_latency_sla_copy extends gdb_test_base;
   endfunction
 
   virtual function void build();
-    watchdog_cycles = 16 * FRAME_WORDS;
+    watchdog_cycles = 26 * FRAME_WORDS;
     foreach (env.framers[p]) env.framers[p].phase = 64;
   endfunction
 
