@@ -28,6 +28,7 @@ class test_target_latency_sla_copy extends gdb_test_base;
 
   longint worst_plain;
   longint worst_swap;
+  bit     commits_done;
   longint swap_cycles [NUM_PORTS];
 
   function new();
@@ -100,6 +101,7 @@ class test_target_latency_sla_copy extends gdb_test_base;
             result.passed, result.code, result.entry));
       if (result.passed) env.regs.commit_passed(p);
     end
+    commits_done = 1;
   endtask
 
   virtual task body();
@@ -147,7 +149,7 @@ class test_target_latency_sla_copy extends gdb_test_base;
     foreach (elapsed[p]) begin
       $display("swap frame: port %0d list complete %0d cycles after the cutoff", p, elapsed[p]);
     end
-    wait fork;
+    wait (commits_done);
 
     // A plain frame after the copies
     measure_frame(elapsed);
