@@ -547,21 +547,25 @@ the following table with the make target that runs them.
 
 .. table:: Measured targets
 
-   ====  ============================  ===============================================================  ==================  ========
-   No.   Test                          Target                                                           Make target         Status
-   ====  ============================  ===============================================================  ==================  ========
-   4.1   ``test_target_latency``       All four lists complete within 16,000 cycles of the cutoff,      ``make test``       exists
-                                       with all 2,048 allocations active and reporting
-   4.2   ``test_target_efficiency``    Granted payload at least 95 percent of the free words under      ``make test``       exists
-                                       overload with 64 active ONUs per port
-   4.3   ``test_target_activity``      Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
-                                       percent of cycles with all allocations active, and 6 percent
-                                       with a tenth
-   4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
-                                       latency-critical allocation missed or moved. ``make
-                                       stability`` also runs ``test_random`` for 10,000 frames,
-                                       as eight seeds of 1,250 frames
-   ====  ============================  ===============================================================  ==================  ========
+   ====  ==================================  ===============================================================  ==================  ========
+   No.   Test                                Target                                                           Make target         Status
+   ====  ==================================  ===============================================================  ==================  ========
+   4.1   ``test_target_latency``             All four lists complete within 16,000 cycles of the cutoff,      ``make test``       exists
+                                             with all 2,048 allocations active and reporting
+   4.2   ``test_target_efficiency``          Granted payload at least 95 percent of the free words under      ``make test``       exists
+                                             overload with 64 active ONUs per port
+   4.3   ``test_target_activity``            Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
+                                             percent of cycles with all allocations active, and 6 percent
+                                             with a tenth
+   4.4   ``test_target_stability``           10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
+                                             latency-critical allocation missed or moved. ``make
+                                             stability`` also runs ``test_random`` for 10,000 frames,
+                                             as eight seeds of 1,250 frames
+   4.5   ``test_target_latency_sla_copy``    Target 4.1 in a frame in which all four ports swap their banks   ``make test``       exists
+                                             at one frame start, with the cutoff of every port early in the
+                                             frame, inside the time in which its SLA copy holds its FIFO
+                                             and poll sweep
+   ====  ==================================  ===============================================================  ==================  ========
 
 The figures of the latest ``make test`` run on this tree are given in the
 following table. ``make test`` runs test 4.4 for 12 frames only. Its
@@ -585,6 +589,14 @@ and what it found, is described among the known issues of the README.
 The figures are from the ``make test`` run of ``.ci/run`` on a fresh
 clone of this tree, which took 19 unit tests and 62 top-level runs (55
 tests, ``test_random`` on eight seeds), all passed.
+
+Test 4.5 was added after that run and measured on its own with ``make
+build/test/top/test_target_latency_sla_copy.result``. The last of the four
+lists of the swap frame was complete 3,828 cycles after the cutoff,
+against 16,000, and 3,748 cycles in the plain frames of the same test,
+whose cutoff lies at word 300. The copies end at most 2,057 cycles after
+the swap, before the third solve of the queue has ended, so they delay
+only the first walks and the queue hides most of the wait.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
