@@ -55,6 +55,9 @@ class test_random extends gdb_test_base;
   int unsigned         live_refused;
   int unsigned         stalls;
   int unsigned         stalls_skipped;
+  int unsigned         skipped_host;
+  int unsigned         skipped_solver;
+  int unsigned         skipped_unsure;
   int unsigned         stalls_together;
   int unsigned         missed_others;
   int unsigned         empty_fallbacks;
@@ -410,10 +413,10 @@ class test_random extends gdb_test_base;
   // tell which, so no such hold is made, and -1 is returned. Otherwise the
   // ports that miss with it are marked, and their number returned.
   //
-  // The held solve must also find the solver idle for some time. The model
-  // delays a solve of another port that is still running by the whole hold,
-  // even when its records all went out before the hold, so it would take
-  // that solve as late.
+  // The held solve must also find the solver idle for some time, or -2 is
+  // returned. The model delays a solve of another port that is still
+  // running by the whole hold, even when its records all went out before
+  // the hold, so it would take that solve as late.
   function int others_missing(int unsigned port, longint hold_cycles,
                               output bit missing[NUM_PORTS]);
     gdb_ref_build item;
@@ -423,7 +426,7 @@ class test_random extends gdb_test_base;
     longint       deadline_tick;
     int           count;
     foreach (missing[q]) missing[q] = 0;
-    if (env.model.solver_free + SOLVER_IDLE_CYCLES >= env.sys.edge_now()) return -1;
+    if (env.model.solver_free + SOLVER_IDLE_CYCLES >= env.sys.edge_now()) return -2;
     hold_end = env.sys.edges_total + 1 + hold_cycles;
     count = 0;
     for (int unsigned q = 0; q < NUM_PORTS; q++) begin
@@ -524,6 +527,9 @@ class test_random extends gdb_test_base;
       missed_others += together;
     end else begin
       stalls_skipped++;
+      if (!may_stall(port)) skipped_host++;
+      else if (together == -2) skipped_solver++;
+      else skipped_unsure++;
     end
     stall_pending = 0;
   endtask
@@ -707,6 +713,9 @@ class test_random extends gdb_test_base;
     $display("test_random: %0d holds missed other ports too, %0d deadlines in all, %0d %s",
              stalls_together, missed_others, empty_fallbacks,
              "fallback lists of held solves empty");
+    $display("test_random: holds skipped for host access or ranging %0d, %s %0d, %s %0d",
+             skipped_host, "busy solver", skipped_solver, "deadline just after the hold",
+             skipped_unsure);
     $display("test_random: %0d event checks, %0d skipped while ranging", event_checks,
              event_checks_skipped);
   endtask
