@@ -84,9 +84,33 @@ class test_supervisor_sync_pulse_drain extends gdb_test_base;
     end
   endtask
 
-  // Counters and interrupt bits of the port, and both words of every ONU
+  // Counters and interrupt bits of the port, and both words of every ONU,
+  // with one line of the counts read and modelled
   task check_counters(string label);
-    check_port_events(PORT, SUPERVISOR_EVENTS, label);
+    string         summary;
+    int unsigned   differ;
+    logic   [15:0] status;
+    logic   [15:0] expected_status;
+    summary = "";
+    for (int unsigned e = 0; e < 16; e++) begin
+      int unsigned count;
+      int unsigned expected;
+      if (!SUPERVISOR_EVENTS[e]) continue;
+      env.regs.read_event_count(PORT, e, count);
+      expected = env.model.read_event_count(PORT, e);
+      check(count == expected, $sformatf("%s: port %0d EVENT_COUNT[%0d] reads %0d, model %0d",
+                                         label, PORT, e, count, expected));
+      summary = {summary, $sformatf(" %0d: %0d/%0d", e, count, expected)};
+    end
+    env.regs.read_irq_status(PORT, status);
+    expected_status = env.model.expected_irq_status(PORT);
+    check((status & SUPERVISOR_EVENTS) == (expected_status & SUPERVISOR_EVENTS), $sformatf(
+          "%s: IRQ_STATUS %h, model %h under mask %h", label, status, expected_status,
+          SUPERVISOR_EVENTS));
+    env.regs.clear_irq(PORT, SUPERVISOR_EVENTS);
+    env.model.irq_status_written(PORT, SUPERVISOR_EVENTS);
+
+    differ = 0;
     for (int unsigned onu = 0; onu < ONUS_PER_PORT; onu++) begin
       for (int unsigned word = 0; word < 2; word++) begin
         logic [31:0] data;
@@ -96,8 +120,11 @@ class test_supervisor_sync_pulse_drain extends gdb_test_base;
         model_data = env.model.read_supervisor_word(PORT, onu, word);
         check(data == model_data, $sformatf("%s: ONU %0d supervisor word %0d reads %h, model %h",
                                             label, onu, word, data, model_data));
+        if (data != model_data) differ++;
       end
     end
+    $display("%s: event counts block/model%s, %0d supervisor window words differ", label,
+             summary, differ);
   endtask
 
   task run_round(int unsigned round);
