@@ -356,7 +356,13 @@ leaves that test out.
 Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
 each, and in ``make stability`` for 10,000 frames split over eight seeds.
 Seed 7 resets the block and forces a missed deadline, and seed 12 has one
-ranging done and one failed on a single port. Its
+ranging done and one failed on a single port. In seeds 4 and 6 a hold makes
+two ports miss their deadlines together, and in seed 4 the fallback lists
+of both held solves are empty. A hold is still cancelled when it would
+delay a solve of another port whose deadline falls less than 6,000 cycles
+after the hold, or when the solver has not been idle for 1,000 cycles,
+because the model does not time a delayed solve closely enough to tell
+whether it completes. Its
 stimulus is described in section 3.1.
 
 The framer model can hold its pulse for several cycles and add pulses at
