@@ -285,9 +285,11 @@ test covers.
    3.45  ``test_random``                         Random banks on one to four ports, faulty banks rejected with   Sections 5 to 16        exists
                                                  the code and entry of the commit-check model, new banks
                                                  committed at random positions, random traffic, ranging
-                                                 commands with every outcome, live-state writes and forced
-                                                 missed deadlines in random frames, and resets under traffic,
-                                                 with every list, result and counter compared with the model
+                                                 commands with every outcome, live-state writes, forced
+                                                 missed deadlines in random frames, on one port or on two or
+                                                 more ports in one hold, with empty fallback lists among them,
+                                                 and resets under traffic, with every list, result and counter
+                                                 compared with the model
    3.46  ``test_stream_stalls``                  Report, burst-event, usage and hint words offered through       Sections 12, 15, 17     exists
                                                  reset and the sweep wait 512 cycles and are taken and counted
                                                  in cycle 512, and 48 usage events sent at the cutoff fill the
@@ -328,6 +330,26 @@ test covers.
    3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              exists
                                                  or 127 are dropped and counted as burst-event errors, and the
                                                  same kinds naming ONU 15 take their usual course
+   3.55  ``test_activation_release_cutoff``      A usage event of an unlinked silent allocation taken at every   Section 12.4            exists
+                                                 offset from 12 cycles before a cutoff to 3 after it, and a
+                                                 report of another allocation of its ONU after the cutoff. The
+                                                 activation is linked before the walk from offset -7 down, held
+                                                 in the freeze ahead of the report at -6, and offered after the
+                                                 deadline behind the report from -5 up
+   3.56  ``test_fallback_empty_late``            Solves held past their deadlines whose complete and fallback    Sections 11.3 to 11.5   exists
+                                                 lists are both empty, the first one before any good list,
+                                                 publish nothing but count the fallback event, write nothing
+                                                 back and leave the rotation, which decides the head ONU of the
+                                                 next wake frame
+   3.57  ``test_fallback_two_ports``             One hold makes two ports miss together. The second port's       Sections 8.9, 11.3      exists
+                                                 solve waits behind the first, walks when the first is dropped
+                                                 at its deadline and misses its own. One fallback streams
+                                                 windows and the other is empty
+   3.58  ``test_supervisor_sync_pulse_drain``    Sixteen supervisor events taken in the 16 cycles before a sync  Sections 4.4, 15.4      exists
+                                                 loss, held behind a start that skips about 120 bursts, and a
+                                                 pulse 2 or 40 cycles after the loss, inside their drain. All
+                                                 of them are counted, per port and per ONU, with the interrupt
+                                                 bits
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -344,7 +366,13 @@ leaves that test out.
 Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
 each, and in ``make stability`` for 10,000 frames split over eight seeds.
 Seed 7 resets the block and forces a missed deadline, and seed 12 has one
-ranging done and one failed on a single port. Its
+ranging done and one failed on a single port. In seeds 4 and 6 a hold makes
+two ports miss their deadlines together, and in seed 4 the fallback lists
+of both held solves are empty. A hold is still cancelled when it would
+delay a solve of another port whose deadline falls less than 6,000 cycles
+after the hold, or when the solver has not been idle for 1,000 cycles,
+because the model does not time a delayed solve closely enough to tell
+whether it completes. Its
 stimulus is described in section 3.1.
 
 The framer model can hold its pulse for several cycles and add pulses at
@@ -535,21 +563,25 @@ the following table with the make target that runs them.
 
 .. table:: Measured targets
 
-   ====  ============================  ===============================================================  ==================  ========
-   No.   Test                          Target                                                           Make target         Status
-   ====  ============================  ===============================================================  ==================  ========
-   4.1   ``test_target_latency``       All four lists complete within 16,000 cycles of the cutoff,      ``make test``       exists
-                                       with all 2,048 allocations active and reporting
-   4.2   ``test_target_efficiency``    Granted payload at least 95 percent of the free words under      ``make test``       exists
-                                       overload with 64 active ONUs per port
-   4.3   ``test_target_activity``      Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
-                                       percent of cycles with all allocations active, and 6 percent
-                                       with a tenth
-   4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
-                                       latency-critical allocation missed or moved. ``make
-                                       stability`` also runs ``test_random`` for 10,000 frames,
-                                       as eight seeds of 1,250 frames
-   ====  ============================  ===============================================================  ==================  ========
+   ====  ==================================  ===============================================================  ==================  ========
+   No.   Test                                Target                                                           Make target         Status
+   ====  ==================================  ===============================================================  ==================  ========
+   4.1   ``test_target_latency``             All four lists complete within 16,000 cycles of the cutoff,      ``make test``       exists
+                                             with all 2,048 allocations active and reporting
+   4.2   ``test_target_efficiency``          Granted payload at least 95 percent of the free words under      ``make test``       exists
+                                             overload with 64 active ONUs per port
+   4.3   ``test_target_activity``            Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
+                                             percent of cycles with all allocations active, and 6 percent
+                                             with a tenth
+   4.4   ``test_target_stability``           10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
+                                             latency-critical allocation missed or moved. ``make
+                                             stability`` also runs ``test_random`` for 10,000 frames,
+                                             as eight seeds of 1,250 frames
+   4.5   ``test_target_latency_sla_copy``    Target 4.1 in a frame in which all four ports swap their banks   ``make test``       exists
+                                             at one frame start, with the cutoff of every port early in the
+                                             frame, inside the time in which its SLA copy holds its FIFO
+                                             and poll sweep
+   ====  ==================================  ===============================================================  ==================  ========
 
 The figures of the latest ``make test`` run on this tree are given in the
 following table. ``make test`` runs test 4.4 for 12 frames only. Its
@@ -573,6 +605,14 @@ and what it found, is described among the known issues of the README.
 The figures are from the ``make test`` run of ``.ci/run`` on a fresh
 clone of this tree, which took 19 unit tests and 62 top-level runs (55
 tests, ``test_random`` on eight seeds), all passed.
+
+Test 4.5 was added after that run and measured on its own with ``make
+build/test/top/test_target_latency_sla_copy.result``. The last of the four
+lists of the swap frame was complete 3,828 cycles after the cutoff,
+against 16,000, and 3,748 cycles in the plain frames of the same test,
+whose cutoff lies at word 300. The copies end at most 2,057 cycles after
+the swap, before the third solve of the queue has ended, so they delay
+only the first walks and the queue hides most of the wait.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------

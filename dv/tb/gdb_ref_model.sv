@@ -64,12 +64,16 @@ class gdb_ref_model;
 
   // Activation offers, one at a time over the ports. The offer waits for a
   // cycle in which its port's report stream is ready and carries no word.
+  // Release is judged in the cycle before the offer, so the hold of each
+  // port in the previous cycle is kept.
   int              offer_last;
   int              offer_port;
   int unsigned     offer_alloc;
   longint          activations;
   longint          report_wakes;
   bit              in_hold            [];
+  bit              held_cycle         [];
+  bit              held_before        [];
   bit              report_free        [];
   longint          report_free_cycle;
 
@@ -108,6 +112,8 @@ class gdb_ref_model;
     good_tables = new[num_ports];
     last_sync = new[num_ports];
     in_hold = new[num_ports];
+    held_cycle = new[num_ports];
+    held_before = new[num_ports];
     report_free = new[num_ports];
     foreach (port[p]) port[p] = new(p, allocs, onus);
     reset();
@@ -150,7 +156,11 @@ class gdb_ref_model;
     offer_last = -1;
     offer_port = -1;
     offer_alloc = 0;
-    foreach (in_hold[p]) in_hold[p] = 0;
+    foreach (in_hold[p]) begin
+      in_hold[p] = 0;
+      held_cycle[p] = 0;
+      held_before[p] = 0;
+    end
     foreach (report_free[p]) report_free[p] = 1;
     report_free_cycle = -1;
     slot_end = -1;
@@ -421,6 +431,7 @@ class gdb_ref_model;
     foreach (port[p]) if (frame_start[p]) on_frame_start(p, t);
     foreach (port[p]) begin
       if (cutoff[p]) in_hold[p] = 1;
+      held_cycle[p] = in_hold[p];
       if (!port[p].in_sync && in_hold[p]) end_hold(p, t);
     end
     foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
@@ -438,6 +449,7 @@ class gdb_ref_model;
     if (wake_port.size() != 0) apply_wakes(t, -1);
 
     offer_activation(t);
+    foreach (port[p]) held_before[p] = held_cycle[p];
 
     foreach (port[p]) begin
       if (port[p].ranging_timeout_due) begin
@@ -771,10 +783,13 @@ class gdb_ref_model;
   endfunction
 
   // One activation a cycle, ports in turn, lowest marked allocation first,
-  // from ports outside their hold. The solver's busy plays no part, so a
-  // port still frozen after its deadline is offered too. The offer is taken
-  // in the first cycle in which its port's report stream is ready and idle,
-  // and waits in the FIFO with the held reports when its port is frozen.
+  // from ports outside their hold. The monitor takes the allocation in the
+  // cycle before the offer and judges release there, so an offer can come
+  // in the cutoff cycle, and the first after a deadline two cycles after it.
+  // The solver's busy plays no part, so a port still frozen after its
+  // deadline is offered too. The offer is taken in the first cycle in which
+  // its port's report stream is ready and idle, and waits in the FIFO with
+  // the held reports when its port is frozen.
   function void offer_activation(longint t);
     if (offer_port < 0) begin
       for (int k = 1; k <= num_ports && offer_port < 0; k++) begin
@@ -782,7 +797,7 @@ class gdb_ref_model;
         gdb_ref_port state;
         p = (offer_last + k) % num_ports;
         state = port[p];
-        if (in_hold[p] || state.mark_count == 0) continue;
+        if (held_before[p] || state.mark_count == 0) continue;
         foreach (state.marked[a]) begin
           if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
             state.marked[a] = 0;
@@ -1348,6 +1363,8 @@ class gdb_ref_model;
       foreach (item.solver.entry[i]) if (item.solver.entry[i].work) work_entries++;
       at_level = item.solver.tier_stage[TIER_NON_ASSURED] == gdb_ref_solve::STAGE_LEVEL ||
           item.solver.tier_stage[TIER_BEST_EFFORT] == gdb_ref_solve::STAGE_LEVEL;
+      item.earliest_start = t + SCAN_CYCLES;
+      if (copy_wait_end + 1 > item.earliest_start) item.earliest_start = copy_wait_end + 1;
       item.walk_start = start;
       item.gather_end = start + WALK_LEAD;
       if (item.solver.walk.size() != 0) begin
@@ -1355,6 +1372,7 @@ class gdb_ref_model;
       end
       item.writeback_end = item.gather_end + (at_level ? LEVEL_CYCLES : 0) + 3 * work_entries +
           ROTATION_CYCLES;
+      item.solve_cycles = item.writeback_end - start;
       item.writeback_end += held_cycles(start, item.writeback_end);
       solver_free = item.writeback_end - 1;
     end
@@ -1490,10 +1508,23 @@ class gdb_ref_model;
     end
     item.deadline_seen = 1;
 
+    // A late solve publishes the fallback. Otherwise the stream tells, unless
+    // the complete list has nothing to stream.
     item.fallback_list = fallback_list(p, frame_count);
-    if (auto_publish || !item.has_solve) begin
+    if (solve_late(item, t)) resolve(p, 1);
+    else if (auto_publish || !item.has_solve || item.complete_list.grants.size() == 0) begin
       resolve(p, !item.has_solve);
     end
+  endfunction
+
+  // Every solve completes its list long before its deadline unless the
+  // testbench holds its records, and a solve whose records are held in the
+  // deadline cycle cannot complete by then. This takes the records of every
+  // solve not yet written back as held, which fails only for a solve that
+  // sent its last record before the hold began.
+  function bit solve_late(gdb_ref_build item, longint t);
+    if (!item.has_solve || item.written_back || item.abandoned) return 0;
+    return hold_start <= t && t < hold_end;
   endfunction
 
   function gdb_ref_list fallback_list(int p, int unsigned frame_count);
@@ -1539,8 +1570,17 @@ class gdb_ref_model;
     return list;
   endfunction
 
-  // The first grant word of a published list shows whether it is a fallback
+  // The first grant word of a published list shows whether it is a fallback.
+  // A publication already decided at the deadline only has to agree.
   function void list_started(int p, bit fallback, longint unsigned cycle);
+    if (build[p] != null && build[p].resolved && build[p].deadline_seen) begin
+      if (build[p].published_fallback != fallback) begin
+        warn($sformatf("port %0d %s list started where the model published a %s list", p,
+                       fallback ? "fallback" : "complete",
+                       build[p].published_fallback ? "fallback" : "complete"));
+      end
+      return;
+    end
     if (build[p] == null || build[p].resolved || !build[p].deadline_seen) begin
       warn($sformatf("port %0d list started with no publication pending", p));
       return;
@@ -1612,20 +1652,58 @@ class gdb_ref_model;
   // but a solve dropped while still queued never walked.
   function void drop_solve(int p);
     gdb_ref_build item;
+    longint       free_from;
     item = build[p];
     item.abandoned = 1;
     port[p].usage_hold_sure_end = -1;
-    if (solver_free == item.writeback_end - 1) begin
-      if (now < item.walk_start) solver_free = item.walk_start - 1;
-      else if (now < item.gather_end) solver_free = item.gather_end;
-      else solver_free = now;
-    end
+    if (now < item.walk_start) free_from = item.walk_start - 1;
+    else if (now < item.gather_end) free_from = item.gather_end;
+    else free_from = now;
+    start_queued(free_from);
     if (now < item.walk_start) begin
       port[p].restore_walk_state();
       release_usage(p);
       note($sformatf("port %0d frame %0d solve dropped before its walk", p, item.frame_count));
     end
     release_freeze(p);
+  endfunction
+
+  // The solves queued behind a dropped one start in turn from the cycle after
+  // it frees the solver, each at its own earliest start, so one that would
+  // have waited for the dropped write-back walks before its own deadline
+  function void start_queued(longint free_from);
+    gdb_ref_build queued[$];
+    longint       start;
+    foreach (build[q]) begin
+      gdb_ref_build item;
+      int           index;
+      item = build[q];
+      if (item == null || !item.has_solve || item.written_back || item.abandoned ||
+          item.walk_start <= free_from) begin
+        continue;
+      end
+      index = queued.size();
+      while (index > 0 && queued[index-1].walk_start > item.walk_start) index--;
+      queued.insert(index, item);
+    end
+    start = free_from + 1;
+    solver_free = free_from;
+    foreach (queued[i]) begin
+      gdb_ref_build item;
+      longint       gather_cycles;
+      item = queued[i];
+      if (item.earliest_start > start) start = item.earliest_start;
+      gather_cycles = item.gather_end - item.walk_start;
+      item.walk_start = start;
+      item.gather_end = start + gather_cycles;
+      item.writeback_end = start + item.solve_cycles;
+      item.writeback_end += held_cycles(start, item.writeback_end);
+      if (port[item.port].usage_hold_end >= 0 && build[item.port] == item) begin
+        port[item.port].usage_hold_end = item.gather_end;
+      end
+      start = item.writeback_end;
+      solver_free = item.writeback_end - 1;
+    end
   endfunction
 
   function void finish_solve(int p);
@@ -1643,6 +1721,7 @@ class gdb_ref_model;
     item = build[p];
     state = port[p];
     item.resolved = 1;
+    item.published_fallback = fallback;
     if (!fallback) begin
       if (!item.written_back) finish_solve(p);
 
