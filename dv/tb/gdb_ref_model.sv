@@ -18,6 +18,10 @@ class gdb_ref_model;
   // A report is written, and its wake applied, in the cycle after it leaves
   // the ingress FIFO
   localparam int unsigned REPORT_WRITE_LATENCY = 1;
+
+  // A sweep that waited for the SLA copy spends up to one cycle without a
+  // visit for each group of this many allocations
+  localparam int unsigned SWEEP_GROUP = 32;
   localparam longint unsigned SLOT_NOT_STARTED = 64'h1000_0000_0000_0000;
 
   int unsigned     num_ports;
@@ -54,6 +58,12 @@ class gdb_ref_model;
   int              wake_port          [$ ];
   int unsigned     wake_onu           [$ ];
   longint          wake_cycle         [$ ];
+  longint          wake_chain         [$ ];
+
+  // Power writes whose order against a report wake the ports leave open,
+  // and cutoffs that found such an order still unresolved
+  longint          awake_open_writes;
+  longint          awake_unresolved;
 
   // Configuration copy streams, one port at a time
   int              copy_port;
@@ -141,6 +151,7 @@ class gdb_ref_model;
     wake_port.delete();
     wake_onu.delete();
     wake_cycle.delete();
+    wake_chain.delete();
     hint_checks.delete();
     copy_port  = -1;
     copy_first = 0;
@@ -286,6 +297,7 @@ class gdb_ref_model;
   // the words behind it follow, so all of them take the new ONUs
   function void end_copy(int p);
     port[p].copying = 0;
+    port[p].copy_done = now;
   endfunction
 
   function void set_onu_live(int p, int onu, onu_live_t live, longint unsigned cycle);
@@ -572,8 +584,21 @@ class gdb_ref_model;
       item = state.held.pop_front();
       if (item.kind == REF_SWEEP) begin
         state.sweep_end = t + apply_sweep(item);
+        state.run_chain = -1;
+        if (longint'(item.cycle) <= state.copy_done) begin
+          state.run_chain  = state.sweep_end + 1;
+          state.delta_low  = 0;
+          state.delta_high = (allocs + SWEEP_GROUP - 1) / SWEEP_GROUP;
+        end
       end else begin
+        if (state.run_chain >= 0 && t < state.run_chain + state.delta_high) begin
+          state.run_word_chain = state.run_chain;
+          state.run_chain++;
+        end else begin
+          state.run_chain = -1;
+        end
         apply(item);
+        state.run_word_chain = -1;
         break;
       end
     end
@@ -588,6 +613,7 @@ class gdb_ref_model;
     if (state.copying && state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
       state.copy_ingress_all();
     end
+    state.run_chain = -1;
     while (state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
       gdb_ref_event_t item;
       item = state.held.pop_front();
@@ -676,6 +702,8 @@ class gdb_ref_model;
       wake_port.push_back(event_item.port);
       wake_onu.push_back(state.copy_onu[alloc]);
       wake_cycle.push_back(now + REPORT_WRITE_LATENCY);
+      wake_chain.push_back(state.run_word_chain < 0 ? -1 :
+                           state.run_word_chain + REPORT_WRITE_LATENCY);
     end
   endfunction
 
@@ -683,21 +711,80 @@ class gdb_ref_model;
   function void apply_wakes(longint t, int p);
     for (int i = 0; i < wake_port.size(); ) begin
       if (wake_cycle[i] <= t && (p < 0 || wake_port[i] == p)) begin
-        wake(wake_port[i], wake_onu[i]);
+        wake(wake_port[i], wake_onu[i], wake_cycle[i], wake_chain[i]);
         wake_port.delete(i);
         wake_onu.delete(i);
         wake_cycle.delete(i);
+        wake_chain.delete(i);
       end else begin
         i++;
       end
     end
   endfunction
 
-  function void wake(int p, int unsigned onu);
+  // The write cycle of a wake of a run can lie up to the run's shift after
+  // the model's, so the next power write of the ONU remembers both
+  function void wake(int p, int unsigned onu, longint cycle, longint chain);
+    port[p].wake_write[onu] = cycle;
+    port[p].wake_chain[onu] = chain;
     if (port[p].live[onu].power == POWER_DOZE || port[p].live[onu].power == POWER_SLEEP) begin
       if (!port[p].live[onu].awake) report_wakes++;
       port[p].live[onu].awake = 1;
+      port[p].awake_threshold[onu] = -1;
     end
+  endfunction
+
+  // A power write in cycle h that leaves a doze or sleep ONU asleep meets a
+  // report wake of a run that the model wrote before h. The block writes
+  // that wake in h or later, so that the ONU stays awake, exactly when the
+  // run's shift is at least h minus the wake's cycle in the run.
+  function void order_power_write(int p, int unsigned onu, longint h, ref onu_live_t live);
+    gdb_ref_port state;
+    longint      shift;
+    state = port[p];
+    state.awake_threshold[onu] = -1;
+    if (!(live.power == POWER_DOZE || live.power == POWER_SLEEP) || live.awake) return;
+    if (state.wake_chain[onu] < 0 || state.wake_write[onu] >= h) return;
+    shift = h - state.wake_chain[onu];
+    if (shift <= state.delta_low) begin
+      live.awake = 1;
+    end else if (shift <= state.delta_high) begin
+      state.awake_threshold[onu] = int'(shift);
+      awake_open_writes++;
+      note($sformatf("port %0d ONU %0d power write in cycle %0d meets a report wake of cycle %0d to %0d",
+                     p, onu, h, state.wake_write[onu], state.wake_chain[onu] + state.delta_high));
+    end
+  endfunction
+
+  // Last cycle in which the block can still write the wake that an open
+  // power write of the ONU met, or -1 when the flag is known
+  function longint awake_open_until(int p, int unsigned onu);
+    if (port[p].awake_threshold[onu] < 0) return -1;
+    return port[p].wake_chain[onu] + port[p].delta_high;
+  endfunction
+
+  // A host read of the awake flag after awake_open_until fixes the order.
+  // The shift of the run is narrowed, which may fix other ONUs of the port
+  // as well. Returns 0 when the flag read is one the order cannot give.
+  function bit awake_read(int p, int unsigned onu, bit awake);
+    gdb_ref_port state;
+    int          threshold;
+    state = port[p];
+    threshold = state.awake_threshold[onu];
+    if (threshold < 0) return awake == state.live[onu].awake;
+    if (awake && threshold > state.delta_low) state.delta_low = threshold;
+    if (!awake && threshold - 1 < state.delta_high) state.delta_high = threshold - 1;
+    if (state.delta_low > state.delta_high) return 0;
+    foreach (state.awake_threshold[o]) begin
+      if (state.awake_threshold[o] < 0) continue;
+      if (state.awake_threshold[o] <= state.delta_low) begin
+        state.live[o].awake = 1;
+        state.awake_threshold[o] = -1;
+      end else if (state.awake_threshold[o] > state.delta_high) begin
+        state.awake_threshold[o] = -1;
+      end
+    end
+    return 1;
   endfunction
 
   // Returns the number of links
@@ -928,6 +1015,7 @@ class gdb_ref_model;
       live.awake = (live.power == POWER_DOZE || live.power == POWER_SLEEP) && event_item.data[8];
       power_write = 1;
     end
+    if (power_write) order_power_write(event_item.port, event_item.onu, event_item.cycle, live);
     state.live[event_item.onu] = live;
     if (power_write && build[event_item.port] != null && !build[event_item.port].resolved) begin
       build[event_item.port].power_written[event_item.onu] = 1;
@@ -1216,6 +1304,12 @@ class gdb_ref_model;
     end
     flush(p, t);
     apply_wakes(t + REPORT_WRITE_LATENCY, p);
+    foreach (state.awake_threshold[o]) begin
+      if (state.awake_threshold[o] >= 0) begin
+        awake_unresolved++;
+        warn($sformatf("port %0d ONU %0d awake unknown at the cutoff in cycle %0d", p, o, t));
+      end
+    end
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;
@@ -1715,6 +1809,7 @@ class gdb_ref_model;
     foreach (state.live[o]) begin
       if (state.wake_window(o, item.frame_count) && !item.power_written.exists(o)) begin
         state.live[o].awake = 0;
+        state.awake_threshold[o] = -1;
       end
     end
 

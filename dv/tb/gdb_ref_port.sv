@@ -90,6 +90,22 @@ class gdb_ref_port;
   gdb_ref_event_t                      held                [$          ];
   longint                              sweep_end;
   longint                              usage_hold_end;
+
+  // Words behind a sweep that waited for the SLA copy leave up to
+  // delta_high cycles after the model's cycle, by the sweep's cycles
+  // without a visit. A word that did not wait behind the one before it ends
+  // the run. run_chain is the model's leave cycle of the next word of the
+  // run with no such wait, and -1 outside a run. An ONU whose power write
+  // met a report wake of the run has awake 1 exactly when the shift is at
+  // least its awake_threshold, and -1 when its flag is known.
+  longint                              copy_done;
+  longint                              run_chain;
+  longint                              run_word_chain;
+  int                                  delta_low;
+  int                                  delta_high;
+  longint                              wake_chain          [];
+  longint                              wake_write          [];
+  int                                  awake_threshold     [];
   gdb_ref_event_t                      usage_held          [$          ];
 
   // The block's hold has no end the ports show. Up to usage_hold_sure_end
@@ -139,6 +155,9 @@ class gdb_ref_port;
     this.allocs = allocs;
     this.onus = onus;
     live = new[onus];
+    wake_chain = new[onus];
+    wake_write = new[onus];
+    awake_threshold = new[onus];
     demand = new[allocs];
     stamp = new[allocs];
     inflight = new[allocs];
@@ -184,7 +203,17 @@ class gdb_ref_port;
     cutoff_in_frame = 0;
     activations_linked = 0;
     fill_charged_onus = 0;
-    foreach (live[o]) live[o] = '0;
+    foreach (live[o]) begin
+      live[o] = '0;
+      wake_chain[o] = -1;
+      wake_write[o] = -1;
+      awake_threshold[o] = -1;
+    end
+    copy_done = -1;
+    run_chain = -1;
+    run_word_chain = -1;
+    delta_low = 0;
+    delta_high = 0;
     foreach (demand[a]) begin
       demand[a] = 0;
       stamp[a] = 0;

@@ -406,6 +406,24 @@ class gdb_reg_model;
     end
   endtask
 
+  // A power write that meets a report wake held through an SLA copy can
+  // land on either side of it (specification, section 14.2). The awake
+  // flag is read once the wake can no longer come, and the model takes the
+  // order it shows if that order is one the window allows.
+  task settle_awake(int unsigned port, int unsigned onu, longint write_cycle);
+    logic   [31:0] word1;
+    longint        wake_last;
+    bit            error;
+    while (scoreboard.model.now < write_cycle) @(posedge apb.apb.i_clk);
+    wake_last = scoreboard.model.awake_open_until(port, onu);
+    if (wake_last < 0) return;
+    while (apb.sys.edge_now() <= wake_last) @(posedge apb.apb.i_clk);
+    read(live_address(port, onu, 1), word1, error);
+    tally.check(!error && scoreboard.model.awake_read(port, onu, word1[12]), $sformatf(
+                "port %0d: ONU %0d awake reads %0d after a power write in cycle %0d, which the wake's window does not allow",
+                port, onu, word1[12], write_cycle));
+  endtask
+
   task write_live(int unsigned port, int unsigned onu, onu_live_t live, output bit error);
     bit second_error;
     write_live_delay(port, onu, live.eqd, live.ranged, error);

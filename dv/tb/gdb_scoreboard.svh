@@ -41,6 +41,7 @@ class gdb_scoreboard;
   longint events_taken[NUM_PORTS];
   longint hints_taken;
   longint invariant_errors;
+  longint awake_unresolved;
   gdb_grant_list history[NUM_PORTS][$];
   gdb_ref_list expected_history[NUM_PORTS][$];
   longint sync_ticks[NUM_PORTS][$];
@@ -196,6 +197,13 @@ class gdb_scoreboard;
     model.report_free_cycle = sample_cycle;
     model.advance(sample_cycle);
     sampler.behind_step(sample_cycle);
+
+    // A cutoff must not find the order of a power write and a report wake
+    // still open, because the solve reads the awake flag
+    if (model.awake_unresolved != awake_unresolved) begin
+      awake_unresolved = model.awake_unresolved;
+      tally.fail("a cutoff found the awake flag of an ONU unknown to the model");
+    end
   endfunction
 
   function void enter_reset();

@@ -57,6 +57,7 @@ package gdb_tests_pkg;
   `include "test_wake_report_discovery_frame.svh"
   `include "test_supervision_populations.svh"
   `include "test_wake_during_copy.svh"
+  `include "test_power_write_after_copy.svh"
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_supervisor_port_disable.svh"
   `include "test_burst_event_onu_range.svh"
@@ -118,6 +119,7 @@ package gdb_tests_pkg;
     test_wake_report_discovery_frame   wake_report_discovery_frame;
     test_supervision_populations       supervision_populations;
     test_wake_during_copy              wake_during_copy;
+    test_power_write_after_copy        power_write_after_copy;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_supervisor_port_disable       supervisor_port_disable;
     test_burst_event_onu_range         burst_event_onu_range;
@@ -312,6 +314,10 @@ package gdb_tests_pkg;
       "test_wake_during_copy": begin
         wake_during_copy = new();
         return wake_during_copy;
+      end
+      "test_power_write_after_copy": begin
+        power_write_after_copy = new();
+        return power_write_after_copy;
       end
       "test_supervisor_settings_at_commit": begin
         supervisor_settings_at_commit = new();
