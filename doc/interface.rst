@@ -1695,9 +1695,10 @@ spread evenly over the period, ``ALLOCS_PER_PORT / 2^k`` in each frame.
 The sweep links every due allocation that is enabled and unlinked, with
 its poll mark set, in ascending index order. An allocation that is already
 linked is left as it is and gets no mark. The sweep visits only the
-allocations that it links, one per cycle, so it takes as many cycles as it
-makes links (none when it links nothing). The port's FIFO is not emptied
-while the sweep runs.
+allocations that it links, one per cycle. It can also spend cycles without
+a visit, which the ports do not show, at most one for each group of 32
+allocations, so at most ``ALLOCS_PER_PORT / 32`` (16) in one sweep. The
+port's FIFO is not emptied while the sweep runs.
 
 The sweep starts in the cycle after the frame start. When words accepted
 before the frame start are still in the FIFO, it starts in the cycle after
@@ -1713,8 +1714,21 @@ and visits it in the following cycle. It pauses in every cycle in which the
 port takes a write-back word, and from the port's bank swap pulse up to
 and including the cycle of the port's last SLA copy word, and a visit that
 falls in such a cycle moves to the next one. A sweep that starts in
-cycle t therefore visits allocation a no later than cycle ``t + 1 + a + n``,
-where n is the number of pauses before the visit.
+cycle t therefore visits allocation a no later than cycle
+``t + 1 + a + n + i``, where n is the number of pauses and i the number of
+cycles without a visit before the visit.
+
+A sweep that starts in cycle t and links m allocations ends at the
+earliest in cycle ``t + m + n``, its last visit or, when it links nothing,
+its start cycle, and at the latest 16 cycles later. The word behind it
+leaves the FIFO in the cycle after the end at the earliest, and up to 16
+cycles after that earliest cycle, so its write and its wake request
+(section 7.3) fall in a window of 17 cycles. The words that follow it leave
+one per cycle behind it while they wait, so the words behind one sweep
+share one shift from 0 to 16 cycles, and a word that did not have to wait
+is not late. The window matters only where a host write meets a wake
+(section 14.2), because the words are applied in their order whatever the
+shift.
 
 The find works on groups of 32 allocations. A summary register holds one
 bit per group, set when the group holds an allocation to link, and the
@@ -1945,6 +1959,15 @@ copy word (section 7.7). A report or activation that leaves the FIFO
 before the pulse is applied with the ONU and ``reporting`` bit of the old
 bank, and every word and poll link after the copy with those of the new
 bank. This holds for words that a freeze holds across the swap as well.
+
+After a swap at a frame start the words held through the copy also wait
+for the swap frame's sweep. Let e be the cycle after the port's last SLA
+copy word, the first cycle in which its ``COMMIT_STATUS`` reads done
+(section 6.8). When no word accepted before the frame start is still in
+the FIFO and the port is not frozen, the sweep starts in cycle e, and with
+m links the first word held through the copy leaves the FIFO from cycle
+``e + m + 1`` to cycle ``e + m + 17``. The words held behind it follow
+with the same shift (section 7.7).
 Hints are not held and a hint may be dropped during the copy. The walk's
 ONU check (section 8.3.3) unlinks an allocation linked before the swap
 under an ONU that its new entry does not name, after which it is linked
@@ -3906,6 +3929,28 @@ ONU's ``awake`` flag are resolved as given in the following table.
    Host write and a clear                        Cannot meet, because the host write is held
    Cutoff and a pending clear of the port        Cannot meet, because cutoffs of a port are a frame apart
    ============================================  ==========================================================
+
+A report that waited behind a poll sweep, and in particular one held
+through an SLA copy, is written in a window of 17 cycles (sections 7.7 and
+7.12), so a host write of its ONU's power state can meet its wake in
+either order. Let w be the report's earliest write cycle and h the cycle of
+the host write. The outcomes differ only when the write sets doze or sleep
+without a wake request, and are given in the following table.
+
+.. table:: Power write and a report wake in its window
+
+   ============================  ===================================  ============================================
+   Host write                    Order                                ``awake`` after both
+   ============================  ===================================  ============================================
+   h <= w                        Host write first                     1
+   w < h <= w + 16               Either, by the sweep's shift         1 when the shift is at least h - w, else 0
+   h > w + 16                    Report wake first                    0
+   ============================  ===================================  ============================================
+
+All words behind one sweep take the same shift, so the outcomes of several
+such writes on a port agree with one shift. A host that needs to know the
+outcome reads ``awake`` after cycle ``w + 16``, or writes the power state
+outside the window.
 
 14.3 Unit enables
 -----------------

@@ -15,12 +15,16 @@ class gdb_ref_model;
   localparam int unsigned LEVEL_CYCLES = 90;
   localparam int unsigned ROTATION_CYCLES = 2;
 
+  // Usage events held at the end of their hold reach the estimate RAM
+  // within this many cycles
+  localparam int unsigned USAGE_DRAIN_CYCLES = 32 + 4;
+
   // A report is written, and its wake applied, in the cycle after it leaves
   // the ingress FIFO
   localparam int unsigned REPORT_WRITE_LATENCY = 1;
 
-  // A sweep that waited for the SLA copy spends up to one cycle without a
-  // visit for each group of this many allocations
+  // A sweep spends at most one cycle without a visit for each group of this
+  // many allocations
   localparam int unsigned SWEEP_GROUP = 32;
   localparam longint unsigned SLOT_NOT_STARTED = 64'h1000_0000_0000_0000;
 
@@ -297,7 +301,6 @@ class gdb_ref_model;
   // the words behind it follow, so all of them take the new ONUs
   function void end_copy(int p);
     port[p].copying = 0;
-    port[p].copy_done = now;
   endfunction
 
   function void set_onu_live(int p, int onu, onu_live_t live, longint unsigned cycle);
@@ -403,6 +406,11 @@ class gdb_ref_model;
     // words of the cycle
     foreach (port[p]) begin
       if (port[p].usage_hold_end >= 0 && t >= port[p].usage_hold_end) release_usage(p);
+      if (port[p].estimate_open_until >= 0 && t > port[p].estimate_open_until) begin
+        port[p].estimate_from = -1;
+        port[p].estimate_open_until = -1;
+        port[p].estimate_before.delete();
+      end
 
       // A port that leaves sync drops its solve without write-back
       if (!port[p].in_sync && build[p] != null && build[p].has_solve &&
@@ -438,6 +446,7 @@ class gdb_ref_model;
     foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
     foreach (port[p]) if (deadline[p]) on_deadline(p, t);
     foreach (port[p]) if (deadline[p]) end_hold(p, t);
+    foreach (port[p]) if (deadline[p] || !port[p].in_sync) close_estimates(p, t);
     copy_step(t);
 
     if (waiting.size() != 0) begin
@@ -583,13 +592,10 @@ class gdb_ref_model;
            t > longint'(state.held[0].cycle)) begin
       item = state.held.pop_front();
       if (item.kind == REF_SWEEP) begin
-        state.sweep_end = t + apply_sweep(item);
-        state.run_chain = -1;
-        if (longint'(item.cycle) <= state.copy_done) begin
-          state.run_chain  = state.sweep_end + 1;
-          state.delta_low  = 0;
-          state.delta_high = (allocs + SWEEP_GROUP - 1) / SWEEP_GROUP;
-        end
+        state.sweep_end  = t + apply_sweep(item);
+        state.run_chain  = state.sweep_end + 1;
+        state.delta_low  = 0;
+        state.delta_high = (allocs + SWEEP_GROUP - 1) / SWEEP_GROUP;
       end else begin
         if (state.run_chain >= 0 && t < state.run_chain + state.delta_high) begin
           state.run_word_chain = state.run_chain;
@@ -623,7 +629,8 @@ class gdb_ref_model;
   endfunction
 
   // Usage events taken from the cutoff on wait until the Gather phase has
-  // read every estimate
+  // read every estimate. The model releases them at the earliest end of
+  // that hold.
   function void release_usage(int p);
     gdb_ref_event_t held[$];
     held = port[p].usage_held;
@@ -631,6 +638,23 @@ class gdb_ref_model;
     port[p].usage_hold_end = -1;
     port[p].usage_hold_sure_end = -1;
     foreach (held[i]) apply(held[i]);
+  endfunction
+
+  // The block can end the hold as late as the deadline, or the first cycle
+  // without sync, and then applies what it held
+  function void close_estimates(int p, longint t);
+    if (port[p].estimate_from >= 0 && port[p].estimate_open_until < 0) begin
+      port[p].estimate_open_until = t + USAGE_DRAIN_CYCLES;
+    end
+  endfunction
+
+  // A host read of an estimate while the end of the hold is open
+  function bit estimate_allowed(int p, int unsigned a, longint value);
+    if (value == port[p].estimate[a]) return 1;
+    if (port[p].estimate_before.exists(a)) begin
+      foreach (port[p].estimate_before[a][i]) if (port[p].estimate_before[a][i] == value) return 1;
+    end
+    return 0;
   endfunction
 
   // Last cycle in which the block certainly still holds usage events. The
@@ -844,6 +868,10 @@ class gdb_ref_model;
     estimate = state.estimate[word.alloc];
     if (target > estimate) estimate = estimate + ((target - estimate) >> shift);
     else if (target < estimate && !full) estimate = estimate - ((estimate - target) >> shift);
+    if (estimate != state.estimate[word.alloc] && state.estimate_from >= 0 &&
+        longint'(event_item.cycle) >= state.estimate_from) begin
+      state.estimate_before[word.alloc].push_back(state.estimate[word.alloc]);
+    end
     state.estimate[word.alloc] = estimate;
 
     // Written at the end of leave + 3, offered two cycles later. Events held by
@@ -1051,7 +1079,6 @@ class gdb_ref_model;
         if (state.usage_hold_end >= 0) begin
           state.usage_held.push_back(event_item);
           state.usage_held_total++;
-          if (now <= state.usage_hold_sure_end) state.usage_held_sure++;
         end else begin
           apply(event_item);
         end
@@ -1455,8 +1482,11 @@ class gdb_ref_model;
 
     build[p] = item;
     state.frozen = 1;
-    state.usage_hold_end = item.gather_end;
     state.usage_hold_sure_end = sure_hold_end(item.solver, t);
+    state.usage_hold_end = state.usage_hold_sure_end + 1;
+    state.estimate_from = t;
+    state.estimate_open_until = -1;
+    state.estimate_before.delete();
     if (trace_solves) $display("gdb_ref_model: %s", solve_summary(item));
   endfunction
 

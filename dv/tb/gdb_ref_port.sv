@@ -91,14 +91,13 @@ class gdb_ref_port;
   longint                              sweep_end;
   longint                              usage_hold_end;
 
-  // Words behind a sweep that waited for the SLA copy leave up to
-  // delta_high cycles after the model's cycle, by the sweep's cycles
-  // without a visit. A word that did not wait behind the one before it ends
-  // the run. run_chain is the model's leave cycle of the next word of the
-  // run with no such wait, and -1 outside a run. An ONU whose power write
-  // met a report wake of the run has awake 1 exactly when the shift is at
-  // least its awake_threshold, and -1 when its flag is known.
-  longint                              copy_done;
+  // Words behind a sweep leave up to delta_high cycles after the model's
+  // cycle, by the sweep's cycles without a visit. A word that did not wait
+  // behind the one before it ends the run. run_chain is the model's leave
+  // cycle of the next word of the run with no such wait, and -1 outside a
+  // run. An ONU whose power write met a report wake of the run has awake 1
+  // exactly when the shift is at least its awake_threshold, and -1 when its
+  // flag is known.
   longint                              run_chain;
   longint                              run_word_chain;
   int                                  delta_low;
@@ -108,11 +107,16 @@ class gdb_ref_port;
   int                                  awake_threshold     [];
   gdb_ref_event_t                      usage_held          [$          ];
 
-  // The block's hold has no end the ports show. Up to usage_hold_sure_end
-  // it is held for certain, and events taken by then are counted apart.
+  // The hold of usage events ends in a window from the cycle after
+  // usage_hold_sure_end to the deadline. The model ends it at the start of
+  // the window, and until estimate_open_until a host read of an estimate
+  // may also give one of the values it had before the events taken from
+  // estimate_from on.
   longint                              usage_hold_sure_end;
   longint                              usage_held_total;
-  longint                              usage_held_sure;
+  longint                              estimate_from;
+  longint                              estimate_open_until;
+  longint                              estimate_before     [int][$];
 
   // Lists that govern frames, by superframe count, and the frame in which
   // sync was last acquired
@@ -209,7 +213,6 @@ class gdb_ref_port;
       wake_write[o] = -1;
       awake_threshold[o] = -1;
     end
-    copy_done = -1;
     run_chain = -1;
     run_word_chain = -1;
     delta_low = 0;
@@ -260,7 +263,9 @@ class gdb_ref_port;
     usage_held.delete();
     usage_hold_sure_end = -1;
     usage_held_total = 0;
-    usage_held_sure = 0;
+    estimate_from = -1;
+    estimate_open_until = -1;
+    estimate_before.delete();
     governing.delete();
     acquired = 0;
     acquired_frame = 0;

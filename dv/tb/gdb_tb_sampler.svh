@@ -32,7 +32,6 @@ class gdb_tb_sampler;
   bit             usage_open    [NUM_PORTS];
   longint         estimate      [NUM_PORTS];
   longint         held_total    [NUM_PORTS];
-  longint         held_sure     [NUM_PORTS];
   bit             monitored     [NUM_PORTS];
 
   function new(gdb_tb_coverage cover_points, gdb_ref_model ref_model);
@@ -114,7 +113,6 @@ class gdb_tb_sampler;
           usage_open[p] = 1;
           estimate[p]   = state.estimate[word.alloc];
           held_total[p] = state.usage_held_total;
-          held_sure[p]  = state.usage_held_sure;
           monitored[p]  = state.copy_monitored[word.alloc];
         end
       end
@@ -176,19 +174,20 @@ class gdb_tb_sampler;
     if (model.report_wakes != report_wakes) coverage.power_seen(POWER_AWAKE_BY_REPORT);
   endfunction
 
-  // The model holds an event taken from the cutoff on until its own end of
-  // the Gather phase, which comes later than the block's. Only an event
-  // taken while the block certainly holds it counts as held, and an event
-  // that the model held, or that names an allocation the monitor drops, has
-  // no outcome here.
+  // The model holds an event taken from the cutoff on only while the block
+  // certainly holds it, up to the earliest end of the Gather phase's
+  // estimate reads, and counts it as held. An event that the model held, or
+  // that names an allocation the monitor drops, has no outcome here.
   function void usage_outcome(int unsigned p);
     gdb_ref_port  state;
     burst_event_t word;
     longint       now_estimate;
     state = model.port[p];
     word  = event_word[p];
-    if (state.usage_held_sure != held_sure[p]) coverage.monitor(MONITOR_HELD_IN_GATHER);
-    if (state.usage_held_total != held_total[p]) return;
+    if (state.usage_held_total != held_total[p]) begin
+      coverage.monitor(MONITOR_HELD_IN_GATHER);
+      return;
+    end
     if (!monitored[p] || !state.copy_monitored[word.alloc]) return;
     now_estimate = model.port[p].estimate[word.alloc];
     if (now_estimate > estimate[p]) coverage.monitor(MONITOR_RAISE);

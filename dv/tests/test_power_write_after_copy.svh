@@ -37,7 +37,7 @@ class test_power_write_after_copy extends gdb_test_base;
   int unsigned stayed_awake;
   int unsigned cleared;
   int unsigned open_orders;
-  int          last_awake_offset [2];
+  int          last_awake_offset [3];
 
   function new();
     super.new("test_power_write_after_copy");
@@ -59,17 +59,56 @@ class test_power_write_after_copy extends gdb_test_base;
   // One commit
   // ===========================================================================
 
-  // Requests the commit, waits for the model's swap, queues the report into
-  // the copy and writes the power state at the given offset from the
-  // earliest write of the report's wake
+  // Writes the power state at the given offset from the earliest write of
+  // the report's wake, and reads the awake flag once the wake can no longer
+  // come. A write up to the earliest cycle leaves the ONU awake, one after
+  // the latest cycle clears it, and the model judges the cycles between.
+  task write_and_judge(int offset, longint earliest, string label, int unsigned pass);
+    longint    target;
+    longint    wake_last;
+    onu_live_t live;
+    bit        error;
+
+    target = earliest + offset;
+    if (env.sys.edge_now() + write_lead >= target) begin
+      fail($sformatf("%s: cycle %0d of the power write already passed", label, target));
+      return;
+    end
+    while (env.sys.edge_now() + write_lead < target) env.wait_cycles(1);
+    env.regs.write_live_power(PORT, DOZE_ONU, POWER_DOZE, 0, 0, error);
+    check(!error && env.apb.last_edge == target, $sformatf(
+          "%s: power write in cycle %0d, cycle %0d wanted", label, env.apb.last_edge, target));
+    while (env.model.now < target) env.wait_cycles(1);
+    if (env.model.awake_open_until(PORT, DOZE_ONU) >= 0) open_orders++;
+    env.regs.settle_awake(PORT, DOZE_ONU, target);
+
+    wake_last = earliest + SHIFT_MOST;
+    while (env.sys.edge_now() <= wake_last + 2) env.wait_cycles(1);
+    env.regs.read_live(PORT, DOZE_ONU, live, error);
+    check(!error && live.awake == env.model.port[PORT].live[DOZE_ONU].awake, $sformatf(
+          "%s: awake reads %0d, model %0d", label, live.awake,
+          env.model.port[PORT].live[DOZE_ONU].awake));
+    if (offset <= 0) check(live.awake, $sformatf("%s: a write before the wake cleared awake", label));
+    if (offset > int'(SHIFT_MOST)) begin
+      check(!live.awake, $sformatf("%s: a write after the latest wake left the ONU awake", label));
+    end
+    if (live.awake) begin
+      stayed_awake++;
+      if (offset > last_awake_offset[pass]) last_awake_offset[pass] = offset;
+    end else begin
+      cleared++;
+    end
+    $display("[%0d] %s: earliest wake %0d, power write %0d, awake %0d", env.sys.edge_now(), label,
+             earliest, target, live.awake);
+  endtask
+
+  // Requests the commit, waits for the model's swap and queues the report
+  // into the copy. The report is the first word behind the sweep, which
+  // the model starts in the cycle after the last copy word.
   task commit_and_write(int offset, int unsigned pass);
     commit_result_t result;
     longint         swap_tick;
     longint         copy_last;
-    longint         earliest;
-    longint         target;
-    longint         wake_last;
-    onu_live_t      live;
     bit             error;
 
     // Asleep and not awake before the swap
@@ -86,57 +125,33 @@ class test_power_write_after_copy extends gdb_test_base;
     end
     env.regs.post_commit(PORT, result.request_cycle);
 
-    // Swap at the next frame start, then the report inside the copy
     while (env.model.port[PORT].pending == null) env.wait_cycles(1);
     while (env.model.port[PORT].pending != null) env.wait_cycles(1);
     swap_tick = env.sys.edges_total;
     env.framers[PORT].queue_report(WAKE_ALLOC, OCC_W'(HIGH), TAG_W'(env.model.superframe(PORT)),
                                    swap_tick + REPORT_DELAY);
-
-    // The report is the first word behind the sweep, which the model starts
-    // in the cycle after the last copy word
     copy_last = env.model.copy_end(PORT);
     while (env.model.now <= copy_last) env.wait_cycles(1);
-    earliest = env.model.port[PORT].sweep_end + 2;
-    target = earliest + offset;
-    if (env.sys.edge_now() + write_lead >= target) begin
-      fail($sformatf("offset %0d: cycle %0d of the power write already passed", offset, target));
-      return;
-    end
-    while (env.sys.edge_now() + write_lead < target) env.wait_cycles(1);
-    env.regs.write_live_power(PORT, DOZE_ONU, POWER_DOZE, 0, 0, error);
-    check(!error && env.apb.last_edge == target, $sformatf(
-          "offset %0d: power write in cycle %0d, cycle %0d wanted", offset, env.apb.last_edge,
-          target));
-    if (env.model.awake_open_until(PORT, DOZE_ONU) >= 0 || env.model.now < target) begin
-      env.wait_cycles(2);
-    end
-    if (env.model.awake_open_until(PORT, DOZE_ONU) >= 0) open_orders++;
-    env.regs.settle_awake(PORT, DOZE_ONU, target);
-
-    // Either side of the window is fixed, and the model agrees after the read
-    wake_last = earliest + SHIFT_MOST;
-    while (env.sys.edge_now() <= wake_last + 2) env.wait_cycles(1);
-    env.regs.read_live(PORT, DOZE_ONU, live, error);
-    check(!error && live.awake == env.model.port[PORT].live[DOZE_ONU].awake, $sformatf(
-          "offset %0d: awake reads %0d, model %0d", offset, live.awake,
-          env.model.port[PORT].live[DOZE_ONU].awake));
-    if (offset <= 0) check(live.awake, $sformatf("offset %0d: write before the wake cleared awake", offset));
-    if (offset > int'(SHIFT_MOST)) check(!live.awake, $sformatf(
-          "offset %0d: write after the latest wake left the ONU awake", offset));
-    if (live.awake) begin
-      stayed_awake++;
-      if (offset > last_awake_offset[pass]) last_awake_offset[pass] = offset;
-    end else begin
-      cleared++;
-    end
-    $display("[%0d] pass %0d offset %0d: earliest wake %0d, power write %0d, awake %0d",
-             env.sys.edge_now(), pass, offset, earliest, target, live.awake);
+    write_and_judge(offset, env.model.port[PORT].sweep_end + 2,
+                    $sformatf("pass %0d offset %0d", pass, offset), pass);
 
     env.regs.wait_commit(PORT, result);
     check(result.done && result.passed, $sformatf("offset %0d: commit did not pass", offset));
     if (result.passed) env.regs.commit_passed(PORT);
     commits++;
+  endtask
+
+  // A frame without a commit, where the report waits behind the frame
+  // start's sweep alone
+  task frame_write(int offset);
+    bit error;
+    env.regs.write_live_power(PORT, DOZE_ONU, POWER_DOZE, 0, 0, error);
+    env.wait_frames(PORT, 1);
+    env.framers[PORT].queue_report(WAKE_ALLOC, OCC_W'(HIGH), TAG_W'(env.model.superframe(PORT)),
+                                   env.sys.edges_total + 3);
+    env.wait_cycles(6);
+    write_and_judge(offset, env.model.port[PORT].sweep_end + 2,
+                    $sformatf("frame offset %0d", offset), 2);
   endtask
 
   // ===========================================================================
@@ -171,7 +186,9 @@ class test_power_write_after_copy extends gdb_test_base;
     check(!error && write_lead > 0 && write_lead < 8, $sformatf(
           "live write took %0d cycles", write_lead));
 
-    last_awake_offset = '{FIRST_OFFSET - 1, FIRST_OFFSET - 1};
+    last_awake_offset = '{FIRST_OFFSET - 1, FIRST_OFFSET - 1, FIRST_OFFSET - 1};
+    for (int offset = -1; offset <= 2; offset++) frame_write(offset);
+
     for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
       commit_and_write(offset, 0);
     end
@@ -184,8 +201,10 @@ class test_power_write_after_copy extends gdb_test_base;
     check_lists(PORT, commits);
     check(stayed_awake != 0 && cleared != 0, $sformatf(
           "%0d writes left the ONU awake and %0d cleared it", stayed_awake, cleared));
-    $display("test_power_write_after_copy: %0d commits, %0d orders left open, last offset awake %0d and %0d",
-             commits, open_orders, last_awake_offset[0], last_awake_offset[1]);
+    $display("test_power_write_after_copy: %0d commits, %0d orders left open", commits,
+             open_orders);
+    $display("test_power_write_after_copy: last offset awake %0d, %0d and %0d", last_awake_offset[0],
+             last_awake_offset[1], last_awake_offset[2]);
   endtask
 
 endclass

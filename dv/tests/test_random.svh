@@ -6,7 +6,6 @@ class test_random extends gdb_test_base;
 
   localparam int unsigned COMMIT_SLOT = 10000;
   localparam int unsigned SWEEP_WAITS = 512;
-  localparam int unsigned POST_COPY_CYCLES = 600;
   localparam int unsigned SOLVER_IDLE_CYCLES = 1000;
   localparam int unsigned RANGING_QUEUE_DEPTH = 8;
   localparam int unsigned EQD_FIELD_MOST = (1 << 17) - 1;
@@ -194,15 +193,15 @@ class test_random extends gdb_test_base;
     if (result.passed && code == 0) begin
       commits_passed++;
 
-      // The words held through the copy are written after the sweep, whose
-      // cycles section 7.7 bounds but does not fix. The live-state writes wait
-      // until they are written, so a power write never meets their wakes.
-      env.wait_cycles(POST_COPY_CYCLES);
+      // The live state is written at once, so a power write can meet the
+      // wake of a report held through the copy. The awake flag is then read
+      // once the wake can no longer come.
       for (int unsigned o = 0; o < bank.onus; o++) setup.live[o] = bank.live[o];
       for (int unsigned o = 0; o < setup.onus_used; o++) begin
         if (ranging_busy(port, o)) continue;
         env.regs.write_live(port, o, setup.live[o], error);
         if (error) fail($sformatf("port %0d: live state write of ONU %0d refused", port, o));
+        else env.regs.settle_awake(port, o, env.apb.last_edge);
       end
       configs[port] = bank;
     end else begin
@@ -311,6 +310,7 @@ class test_random extends gdb_test_base;
       env.regs.write_live_power(port, onu, power_state_e'($urandom_range(3)), $urandom_range(1),
                                 $urandom_range(1), error);
       check(!error, $sformatf("port %0d: power write of ONU %0d refused", port, onu));
+      if (!error) env.regs.settle_awake(port, onu, env.apb.last_edge);
     end
     live_written++;
 

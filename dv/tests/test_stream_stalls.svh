@@ -168,7 +168,7 @@ class test_stream_stalls extends gdb_test_base;
       logic [31:0] word0;
       env.regs.read_ok(env.regs.port_base(0) + env.regs.ESTIMATE_WINDOW + APB_ADDR_W'(8 * alloc),
                        word0);
-      check(word0 == env.model.port[0].estimate[alloc], $sformatf(
+      check(env.model.estimate_allowed(0, alloc, word0), $sformatf(
             "allocation %0d estimate %0d, model %0d",
             alloc,
             word0,

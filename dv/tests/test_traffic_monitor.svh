@@ -6,7 +6,11 @@
 // its grants, one has ten words a frame, one is drained and refilled, and
 // one never has traffic. A fixed window covers the frame up to just before
 // the cutoff, so every usage event of a dynamic grant arrives after the
-// cutoff and the first ones fall into the hold of the solve.
+// cutoff and the first ones fall into the hold of the solve. In the first
+// frames three more usage events are sent from the cutoff cycle on, while
+// the Gather phase still has the estimates of the silent allocations to
+// read, so the block must hold them. Its list would otherwise differ from
+// the model's, which reads the estimates as they stood at the cutoff.
 class test_traffic_monitor extends gdb_test_base;
 
   localparam int unsigned ANCHOR_ONU = 0;
@@ -19,6 +23,8 @@ class test_traffic_monitor extends gdb_test_base;
   localparam int unsigned POLL_PERIOD = 8;
 
   localparam int unsigned RISE_FRAMES = 10;
+  localparam int unsigned HELD_FRAMES = 4;
+  localparam int unsigned HELD_EVENTS = 3;
   localparam int unsigned DRAIN_FRAMES = 20;
   localparam int unsigned REFILL_FRAMES = 12;
 
@@ -29,6 +35,8 @@ class test_traffic_monitor extends gdb_test_base;
   int unsigned held;
   int unsigned held_full_below;
   int unsigned events_in_hold;
+  longint      events_held;
+  int unsigned earlier_reads;
   bit          refilled;
   bit          drained_unlinked;
   int unsigned refill_frames_granted;
@@ -106,8 +114,10 @@ class test_traffic_monitor extends gdb_test_base;
       env.regs.read_ok(env.regs.port_base(0) + env.regs.ESTIMATE_WINDOW +
                            APB_ADDR_W'(8 * alloc + 4), word1);
       model_estimate = env.model.port[0].estimate[alloc];
-      check(word0[23:0] == estimate[alloc] && word0[23:0] == model_estimate &&
-            word0[31:24] == 0 && word1 == word0[23:4], $sformatf(
+      if (word0[23:0] != model_estimate) earlier_reads++;
+      check(estimate[alloc] == model_estimate &&
+            env.model.estimate_allowed(0, alloc, word0[23:0]) && word0[31:24] == 0 &&
+            word1 == word0[23:4], $sformatf(
             "%s: allocation %0d estimate %0d demand %0d, rules give %0d, model %0d",
             label,
             alloc,
@@ -119,8 +129,31 @@ class test_traffic_monitor extends gdb_test_base;
     end
   endtask
 
+  // Usage events taken from the cutoff cycle on, which the model counts as
+  // held only up to the earliest end of the hold
+  task send_held_events();
+    burst_event_t word;
+    longint       held_before;
+    int unsigned  alloc      [HELD_EVENTS] = '{PART_ALLOC, FULL_ALLOC, PART_ALLOC};
+    int unsigned  granted    [HELD_EVENTS] = '{40, 24, 40};
+    held_before = env.model.port[0].usage_held_total;
+    env.wait_position(0, cutoff);
+    foreach (alloc[i]) begin
+      word         = '0;
+      word.kind    = EVENT_USAGE;
+      word.alloc   = ALLOC_W'(alloc[i]);
+      word.onu     = ONU_W'(alloc[i]);
+      word.rx_tag  = TAG_W'(env.model.superframe(0));
+      word.value_a = WORD_W'(granted[i]);
+      word.value_b = 24'(granted[i]);
+      env.receivers[0].event_queue.push_back(word);
+    end
+    env.wait_position(0, cutoff + WINDOWS_PER_PORT);
+    events_held += env.model.port[0].usage_held_total - held_before;
+  endtask
+
   // Per-frame traffic, set at the frame start before any grant is used
-  task frame_traffic(int unsigned frames, longint refill_backlog);
+  task frame_traffic(int unsigned frames, longint refill_backlog, bit held_events = 0);
     gdb_onu_population population;
     population = env.populations[0];
     for (int unsigned f = 0; f < frames; f++) begin
@@ -128,6 +161,7 @@ class test_traffic_monitor extends gdb_test_base;
       population.backlog[PART_ALLOC]   = PART_WORDS;
       population.backlog[IDLE_ALLOC]   = 0;
       if (refill_backlog >= 0) population.backlog[REFILL_ALLOC] = refill_backlog;
+      if (held_events && f < HELD_FRAMES) send_held_events();
       env.wait_position(0, 20000);
       check_estimates($sformatf("frame %0d", env.model.superframe(0)));
       if (refill_backlog == 0 && !env.model.port[0].linked[REFILL_ALLOC]) drained_unlinked = 1;
@@ -164,7 +198,7 @@ class test_traffic_monitor extends gdb_test_base;
 
     // Rise, then the refilled allocation drains until it is unlinked and
     // is left to polls, then gets traffic again
-    frame_traffic(RISE_FRAMES, 100_000);
+    frame_traffic(RISE_FRAMES, 100_000, 1);
     frame_traffic(DRAIN_FRAMES, 0);
     check(estimate[REFILL_ALLOC] < 16 && drained_unlinked, $sformatf(
           "drained allocation: estimate %0d, unlinked %0d", estimate[REFILL_ALLOC],
@@ -176,6 +210,9 @@ class test_traffic_monitor extends gdb_test_base;
     check(raised != 0 && lowered != 0 && held != 0, $sformatf(
           "estimates raised %0d, lowered %0d and held %0d times", raised, lowered, held));
     check(events_in_hold != 0, "no usage event taken while the events were held");
+    check(events_held >= HELD_FRAMES * HELD_EVENTS, $sformatf(
+          "%0d usage events certainly held in the first %0d frames, at least %0d sent", events_held,
+          HELD_FRAMES, HELD_FRAMES * HELD_EVENTS));
     check(env.model.port[0].activations_linked != 0, "no activation linked an allocation");
     check(refill_unpolled_grants >= 2, $sformatf(
           "refilled allocation granted in %0d frames, %0d of them without a poll",
@@ -185,6 +222,8 @@ class test_traffic_monitor extends gdb_test_base;
     check(estimate[IDLE_ALLOC] == 0, "idle allocation has an estimate");
     $display("estimates raised %0d, lowered %0d, held %0d (%0d full below), %0d events in hold",
              raised, lowered, held, held_full_below, events_in_hold);
+    $display("usage events certainly held %0d, reads of an earlier estimate %0d", events_held,
+             earlier_reads);
   endtask
 
 endclass
