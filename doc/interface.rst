@@ -3470,6 +3470,39 @@ cutoff cycle, and the reference model needs no cycle timing to know them.
 The solver starts the walk of p only while ``o_settled[p]`` is high
 (section 8.1).
 
+The ports do not show the cycle in which the hold ends, but they bound it.
+The Gather phase reads the estimate of every walk entry whose allocation is
+enabled, does not report and names the ONU it is walked under (section
+8.3.3), whether or not that ONU is eligible, and it reads it in the cycle
+in which the entry arrives or later. The walk starts 2 cycles after the
+cutoff at the earliest, when the free capacity is formed (section 8.1), and
+its first entry arrives 3 cycles after the start at the earliest (section
+7.8), so entry i of the walk, counted from 0, arrives in cycle ``c + 5 + i``
+or later, where c is the cutoff cycle. The bounds of the hold are given in
+the following table, with i the last walk entry that reads an estimate.
+
+.. table:: End of the usage-event hold
+
+   ======================================  ==========================================================
+   Event taken in cycle                    Treatment
+   ======================================  ==========================================================
+   c to ``c + 4 + i``, or c alone when     Held
+   no entry reads an estimate
+   After that, up to the deadline cycle    Held or applied at once
+   of p or its first cycle without sync
+   Later                                   Applied at once, after the events held
+   ======================================  ==========================================================
+
+A solve abandoned in Gather at its deadline walks to its end (section 8.9),
+and its hold can then last past the deadline. The events are applied in the
+order of acceptance wherever the hold ends, and the solve never reads an
+event taken from the cutoff on, so the estimates and the list do not depend
+on the end of the hold. A host read of the estimate window shows it: from
+the cutoff until ``USAGE_FIFO_DEPTH + 4`` cycles after the last cycle of
+the table's middle row, a read of an allocation's estimate returns its
+value after every event taken before the cutoff and after any leading part
+of the events taken from the cutoff on.
+
 Each port has an estimate RAM of its own, because the usage events of the
 four ports are applied in the same cycles. Access to a port's estimate RAM
 has the priority solver, then monitor, then host. Because the monitor is held while its port's Gather phase runs, the
