@@ -240,8 +240,9 @@ test covers.
                                                  counters and interrupt read over APB
    3.35  ``test_traffic_monitor``                Estimates of silent allocations that use all, part and none of  Section 12              exists
                                                  their grants rise, fall and hold, read over APB against the
-                                                 rules and the model, usage events held at the cutoff, and the
-                                                 activation of a drained allocation that is refilled
+                                                 rules and the model, usage events taken from the cutoff cycle
+                                                 while the hold is certain, in four frames, and the activation
+                                                 of a drained allocation that is refilled
    3.36  ``test_power_wake``                     Doze and sleep ONUs granted only in their wake windows, a       Section 14              exists
                                                  sleeping ONU woken by its own report and a dozing ONU by the
                                                  host, both granted from the next frame and cleared after their
@@ -318,6 +319,12 @@ test covers.
    3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              exists
                                                  or 127 are dropped and counted as burst-event errors, and the
                                                  same kinds naming ONU 15 take their usual course
+   3.55  ``test_power_write_after_copy``         A report of a doze ONU held through the SLA copy, and a power   Sections 7.7, 14.2      exists
+                                                 write of that ONU in each cycle from two before the earliest
+                                                 write of its wake to two after the latest, in 21 commits of
+                                                 the same bank and 21 that alternate with a bank without half
+                                                 the polled allocations, and in four frames without a commit,
+                                                 with ``awake`` read after the window against the model
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -438,12 +445,14 @@ an earlier check catches is judged correctly.
 The first commit of a port is made while the port is out of sync, at the
 position that ``align_commit`` picks. Later commits of an in-sync port are
 requested at random positions, a third of them so that the walk slot ends
-within eight cycles of a frame start. After a passed commit the test waits
-600 cycles before it writes the live state of the new bank. The report
-words that the port's FIFO held through the copy are written after the
-poll sweep, whose cycles section 7.7 bounds but does not fix, and a power
-write among them would meet their wakes in an order the model cannot
-tell. Traffic is drawn again for every
+within eight cycles of a frame start. After a passed commit the test
+writes the live state of the new bank at once, so its power writes can
+meet the wakes of the reports that the port's FIFO held through the copy
+and the swap frame's poll sweep. Either order is allowed within the window
+of section 7.7, and when a write falls there the test reads the ONU's
+``awake`` flag once the window has passed, and the model takes the order
+the flag shows if the window allows it. The random live-state writes of
+the frames are read back in the same way. Traffic is drawn again for every
 port and frame from ``gdb_rand_traffic``: the share of allocations whose
 load changes, the loads, the hint share, grant backpressure and stalls,
 gaps in the report and burst-event streams, lost and late bursts and the
@@ -765,11 +774,11 @@ so a burst lost by a frame close is counted when the event of the next
 frame closes it. An event inside a discovery window is judged after the
 model has taken it, against the list of the event's own frame, and a loss
 with a stale tag counts as a stale event, not as a loss without a match.
-A usage event counts as held during Gather only when it is taken between
-the cutoff cycle and the cycle before the earliest arrival of the last
-walk entry whose estimate must be read (enabled, not reporting and under
-its own ONU), because the specification makes the hold certain only there.
-The model holds the events longer, so the raise, lower and no-change bins
+A usage event counts as held during Gather when the model holds it. The
+model holds an event only from the cutoff cycle to the cycle before the
+earliest arrival of the last walk entry whose estimate is read (enabled,
+not reporting and under its own ONU), where the specification makes the
+hold certain, and ends the hold there. The raise, lower and no-change bins
 skip an event that the model held, and one for an allocation that the
 monitor drops. The fill skipping an ONU is inferred from the final state of the model's
 solve, and the ranging outcomes from changes of the model's ranging

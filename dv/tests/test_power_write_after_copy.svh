@@ -13,7 +13,9 @@
 // read once the wake can no longer come and must be one the model allows.
 // The first pass commits the same bank every time. The second pass
 // alternates with a bank that disables the upper half of the polled
-// allocations, so the sweep after the swap finds their groups empty.
+// allocations, so the sweep after the swap finds their groups empty. Four
+// frames without a commit come first, with the report behind the frame
+// start's sweep alone.
 class test_power_write_after_copy extends gdb_test_base;
 
   localparam int unsigned PORT = 0;
