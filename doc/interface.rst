@@ -1720,15 +1720,15 @@ cycles without a visit before the visit.
 
 A sweep that starts in cycle t and links m allocations ends at the
 earliest in cycle ``t + m + n``, its last visit or, when it links nothing,
-its start cycle, and at the latest 16 cycles later. The word behind it
-leaves the FIFO in the cycle after the end at the earliest, and up to 16
+its start cycle, and at the latest 16 cycles later. The first word behind
+it leaves the FIFO in the cycle after the end at the earliest, and up to 16
 cycles after that earliest cycle, so its write and its wake request
-(section 7.3) fall in a window of 17 cycles. The words that follow it leave
-one per cycle behind it while they wait, so the words behind one sweep
-share one shift from 0 to 16 cycles, and a word that did not have to wait
-is not late. The window matters only where a host write meets a wake
-(section 14.2), because the words are applied in their order whatever the
-shift.
+(section 7.3) fall in a window of 17 cycles. Each later word leaves in the
+cycle after the word before it at the earliest, so it is late by at most
+as many cycles as the first word, and the words behind one sweep take
+their delays from that one shift. The window matters only where a host
+write meets a wake (section 14.2), because the words are applied in their
+order whatever the shift.
 
 The find works on groups of 32 allocations. A summary register holds one
 bit per group, set when the group holds an allocation to link, and the

@@ -1059,6 +1059,40 @@ module tb_ref_model;
     check_value(model.port[0].live[3].awake, awake, name);
   endfunction
 
+  // A report taken in the frame start cycle waits behind the sweep, which
+  // links allocation 2 and ends in s + 2. The report is written, with its
+  // wake, in s + 4 at the earliest and s + 20 at the latest. A doze write
+  // without a wake request in s + 4 leaves the ONU awake, one after s + 20
+  // clears it, and one between leaves the order open until the awake flag
+  // is read.
+  function automatic void power_window_case(int offset, bit open, bit read_awake, bit awake,
+                                            string name);
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    onu_live_t       live;
+    longint unsigned start;
+    tables = base_tables();
+    tables.cfg.wake_threshold = 100;
+    tables.sla[240] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[2] = make_sla(4, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    live = model.port[0].live[3];
+    live.power = POWER_SLEEP;
+    model.set_onu_live(0, 3, live, 1);
+    start = frame_cycle(2, 0);
+    model.report(0, make_report(240, 500, 0), start);
+    model.set_onu_live_word(0, 3, 1, 32'(POWER_DOZE), start + 4 + offset);
+    run_to(model, start + 4 + offset);
+    check_value(model.port[0].sweep_end, start + 2, {name, ": sweep end"});
+    check((model.awake_open_until(0, 3) >= 0) == open, {name, ": order open"});
+    if (open) begin
+      check_value(model.awake_open_until(0, 3), start + 20, {name, ": last wake cycle"});
+      check(model.awake_read(0, 3, read_awake), {name, ": awake read allowed"});
+    end
+    check_value(model.port[0].live[3].awake, awake, name);
+    check_value(model.awake_unresolved, 0, {name, ": resolved before the cutoff"});
+  endfunction
+
   function automatic void test_wake();
     gdb_ref_tables tables;
     gdb_ref_model  model;
@@ -1075,6 +1109,10 @@ module tb_ref_model;
     model.set_onu_live(0, 3, live, 1);
     wake_and_host_write_case(2, 1, "wake: host write in the write cycle comes first");
     wake_and_host_write_case(3, 0, "wake: host write a cycle later clears it");
+    power_window_case(0, 0, 0, 1, "wake window: write at the earliest wake");
+    power_window_case(1, 1, 1, 1, "wake window: write a cycle later, wake after it");
+    power_window_case(5, 1, 0, 0, "wake window: write five cycles later, wake before it");
+    power_window_case(17, 0, 0, 0, "wake window: write after the latest wake");
 
     // 500 > 100 wakes ONU 3, so it is granted in frame 2 (r 10, start 90)
     model.report(0, make_report(240, 500, 0), frame_cycle(1, 5));
@@ -1451,15 +1489,18 @@ module tb_ref_model;
     usage.value_a = 8;
     usage.value_b = 8;
 
-    // Frame 1, empty walk. A report in the cutoff cycle is held, and a usage
-    // event in the Gather phase waits for its end.
+    // Frame 1, empty walk. A report in the cutoff cycle is held, and so is
+    // a usage event of that cycle, the only cycle of a certain hold when no
+    // entry reads an estimate.
     cutoff = frame_cycle(1, CUTOFF);
     model.report(0, make_report(231, 40, 0), cutoff);
     usage.alloc = 225;
-    model.burst_event(0, usage, cutoff + 2);
+    model.burst_event(0, usage, cutoff);
+    run_to(model, cutoff);
+    check_value(model.port[0].estimate[225], 0, {name, ": usage held in Gather"});
     run_to(model, cutoff + 20);
     check_value(model.demand(0, 231), 0, {name, ": report held"});
-    check_value(model.port[0].estimate[225], 0, {name, ": usage held in Gather"});
+    check_value(model.port[0].estimate[225], 128, {name, ": usage applied after the certain hold"});
     run_to(model, cutoff + 200);
     check_value(model.port[0].estimate[225], 128, {name, ": usage applied after Gather"});
     check_value(model.demand(0, 231), estimate_writeback ? 40 : 0, {
@@ -1630,9 +1671,54 @@ module tb_ref_model;
     check_value(model.port[0].onu_ring[0], 2, "abandon queued: port 0 head left at ONU 2");
   endfunction
 
+  // Two non-reporting allocations are walked as entries 0 and 1, so a usage
+  // event is certainly held up to cycle c + 5 and may be held up to the
+  // deadline. The model ends the hold at c + 6, and an estimate read may
+  // give the value from before the event until 36 cycles after the deadline.
+  function automatic void usage_hold_window_case();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    burst_event_t    usage;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[221] = make_sla(1, 2, 1, 0, 0, 0, 0, 10000);
+    tables.sla[222] = make_sla(2, 2, 1, 0, 0, 0, 0, 10000);
+    model = new_model(tables);
+    usage = '0;
+    usage.kind = EVENT_USAGE;
+    usage.value_a = 8;
+    usage.value_b = 8;
+    usage.alloc = 221;
+    model.burst_event(0, usage, frame_cycle(1, 5));
+    usage.alloc = 222;
+    model.burst_event(0, usage, frame_cycle(1, 6));
+    cutoff = frame_cycle(1, CUTOFF);
+    run_to(model, cutoff - 1);
+    check(model.port[0].linked[221] && model.port[0].linked[222], "hold window: both activated");
+
+    usage.alloc = 221;
+    model.burst_event(0, usage, cutoff + 5);
+    usage.alloc = 222;
+    model.burst_event(0, usage, cutoff + 6);
+    run_to(model, cutoff + 5);
+    check_value(model.port[0].usage_hold_sure_end, cutoff + 5, "hold window: certain end");
+    check_value(model.port[0].estimate[221], 128, "hold window: event of c + 5 held");
+    run_to(model, cutoff + 6);
+    check_value(model.port[0].estimate[221], 192, "hold window: held event applied at c + 6");
+    check_value(model.port[0].estimate[222], 192, "hold window: event of c + 6 applied at once");
+    check_value(model.port[0].usage_held_total, 1, "hold window: one event held");
+    run_to(model, frame_cycle(1, DEADLINE + 36));
+    check(model.estimate_allowed(0, 222, 128) && model.estimate_allowed(0, 222, 192) &&
+          !model.estimate_allowed(0, 222, 160), "hold window: reads before and after the event");
+    run_to(model, frame_cycle(1, DEADLINE + 37));
+    check(!model.estimate_allowed(0, 222, 128) && model.estimate_allowed(0, 222, 192),
+          "hold window: only the applied value after the window");
+  endfunction
+
   function automatic void test_freeze_end();
     freeze_case(1, "freeze end");
     freeze_case(0, "freeze to publication");
+    usage_hold_window_case();
     records_held_case();
     release_while_frozen_case();
     abandon_grant_case();
