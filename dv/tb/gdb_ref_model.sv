@@ -775,8 +775,8 @@ class gdb_ref_model;
     end else if (shift <= state.delta_high) begin
       state.awake_threshold[onu] = int'(shift);
       awake_open_writes++;
-      note($sformatf("port %0d ONU %0d power write in cycle %0d meets a report wake of cycle %0d to %0d",
-                     p, onu, h, state.wake_write[onu], state.wake_chain[onu] + state.delta_high));
+      note($sformatf("port %0d ONU %0d power write in cycle %0d meets a wake of cycle %0d to %0d", p,
+                     onu, h, state.wake_write[onu], state.wake_chain[onu] + state.delta_high));
     end
   endfunction
 

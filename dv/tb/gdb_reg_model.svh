@@ -420,7 +420,7 @@ class gdb_reg_model;
     while (apb.sys.edge_now() <= wake_last) @(posedge apb.apb.i_clk);
     read(live_address(port, onu, 1), word1, error);
     tally.check(!error && scoreboard.model.awake_read(port, onu, word1[12]), $sformatf(
-                "port %0d: ONU %0d awake reads %0d after a power write in cycle %0d, which the wake's window does not allow",
+                "port %0d: ONU %0d awake %0d after a power write in cycle %0d, outside the window",
                 port, onu, word1[12], write_cycle));
   endtask
 

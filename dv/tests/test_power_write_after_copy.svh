@@ -90,7 +90,9 @@ class test_power_write_after_copy extends gdb_test_base;
     check(!error && live.awake == env.model.port[PORT].live[DOZE_ONU].awake, $sformatf(
           "%s: awake reads %0d, model %0d", label, live.awake,
           env.model.port[PORT].live[DOZE_ONU].awake));
-    if (offset <= 0) check(live.awake, $sformatf("%s: a write before the wake cleared awake", label));
+    if (offset <= 0) begin
+      check(live.awake, $sformatf("%s: a write before the wake cleared awake", label));
+    end
     if (offset > int'(SHIFT_MOST)) begin
       check(!live.awake, $sformatf("%s: a write after the latest wake left the ONU awake", label));
     end
@@ -205,8 +207,8 @@ class test_power_write_after_copy extends gdb_test_base;
           "%0d writes left the ONU awake and %0d cleared it", stayed_awake, cleared));
     $display("test_power_write_after_copy: %0d commits, %0d orders left open", commits,
              open_orders);
-    $display("test_power_write_after_copy: last offset awake %0d, %0d and %0d", last_awake_offset[0],
-             last_awake_offset[1], last_awake_offset[2]);
+    $display("test_power_write_after_copy: last offset awake %0d, %0d and %0d",
+             last_awake_offset[0], last_awake_offset[1], last_awake_offset[2]);
   endtask
 
 endclass

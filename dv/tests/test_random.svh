@@ -681,7 +681,8 @@ class test_random extends gdb_test_base;
     $display("test_random: last outcome at the checks %0d done, %0d out of range, %0d timed out",
              outcome_kinds[1], outcome_kinds[2], outcome_kinds[3]);
     $display("test_random: %0d live writes, %0d of them refused", live_written, live_refused);
-    $display("test_random: %0d power writes in the window of a report wake", env.model.awake_open_writes);
+    $display("test_random: %0d power writes in the window of a report wake",
+             env.model.awake_open_writes);
     $display("test_random: %0d missed deadlines forced, %0d skipped, %0d fallback lists", stalls,
              stalls_skipped, fallback_lists());
     $display("test_random: %0d event checks, %0d skipped while ranging", event_checks,
