@@ -1959,6 +1959,10 @@ copy word (section 7.7). A report or activation that leaves the FIFO
 before the pulse is applied with the ONU and ``reporting`` bit of the old
 bank, and every word and poll link after the copy with those of the new
 bank. This holds for words that a freeze holds across the swap as well.
+Hints are not held and a hint may be dropped during the copy. The walk's
+ONU check (section 8.3.3) unlinks an allocation linked before the swap
+under an ONU that its new entry does not name, after which it is linked
+again under the right one.
 
 After a swap at a frame start the words held through the copy also wait
 for the swap frame's sweep. Let e be the cycle after the port's last SLA
@@ -1966,12 +1970,8 @@ copy word, the first cycle in which its ``COMMIT_STATUS`` reads done
 (section 6.8). When no word accepted before the frame start is still in
 the FIFO and the port is not frozen, the sweep starts in cycle e, and with
 m links the first word held through the copy leaves the FIFO from cycle
-``e + m + 1`` to cycle ``e + m + 17``. The words held behind it follow
-with the same shift (section 7.7).
-Hints are not held and a hint may be dropped during the copy. The walk's
-ONU check (section 8.3.3) unlinks an allocation linked before the swap
-under an ONU that its new entry does not name, after which it is linked
-again under the right one.
+``e + m + 1`` to cycle ``e + m + 17``. The words held behind it take their
+delays from the same shift (section 7.7).
 
 7.13 Host view
 --------------
@@ -3470,7 +3470,7 @@ cutoff cycle, and the reference model needs no cycle timing to know them.
 The solver starts the walk of p only while ``o_settled[p]`` is high
 (section 8.1).
 
-The ports do not show the cycle in which the hold ends, but they bound it.
+The ports do not show the cycle in which the hold ends, but it is bounded.
 The Gather phase reads the estimate of every walk entry whose allocation is
 enabled, does not report and names the ONU it is walked under (section
 8.3.3), whether or not that ONU is eligible, and it reads it in the cycle
@@ -3499,7 +3499,7 @@ order of acceptance wherever the hold ends, and the solve never reads an
 event taken from the cutoff on, so the estimates and the list do not depend
 on the end of the hold. A host read of the estimate window shows it: from
 the cutoff until ``USAGE_FIFO_DEPTH + 4`` cycles after the last cycle of
-the table's middle row, a read of an allocation's estimate returns its
+the table's middle row, or after the end of such a walk, a read of an allocation's estimate returns its
 value after every event taken before the cutoff and after any leading part
 of the events taken from the cutoff on.
 
@@ -3980,8 +3980,9 @@ without a wake request, and are given in the following table.
    h > w + 16                    Report wake first                    0
    ============================  ===================================  ============================================
 
-All words behind one sweep take the same shift, so the outcomes of several
-such writes on a port agree with one shift. A host that needs to know the
+The delays of all words behind one sweep follow from one shift (section
+7.7), so the outcomes of several such writes on a port agree with one
+shift. A host that needs to know the
 outcome reads ``awake`` after cycle ``w + 16``, or writes the power state
 outside the window.
 
