@@ -1969,8 +1969,8 @@ for the swap frame's sweep. Let e be the cycle after the port's last SLA
 copy word, the first cycle in which its ``COMMIT_STATUS`` reads done
 (section 6.8). When no word accepted before the frame start is still in
 the FIFO and the port is not frozen, the sweep starts in cycle e, and with
-m links the first word held through the copy leaves the FIFO from cycle
-``e + m + 1`` to cycle ``e + m + 17``. The words held behind it take their
+m links and n pauses the first word held through the copy leaves the FIFO
+from cycle ``e + m + n + 1`` to cycle ``e + m + n + 17``. The words held behind it take their
 delays from the same shift (section 7.7).
 
 7.13 Host view
