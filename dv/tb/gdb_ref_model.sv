@@ -15,9 +15,17 @@ class gdb_ref_model;
   localparam int unsigned LEVEL_CYCLES = 90;
   localparam int unsigned ROTATION_CYCLES = 2;
 
+  // Usage events held at the end of their hold reach the estimate RAM
+  // within this many cycles
+  localparam int unsigned USAGE_DRAIN_CYCLES = 32 + 4;
+
   // A report is written, and its wake applied, in the cycle after it leaves
   // the ingress FIFO
   localparam int unsigned REPORT_WRITE_LATENCY = 1;
+
+  // A sweep spends at most one cycle without a visit for each group of this
+  // many allocations
+  localparam int unsigned SWEEP_GROUP = 32;
   localparam longint unsigned SLOT_NOT_STARTED = 64'h1000_0000_0000_0000;
 
   int unsigned     num_ports;
@@ -54,6 +62,12 @@ class gdb_ref_model;
   int              wake_port          [$ ];
   int unsigned     wake_onu           [$ ];
   longint          wake_cycle         [$ ];
+  longint          wake_chain         [$ ];
+
+  // Power writes whose order against a report wake the ports leave open,
+  // and cutoffs that found such an order still unresolved
+  longint          awake_open_writes;
+  longint          awake_unresolved;
 
   // Configuration copy streams, one port at a time
   int              copy_port;
@@ -147,6 +161,7 @@ class gdb_ref_model;
     wake_port.delete();
     wake_onu.delete();
     wake_cycle.delete();
+    wake_chain.delete();
     hint_checks.delete();
     copy_port  = -1;
     copy_first = 0;
@@ -401,6 +416,11 @@ class gdb_ref_model;
     // words of the cycle
     foreach (port[p]) begin
       if (port[p].usage_hold_end >= 0 && t >= port[p].usage_hold_end) release_usage(p);
+      if (port[p].estimate_open_until >= 0 && t > port[p].estimate_open_until) begin
+        port[p].estimate_from = -1;
+        port[p].estimate_open_until = -1;
+        port[p].estimate_before.delete();
+      end
 
       // A port that leaves sync drops its solve without write-back
       if (!port[p].in_sync && build[p] != null && build[p].has_solve &&
@@ -437,6 +457,7 @@ class gdb_ref_model;
     foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
     foreach (port[p]) if (deadline[p]) on_deadline(p, t);
     foreach (port[p]) if (deadline[p]) end_hold(p, t);
+    foreach (port[p]) if (deadline[p] || !port[p].in_sync) close_estimates(p, t);
     copy_step(t);
 
     if (waiting.size() != 0) begin
@@ -583,9 +604,19 @@ class gdb_ref_model;
            t > longint'(state.held[0].cycle)) begin
       item = state.held.pop_front();
       if (item.kind == REF_SWEEP) begin
-        state.sweep_end = t + apply_sweep(item);
+        state.sweep_end  = t + apply_sweep(item);
+        state.run_chain  = state.sweep_end + 1;
+        state.delta_low  = 0;
+        state.delta_high = (allocs + SWEEP_GROUP - 1) / SWEEP_GROUP;
       end else begin
+        if (state.run_chain >= 0 && t < state.run_chain + state.delta_high) begin
+          state.run_word_chain = state.run_chain;
+          state.run_chain++;
+        end else begin
+          state.run_chain = -1;
+        end
         apply(item);
+        state.run_word_chain = -1;
         break;
       end
     end
@@ -600,6 +631,7 @@ class gdb_ref_model;
     if (state.copying && state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
       state.copy_ingress_all();
     end
+    state.run_chain = -1;
     while (state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
       gdb_ref_event_t item;
       item = state.held.pop_front();
@@ -609,7 +641,8 @@ class gdb_ref_model;
   endfunction
 
   // Usage events taken from the cutoff on wait until the Gather phase has
-  // read every estimate
+  // read every estimate. The model releases them at the earliest end of
+  // that hold.
   function void release_usage(int p);
     gdb_ref_event_t held[$];
     held = port[p].usage_held;
@@ -617,6 +650,23 @@ class gdb_ref_model;
     port[p].usage_hold_end = -1;
     port[p].usage_hold_sure_end = -1;
     foreach (held[i]) apply(held[i]);
+  endfunction
+
+  // The block can end the hold as late as the deadline, or the first cycle
+  // without sync, and then applies what it held
+  function void close_estimates(int p, longint t);
+    if (port[p].estimate_from >= 0 && port[p].estimate_open_until < 0) begin
+      port[p].estimate_open_until = t + USAGE_DRAIN_CYCLES;
+    end
+  endfunction
+
+  // A host read of an estimate while the end of the hold is open
+  function bit estimate_allowed(int p, int unsigned a, longint value);
+    if (value == port[p].estimate[a]) return 1;
+    if (port[p].estimate_before.exists(a)) begin
+      foreach (port[p].estimate_before[a][i]) if (port[p].estimate_before[a][i] == value) return 1;
+    end
+    return 0;
   endfunction
 
   // Last cycle in which the block certainly still holds usage events. The
@@ -688,6 +738,8 @@ class gdb_ref_model;
       wake_port.push_back(event_item.port);
       wake_onu.push_back(state.copy_onu[alloc]);
       wake_cycle.push_back(now + REPORT_WRITE_LATENCY);
+      wake_chain.push_back(state.run_word_chain < 0 ? -1 :
+                           state.run_word_chain + REPORT_WRITE_LATENCY);
     end
   endfunction
 
@@ -695,21 +747,80 @@ class gdb_ref_model;
   function void apply_wakes(longint t, int p);
     for (int i = 0; i < wake_port.size(); ) begin
       if (wake_cycle[i] <= t && (p < 0 || wake_port[i] == p)) begin
-        wake(wake_port[i], wake_onu[i]);
+        wake(wake_port[i], wake_onu[i], wake_cycle[i], wake_chain[i]);
         wake_port.delete(i);
         wake_onu.delete(i);
         wake_cycle.delete(i);
+        wake_chain.delete(i);
       end else begin
         i++;
       end
     end
   endfunction
 
-  function void wake(int p, int unsigned onu);
+  // The write cycle of a wake of a run can lie up to the run's shift after
+  // the model's, so the next power write of the ONU remembers both
+  function void wake(int p, int unsigned onu, longint cycle, longint chain);
+    port[p].wake_write[onu] = cycle;
+    port[p].wake_chain[onu] = chain;
     if (port[p].live[onu].power == POWER_DOZE || port[p].live[onu].power == POWER_SLEEP) begin
       if (!port[p].live[onu].awake) report_wakes++;
       port[p].live[onu].awake = 1;
+      port[p].awake_threshold[onu] = -1;
     end
+  endfunction
+
+  // A power write in cycle h that leaves a doze or sleep ONU asleep meets a
+  // report wake of a run that the model wrote before h. The block writes
+  // that wake in h or later, so that the ONU stays awake, exactly when the
+  // run's shift is at least h minus the wake's cycle in the run.
+  function void order_power_write(int p, int unsigned onu, longint h, ref onu_live_t live);
+    gdb_ref_port state;
+    longint      shift;
+    state = port[p];
+    state.awake_threshold[onu] = -1;
+    if (!(live.power == POWER_DOZE || live.power == POWER_SLEEP) || live.awake) return;
+    if (state.wake_chain[onu] < 0 || state.wake_write[onu] >= h) return;
+    shift = h - state.wake_chain[onu];
+    if (shift <= state.delta_low) begin
+      live.awake = 1;
+    end else if (shift <= state.delta_high) begin
+      state.awake_threshold[onu] = int'(shift);
+      awake_open_writes++;
+      note($sformatf("port %0d ONU %0d power write in cycle %0d meets a wake of cycle %0d to %0d", p,
+                     onu, h, state.wake_write[onu], state.wake_chain[onu] + state.delta_high));
+    end
+  endfunction
+
+  // Last cycle in which the block can still write the wake that an open
+  // power write of the ONU met, or -1 when the flag is known
+  function longint awake_open_until(int p, int unsigned onu);
+    if (port[p].awake_threshold[onu] < 0) return -1;
+    return port[p].wake_chain[onu] + port[p].delta_high;
+  endfunction
+
+  // A host read of the awake flag after awake_open_until fixes the order.
+  // The shift of the run is narrowed, which may fix other ONUs of the port
+  // as well. Returns 0 when the flag read is one the order cannot give.
+  function bit awake_read(int p, int unsigned onu, bit awake);
+    gdb_ref_port state;
+    int          threshold;
+    state = port[p];
+    threshold = state.awake_threshold[onu];
+    if (threshold < 0) return awake == state.live[onu].awake;
+    if (awake && threshold > state.delta_low) state.delta_low = threshold;
+    if (!awake && threshold - 1 < state.delta_high) state.delta_high = threshold - 1;
+    if (state.delta_low > state.delta_high) return 0;
+    foreach (state.awake_threshold[o]) begin
+      if (state.awake_threshold[o] < 0) continue;
+      if (state.awake_threshold[o] <= state.delta_low) begin
+        state.live[o].awake = 1;
+        state.awake_threshold[o] = -1;
+      end else if (state.awake_threshold[o] > state.delta_high) begin
+        state.awake_threshold[o] = -1;
+      end
+    end
+    return 1;
   endfunction
 
   // Returns the number of links
@@ -769,6 +880,10 @@ class gdb_ref_model;
     estimate = state.estimate[word.alloc];
     if (target > estimate) estimate = estimate + ((target - estimate) >> shift);
     else if (target < estimate && !full) estimate = estimate - ((estimate - target) >> shift);
+    if (estimate != state.estimate[word.alloc] && state.estimate_from >= 0 &&
+        longint'(event_item.cycle) >= state.estimate_from) begin
+      state.estimate_before[word.alloc].push_back(state.estimate[word.alloc]);
+    end
     state.estimate[word.alloc] = estimate;
 
     // Written at the end of leave + 3, offered two cycles later. Events held by
@@ -943,6 +1058,7 @@ class gdb_ref_model;
       live.awake = (live.power == POWER_DOZE || live.power == POWER_SLEEP) && event_item.data[8];
       power_write = 1;
     end
+    if (power_write) order_power_write(event_item.port, event_item.onu, event_item.cycle, live);
     state.live[event_item.onu] = live;
     if (power_write && build[event_item.port] != null && !build[event_item.port].resolved) begin
       build[event_item.port].power_written[event_item.onu] = 1;
@@ -978,7 +1094,6 @@ class gdb_ref_model;
         if (state.usage_hold_end >= 0) begin
           state.usage_held.push_back(event_item);
           state.usage_held_total++;
-          if (now <= state.usage_hold_sure_end) state.usage_held_sure++;
         end else begin
           apply(event_item);
         end
@@ -1231,6 +1346,12 @@ class gdb_ref_model;
     end
     flush(p, t);
     apply_wakes(t + REPORT_WRITE_LATENCY, p);
+    foreach (state.awake_threshold[o]) begin
+      if (state.awake_threshold[o] >= 0) begin
+        awake_unresolved++;
+        warn($sformatf("port %0d ONU %0d awake unknown at the cutoff in cycle %0d", p, o, t));
+      end
+    end
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;
@@ -1379,8 +1500,11 @@ class gdb_ref_model;
 
     build[p] = item;
     state.frozen = 1;
-    state.usage_hold_end = item.gather_end;
     state.usage_hold_sure_end = sure_hold_end(item.solver, t);
+    state.usage_hold_end = state.usage_hold_sure_end + 1;
+    state.estimate_from = t;
+    state.estimate_open_until = -1;
+    state.estimate_before.delete();
     if (trace_solves) $display("gdb_ref_model: %s", solve_summary(item));
   endfunction
 
@@ -1794,6 +1918,7 @@ class gdb_ref_model;
     foreach (state.live[o]) begin
       if (state.wake_window(o, item.frame_count) && !item.power_written.exists(o)) begin
         state.live[o].awake = 0;
+        state.awake_threshold[o] = -1;
       end
     end
 
