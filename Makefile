@@ -91,7 +91,7 @@ TEST_ARGS_test_burst_event_onu_out_of_range := -G DUT_ONUS_PER_PORT=16
 
 # Tests that fail on a listed known issue (README, Known issues). They still
 # run, and each failure is printed, but it does not fail the target.
-KNOWN_FAILING := test_supervisor_sync_pulse_drain
+KNOWN_FAILING :=
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))
