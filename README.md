@@ -296,10 +296,10 @@ check that is not run and every weakness that is known. CI passes with them.
 | Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make mutant-equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
-| The reference model ends the hold of usage events later than the block | The specification gives no cycle that the ports show for the end of the hold. It lasts until the Gather phase has read its last estimate (section 8.1), and the walk waits for `o_settled`, which rises within 36 cycles of the cutoff (section 12.3), its entries may come later than their earliest cycle, and which entries read an estimate is not stated. The model ends the hold at its own estimate of the end of the Gather phase, which puts 65 cycles before the walk. In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way and the activations they mark wait for the deadline, and the tests read estimates only far from a cutoff, where both have applied them. The `held_in_gather` bin now counts only an event taken from the cutoff cycle up to the cycle before the earliest arrival of the last walk entry whose estimate must be read (enabled, not reporting, under its own ONU), where the hold is certain, and the raise, lower and no-change bins skip events that the model held. `test_stream_stalls` reaches the bin with 32 events. `test_traffic_monitor` counts the usage events of the 64 cycles after the cutoff as held, and in a run on the default seed none of them fell in the certain part, so that test does not show that the block held any |
-| The cycle of the first report after an SLA copy is not fixed by the specification | After the copy the sweep spends one cycle without a visit for each summarized group whose candidates are gone (section 7.7), which the ports do not show, so the reference model cannot time the words the copy held to the cycle. A wake of such a report and a host write of the same ONU's power state in those cycles can then meet in another order in the model than in the block. `test_random` waits 600 cycles after a passed commit before it writes the live state of the port, so that no such meeting is generated. A host that writes the power state of an ONU right after a commit may see either order |
+| The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
+| A poll sweep may spend up to 16 cycles without a visit | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the earliest cycle. No test drives a sweep that could need more cycles without a visit. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | The cover bin `awake_by_report` was missed in the last coverage run | The sampler counted the bin when the model showed the ONU awake in the cycle of the report's acceptance, and the model now writes the wake in the cycle after the report leaves the FIFO (specification, section 7.3). The sampler now counts the model's report wakes instead, and `make coverage` has not been run on it |
-| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now waits 600 cycles after a passed commit before it writes live state (see the row on the first report after an SLA copy). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. A trace to confirm it had not reached the point of difference when this release was made. In seed 5 the block takes a monitor activation in its port's cutoff cycle, which the monitor had taken for its offer in the cycle before, while the port was still released, and the model held it to the deadline. Section 12.4 judges release when the monitor takes the allocation, so the block is right, and the section now says so in as many words. The model now judges release there too, and `test_activation_release_cutoff` checks every offset from 12 cycles before a cutoff to 3 after it. Seed 5 has not been run again. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now writes live state at once after a passed commit, with the model accepting either order of a power write and a report wake in the window of section 7.7 (see the row on the poll sweep's cycles without a visit). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. A trace to confirm it had not reached the point of difference when this release was made. In seed 5 the block takes a monitor activation in its port's cutoff cycle, which the monitor had taken for its offer in the cycle before, while the port was still released, and the model held it to the deadline. Section 12.4 judges release when the monitor takes the allocation, so the block is right, and the section now says so in as many words. The model now judges release there too, and `test_activation_release_cutoff` checks every offset from 12 cycles before a cutoff to 3 after it. Seed 5 has not been run again. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (585,488 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
