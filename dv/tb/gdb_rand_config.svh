@@ -103,6 +103,15 @@ class gdb_rand_port_config;
   int unsigned      discovery_most       = 16;
   int unsigned      ranging_timeout_most = 16;
 
+  // Least window counts and ONU shares in percent, 0 for the plain bands
+  int unsigned      fixed_least          = 0;
+  int unsigned      circuit_least        = 0;
+  int unsigned      lc_least             = 0;
+  int unsigned      silent_least         = 0;
+  int unsigned      rogue_least          = 0;
+  int unsigned      doze_least           = 0;
+  int unsigned      sleep_least          = 0;
+
   // Results
   int unsigned      port;
   gdb_ref_tables    tables;
@@ -239,6 +248,20 @@ class gdb_rand_port_config;
     if (high[BAND_DISCOVERY] < low[BAND_DISCOVERY]) high[BAND_DISCOVERY] = low[BAND_DISCOVERY];
     if (high[BAND_ALLOCS] > allocs_most) high[BAND_ALLOCS] = allocs_most;
     if (low[BAND_ALLOCS] > high[BAND_ALLOCS]) low[BAND_ALLOCS] = high[BAND_ALLOCS];
+    raise_band(BAND_FIXED, fixed_least);
+    raise_band(BAND_CIRCUIT, circuit_least);
+    raise_band(BAND_LC, lc_least);
+    raise_band(BAND_SILENT, silent_least);
+    raise_band(BAND_ROGUE, rogue_least);
+    raise_band(BAND_DOZE, doze_least);
+    raise_band(BAND_SLEEP, sleep_least);
+  endfunction
+
+  // Lifts a drawn band to a least value, with no draw of its own, so runs
+  // without the knobs keep their random sequence
+  function void raise_band(band_e field, int unsigned least);
+    if (low[field] < least) low[field] = least;
+    if (high[field] < low[field]) high[field] = low[field];
   endfunction
 
   // ===========================================================================

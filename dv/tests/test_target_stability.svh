@@ -4,15 +4,29 @@
 
 class test_target_stability extends gdb_test_base;
 
-  localparam int unsigned WINDOW_ONU = 60;
-  localparam int unsigned PORTS_USED = 2;
+  localparam int unsigned POST_COPY_CYCLES = 600;
+  localparam int unsigned DRAWS_MOST = 20;
 
-  int unsigned frames                                      = 12;
-  int          first_start [PORTS_USED][WINDOWS_PER_PORT];
-  longint      windows_due;
-  longint      missed;
-  longint      moved;
-  longint      unexpected;
+  // Eligibility that the tables and the written live state fix alone
+  typedef enum int {
+    ONU_ALWAYS,
+    ONU_NEVER,
+    ONU_IF_AWAKE
+  } standing_e;
+
+  int unsigned         frames                                   = 12;
+  gdb_rand_port_config configs          [NUM_PORTS];
+  int                  first_start      [NUM_PORTS][WINDOWS_PER_PORT];
+  int unsigned         running;
+  int unsigned         frames_done;
+
+  // Tallies
+  longint              fixed_due        [NUM_PORTS];
+  longint              lc_due           [NUM_PORTS];
+  longint              missed;
+  longint              moved;
+  longint              resized;
+  longint              unexpected;
 
   function new();
     super.new("test_target_stability");
@@ -20,114 +34,360 @@ class test_target_stability extends gdb_test_base;
 
   virtual function void build();
     void'($value$plusargs("FRAMES=%d", frames));
-    watchdog_cycles = (longint'(frames) + 12) * FRAME_WORDS;
+    watchdog_cycles = (longint'(frames) + 40) * FRAME_WORDS;
     env.scoreboard.keep_lists = 4;
     foreach (first_start[p, w]) first_start[p][w] = -1;
+    foreach (env.framers[p]) begin
+      env.framers[p].phase = $urandom_range(1) ? 64 + $urandom_range(FRAME_WORDS - 1) : 64;
+    end
   endfunction
 
-  // Each window of the frame is checked against the tables alone: a fixed
-  // window in phase and a latency-critical window the model grants must be
-  // in the list, at the start that its receive position and the unchanged
-  // delay give.
+  // ===========================================================================
+  // Checks of every list
+  // ===========================================================================
+
+  function standing_e standing(gdb_port_setup setup, int unsigned onu, int unsigned frame);
+    onu_entry_t entry;
+    onu_live_t  live;
+    entry = setup.active.onu[onu];
+    live  = setup.live[onu];
+    if (!entry.enable || !live.ranged || live.power == POWER_OFF) return ONU_NEVER;
+    if (live.power == POWER_ACTIVE) return ONU_ALWAYS;
+    if ((frame & ((1 << entry.wake_log2) - 1)) == entry.wake_phase) return ONU_ALWAYS;
+    return ONU_IF_AWAKE;
+  endfunction
+
+  function int find_window(grant_t grants[$], int unsigned alloc);
+    find_window = -1;
+    foreach (grants[i]) begin
+      if (grants[i].kind == GRANT_WINDOW && grants[i].alloc == alloc) find_window = i;
+    end
+  endfunction
+
+  // Every enabled window of the bank is judged in every list. A fixed window
+  // is due when it is reserved in the frame and its ONU is eligible, which
+  // the tables decide except for a dozing or sleeping ONU outside its wake
+  // window, whose awake flag the model holds. A latency-critical window is
+  // due when the model grants it. A due window must be granted whole, at
+  // the start that its receive position and the unchanged delay give, at
+  // the model's start and where it was first granted.
   virtual function void observe_list(gdb_grant_list list, gdb_ref_list expected);
     gdb_port_setup setup;
+    int unsigned   port;
     int unsigned   frame;
 
-    if (list.port >= PORTS_USED || expected == null || list.fallback) return;
-    setup = env.setups[list.port];
+    if (expected == null || list.fallback || !env.scoreboard.expect_lists[list.port]) return;
+    port  = list.port;
+    setup = env.setups[port];
     frame = expected.frame_count;
     foreach (setup.active.window[w]) begin
       window_entry_t window;
+      standing_e     onu_standing;
+      bit            reserved;
+      bit            allowed;
       bit            due;
       int            found;
+      int            modelled;
+      int unsigned   onu;
       int unsigned   overhead;
       int unsigned   start;
+
       window = setup.active.window[w];
       if (!window.enable) continue;
-      if (window.kind == WINDOW_FIXED) begin
-        due = (frame & ((1 << window.period_log2) - 1)) == window.phase;
-      end else begin
-        due = 0;
-        foreach (expected.grants[i]) begin
-          if (expected.grants[i].kind == GRANT_WINDOW && expected.grants[i].alloc == window.alloc)
-            due = 1;
-        end
+      onu          = window.onu;
+      onu_standing = standing(setup, onu, frame);
+      reserved     = (frame & ((1 << window.period_log2) - 1)) == window.phase;
+      allowed      = reserved && (onu_standing == ONU_ALWAYS ||
+                                  (onu_standing == ONU_IF_AWAKE && expected.view.onu_eligible[onu]));
+      found        = find_window(list.grants, window.alloc);
+      modelled     = find_window(expected.grants, window.alloc);
+      due          = window.kind == WINDOW_FIXED ? allowed : allowed && modelled >= 0;
+      overhead     = setup.overhead(onu);
+      start        = window.start + overhead + setup.active.cfg.eqd_max - setup.live[onu].eqd;
+
+      if (due && window.kind == WINDOW_FIXED) fixed_due[port]++;
+      if (due && window.kind == WINDOW_LC) lc_due[port]++;
+
+      // Model against the tables
+      if (window.kind == WINDOW_FIXED && reserved && onu_standing == ONU_ALWAYS) begin
+        check(modelled >= 0, $sformatf(
+              "port %0d frame %0d: fixed window %0d of allocation %0d is due and the model omits it",
+              port,
+              frame,
+              w,
+              window.alloc
+              ));
       end
-      found = -1;
-      foreach (list.grants[i]) begin
-        if (list.grants[i].kind == GRANT_WINDOW && list.grants[i].alloc == window.alloc) found = i;
+      if (modelled >= 0 && !allowed) begin
+        fail($sformatf(
+             "port %0d frame %0d: the model grants window %0d, which is not reserved or whose ONU %0d is not eligible",
+             port,
+             frame,
+             w,
+             onu
+             ));
       end
-      overhead = setup.overhead(setup.active.sla[window.alloc].onu);
-      start = window.start + overhead + setup.active.cfg.eqd_max -
-          setup.live[setup.active.sla[window.alloc].onu].eqd;
-      if (due) windows_due++;
+
+      // Block against the tables, the model and the first grant
       if (due && found < 0) begin
         missed++;
         fail($sformatf(
-             "port %0d frame %0d: window %0d of allocation %0d missed",
-             list.port,
-             frame,
-             w,
-             window.alloc
+             "port %0d frame %0d: window %0d of allocation %0d missed", port, frame, w, window.alloc
              ));
-      end else if (!due && found >= 0 && window.kind == WINDOW_FIXED) begin
+      end else if (!due && found >= 0) begin
         unexpected++;
         fail($sformatf(
-             "port %0d frame %0d: fixed window %0d granted out of phase", list.port, frame, w));
+             "port %0d frame %0d: window %0d of allocation %0d granted, not due (reserved %0d, ONU %0d)",
+             port,
+             frame,
+             w,
+             window.alloc,
+             reserved,
+             onu
+             ));
       end else if (found >= 0) begin
-        if (first_start[list.port][w] < 0) first_start[list.port][w] = list.grants[found].start;
-        if (list.grants[found].start != start ||
-            list.grants[found].start != first_start[list.port][w]) begin
+        grant_t grant;
+        grant = list.grants[found];
+        if (first_start[port][w] < 0) first_start[port][w] = grant.start;
+        if (grant.start != start || grant.start != first_start[port][w] ||
+            (modelled >= 0 && grant.start != expected.grants[modelled].start)) begin
           moved++;
           fail($sformatf(
-               "port %0d frame %0d: window %0d start %0d, placed at %0d before, %0d due",
-               list.port,
+               "port %0d frame %0d: window %0d start %0d, first granted at %0d, model %0d, %0d due",
+               port,
                frame,
                w,
-               list.grants[found].start,
-               first_start[list.port][w],
+               grant.start,
+               first_start[port][w],
+               modelled >= 0 ? int'(expected.grants[modelled].start) : -1,
                start
+               ));
+        end
+        if ((window.kind == WINDOW_FIXED && grant.size != window.size - overhead) ||
+            (modelled >= 0 && grant.size != expected.grants[modelled].size)) begin
+          resized++;
+          fail($sformatf(
+               "port %0d frame %0d: window %0d granted %0d words, window holds %0d, model %0d",
+               port,
+               frame,
+               w,
+               grant.size,
+               window.size - overhead,
+               modelled >= 0 ? int'(expected.grants[modelled].size) : -1
+               ));
+        end
+        if (grant.onu != onu) begin
+          moved++;
+          fail($sformatf(
+               "port %0d frame %0d: window %0d granted to ONU %0d, not %0d",
+               port,
+               frame,
+               w,
+               grant.onu,
+               onu
                ));
         end
       end
     end
   endfunction
 
-  virtual task body();
-    commit_result_t result;
-    string          target;
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
 
-    reset_and_wait();
-    for (int unsigned p = 0; p < PORTS_USED; p++) begin
-      standard_settings(p);
-      env.setups[p].shadow.cfg.discovery_period = 5;
-      env.populations[p].silent_pct = 20;
-      standard_population(p, 24, 3, 1500);
-      env.setups[p].set_onu(WINDOW_ONU, 1, 80);
-      spread_windows(p, 10, 6, WINDOW_ONU, 100, 40, 3);
-      env.configure_port(p, result);
+  function int unsigned windows_of(gdb_rand_port_config bank, alloc_role_e role);
+    windows_of = 0;
+    foreach (bank.tables.window[w]) begin
+      if (bank.tables.window[w].enable && bank.role[bank.tables.window[w].alloc] == role)
+        windows_of++;
     end
-    env.hints.hints_on = 1;
-    env.hints.hint_pct = 70;
-    env.wait_frames(PORTS_USED - 1, 2);
-    for (int unsigned p = 0; p < PORTS_USED; p++) env.scoreboard.expect_lists[p] = 1;
+  endfunction
 
-    // Traffic changes every frame, the configuration never does
+  // A legal bank with fixed, circuit-emulation and latency-critical windows
+  // left after its repair, and a share of silent, rogue, dozing and
+  // sleeping ONUs
+  function gdb_rand_port_config draw(int unsigned port);
+    for (int unsigned attempt = 0; attempt < DRAWS_MOST; attempt++) begin
+      gdb_rand_port_config bank;
+      bank                 = new(port);
+      bank.fixed_least     = 1;
+      bank.circuit_least   = 1;
+      bank.lc_least        = 1;
+      bank.discovery_least = 1;
+      bank.silent_least    = 5;
+      bank.rogue_least     = 2;
+      bank.doze_least      = 5;
+      bank.sleep_least     = 5;
+      if (!bank.randomize()) begin
+        fail($sformatf("port %0d: configuration not randomized", port));
+        return null;
+      end
+      if (bank.expected_code == 0 && windows_of(bank, ROLE_FIXED) != 0 &&
+          windows_of(bank, ROLE_CIRCUIT) != 0 && windows_of(bank, ROLE_LC) != 0)
+        return bank;
+    end
+    fail($sformatf("port %0d: no legal bank with every kind of window in %0d draws", port,
+                   DRAWS_MOST));
+    return null;
+  endfunction
+
+  function string population_text(gdb_rand_port_config bank);
+    int unsigned silent;
+    int unsigned rogue;
+    int unsigned asleep;
+    int unsigned off;
+    int unsigned unranged;
+    silent   = 0;
+    rogue    = 0;
+    asleep   = 0;
+    off      = 0;
+    unranged = 0;
+    for (int unsigned o = 0; o < bank.onus; o++) begin
+      if (bank.behaviour[o] == ONU_SILENT) silent++;
+      if (bank.behaviour[o] == ONU_ROGUE) rogue++;
+      if (bank.live[o].power inside {POWER_DOZE, POWER_SLEEP}) asleep++;
+      if (bank.live[o].power == POWER_OFF) off++;
+      if (!bank.live[o].ranged) unranged++;
+    end
+    return $sformatf(
+        "%0d fixed, %0d circuit and %0d LC windows kept, %0d silent, %0d rogue, %0d dozing or sleeping, %0d off and %0d unranged ONUs",
+        windows_of(bank, ROLE_FIXED),
+        windows_of(bank, ROLE_CIRCUIT),
+        windows_of(bank, ROLE_LC),
+        silent,
+        rogue,
+        asleep,
+        off,
+        unranged
+    );
+  endfunction
+
+  // Tables, commit, then the live state of every ONU of the bank
+  task configure_port(int unsigned port);
+    gdb_rand_port_config bank;
+    gdb_port_setup       setup;
+    commit_result_t      result;
+    bit                  error;
+
+    bank = draw(port);
+    if (bank == null) return;
+    setup = env.setups[port];
+    bank.apply(setup, env.populations[port]);
+    env.regs.write_tables(port);
+    env.align_commit(port);
+    env.regs.commit(port, 1, result);
+    if (result.refused || !result.done || !result.passed) begin
+      fail($sformatf(
+           "%s: commit refused %0d, done %0d, passed %0d, code %0d entry %0d",
+           bank.describe(),
+           result.refused,
+           result.done,
+           result.passed,
+           result.code,
+           result.entry
+           ));
+      return;
+    end
+
+    // The live writes wait for the words that the copy held, as in the
+    // random test
+    env.wait_cycles(POST_COPY_CYCLES);
+    for (int unsigned o = 0; o < bank.onus; o++) begin
+      setup.live[o] = bank.live[o];
+      env.regs.write_live(port, o, setup.live[o], error);
+      if (error) fail($sformatf("port %0d: live state write of ONU %0d refused", port, o));
+    end
+    env.report_each_frame[port] = $urandom_range(3) != 0;
+    env.seed_reports(port);
+    configs[port] = bank;
+    $display("%s", bank.describe());
+    $display("port %0d: %s", port, population_text(bank));
+  endtask
+
+  task configure_ports();
+    running = NUM_PORTS;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      fork
+        automatic int unsigned port = p;
+        begin
+          configure_port(port);
+          running--;
+        end
+      join_none
+    end
+    wait (running == 0);
+    env.hints.hints_on = 1;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      env.wait_frames(p, 2);
+      env.scoreboard.expect_lists[p] = 1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Frames
+  // ===========================================================================
+
+  // New traffic in every frame, the bank and the live state never change
+  task run_port(int unsigned port);
+    gdb_rand_traffic traffic;
+    traffic = new();
     for (int unsigned f = 0; f < frames; f++) begin
-      env.wait_frames(0, 1);
-      for (int unsigned p = 0; p < PORTS_USED; p++) begin
-        for (int unsigned a = 0; a < 72; a++) begin
-          if ($urandom_range(9) == 0) env.populations[p].set_load(a, $urandom_range(3000));
+      env.wait_frames(port, 1);
+      if (!traffic.randomize()) fail("traffic not randomized");
+      if (configs[port].tables.cfg.deadline > FRAME_WORDS - 3000) begin
+        traffic.backpressure_pct = 0;
+        traffic.stall_cycles = 0;
+      end
+      traffic.apply(env, port, configs[port]);
+      if (port == 0) begin
+        frames_done++;
+        if (frames_done % 100 == 0) begin
+          $display("[%0d] frame %0d of %0d, %0d checks passed, %0d failed", env.sys.edges_total,
+                   frames_done, frames, tally.passed, tally.failed);
         end
       end
     end
+  endtask
 
-    for (int unsigned p = 0; p < PORTS_USED; p++) check_lists(p, frames - 1);
-    check(windows_due != 0, "no window was due");
-    target = frames >= 10000 ? "stability" : "test";
-    report_figure($sformatf("fixed and LC grants missed or moved over %0d frames", frames),
-                  missed + moved + unexpected, "grants", "0", missed + moved + unexpected == 0,
-                  target);
+  virtual task body();
+    longint fixed_total;
+    longint lc_total;
+    longint errors;
+    string  target;
+
+    reset_and_wait();
+    configure_ports();
+    foreach (configs[p]) if (configs[p] == null) return;
+
+    running = NUM_PORTS;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      fork
+        automatic int unsigned port = p;
+        begin
+          run_port(port);
+          running--;
+        end
+      join_none
+    end
+    wait (running == 0);
+
+    fixed_total = 0;
+    lc_total = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      check_lists(p, frames - 1);
+      $display("port %0d: %0d fixed and %0d LC windows due over %0d frames", p, fixed_due[p],
+               lc_due[p], frames);
+      fixed_total += fixed_due[p];
+      lc_total += lc_due[p];
+    end
+    check(fixed_total != 0, "no fixed window was due");
+    check(lc_total != 0, "no latency-critical window was due");
+    errors = missed + moved + resized + unexpected;
+    $display("test_target_stability: %0d missed, %0d moved, %0d resized, %0d unexpected", missed,
+             moved, resized, unexpected);
+    target = $test$plusargs("STABILITY") ? "stability" : "test";
+    report_figure($sformatf("fixed and LC grants missed or moved over %0d frames", frames), errors,
+                  "grants", "0", errors == 0, target);
   endtask
 
 endclass
