@@ -520,46 +520,59 @@ include syn/layout.mk
 # Long stability run
 # -----------------------------------------------------------------------------
 
-# The fixed-window check of test_target_stability over STABILITY_FRAMES
-# frames in one run, and the random test over as many frames split evenly
-# over the seeds of STABILITY_SEEDS, which run side by side. The random test
-# keeps committing new banks at random positions, ranges ONUs, writes the
+# test_target_stability and test_random each run STABILITY_FRAMES frames,
+# split evenly over the seeds of each test, and every seed runs as its own
+# job beside the others with one simulator thread. Each seed of the stability
+# test draws its own four banks and keeps them for its whole run. The random
+# test keeps committing new banks at random positions, ranges ONUs, writes the
 # live state, forces missed deadlines and resets the block throughout, with
 # resets made rarer than in make test to keep the frames for traffic.
 STABILITY_FRAMES         ?= 10000
-STABILITY_SEEDS          ?= 1 2 3 4 5 6 7 8
-STABILITY_RANDOM_FRAMES  := $(shell expr $(STABILITY_FRAMES) / $(words $(STABILITY_SEEDS)))
+STABILITY_TARGET_SEEDS   ?= 1 2 3 4 5 6
+STABILITY_RANDOM_SEEDS   ?= 1 2 3 4 5 6 7 8 9 10
+stability_share           = $(shell expr \( $(STABILITY_FRAMES) + $(words $(1)) - 1 \) / $(words $(1)))
+STABILITY_TARGET_FRAMES  := $(call stability_share,$(STABILITY_TARGET_SEEDS))
+STABILITY_RANDOM_FRAMES  := $(call stability_share,$(STABILITY_RANDOM_SEEDS))
 STABILITY_RANDOM_ARGS    ?= +RESET_PCT=2
-STABILITY_JOBS           ?= 4
+STABILITY_JOBS           ?= $(words $(STABILITY_TARGET_SEEDS) $(STABILITY_RANDOM_SEEDS))
 STABILITY_THREADS        ?= 1
-# The fixed-window run took 72 and 85 minutes on a loaded machine, so its
-# limit leaves room for three times that.
-STABILITY_TIMEOUT        ?= 14400
-STABILITY_RANDOM_TIMEOUT ?= 21600
+# At one thread on a loaded machine a frame took about 0.9 s of CPU time in
+# the stability test and 1.6 s in the random test, so with these splits each
+# of the 16 jobs holds about half an hour of CPU time and the whole run takes
+# about an hour on eight cores. The limit of a job is three times that.
+STABILITY_TIMEOUT        ?= 10800
 
-STABILITY_TARGET_RESULT  := $(BUILD)/stability/test_target_stability.result
+STABILITY_TARGET_RESULTS := $(addprefix $(BUILD)/stability/test_target_stability@,\
+                              $(addsuffix .result,$(STABILITY_TARGET_SEEDS)))
 STABILITY_RANDOM_RESULTS := $(addprefix $(BUILD)/stability/test_random@,\
-                              $(addsuffix .result,$(STABILITY_SEEDS)))
+                              $(addsuffix .result,$(STABILITY_RANDOM_SEEDS)))
 
-STABILITY_ARGS_test_target_stability := +FRAMES=$(STABILITY_FRAMES)
+STABILITY_ARGS_test_target_stability := +FRAMES=$(STABILITY_TARGET_FRAMES) +STABILITY
 STABILITY_ARGS_test_random           := +FRAMES=$(STABILITY_RANDOM_FRAMES) $(STABILITY_RANDOM_ARGS)
 
-$(STABILITY_TARGET_RESULT): TEST_TIMEOUT := $(STABILITY_TIMEOUT)
-$(STABILITY_RANDOM_RESULTS): TEST_TIMEOUT := $(STABILITY_RANDOM_TIMEOUT)
-
+$(BUILD)/stability/%.result: TEST_TIMEOUT := $(STABILITY_TIMEOUT)
 $(BUILD)/stability/%.result: force
 	$(call run_test,$@,$(BUILD)/stability/$*.log,$(TOP_TEST_LIST),$(TOP_TEST_TOP),\
 	  $(call test_seed,$*),+TEST=$(call test_name,$*) $(STABILITY_ARGS_$(call test_name,$*)),\
 	  $(call test_name,$*))
 
-.PHONY: stability stability-random stability-results
+.PHONY: stability stability-target stability-random stability-results
 
-# stability-random leaves out test_target_stability
+# stability-target and stability-random each run one of the two tests. The
+# figure lines of the stability seeds are printed ahead of the summary.
 stability:
-	@rm -f $(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS)
+	@rm -f $(STABILITY_TARGET_RESULTS) $(STABILITY_RANDOM_RESULTS)
 	@$(MAKE) --no-print-directory -j$(STABILITY_JOBS) -k SIM_THREADS=$(STABILITY_THREADS) \
-	  stability-results STABILITY_RESULTS="$(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS)"
-	@$(call summarize,stability,$(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS),$(KNOWN_FAILING))
+	  stability-results STABILITY_RESULTS="$(STABILITY_TARGET_RESULTS) $(STABILITY_RANDOM_RESULTS)"
+	@grep -H '^measured:' $(STABILITY_TARGET_RESULTS:.result=.log) 2> /dev/null; true
+	@$(call summarize,stability,$(STABILITY_TARGET_RESULTS) $(STABILITY_RANDOM_RESULTS),$(KNOWN_FAILING))
+
+stability-target:
+	@rm -f $(STABILITY_TARGET_RESULTS)
+	@$(MAKE) --no-print-directory -j$(STABILITY_JOBS) -k SIM_THREADS=$(STABILITY_THREADS) \
+	  stability-results STABILITY_RESULTS="$(STABILITY_TARGET_RESULTS)"
+	@grep -H '^measured:' $(STABILITY_TARGET_RESULTS:.result=.log) 2> /dev/null; true
+	@$(call summarize,stability,$(STABILITY_TARGET_RESULTS),$(KNOWN_FAILING))
 
 stability-random:
 	@rm -f $(STABILITY_RANDOM_RESULTS)
