@@ -332,7 +332,8 @@ count. ``make coverage`` builds the testbench at the package sizes, so it
 leaves that test out.
 
 Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
-each, and in ``make stability`` for 10,000 frames split over eight seeds.
+each, and in ``make stability`` for 10,000 frames split over ten seeds
+(section 4.2).
 Seed 7 resets the block and forces a missed deadline, and seed 12 has one
 ranging done and one failed on a single port. Its
 stimulus is described in section 3.1.
@@ -535,19 +536,13 @@ the following table with the make target that runs them.
    4.3   ``test_target_activity``      Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
                                        percent of cycles with all allocations active, and 6 percent
                                        with a tenth
-   4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
-                                       latency-critical allocation missed or moved. ``make
-                                       stability`` also runs ``test_random`` for 10,000 frames,
-                                       as eight seeds of 1,250 frames
+   4.4   ``test_target_stability``     10,000 random frames without reconfiguration on four ports,      ``make stability``  exists
+                                       no fixed or latency-critical allocation missed or moved
    ====  ============================  ===============================================================  ==================  ========
 
 The figures of the latest ``make test`` run on this tree are given in the
-following table. ``make test`` runs test 4.4 for 12 frames only. Its
-10,000-frame run of ``make stability`` on the RTL of this release found no
-fixed or latency-critical grant missed or moved in 60,016 checks. The
-10,000 frames of ``test_random`` that ``make stability`` also runs have not
-completed on the final test. The run made on an earlier test and model,
-and what it found, is described among the known issues of the README.
+following table. ``make test`` runs test 4.4 for 12 frames on seed 1 only,
+and its figure comes from ``make stability`` (section 4.2).
 
 .. table:: Measured figures
 
@@ -563,6 +558,94 @@ and what it found, is described among the known issues of the README.
 The figures are from the ``make test`` run of ``.ci/run`` on a fresh
 clone of this tree, which took 19 unit tests and 62 top-level runs (55
 tests, ``test_random`` on eight seeds), all passed.
+
+4.1 Stability test
+~~~~~~~~~~~~~~~~~~
+
+Test 4.4 draws one bank for each of the four ports from
+``gdb_rand_port_config`` (section 3.1). Every bank must be legal and must
+keep at least one fixed, one circuit-emulation and one latency-critical
+window after its repair, or it is drawn again, up to 20 times. The draw
+also asks for discovery frames, which the repair may still drop, and for
+at least 5 percent silent, 2 percent rogue, 5 percent dozing and 5 percent
+sleeping ONUs. Each bank is committed once, and the live state of its ONUs
+is written once after the commit. Neither changes for the rest of the run,
+and no ranging command, live-state write, forced missed deadline or reset
+follows. Hints are on, and the traffic of every port is drawn again in
+every frame from ``gdb_rand_traffic`` as in test 3.45, with backpressure
+left off on the same ports. Each seed draws its own banks and frame
+phases.
+
+Every list is compared with the model as in the other tests. From the
+second frame after the last port is configured, each enabled window of
+the bank is also judged on its own in every list, by the rules of the
+following table, where h is the overhead of the window ONU's profile.
+
+.. table:: Window checks of test 4.4
+
+   ===================  =====================================================================
+   Check                Rule
+   ===================  =====================================================================
+   Fixed window due     Reserved in the frame and its ONU eligible (specification, section
+                        14.1). The tables and the written live state decide, except for a
+                        dozing or sleeping ONU outside its wake window, which is eligible
+                        only while awake, where the model's eligibility at the walk is taken
+   Latency-critical     Reserved, its ONU eligible as above, and granted by the model, whose
+   window due           size follows the hints
+   Missed               A due window has no grant in the list
+   Moved                A grant starts elsewhere than ``start + h + eqd_max - eqd[o]``
+                        (sections 10.1 and 10.4), than the model's grant or than its own
+                        first grant of the run, or names another ONU
+   Resized              A fixed grant is not ``size - h`` words, or a grant differs in size
+                        from the model's
+   Unexpected           A window is granted when it is not due
+   Model                The model omits a due fixed window of an ONU that the tables make
+                        eligible, or grants a window that is not reserved or whose ONU is
+                        not eligible
+   ===================  =====================================================================
+
+The test also fails when a port sees fewer lists than frames less one,
+when a list differs from the model, or when no fixed or no latency-critical
+window was due in the whole run. It prints the windows due per port and
+the figure as the sum of missed, moved, resized and unexpected windows. A
+probe on a copy of the test wrote a new delay to the ONU of one window in
+the fifth frame of a 10-frame run. The block and the model moved the grant
+alike, and the test failed on each of the five grants after the write,
+against the start of the first grant.
+
+4.2 Stability run
+~~~~~~~~~~~~~~~~~
+
+``make stability`` runs test 4.4 and test 3.45 for 10,000 frames each.
+Test 4.4 runs as seeds 1 to 6 of 1,667 frames and test 3.45 as seeds 1 to
+10 of 1,000 frames, with ``RESET_PCT`` at 2. Each seed is one job with one
+simulator thread, and all 16 jobs run side by side. ``make
+stability-target`` and ``make stability-random`` run one of the two tests.
+The split rests on the speeds in the following table, measured on short
+runs with one simulator thread on a machine of eight cores that other work
+held at a load average of 25 to 40. The CPU time counts the simulator's
+helper threads as well, which add most in the first frames of a run.
+
+.. table:: Speed of the stability tests
+
+   ==========================  ============================  ===================  ==================
+   Test                        Run                           CPU time per frame   Frames per minute
+   ==========================  ============================  ===================  ==================
+   ``test_target_stability``   Seed 5, frames 100 to 400     0.90 s               67 of CPU time,
+                                                                                  41 of wall time
+   ``test_target_stability``   Seeds 4, 6 and 7, first 42    2.1 to 2.4 s         25 to 28 of CPU
+                               frames after configuration                         time
+   ``test_random``             Seed 4, frames 100 to 300     1.53 to 1.73 s       37 of CPU time,
+                                                                                  26 of wall time
+   ``test_random``             Seed 3, runs of 240 and 40    1.97 s               30 of CPU time
+                               frames compared
+   ==========================  ============================  ===================  ==================
+
+Configuration and the first frames add about 80 s of CPU time to a seed of
+test 4.4 and about 250 s to a seed of test 3.45. A seed of test 4.4 then
+holds about 1,600 s of CPU time and a seed of test 3.45 about 1,850 s, so
+the 16 jobs keep the eight cores busy together to the end and the whole run
+is expected to take about 60 minutes. The limit of each job is three hours.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
