@@ -586,22 +586,24 @@ following table, where h is the overhead of the window ONU's profile.
    ===================  =====================================================================
    Check                Rule
    ===================  =====================================================================
-   Fixed window due     Reserved in the frame and its ONU eligible (specification, section
-                        14.1). The tables and the written live state decide, except for a
-                        dozing or sleeping ONU outside its wake window, which is eligible
-                        only while awake, where the model's eligibility at the walk is taken
-   Latency-critical     Reserved, its ONU eligible as above, and granted by the model, whose
-   window due           size follows the hints
+   Due                  Reserved in the frame, its ONU eligible (specification, section
+                        14.1) and its size not 0. The tables and the written live state
+                        decide eligibility, except for a dozing or sleeping ONU outside its
+                        wake window, which is eligible only while awake, where the model's
+                        eligibility at the walk is taken
+   Size                 ``size - h`` for a fixed window. For a latency-critical window the
+                        smaller of that and the words of the last hint taken for the
+                        frame's cutoff (section 7.10), 0 without a hint. The test samples
+                        the hint stream itself and assigns each hint to a cutoff by the
+                        position of the cycle in which it was taken
    Missed               A due window has no grant in the list
    Moved                A grant starts elsewhere than ``start + h + eqd_max - eqd[o]``
                         (sections 10.1 and 10.4), than the model's grant or than its own
                         first grant of the run, or names another ONU
-   Resized              A fixed grant is not ``size - h`` words, or a grant differs in size
-                        from the model's
+   Resized              A grant differs in size from the size above or from the model's
    Unexpected           A window is granted when it is not due
-   Model                The model omits a due fixed window of an ONU that the tables make
-                        eligible, or grants a window that is not reserved or whose ONU is
-                        not eligible
+   Model                The model omits a due window of an ONU that the tables make
+                        eligible, or grants a window that is not due
    ===================  =====================================================================
 
 The test also fails when a port sees fewer lists than frames less one,

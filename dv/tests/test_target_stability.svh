@@ -20,6 +20,10 @@ class test_target_stability extends gdb_test_base;
   int unsigned         running;
   int unsigned         frames_done;
 
+  // Words of the last hint taken for each LC allocation, by the tick of the
+  // frame start whose cutoff the hint belongs to
+  int unsigned         hint_words       [NUM_PORTS][longint][int unsigned];
+
   // Tallies
   longint              fixed_due        [NUM_PORTS];
   longint              lc_due           [NUM_PORTS];
@@ -57,6 +61,51 @@ class test_target_stability extends gdb_test_base;
     return ONU_IF_AWAKE;
   endfunction
 
+  // Tick of the frame start whose cutoff a hint taken at the given tick
+  // belongs to (specification, section 7.10)
+  function longint cutoff_frame(int unsigned port, longint tick);
+    longint position;
+    position = env.framers[port].position_at(tick);
+    if (position < env.setups[port].active.cfg.cutoff) return tick - position;
+    return tick - position + env.framers[port].frame_words;
+  endfunction
+
+  // The same for a list, whose first word follows its deadline within a
+  // frame
+  function longint list_frame(gdb_grant_list list);
+    longint position;
+    position = env.framers[list.port].position_at(list.first_tick);
+    if (position >= env.setups[list.port].active.cfg.deadline) return list.first_tick - position;
+    return list.first_tick - position - env.framers[list.port].frame_words;
+  endfunction
+
+  // Hints are sampled at the edge as the scoreboard samples them
+  task watch_hints();
+    hint_t word;
+    forever begin
+      @(posedge env.sys.i_clk);
+      if (env.sys.rst_n === 1'b1 && env.hint_bus.valid === 1'b1 && env.hint_bus.ready === 1'b1)
+      begin
+        word = hint_t'(env.hint_bus.data);
+        if (word.port < NUM_PORTS) begin
+          hint_words[word.port][cutoff_frame(word.port, env.sys.edges_total)][word.alloc] =
+              word.words;
+        end
+      end
+    end
+  endtask
+
+  function int unsigned hinted(int unsigned port, longint frame_tick, int unsigned alloc);
+    if (!hint_words[port].exists(frame_tick)) return 0;
+    if (!hint_words[port][frame_tick].exists(alloc)) return 0;
+    return hint_words[port][frame_tick][alloc];
+  endfunction
+
+  function void forget_hints(int unsigned port, longint frame_tick);
+    longint oldest;
+    while (hint_words[port].first(oldest) && oldest <= frame_tick) hint_words[port].delete(oldest);
+  endfunction
+
   function int find_window(grant_t grants[$], int unsigned alloc);
     find_window = -1;
     foreach (grants[i]) begin
@@ -64,22 +113,25 @@ class test_target_stability extends gdb_test_base;
     end
   endfunction
 
-  // Every enabled window of the bank is judged in every list. A fixed window
-  // is due when it is reserved in the frame and its ONU is eligible, which
-  // the tables decide except for a dozing or sleeping ONU outside its wake
-  // window, whose awake flag the model holds. A latency-critical window is
-  // due when the model grants it. A due window must be granted whole, at
-  // the start that its receive position and the unchanged delay give, at
-  // the model's start and where it was first granted.
+  // Every enabled window of the bank is judged in every list. A window is
+  // due when it is reserved in the frame, its ONU is eligible and its size
+  // is not 0. The tables decide eligibility except for a dozing or sleeping
+  // ONU outside its wake window, whose awake flag the model holds. The size
+  // of a latency-critical window follows the last hint taken for its cutoff.
+  // A due window must be granted at its size, at the start that its receive
+  // position and the unchanged delay give, at the model's start and where
+  // it was first granted.
   virtual function void observe_list(gdb_grant_list list, gdb_ref_list expected);
     gdb_port_setup setup;
     int unsigned   port;
     int unsigned   frame;
+    longint        frame_tick;
 
     if (expected == null || list.fallback || !env.scoreboard.expect_lists[list.port]) return;
-    port  = list.port;
-    setup = env.setups[port];
-    frame = expected.frame_count;
+    port       = list.port;
+    setup      = env.setups[port];
+    frame      = expected.frame_count;
+    frame_tick = list_frame(list);
     foreach (setup.active.window[w]) begin
       window_entry_t window;
       standing_e     onu_standing;
@@ -90,6 +142,7 @@ class test_target_stability extends gdb_test_base;
       int            modelled;
       int unsigned   onu;
       int unsigned   overhead;
+      int unsigned   size;
       int unsigned   start;
 
       window = setup.active.window[w];
@@ -101,30 +154,35 @@ class test_target_stability extends gdb_test_base;
                                   (onu_standing == ONU_IF_AWAKE && expected.view.onu_eligible[onu]));
       found        = find_window(list.grants, window.alloc);
       modelled     = find_window(expected.grants, window.alloc);
-      due          = window.kind == WINDOW_FIXED ? allowed : allowed && modelled >= 0;
       overhead     = setup.overhead(onu);
+      size         = window.size - overhead;
+      if (window.kind == WINDOW_LC && hinted(port, frame_tick, window.alloc) < size)
+        size = hinted(port, frame_tick, window.alloc);
+      due          = allowed && size != 0;
       start        = window.start + overhead + setup.active.cfg.eqd_max - setup.live[onu].eqd;
 
       if (due && window.kind == WINDOW_FIXED) fixed_due[port]++;
       if (due && window.kind == WINDOW_LC) lc_due[port]++;
 
-      // Model against the tables
-      if (window.kind == WINDOW_FIXED && reserved && onu_standing == ONU_ALWAYS) begin
+      // Model against the tables and the hints
+      if (due && onu_standing == ONU_ALWAYS) begin
         check(modelled >= 0, $sformatf(
-              "port %0d frame %0d: fixed window %0d of allocation %0d is due and the model omits it",
+              "port %0d frame %0d: window %0d of allocation %0d is due and the model omits it",
               port,
               frame,
               w,
               window.alloc
               ));
       end
-      if (modelled >= 0 && !allowed) begin
+      if (modelled >= 0 && !due) begin
         fail($sformatf(
-             "port %0d frame %0d: the model grants window %0d, which is not reserved or whose ONU %0d is not eligible",
+             "port %0d frame %0d: the model grants window %0d, which is not due (reserved %0d, ONU %0d, size %0d)",
              port,
              frame,
              w,
-             onu
+             reserved,
+             onu,
+             size
              ));
       end
 
@@ -163,16 +221,16 @@ class test_target_stability extends gdb_test_base;
                start
                ));
         end
-        if ((window.kind == WINDOW_FIXED && grant.size != window.size - overhead) ||
-            (modelled >= 0 && grant.size != expected.grants[modelled].size)) begin
+        if (grant.size != size || (modelled >= 0 && grant.size != expected.grants[modelled].size))
+        begin
           resized++;
           fail($sformatf(
-               "port %0d frame %0d: window %0d granted %0d words, window holds %0d, model %0d",
+               "port %0d frame %0d: window %0d granted %0d words, %0d due, model %0d",
                port,
                frame,
                w,
                grant.size,
-               window.size - overhead,
+               size,
                modelled >= 0 ? int'(expected.grants[modelled].size) : -1
                ));
         end
@@ -189,6 +247,7 @@ class test_target_stability extends gdb_test_base;
         end
       end
     end
+    forget_hints(port, frame_tick);
   endfunction
 
   // ===========================================================================
@@ -355,6 +414,9 @@ class test_target_stability extends gdb_test_base;
     longint errors;
     string  target;
 
+    fork
+      watch_hints();
+    join_none
     reset_and_wait();
     configure_ports();
     foreach (configs[p]) if (configs[p] == null) return;
