@@ -613,7 +613,11 @@ the figure as the sum of missed, moved, resized and unexpected windows. A
 probe on a copy of the test wrote a new delay to the ONU of one window in
 the fifth frame of a 10-frame run. The block and the model moved the grant
 alike, and the test failed on each of the five grants after the write,
-against the start of the first grant.
+against the start of the first grant. A second probe assigned the hints
+taken in the last two cycles before each cutoff to the next cutoff. The
+block and the model still agreed, and the test failed on 57
+latency-critical sizes in 12 frames, so its reading of the hint rule
+agrees with the block's to the cycle.
 
 4.2 Stability run
 ~~~~~~~~~~~~~~~~~

@@ -150,8 +150,8 @@ class test_target_stability extends gdb_test_base;
       onu          = window.onu;
       onu_standing = standing(setup, onu, frame);
       reserved     = (frame & ((1 << window.period_log2) - 1)) == window.phase;
-      allowed      = reserved && (onu_standing == ONU_ALWAYS ||
-                                  (onu_standing == ONU_IF_AWAKE && expected.view.onu_eligible[onu]));
+      allowed      = reserved && (onu_standing == ONU_ALWAYS || (onu_standing == ONU_IF_AWAKE &&
+                                                                expected.view.onu_eligible[onu]));
       found        = find_window(list.grants, window.alloc);
       modelled     = find_window(expected.grants, window.alloc);
       overhead     = setup.overhead(onu);
@@ -176,7 +176,8 @@ class test_target_stability extends gdb_test_base;
       end
       if (modelled >= 0 && !due) begin
         fail($sformatf(
-             "port %0d frame %0d: the model grants window %0d, which is not due (reserved %0d, ONU %0d, size %0d)",
+             {"port %0d frame %0d: the model grants window %0d, which is not due ",
+              "(reserved %0d, ONU %0d, size %0d)"},
              port,
              frame,
              w,
@@ -195,7 +196,8 @@ class test_target_stability extends gdb_test_base;
       end else if (!due && found >= 0) begin
         unexpected++;
         fail($sformatf(
-             "port %0d frame %0d: window %0d of allocation %0d granted, not due (reserved %0d, ONU %0d)",
+             {"port %0d frame %0d: window %0d of allocation %0d granted, not due ",
+              "(reserved %0d, ONU %0d)"},
              port,
              frame,
              w,
@@ -309,7 +311,8 @@ class test_target_stability extends gdb_test_base;
       if (!bank.live[o].ranged) unranged++;
     end
     return $sformatf(
-        "%0d fixed, %0d circuit and %0d LC windows kept, %0d silent, %0d rogue, %0d dozing or sleeping, %0d off and %0d unranged ONUs",
+        {"%0d fixed, %0d circuit and %0d LC windows kept, %0d silent, %0d rogue, ",
+         "%0d dozing or sleeping, %0d off and %0d unranged ONUs"},
         windows_of(bank, ROLE_FIXED),
         windows_of(bank, ROLE_CIRCUIT),
         windows_of(bank, ROLE_LC),
