@@ -536,10 +536,11 @@ STABILITY_RANDOM_FRAMES  := $(call stability_share,$(STABILITY_RANDOM_SEEDS))
 STABILITY_RANDOM_ARGS    ?= +RESET_PCT=2
 STABILITY_JOBS           ?= $(words $(STABILITY_TARGET_SEEDS) $(STABILITY_RANDOM_SEEDS))
 STABILITY_THREADS        ?= 1
-# At one thread on a loaded machine a frame took about 0.9 s of CPU time in
-# the stability test and 1.6 s in the random test, so with these splits each
-# of the 16 jobs holds about half an hour of CPU time and the whole run takes
-# about an hour on eight cores. The limit of a job is three times that.
+# At one thread on a loaded machine a frame took 0.7 to 0.9 s of CPU time in
+# the stability test and 1.5 to 2.0 s in the random test, so with these
+# splits each of the 16 jobs holds about half an hour of CPU time and the
+# whole run takes about an hour on eight cores. The limit of a job is three
+# times that.
 STABILITY_TIMEOUT        ?= 10800
 
 STABILITY_TARGET_RESULTS := $(addprefix $(BUILD)/stability/test_target_stability@,\

@@ -639,6 +639,8 @@ helper threads as well, which add most in the first frames of a run.
    ==========================  ============================  ===================  ==================
    ``test_target_stability``   Seed 5, frames 100 to 400     0.90 s               67 of CPU time,
                                                                                   41 of wall time
+   ``test_target_stability``   Seed 3, frames 100 to 300     0.66 s               91 of CPU time,
+                                                                                  94 of wall time
    ``test_target_stability``   Seeds 4, 6 and 7, first 42    2.1 to 2.4 s         25 to 28 of CPU
                                frames after configuration                         time
    ``test_random``             Seed 4, frames 100 to 300     1.53 to 1.73 s       37 of CPU time,
@@ -647,11 +649,13 @@ helper threads as well, which add most in the first frames of a run.
                                frames compared
    ==========================  ============================  ===================  ==================
 
-Configuration and the first frames add about 80 s of CPU time to a seed of
-test 4.4 and about 250 s to a seed of test 3.45. A seed of test 4.4 then
-holds about 1,600 s of CPU time and a seed of test 3.45 about 1,850 s, so
-the 16 jobs keep the eight cores busy together to the end and the whole run
-is expected to take about 60 minutes. The limit of each job is three hours.
+Configuration and the first frames add 80 to 140 s of CPU time to a seed
+of test 4.4 and about 250 s to a seed of test 3.45. Taking 0.8 s and 1.7 s
+per frame, a seed of test 4.4 holds about 1,450 s of CPU time and a seed
+of test 3.45 about 1,950 s. At least eight jobs are left until the last
+seed of test 4.4 ends, so the eight cores stay busy, and the whole run is
+expected to take about 60 minutes (28,200 s of CPU time over eight cores).
+The limit of each job is three hours.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
