@@ -2355,18 +2355,20 @@ Should a configuration break that guarantee, an entry that finds all
 8.3.6 Sums and sharing pool
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An ONU with at least one work entry is charged once. It is a guaranteed
-ONU when one of its entries has ``a > 0`` or a poll grant, and a sharing
-ONU otherwise. After the last entry of the walk the solver forms the sums
-of the following table over the work entries.
+An ONU with at least one work entry is charged once, with h(o) taken off
+the pool. It is a guaranteed ONU when one of its entries has ``a > 0`` or a
+poll grant, and a sharing ONU otherwise. The two kinds are charged alike in
+Gather and differ only in the hand-back of the Count phase (section 8.6).
+After the last entry of the walk the solver forms the sums of the
+following table over the work entries.
 
 .. table:: Gather sums
 
    ======  =================================================================  ===========================
    Sum     Formula                                                            Meaning
    ======  =================================================================  ===========================
-   G       sum of a, plus sum of pg, plus sum of h(o) over guaranteed ONUs    Guaranteed part
-   C       sum of h(o) over sharing ONUs                                      Sharing ONU charges
+   G       sum of a, plus sum of pg                                           Guaranteed grants
+   C       sum of h(o) over ONUs with a work entry                            ONU charges
    P       ``F - G - C``, signed                                              Sharing pool
    K       sum of c                                                           Catch-up demand
    Dn, Wn  sums of x and w over non-assured entries with ``x > 0``            Non-assured tier
@@ -2647,7 +2649,7 @@ order in the following table, with their Gather values.
 ONU 7 has ``mgmt_req`` set and a profile overhead of 20, so h = 23.
 Entry 41 has its poll mark set and gets the poll grant. Entry 60 has
 d = 2, raised to dm = 4. ONUs 3 and 7 are guaranteed and ONU 9 is a
-sharing ONU, so ``G = 100 + 2 + 10 + 23 = 135`` and ``C = 10``.
+sharing ONU, so ``G = 100 + 2 = 102`` and ``C = 10 + 23 + 10 = 43``.
 With F = 1201 the pool is P = 1056. Catch-up is whole (K = 50, Q1 = 1006),
 non-assured is whole (Dn = 650, Q2 = 356) and best-effort is at level with
 Q = 356 and Db = 1604.
@@ -2665,7 +2667,7 @@ on entry 40.
 Example 2, catch-up in walk order. Three ONUs with h = 10, 13 and 10 have
 one entry each: entry 1 (a = 50, c = 150, x = 200, non-assured), entry 2
 (x = 100, non-assured, ONU with ``mgmt_req``) and entry 3 (a = 60, c = 0,
-x = 0). Then G = 130, C = 13, and with F = 280 the pool is P = 137, below
+x = 0). Then G = 110, C = 33, and with F = 280 the pool is P = 137, below
 K = 150. Entry 1 gets the catch-up part 137, and both tiers get nothing. The
 sharing ONU of entry 2 has no grant and hands back 13, so R0 = 13, and the
 fill gives the 13 words to entry 1 (room 213). The final grants are 200, 0

@@ -260,8 +260,8 @@ module gdb_solver
 
   // Submodule handshakes
   logic                           gather_done;
-  logic        [      POOL_W-1:0] gather_guaranteed;
-  logic        [    CHARGE_W-1:0] gather_sharing_charge;
+  logic        [       SUM_W-1:0] gather_guaranteed;
+  logic        [    CHARGE_W-1:0] gather_onu_charge;
   logic        [       SUM_W-1:0] gather_catchup;
   logic        [       SUM_W-1:0] gather_na_demand;
   logic        [      WSUM_W-1:0] gather_na_weight;
@@ -364,7 +364,7 @@ module gdb_solver
 
   always_ff @(posedge i_clk) begin
     if (gather_done) begin
-      pool_r       <= free_r - gather_guaranteed - POOL_W'(gather_sharing_charge);
+      pool_r       <= free_r - POOL_W'(gather_guaranteed) - POOL_W'(gather_onu_charge);
       work_count_r <= gather_work_count;
       rotation_r   <= gather_rotation;
     end
@@ -474,7 +474,7 @@ module gdb_solver
       .o_busy            (gather_busy),
       .o_done            (gather_done),
       .o_guaranteed      (gather_guaranteed),
-      .o_sharing_charge  (gather_sharing_charge),
+      .o_onu_charge      (gather_onu_charge),
       .o_catchup         (gather_catchup),
       .o_na_demand       (gather_na_demand),
       .o_na_weight       (gather_na_weight),

@@ -54,8 +54,8 @@ module gdb_solver_gather
     // Results
     output logic                                          o_busy,
     output logic                                          o_done,
-    output logic           [      POOL_W-1:0]             o_guaranteed,
-    output logic           [    CHARGE_W-1:0]             o_sharing_charge,
+    output logic           [       SUM_W-1:0]             o_guaranteed,
+    output logic           [    CHARGE_W-1:0]             o_onu_charge,
     output logic           [       SUM_W-1:0]             o_catchup,
     output logic           [       SUM_W-1:0]             o_na_demand,
     output logic           [      WSUM_W-1:0]             o_na_weight,
@@ -410,12 +410,10 @@ module gdb_solver_gather
   logic        [WORK_COUNT_W-1:0] extra_count_r;
   logic        [   SETTING_W-1:0] poll_count_r;
   logic                           onu_work_r;
-  logic                           onu_guaranteed_r;
   logic                           left_seen_r;
   rotation_t                      rotation_r;
   logic        [       SUM_W-1:0] guaranteed_r;
-  logic        [    CHARGE_W-1:0] onu_guaranteed_charge_r;
-  logic        [    CHARGE_W-1:0] sharing_charge_r;
+  logic        [    CHARGE_W-1:0] onu_charge_r;
   logic        [       SUM_W-1:0] catchup_sum_r;
   logic        [       SUM_W-1:0] na_demand_r;
   logic        [      WSUM_W-1:0] na_weight_r;
@@ -429,7 +427,6 @@ module gdb_solver_gather
   logic                           admit;
   logic                           left_out;
   logic                           onu_work;
-  logic                           onu_guaranteed;
   logic        [      WORD_W-1:0] base;
   work_entry_t                    work_entry;
 
@@ -440,7 +437,6 @@ module gdb_solver_gather
       && (!extra_only || (extra_count_r < i_extra_limit));
   assign left_out = needs_entry && !admit;
   assign onu_work = onu_work_r || admit;
-  assign onu_guaranteed = onu_guaranteed_r || (admit && (poll_served || (s7_assured_r != '0)));
   assign base = poll_served ? s7_poll_size_r : s7_assured_r;
 
   always_comb begin
@@ -470,34 +466,31 @@ module gdb_solver_gather
   // Counters and ONU state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r           <= 1'b0;
-      done_r           <= 1'b0;
-      work_count_r     <= '0;
-      extra_count_r    <= '0;
-      poll_count_r     <= '0;
-      onu_work_r       <= 1'b0;
-      onu_guaranteed_r <= 1'b0;
-      left_seen_r      <= 1'b0;
+      busy_r        <= 1'b0;
+      done_r        <= 1'b0;
+      work_count_r  <= '0;
+      extra_count_r <= '0;
+      poll_count_r  <= '0;
+      onu_work_r    <= 1'b0;
+      left_seen_r   <= 1'b0;
     end else begin
       done_r <= busy_r && ((s7_valid_r && s7_entry_r.last) || i_walk_empty);
       if (i_start) begin
-        busy_r           <= 1'b1;
-        work_count_r     <= '0;
-        extra_count_r    <= '0;
-        poll_count_r     <= '0;
-        onu_work_r       <= 1'b0;
-        onu_guaranteed_r <= 1'b0;
-        left_seen_r      <= 1'b0;
+        busy_r        <= 1'b1;
+        work_count_r  <= '0;
+        extra_count_r <= '0;
+        poll_count_r  <= '0;
+        onu_work_r    <= 1'b0;
+        left_seen_r   <= 1'b0;
       end else begin
         if (done_r) begin
           busy_r <= 1'b0;
         end
         if (s7_valid_r) begin
-          work_count_r     <= work_count_r + WORK_COUNT_W'(admit);
-          extra_count_r    <= extra_count_r + WORK_COUNT_W'(admit && extra_only);
-          poll_count_r     <= poll_count_r + SETTING_W'(poll_served);
-          onu_work_r       <= onu_work && !s7_entry_r.onu_last;
-          onu_guaranteed_r <= onu_guaranteed && !s7_entry_r.onu_last;
+          work_count_r  <= work_count_r + WORK_COUNT_W'(admit);
+          extra_count_r <= extra_count_r + WORK_COUNT_W'(admit && extra_only);
+          poll_count_r  <= poll_count_r + SETTING_W'(poll_served);
+          onu_work_r    <= onu_work && !s7_entry_r.onu_last;
           if (left_out) begin
             left_seen_r <= 1'b1;
           end
@@ -519,14 +512,13 @@ module gdb_solver_gather
   // Sums
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      guaranteed_r            <= '0;
-      onu_guaranteed_charge_r <= '0;
-      sharing_charge_r        <= '0;
-      catchup_sum_r           <= '0;
-      na_demand_r             <= '0;
-      na_weight_r             <= '0;
-      be_demand_r             <= '0;
-      be_weight_r             <= '0;
+      guaranteed_r  <= '0;
+      onu_charge_r  <= '0;
+      catchup_sum_r <= '0;
+      na_demand_r   <= '0;
+      na_weight_r   <= '0;
+      be_demand_r   <= '0;
+      be_weight_r   <= '0;
     end else if (s7_valid_r) begin
       if (admit) begin
         guaranteed_r  <= guaranteed_r + SUM_W'(base);
@@ -540,26 +532,23 @@ module gdb_solver_gather
         be_demand_r <= be_demand_r + SUM_W'(s7_extra_r);
         be_weight_r <= be_weight_r + WSUM_W'(s7_weight_r);
       end
-      if (s7_entry_r.onu_last && onu_guaranteed) begin
-        onu_guaranteed_charge_r <= onu_guaranteed_charge_r + CHARGE_W'(s7_charge_r);
-      end
-      if (s7_entry_r.onu_last && onu_work && !onu_guaranteed) begin
-        sharing_charge_r <= sharing_charge_r + CHARGE_W'(s7_charge_r);
+      if (s7_entry_r.onu_last && onu_work) begin
+        onu_charge_r <= onu_charge_r + CHARGE_W'(s7_charge_r);
       end
     end
   end
 
-  assign o_busy           = busy_r;
-  assign o_done           = done_r;
-  assign o_guaranteed     = POOL_W'(guaranteed_r) + POOL_W'(onu_guaranteed_charge_r);
-  assign o_sharing_charge = sharing_charge_r;
-  assign o_catchup        = catchup_sum_r;
-  assign o_na_demand      = na_demand_r;
-  assign o_na_weight      = na_weight_r;
-  assign o_be_demand      = be_demand_r;
-  assign o_be_weight      = be_weight_r;
-  assign o_work_count     = work_count_r;
-  assign o_rotation       = rotation_r;
+  assign o_busy       = busy_r;
+  assign o_done       = done_r;
+  assign o_guaranteed = guaranteed_r;
+  assign o_onu_charge = onu_charge_r;
+  assign o_catchup    = catchup_sum_r;
+  assign o_na_demand  = na_demand_r;
+  assign o_na_weight  = na_weight_r;
+  assign o_be_demand  = be_demand_r;
+  assign o_be_weight  = be_weight_r;
+  assign o_work_count = work_count_r;
+  assign o_rotation   = rotation_r;
 
   // ===========================================================================
   // Assertions

@@ -1382,7 +1382,7 @@ class gdb_ref_model;
         solver.free_capacity,
         solver.extra_slots,
         solver.guaranteed,
-        solver.sharing_charge,
+        solver.onu_charges,
         solver.pool,
         solver.catch_up,
         solver.demand_na,

@@ -25,7 +25,7 @@ class gdb_ref_solve;
 
   // Sums
   longint        guaranteed;
-  longint        sharing_charge;
+  longint        onu_charges;
   longint        pool;
   longint        catch_up;
   longint        demand_na;
@@ -108,9 +108,8 @@ class gdb_ref_solve;
     int unsigned polls;
     int unsigned extra_taken;
     int unsigned work_taken;
-    bit          onu_work      [int];
-    bit          onu_guaranteed[int];
-    longint      onu_charge    [int];
+    bit          onu_work    [int];
+    longint      onu_charge  [int];
 
     entry.delete();
     records.delete();
@@ -123,7 +122,7 @@ class gdb_ref_solve;
     left_out_onu = 0;
     left_out_alloc = 0;
     guaranteed = 0;
-    sharing_charge = 0;
+    onu_charges = 0;
     catch_up = 0;
     demand_na = 0;
     weight_na = 0;
@@ -200,7 +199,6 @@ class gdb_ref_solve;
       if (work.work) begin
         onu_work[item.onu]   = 1;
         onu_charge[item.onu] = item.charge;
-        if (work.a > 0 || work.poll_served) onu_guaranteed[item.onu] = 1;
         guaranteed += work.a + work.pg;
         catch_up += work.c;
         if (work.x > 0 && work.tier == TIER_NON_ASSURED) begin
@@ -216,11 +214,8 @@ class gdb_ref_solve;
     end
 
     // ONU charges
-    foreach (onu_work[o]) begin
-      if (onu_guaranteed.exists(o)) guaranteed += onu_charge[o];
-      else sharing_charge += onu_charge[o];
-    end
-    pool = free_capacity - guaranteed - sharing_charge;
+    foreach (onu_work[o]) onu_charges += onu_charge[o];
+    pool = free_capacity - guaranteed - onu_charges;
   endfunction
 
   // ===========================================================================

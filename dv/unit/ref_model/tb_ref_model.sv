@@ -280,9 +280,9 @@ module tb_ref_model;
     check_value(solver.entry[0].x, 350, "example 1: x of 20");
     check_value(solver.entry[3].pg, 2, "example 1: poll grant of 41");
     check_value(solver.entry[4].x, 4, "example 1: x of 60");
-    // G = 100 + 2 + 10 + 23 = 135, C = 10, P = 1201 - 145 = 1056
-    check_value(solver.guaranteed, 135, "example 1: G");
-    check_value(solver.sharing_charge, 10, "example 1: C");
+    // G = 100 + 2 = 102, C = 10 + 23 + 10 = 43, P = 1201 - 145 = 1056
+    check_value(solver.guaranteed, 102, "example 1: G");
+    check_value(solver.onu_charges, 43, "example 1: C");
     check_value(solver.pool, 1056, "example 1: P");
     check_value(solver.demand_na, 650, "example 1: Dn");
     check_value(solver.demand_be, 1604, "example 1: Db");
@@ -318,8 +318,9 @@ module tb_ref_model;
     solver.walk.push_back(walk_item(3, 3, 60, 0, make_sla(3, 0, 1, 1, 60, 1000, 0, 0), 60, 0, 10, 0
                           ));
     solver.run();
-    // G = 50 + 60 + 10 + 10 = 130, C = 13, P = 137 < K = 150
-    check_value(solver.guaranteed, 130, "example 2: G");
+    // G = 50 + 60 = 110, C = 10 + 13 + 10 = 33, P = 137 < K = 150
+    check_value(solver.guaranteed, 110, "example 2: G");
+    check_value(solver.onu_charges, 33, "example 2: C");
     check_value(solver.pool, 137, "example 2: P");
     check(!solver.catch_up_whole, "example 2: catch-up in walk order");
     check_value(solver.entry[0].s, 137, "example 2: catch-up part");

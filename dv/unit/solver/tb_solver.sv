@@ -237,9 +237,9 @@ class solver_model;
     int unsigned windows, splits, opened, unit, extra_limit, previous_end;
     bit any_reserved;
     int unsigned polls, extra_count;
-    longint guaranteed, sharing;
+    longint guaranteed, charges;
     int current_onu;
-    bit onu_work, onu_guaranteed;
+    bit onu_work;
     int unsigned onu_charge;
     longint catchup_sum, na_demand, be_demand, na_weight, be_weight;
     bit catchup_whole;
@@ -286,14 +286,13 @@ class solver_model;
     polls = 0;
     extra_count = 0;
     guaranteed = 0;
-    sharing = 0;
+    charges = 0;
     catchup_sum = 0;
     na_demand = 0;
     be_demand = 0;
     na_weight = 0;
     be_weight = 0;
     onu_work = 0;
-    onu_guaranteed = 0;
     result.left_out = 0;
     result.rotated = 1;
     foreach (s.walk[i]) begin
@@ -380,18 +379,15 @@ class solver_model;
           be_weight += w;
         end
         onu_work = 1;
-        if (poll_served || a > 0) onu_guaranteed = 1;
       end
       if (entry.onu_last) begin
-        if (onu_guaranteed) guaranteed += onu_charge;
-        else if (onu_work) sharing += onu_charge;
+        if (onu_work) charges += onu_charge;
         onu_work = 0;
-        onu_guaranteed = 0;
       end
     end
 
     // Level
-    pool = free_words - guaranteed - sharing;
+    pool = free_words - guaranteed - charges;
     catchup_whole = (catchup_sum <= pool);
     if (!catchup_whole) seen_catchup_partial++;
     na_mode = 0;
