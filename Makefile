@@ -290,43 +290,6 @@ $(BUILD)/formal/%.result: force
 	echo "$* $$seconds s" > $(BUILD)/formal/$*.time
 
 # -----------------------------------------------------------------------------
-# Equivalence of the waived mutant
-# -----------------------------------------------------------------------------
-
-# eqy compares mutant M02 with the original Gather, both with their two ONU
-# charges seen as the one sum the solver takes. It passes only when eqy ends
-# with PASS in time. The check is not part of CI.
-EQUIVALENCE_MUTANT := M02
-EQUIVALENCE_CONFIG := dv/formal/fv_gather_charges.eqy
-
-.PHONY: mutant-equivalence
-
-mutant-equivalence:
-	@folder=$(BUILD)/mutant-equivalence/$(EQUIVALENCE_MUTANT); \
-	rm -rf $$folder $$folder.result; \
-	mkdir -p $$folder/gold; \
-	cp -r rtl dv $$folder/gold/; \
-	if ! python3 scripts/mutants/apply.py apply $(MUTANT_TABLE) $(EQUIVALENCE_MUTANT) \
-	       $$folder/gate > $$folder/apply.log 2>&1; then \
-	  echo "fail: could not apply $(EQUIVALENCE_MUTANT), see $$folder/apply.log" > $$folder.result; \
-	else \
-	  started=$$(date +%s); \
-	  (cd $$folder && timeout $(FORMAL_TIMEOUT) eqy -f -j $(JOBS) -d run $(CURDIR)/$(EQUIVALENCE_CONFIG)) \
-	    > $$folder/eqy.log 2>&1 < /dev/null; \
-	  status=$$?; \
-	  seconds=$$(( $$(date +%s) - started )); \
-	  if [[ $$status -eq 124 ]]; then \
-	    echo "fail: timed out after $(FORMAL_TIMEOUT) s, see $$folder/eqy.log" > $$folder.result; \
-	  elif [[ $$status -eq 0 ]] && grep -q 'DONE (PASS' $$folder/eqy.log; then \
-	    echo pass > $$folder.result; \
-	  else \
-	    echo "fail: not proved, exit $$status after $$seconds s, see $$folder/eqy.log" > $$folder.result; \
-	  fi; \
-	fi; \
-	echo "mutant-equivalence $(EQUIVALENCE_MUTANT): $$(cat $$folder.result)"; \
-	[[ "$$(cat $$folder.result)" == pass ]]
-
-# -----------------------------------------------------------------------------
 # Synthesis elaboration
 # -----------------------------------------------------------------------------
 
@@ -438,12 +401,8 @@ MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_clock_gate \
 MUTANT_IDS      = $(shell python3 scripts/mutants/apply.py list $(MUTANT_TABLE) $(MUTANT_TESTS))
 MUTANT_JOBS    ?= $(JOBS)
 
-# Survivors waived, at most two, each with its reason.
-# M02: the solver uses the guaranteed and the sharing ONU charges only as
-# their sum when it forms the sharing pool, so moving a charge from one to the
-# other changes no output. make mutant-equivalence runs eqy on it and does not close
-# (README, Known issues).
-MUTANT_WAIVED  := M02
+# Survivors waived, at most two, each with its reason. None is waived.
+MUTANT_WAIVED  :=
 MUTANT_TIMEOUT ?= 600
 
 MUTANT_BASELINES := $(addprefix $(BUILD)/mutants/baseline/,$(addsuffix .result,$(MUTANT_TESTS)))

@@ -688,12 +688,11 @@ full usage FIFO, exhausted list entries and the stream stalls).
 
 The latest ``make mutants`` run applied 30 deliberate one-line faults, each
 to its own copy of the tree, and ran the unit test named for it. 29 were
-killed. Mutant M02 survived and is waived with its reason, which is that
-the solver uses the guaranteed and the sharing ONU charges only as their
-sum, so moving a charge from one to the other changes no output.
-``make mutant-equivalence`` runs eqy on it and leaves the partition of the charge
-sum undecided, so no equivalence proof has been completed (Mutants,
-section 4).
+killed. Mutant M02 survived, because the solver used the guaranteed and the
+sharing ONU charges of the Gather only as their sum. The Gather now keeps
+one sum of every ONU charge (specification, section 8.3.6), so the line of
+M02 is gone and its row has left the table, which holds 29 mutants and
+waives none.
 
 6. Cover points
 ---------------
