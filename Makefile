@@ -57,11 +57,6 @@ MACRO_LIST   := dv/models/gdb_macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
 MACRO_NAMES  := $(filter-out gdb_%,$(notdir $(basename $(MACRO_MODELS))))
 
-# Under synthesis the clock gate wrapper holds the PDK's gate cell, which the
-# elaboration keeps as a black box.
-CELL_MODELS := dv/models/ICGx1_ASAP7_75t_R.sv
-CELL_NAMES  := ICGx1_ASAP7_75t_R
-
 LINT_WAIVERS := rtl/waivers.vlt
 
 # -----------------------------------------------------------------------------
@@ -395,9 +390,9 @@ $(BUILD)/synth/%.result: force $(BUILD)/lint/%.verilator.result $(BUILD)/lint/%.
 # take part, and each must pass on the unchanged tree, which runs first,
 # before its mutants count.
 MUTANT_TABLE   := dv/mutants/mutants.csv
-MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_clock_gate \
-                  gdb_divider gdb_fifo gdb_ram_1r1w gdb_ram_sp grant_output \
-                  ingress placer power regs solver traffic_monitor
+MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_divider gdb_fifo \
+                  gdb_ram_1r1w gdb_ram_sp grant_output ingress placer power regs \
+                  solver traffic_monitor
 MUTANT_IDS      = $(shell python3 scripts/mutants/apply.py list $(MUTANT_TABLE) $(MUTANT_TESTS))
 MUTANT_JOBS    ?= $(JOBS)
 

@@ -3915,7 +3915,8 @@ ONU's ``awake`` flag are resolved as given in the following table.
 Every unit other than the register unit, the frame timers, the discovery
 unit and the power coordinator has one enable. Its flops change only while
 the enable is high, apart from their synchronous reset, and its RAMs are
-accessed only then. Each such unit drives an active output, which it
+accessed only then. The enable acts on the flops as a load enable, and no
+clock of the block is gated. Each such unit drives an active output, which it
 raises in every cycle in which one of its flops must change or one of its
 RAMs must be accessed, including the cycle in which it takes a transfer or
 a strobe. The output may depend on the

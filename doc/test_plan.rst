@@ -138,11 +138,9 @@ listed in the following table.
                                        reset, each run full and empty
    2.17  ``tb_gdb_divider``            Divider quotients, saturation, latency, busy and reset in    exists
                                        five shapes
-   2.18  ``tb_gdb_clock_gate``         Gated pulses and the absence of glitches when enables        exists
-                                       change in either clock phase
-   2.19  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
+   2.18  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
                                        ``tb_gdb_ram_1r1w``, with random masks
-   2.20  ``tb_regs_onus``              Register unit at 16 ONUs per port: ONU tables made active    exists
+   2.19  ``tb_regs_onus``              Register unit at 16 ONUs per port: ONU tables made active    exists
                                        by commits, live states by ranging and wake writes, then
                                        both datapath ONU reads, the fallback reads, the four live
                                        reads and the wake sweep read in every cycle, each with its

@@ -4,4 +4,3 @@ rtl/gdb_ram_1r1w.sv
 rtl/gdb_ram_1r1w_mask.sv
 rtl/gdb_fifo.sv
 rtl/gdb_divider.sv
-rtl/gdb_clock_gate.sv
