@@ -26,15 +26,14 @@ SIM_BUILD = $(SIMULATOR) sim --lint-only -f $(1) --top $(2)
 
 SYNTHESIS := gatesyn
 
-# The synthesis reader defines SYNTHESIS, so the clock gate wrapper holds the
-# library cell there. The cell and the SRAM macros stay black boxes, and their
-# models are read as trusted files that declare the ports.
+# The SRAM macros stay black boxes, and their models are read as trusted
+# files that declare the ports.
 ELAB_RULES := --rules chip --no-latches
 
 # $(1) file list, $(2) top, $(3) parameters as NAME=VALUE
 ELAB_RUN = $(SYNTHESIS) lint --top $(2) $(ELAB_RULES) \
-           $(addprefix --ours ,$(CELL_MODELS) $(MACRO_MODELS)) \
-           $(addprefix --blackbox ,$(CELL_NAMES) $(MACRO_NAMES)) \
+           $(addprefix --ours ,$(MACRO_MODELS)) \
+           $(addprefix --blackbox ,$(MACRO_NAMES)) \
            $(addprefix -G ,$(3)) -f $(1)
 
 # The synthesis script takes its settings as name=value words. It writes
@@ -105,12 +104,12 @@ LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(ROUTER_EXE) \
 
 EQUIVALENCE := eqcheck
 
-# Word-level reference of the RTL. The macros and the clock gate cell stay
-# black boxes and are compared at their pins.
+# Word-level reference of the RTL. The macros stay black boxes and are
+# compared at their pins.
 # $(1) top, $(2) file list, $(3) reference file, $(4) top parameters
 EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
                 $(addprefix --lib ,$(SYNTH_LIBS)) \
-                $(addprefix --blackbox ,$(CELL_NAMES) $(MACRO_NAMES)) \
+                $(addprefix --blackbox ,$(MACRO_NAMES)) \
                 --findings $(3).found -o $(3) $(addprefix -G ,$(4)) -f $(2)
 
 # Job lines that one unit adds, separated by semicolons, in EQUIV_KEYS_<top>.
