@@ -469,6 +469,7 @@ $(BUILD)/mutants/%.result: force
 
 include dv/coverage.mk
 include syn/layout.mk
+include syn/power.mk
 
 # -----------------------------------------------------------------------------
 # Long stability run

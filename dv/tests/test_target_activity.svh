@@ -42,15 +42,20 @@ class test_target_activity extends gdb_test_base;
   endtask
 
   // The cycles counter must agree with the edges between the clear and the
-  // read of that counter
-  task measure(output real share, output longint counters[gdb_reg_model::ACTIVITY_COUNTERS]);
+  // read of that counter. The power run takes its switching activity over
+  // the window printed here in ps.
+  task measure(input string window, output real share,
+               output longint counters[gdb_reg_model::ACTIVITY_COUNTERS]);
     longint cleared;
     longint read;
+    longint started;
     logic [31:0] data;
     env.regs.clear_activity();
     cleared = env.apb.last_edge;
+    started = longint'($realtime / 1ps);
     env.wait_frames(0, frames);
     env.regs.read_activity(counters);
+    $display("activity window %s: from %0d to %0d", window, started, longint'($realtime / 1ps));
     env.regs.read_ok(gdb_reg_model::ACTIVITY_WINDOW, data);
     read = env.apb.last_edge;
     share = counters[ACTIVITY_CYCLES] != 0 ?
@@ -77,7 +82,7 @@ class test_target_activity extends gdb_test_base;
     reset_and_wait();
     load_ports(1);
     env.wait_frames(0, 3);
-    measure(full_share, counters);
+    measure("all", full_share, counters);
     for (int unsigned p = 0; p < NUM_PORTS; p++) check_lists(p, frames);
     check(full_share <= FULL_TARGET, $sformatf("solve activity %0.4f with all active", full_share));
     report_figure("solver, credit and state-RAM activity, all 2048 allocations active",
@@ -88,7 +93,7 @@ class test_target_activity extends gdb_test_base;
     reset_and_wait();
     load_ports(10);
     env.wait_frames(0, 6);
-    measure(tenth_share, counters);
+    measure("tenth", tenth_share, counters);
     check(tenth_share <= TENTH_TARGET, $sformatf(
           "solve activity %0.4f with a tenth active", tenth_share));
     report_figure("solver, credit and state-RAM activity, a tenth of allocations active",
