@@ -143,3 +143,21 @@ EQUIV_RUN = bash tools/equivalence.sh $(1) $(2) $(3) "$(SYNTH_LIBS)" "$(EQUIV_KE
 GATE_SIM_THREADS ?= 3
 GATE_SIM_RUN      = $(SIMULATOR) sim -nospecify --threads $(GATE_SIM_THREADS) \
                     --build-threads $(GATE_SIM_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
+
+# -----------------------------------------------------------------------------
+# Power
+# -----------------------------------------------------------------------------
+
+# A netlist run of a top-level test that writes the switching activity of the
+# nets of one instance as SAIF, from the start of a window, and ends at the
+# end of the window, in the time unit of the testbench. The simulator writes
+# the nets of the instance but not the pins of its library cells.
+# $(1) file list, $(2) top, $(3) seed, $(4) plusargs, $(5) activity file,
+# $(6) instance, $(7) window start, $(8) window end
+POWER_SIM_THREADS ?= 2
+POWER_SIM_RUN      = $(SIMULATOR) sim -nospecify --threads $(POWER_SIM_THREADS) \
+                     --build-threads $(POWER_SIM_THREADS) -f $(1) --top $(2) --seed $(3) \
+                     --activity $(5) --activity-scope $(6) --activity-from $(7) -timeout $(8) $(4)
+
+# The router runs the OpenROAD script of the power analysis. $(1) script
+POWER_RUN = $(ROUTER) -exit $(1)
