@@ -14,8 +14,9 @@ POWER_NETLIST  := syn/power_netlist.py
 POWER_ACTIVITY := syn/power_activity.py
 POWER_SUMMARY  := syn/power_summary.py
 POWER_JOBS     ?= 2
-# The netlist runs of gdb_power took 11 and 16 minutes for the two windows
-# on a loaded machine. The limit leaves room for the larger units.
+# The netlist runs of gdb_solver took 18 and 27 minutes for the two windows
+# on a loaded machine, and those of gdb_power 9 and 14. gdb_top has not been
+# run, and the limit leaves it room.
 POWER_TIMEOUT  ?= 14400
 
 # The testbench counts time in ps (dv/tests/tests.f), and so do its window
