@@ -148,11 +148,9 @@ listed in the following table.
                                        reset, each run full and empty
    2.17  ``tb_gdb_divider``            Divider quotients, saturation, latency, busy and reset in    exists
                                        five shapes
-   2.18  ``tb_gdb_clock_gate``         Gated pulses and the absence of glitches when enables        exists
-                                       change in either clock phase
-   2.19  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
+   2.18  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
                                        ``tb_gdb_ram_1r1w``, with random masks
-   2.20  ``tb_regs_onus``              Register unit at 16 ONUs per port: ONU tables made active    exists
+   2.19  ``tb_regs_onus``              Register unit at 16 ONUs per port: ONU tables made active    exists
                                        by commits, live states by ranging and wake writes, then
                                        both datapath ONU reads, the fallback reads, the four live
                                        reads and the wake sweep read in every cycle, each with its
@@ -838,18 +836,17 @@ full usage FIFO, exhausted list entries and the stream stalls).
 5.3 Mutants
 ~~~~~~~~~~~
 
-The latest ``make mutants`` run applied 59 deliberate one-line faults, the 29
-rows of the first draw and the 30 of the second (M31 to M60), each to its
-own copy of the tree, and ran the unit test named for it. 58 were killed.
-Mutants M38 and M40 survived their first run and are killed by two directed
-cases of the register unit test, an unmapped read during the initialization
-sweep and a host read held through a copy that its last window word ends.
-Mutant M02 survived and is waived with its reason, which is that
-the solver uses the guaranteed and the sharing ONU charges only as their
-sum, so moving a charge from one to the other changes no output.
-``make mutant-equivalence`` runs eqy on it and leaves the partition of the charge
-sum undecided, so no equivalence proof has been completed (Mutants,
-section 4).
+The mutant table holds 58 rows: 28 of the first draw and the 30 of the
+second (M31 to M60). Mutant M02 of the first draw survived, because the
+solver used the guaranteed and the sharing ONU charges of the Gather only
+as their sum. The Gather now keeps one sum of every ONU charge
+(specification, section 8.3.6), so the line of M02 is gone and its row has
+left the table. The row of M28 has left it too, because the line it was
+drawn on was rewritten when the monitor's estimate update was split. In
+the second draw, mutants M38 and M40 survived their first run and are
+killed by two directed cases of the register unit test, an unmapped read
+during the initialization sweep and a host read held through a copy that
+its last window word ends. No mutant is waived.
 
 6. Cover points
 ---------------
