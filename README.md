@@ -89,7 +89,7 @@ repository root, which is also the command to use by hand:
 | `make pnr` | Synthesis and layout of each unit of `UNITS` on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
 | `make equivalence` | Equivalence of each routed netlist of `make pnr` with its RTL (not in CI) |
 | `make gate-level` | The synthesized netlist of each unit (`GATE_FROM=routed`: the routed one) from unknown values through reset, compared with the RTL, the unit tests of `GATE_UNIT_TESTS` on the netlist, and with `UNITS=gdb_top` the top-level tests of `GATE_TOP_TESTS` on the netlist of `make synth` (not in CI) |
-| `make mutant-equivalence` | eqy on mutant M02 against the original Gather, with the two ONU charges compared as their sum (not in CI) |
+| `make power` | The routed netlist of each unit of `UNITS` (or `gdb_top`) in place of its RTL under `test_target_activity`, with the switching activity of the test's two measurement windows (all allocations active, a tenth active), and its power at the typical corner from the routed layout, with the share of the RAM macros and of the pins annotated from the run (not in CI) |
 
 ## Measured results
 
@@ -124,7 +124,7 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 | --- | --- | --- |
 | `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 585,488 / 112,304 / 266 / 159,412 |
 | `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
-| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,436 / 7,292 / 4 / 6,042 |
+| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,579 / 7,273 / 4 / 6,046 |
 | `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
 | `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | not synthesized again |
 | `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
@@ -140,7 +140,10 @@ tags and its checking after a sync loss changed. The tree before that
 change gave 21,424 / 4,938 / 4 / 4,081, so the change added 440 cells, 104
 flops and 61 um2. It was synthesized again after its drain was made to
 continue through an acquisition, which added 97 cells, 4 flops and 14 um2
-to 21,864 / 5,042 / 4 / 4,142. The `gdb_top` row was measured on the RTL of this
+to 21,864 / 5,042 / 4 / 4,142. The `gdb_solver` row was synthesized again after
+the Gather kept one ONU charge sum. The tree before that change gave
+36,685 / 7,292 / 4 / 6,063, so the change took 106 cells, 19 flops and 18
+um2 off. The `gdb_top` row was measured on the RTL of this
 release. The report ingress changed after its last synthesis at full size
 by the hold of its FIFO and poll sweep during an SLA copy, and was not
 synthesized on its own again.
@@ -293,7 +296,6 @@ check that is not run and every weakness that is known. CI passes with them.
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
-| Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make mutant-equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
 | Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
@@ -308,3 +310,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
+| The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
+| Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
