@@ -1629,14 +1629,12 @@ module tb_ref_model;
     check_value(model.port[0].onu_ring[0], 2, "abandon in Grant: next rotation");
   endfunction
 
-  // Port 1 is queued behind port 0, whose records are held, and its deadline
-  // passes before its walk starts. The dropped solve never walked, so the
-  // unlink and the clear of its walk are not made.
-  function automatic void abandon_queued_case();
-    gdb_ref_tables   tables [2];
-    gdb_ref_model    model;
-    onu_live_t       live;
-    longint unsigned cutoff;
+  // Two ports with allocations 10 (ONU 1) and 20 (ONU 2) reporting in frame
+  // 1, and port 1's deadline moved to the given word
+  function automatic gdb_ref_model two_port_model(int deadline_1);
+    gdb_ref_tables tables [2];
+    gdb_ref_model  model;
+    onu_live_t     live;
     model = new(2, FRAME);
     model.commit_walk_cycles = 0;
     model.auto_publish = 0;
@@ -1652,14 +1650,24 @@ module tb_ref_model;
         model.port[p].live[o] = live;
       end
     end
-    tables[1].cfg.deadline = WORD_W'(CUTOFF + 100);
+    tables[1].cfg.deadline = WORD_W'(deadline_1);
     model.set_tables(1, tables[1]);
-    cutoff = frame_cycle(1, CUTOFF);
     for (int p = 0; p < 2; p++) begin
       model.report(p, make_report(10, 20, 0), frame_cycle(1, 5));
       model.report(p, make_report(10, 0, 0), frame_cycle(1, 6));
       model.report(p, make_report(20, 20, 0), frame_cycle(1, 7));
     end
+    return model;
+  endfunction
+
+  // Port 1 is queued behind port 0, whose records are held, and its deadline
+  // passes before its walk starts. The dropped solve never walked, so the
+  // unlink and the clear of its walk are not made.
+  function automatic void abandon_queued_case();
+    gdb_ref_model    model;
+    longint unsigned cutoff;
+    model = two_port_model(CUTOFF + 100);
+    cutoff = frame_cycle(1, CUTOFF);
     for (longint t = model.now + 1; t <= longint'(frame_cycle(1, DEADLINE + 1)); t++) begin
       if (t >= 10 && (t - 10) % FRAME == 0) begin
         model.frame_sync(0, t);
@@ -1714,33 +1722,10 @@ module tb_ref_model;
   // Port 0 is dropped at its deadline, so port 1 walks then, keeps the
   // unlink of its walk and misses its own deadline too.
   function automatic void two_late_case();
-    gdb_ref_tables   tables [2];
     gdb_ref_model    model;
-    onu_live_t       live;
     longint unsigned cutoff;
-    model = new(2, FRAME);
-    model.commit_walk_cycles = 0;
-    model.auto_publish = 0;
-    for (int p = 0; p < 2; p++) begin
-      tables[p] = base_tables();
-      tables[p].sla[10] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
-      tables[p].sla[20] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
-      model.set_tables(p, tables[p]);
-      for (int o = 1; o <= 4; o++) begin
-        live = '0;
-        live.ranged = 1;
-        live.power = POWER_ACTIVE;
-        model.port[p].live[o] = live;
-      end
-    end
-    tables[1].cfg.deadline = WORD_W'(DEADLINE + 20);
-    model.set_tables(1, tables[1]);
+    model = two_port_model(DEADLINE + 20);
     cutoff = frame_cycle(1, CUTOFF);
-    for (int p = 0; p < 2; p++) begin
-      model.report(p, make_report(10, 20, 0), frame_cycle(1, 5));
-      model.report(p, make_report(10, 0, 0), frame_cycle(1, 6));
-      model.report(p, make_report(20, 20, 0), frame_cycle(1, 7));
-    end
     for (longint t = model.now + 1; t <= longint'(frame_cycle(1, DEADLINE + 30)); t++) begin
       if (t >= 10 && (t - 10) % FRAME == 0) begin
         model.frame_sync(0, t);
