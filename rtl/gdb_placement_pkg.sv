@@ -16,24 +16,6 @@ package gdb_placement_pkg;
     ITEM_RANGING = 2'd2
   } item_kind_e;
 
-  // A window, placeholder or discovery entry on its way to the list. The span
-  // is the receive interval it reserves when blocking is set.
-  typedef struct packed {
-    list_entry_t       entry;
-    logic [WORD_W-1:0] span_start;
-    logic [WORD_W:0]   span_end;
-    logic              blocking;
-  } placed_item_t;
-
-  // A grant record with the values of its ONU looked up
-  typedef struct packed {
-    grant_record_t        record;
-    logic [WORD_W-1:0]    overhead;
-    logic [WORD_W-1:0]    header;    // overhead plus management words
-    logic [EQD_W-1:0]     offset;    // eqd_max - eqd
-    logic [PROFILE_W-1:0] profile;
-  } staged_record_t;
-
   // A published list as the grant output keeps it for one frame. bank is the
   // parity of the frame, which selects the fallback view of the supervisor.
   typedef struct packed {

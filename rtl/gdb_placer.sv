@@ -60,8 +60,32 @@ module gdb_placer
     output logic                                        o_busy
 );
 
-  localparam int unsigned POSITION_W = WORD_W + 2;
-  localparam int unsigned RECORD_W = $bits(grant_record_t);
+  // Sizes hold up to the frame, and a position also holds a burst end past it
+  localparam int unsigned SIZE_W = $clog2(FRAME + 1);
+  localparam int unsigned POSITION_W = SIZE_W + 2;
+
+  // A grant record with its size narrowed to the frame
+  typedef struct packed {
+    logic [ALLOC_W-1:0] alloc;
+    logic [ONU_W-1:0]   onu;
+    logic [SIZE_W-1:0]  words;
+    logic               report;
+    logic               mgmt;
+    logic               onu_first;
+    logic               onu_last;
+    logic               last;
+  } record_t;
+
+  // A grant record with the values of its ONU looked up
+  typedef struct packed {
+    record_t              record;
+    logic [SIZE_W-1:0]    overhead;
+    logic [SIZE_W-1:0]    header;    // overhead plus management words
+    logic [EQD_W-1:0]     offset;    // eqd_max - eqd
+    logic [PROFILE_W-1:0] profile;
+  } staged_record_t;
+
+  localparam int unsigned RECORD_W = $bits(record_t);
   localparam int unsigned IN_FIFO_DEPTH = 2;
   localparam int unsigned STAGED_FIFO_DEPTH = 4;
   localparam int unsigned IN_FIFO_W = 1 + RECORD_W;
@@ -94,16 +118,16 @@ module gdb_placer
   logic      [  PORT_W-1:0]             port_r;
   logic      [   SFC_W-1:0]             count_r;
   logic      [   EQD_W-1:0]             eqd_max_r;
-  logic      [  WORD_W-1:0]             min_grant_r;
-  logic      [  WORD_W-1:0]             mgmt_words_r;
-  logic      [  WORD_W-1:0]             serial_start_r;
-  logic      [  WORD_W-1:0]             serial_size_r;
-  logic      [  WORD_W-1:0]             ranging_start_r;
-  logic      [  WORD_W-1:0]             ranging_size_r;
+  logic      [  SIZE_W-1:0]             min_grant_r;
+  logic      [  SIZE_W-1:0]             mgmt_words_r;
+  logic      [  SIZE_W-1:0]             serial_start_r;
+  logic      [  SIZE_W-1:0]             serial_size_r;
+  logic      [  SIZE_W-1:0]             ranging_start_r;
+  logic      [  SIZE_W-1:0]             ranging_size_r;
   logic                                 serial_open_r;
   logic                                 ranging_open_r;
   logic      [   ONU_W-1:0]             ranging_onu_r;
-  logic      [PROFILES-1:0][WORD_W-1:0] overhead_r;
+  logic      [PROFILES-1:0][SIZE_W-1:0] overhead_r;
   logic                                 walk_start_r;
   logic                                 solve_begin;
 
@@ -123,17 +147,19 @@ module gdb_placer
       port_r          <= i_solve_port;
       count_r         <= i_frame_status[PORT_SEL_W'(i_solve_port)].count + 1'b1;
       eqd_max_r       <= start_cfg.eqd_max;
-      min_grant_r     <= start_cfg.min_grant;
-      mgmt_words_r    <= WORD_W'(start_cfg.mgmt_words);
-      serial_start_r  <= start_cfg.serial_start;
-      serial_size_r   <= start_cfg.serial_size;
-      ranging_start_r <= start_cfg.ranging_start;
-      ranging_size_r  <= start_cfg.ranging_size;
+      min_grant_r     <= SIZE_W'(start_cfg.min_grant);
+      mgmt_words_r    <= SIZE_W'(start_cfg.mgmt_words);
+      serial_start_r  <= SIZE_W'(start_cfg.serial_start);
+      serial_size_r   <= SIZE_W'(start_cfg.serial_size);
+      ranging_start_r <= SIZE_W'(start_cfg.ranging_start);
+      ranging_size_r  <= SIZE_W'(start_cfg.ranging_size);
       serial_open_r   <= i_serial_open[PORT_SEL_W'(i_solve_port)];
       ranging_open_r  <= i_ranging_open[PORT_SEL_W'(i_solve_port)];
       ranging_onu_r   <= i_ranging_onu[PORT_SEL_W'(i_solve_port)];
       for (int profile = 0; profile < PROFILES; profile++) begin
-        overhead_r[profile] <= profile_overhead(i_profiles[PORT_SEL_W'(i_solve_port)][profile]);
+        overhead_r[profile] <= SIZE_W'(
+            profile_overhead(i_profiles[PORT_SEL_W'(i_solve_port)][profile])
+        );
       end
     end
   end
@@ -147,10 +173,14 @@ module gdb_placer
   logic         [ONU_W-1:0] window_onu_index;
   logic                     item_valid;
   logic                     item_ready;
-  placed_item_t             item;
+  list_entry_t              item;
+  logic        [SIZE_W-1:0] item_span_start;
+  logic        [  SIZE_W:0] item_span_end;
+  logic                     item_blocking;
   logic                     items_done;
 
   gdb_placer_windows #(
+      .FRAME   (FRAME),
       .WINDOWS (WINDOWS),
       .PROFILES(PROFILES)
   ) u_windows (
@@ -183,6 +213,9 @@ module gdb_placer
       .o_item_valid       (item_valid),
       .i_item_ready       (item_ready),
       .o_item             (item),
+      .o_item_span_start  (item_span_start),
+      .o_item_span_end    (item_span_end),
+      .o_item_blocking    (item_blocking),
       .o_done             (items_done)
   );
 
@@ -205,11 +238,23 @@ module gdb_placer
   logic          [IN_COUNT_W-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           in_head_epoch;
-  grant_record_t                  in_head;
+  record_t                        in_record;
+  record_t                        in_head;
   logic                           in_head_stale;
   logic                           intake;
 
   logic                           push_epoch;
+
+  always_comb begin
+    in_record.alloc     = i_record.alloc;
+    in_record.onu       = i_record.onu;
+    in_record.words     = SIZE_W'(i_record.words);
+    in_record.report    = i_record.report;
+    in_record.mgmt      = i_record.mgmt;
+    in_record.onu_first = i_record.onu_first;
+    in_record.onu_last  = i_record.onu_last;
+    in_record.last      = i_record.last;
+  end
 
   assign push_epoch     = solve_begin ? !epoch_r : epoch_r;
   assign in_push        = i_record_valid && o_record_ready;
@@ -223,7 +268,7 @@ module gdb_placer
       .i_rst_n     (i_rst_n),
       .i_push_valid(in_push),
       .o_push_ready(in_push_ready),
-      .i_push_data ({push_epoch, i_record}),
+      .i_push_data ({push_epoch, in_record}),
       .o_pop_valid (in_pop_valid),
       .i_pop_ready (in_pop_ready),
       .o_pop_data  (in_pop_data),
@@ -239,9 +284,9 @@ module gdb_placer
   // ===========================================================================
 
   logic                               lookup1_valid_r;
-  grant_record_t                      lookup1_record_r;
+  record_t                            lookup1_record_r;
   logic                               lookup2_valid_r;
-  grant_record_t                      lookup2_record_r;
+  record_t                            lookup2_record_r;
   logic          [     PROFILE_W-1:0] lookup2_profile_r;
   logic          [         EQD_W-1:0] lookup2_eqd_r;
   logic          [STAGED_COUNT_W-1:0] staged_count;
@@ -284,7 +329,7 @@ module gdb_placer
   end
 
   // Group values carry from the first record of an ONU to the rest
-  logic           [   WORD_W-1:0] group_overhead_r;
+  logic           [   SIZE_W-1:0] group_overhead_r;
   logic           [    EQD_W-1:0] group_offset_r;
   logic           [PROFILE_W-1:0] group_profile_r;
   staged_record_t                 staged;
@@ -351,10 +396,10 @@ module gdb_placer
   logic                  current_report_r;
   logic                  current_first_r;
   logic                  current_last_r;
-  logic [    WORD_W-1:0] current_size_r;
+  logic [    SIZE_W-1:0] current_size_r;
   logic                  current_mgmt_r;
-  logic [    WORD_W-1:0] current_overhead_r;
-  logic [    WORD_W-1:0] current_header_r;
+  logic [    SIZE_W-1:0] current_overhead_r;
+  logic [    SIZE_W-1:0] current_header_r;
   logic [     EQD_W-1:0] current_offset_r;
   logic [ PROFILE_W-1:0] current_profile_r;
   logic [POSITION_W-1:0] need_mgmt_r;
@@ -373,7 +418,7 @@ module gdb_placer
   // ===========================================================================
 
   logic                  continues;
-  logic [    WORD_W-1:0] header;
+  logic [    SIZE_W-1:0] header;
   logic [POSITION_W-1:0] need;
   logic [POSITION_W-1:0] least;
   logic [POSITION_W-1:0] cursor_r;
@@ -384,9 +429,9 @@ module gdb_placer
   logic                  fits;
   logic                  cut_fits;
   logic                  decide;
-  logic [    WORD_W-1:0] cut_words;
+  logic [    SIZE_W-1:0] cut_words;
   logic [POSITION_W-1:0] rest_words;
-  logic [    WORD_W-1:0] carried_size;
+  logic [    SIZE_W-1:0] carried_size;
   logic                  dropping_r;
   logic                  fault_seen_r;
 
@@ -397,16 +442,16 @@ module gdb_placer
   assign least     = continues ? POSITION_W'(min_grant_r) :
       (current_mgmt_r ? least_mgmt_r : least_fresh_r);
 
-  assign limit = item_valid ? POSITION_W'(item.span_start) : FRAME_END;
+  assign limit = item_valid ? POSITION_W'(item_span_start) : FRAME_END;
   assign rx_position = cursor_r + POSITION_W'(header);
   assign burst_end = cursor_r + need;
   assign fits = burst_end <= limit;
   assign cut_fits = (cursor_r + least) <= limit;
   assign decide = item_valid || items_done;
 
-  assign cut_words = WORD_W'(limit - rx_position);
+  assign cut_words = SIZE_W'(limit - rx_position);
   assign rest_words = burst_end - limit;
-  assign carried_size = (rest_words > POSITION_W'(min_grant_r)) ? WORD_W'(rest_words) : min_grant_r;
+  assign carried_size = (rest_words > POSITION_W'(min_grant_r)) ? SIZE_W'(rest_words) : min_grant_r;
 
   // ===========================================================================
   // Entry hold and write register
@@ -441,7 +486,7 @@ module gdb_placer
     dynamic_entry.grant.mgmt           = current_mgmt_r;
     dynamic_entry.grant.report         = fits && current_report_r;
     dynamic_entry.grant.profile        = current_profile_r;
-    dynamic_entry.grant.size           = fits ? current_size_r : cut_words;
+    dynamic_entry.grant.size           = WORD_W'(fits ? current_size_r : cut_words);
     dynamic_entry.grant.start          = transmit_start(WORD_W'(rx_position), current_offset_r);
     dynamic_entry.grant.onu            = current_onu_r;
     dynamic_entry.grant.alloc          = current_alloc_r;
@@ -462,7 +507,7 @@ module gdb_placer
   always_comb begin
     state_nxt    = state_r;
     emit         = 1'b0;
-    emit_entry   = item.entry;
+    emit_entry   = item;
     take_item    = 1'b0;
     current_done = 1'b0;
     place_whole  = 1'b0;
@@ -471,7 +516,7 @@ module gdb_placer
 
     case (state_r)
       STATE_PLACE: begin
-        if (item_valid && !item.blocking) begin
+        if (item_valid && !item_blocking) begin
           emit      = emit_ready;
           take_item = emit_ready;
         end else if (current_valid_r) begin
@@ -579,8 +624,8 @@ module gdb_placer
           cursor_r <= burst_end;
           open_r   <= 1'b1;
         end
-        if (take_item && item.blocking) begin
-          cursor_r <= POSITION_W'(item.span_end);
+        if (take_item && item_blocking) begin
+          cursor_r <= POSITION_W'(item_span_end);
           open_r   <= 1'b0;
         end
         if (place_cut) begin
@@ -746,14 +791,43 @@ module gdb_placer
 
   a_blocking_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   running && item_valid && item.blocking |-> POSITION_W'(item.span_start)
+                   running && item_valid && item_blocking |-> POSITION_W'(item_span_start)
                    >= cursor_r)
   else $error("gdb_placer: reserved item behind the cursor");
 
   a_jump_item :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r == STATE_JUMP) |-> item_valid && item.blocking)
+                   (state_r == STATE_JUMP) |-> item_valid && item_blocking)
   else $error("gdb_placer: no reserved item to carry the rest past");
+
+  // A build with a short frame narrows sizes and settings to the frame
+  localparam int unsigned SIZE_LIMIT = 1 << SIZE_W;
+
+  a_record_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_record_valid |-> 32'(i_record.words) < SIZE_LIMIT)
+  else $error("gdb_placer: record of %0d words wider than the frame", i_record.words);
+
+  logic settings_fit;
+
+  always_comb begin
+    settings_fit = (32'(start_cfg.min_grant) < SIZE_LIMIT)
+        && (32'(start_cfg.mgmt_words) < SIZE_LIMIT);
+    if (i_serial_open[PORT_SEL_W'(i_solve_port)]) begin
+      settings_fit &= 32'(start_cfg.serial_start) + 32'(start_cfg.serial_size) <= FRAME;
+    end
+    if (i_ranging_open[PORT_SEL_W'(i_solve_port)]) begin
+      settings_fit &= 32'(start_cfg.ranging_start) + 32'(start_cfg.ranging_size) <= FRAME;
+    end
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      settings_fit &= 32'(profile_overhead(i_profiles[PORT_SEL_W'(i_solve_port)][profile]))
+          < SIZE_LIMIT;
+    end
+  end
+
+  a_settings_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) solve_begin |-> settings_fit)
+  else $error("gdb_placer: placement settings wider than the frame");
 
   a_cut_pieces :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) place_cut |-> cut_words >= min_grant_r)

@@ -6,8 +6,10 @@ module gdb_placer_windows
   import gdb_pkg::*;
   import gdb_placement_pkg::*;
 #(
+    parameter  int unsigned FRAME          = FRAME_WORDS,
     parameter  int unsigned WINDOWS        = WINDOWS_PER_PORT,
     parameter  int unsigned PROFILES       = PROFILES_PER_PORT,
+    localparam int unsigned SIZE_W         = $clog2(FRAME + 1),
     localparam int unsigned WINDOW_COUNT_W = $clog2(WINDOWS + 1),
     localparam int unsigned PROFILE_SEL_W  = (PROFILES > 1) ? $clog2(PROFILES) : 1
 ) (
@@ -18,14 +20,14 @@ module gdb_placer_windows
     input  logic                                     i_stop,
     input  logic          [   SFC_W-1:0]             i_count,
     input  logic          [   EQD_W-1:0]             i_eqd_max,
-    input  logic          [  WORD_W-1:0]             i_serial_start,
-    input  logic          [  WORD_W-1:0]             i_serial_size,
-    input  logic          [  WORD_W-1:0]             i_ranging_start,
-    input  logic          [  WORD_W-1:0]             i_ranging_size,
+    input  logic          [  SIZE_W-1:0]             i_serial_start,
+    input  logic          [  SIZE_W-1:0]             i_serial_size,
+    input  logic          [  SIZE_W-1:0]             i_ranging_start,
+    input  logic          [  SIZE_W-1:0]             i_ranging_size,
     input  logic                                     i_serial_open,
     input  logic                                     i_ranging_open,
     input  logic          [   ONU_W-1:0]             i_ranging_onu,
-    input  logic          [PROFILES-1:0][WORD_W-1:0] i_overhead,
+    input  logic          [PROFILES-1:0][SIZE_W-1:0] i_overhead,
     output logic                                     o_window_read,
     output logic          [WINDOW_W-1:0]             o_window_read_index,
     input  window_entry_t                            i_window_entry,
@@ -39,14 +41,26 @@ module gdb_placer_windows
     input  logic          [  WORD_W-1:0]             i_hint_words,
     output logic                                     o_item_valid,
     input  logic                                     i_item_ready,
-    output placed_item_t                             o_item,
+    output list_entry_t                              o_item,
+    output logic          [  SIZE_W-1:0]             o_item_span_start,
+    output logic          [    SIZE_W:0]             o_item_span_end,
+    output logic                                     o_item_blocking,
     output logic                                     o_done
 );
+
+  // A window, placeholder or discovery entry on its way to the list. The span
+  // is the receive interval it reserves when blocking is set.
+  typedef struct packed {
+    list_entry_t       entry;
+    logic [SIZE_W-1:0] span_start;
+    logic [SIZE_W:0]   span_end;
+    logic              blocking;
+  } item_t;
 
   localparam int unsigned WINDOW_FIFO_DEPTH = 4;
   localparam int unsigned ITEM_FIFO_DEPTH = 8;
   localparam int unsigned WINDOW_FIFO_W = 1 + WINDOW_W + $bits(window_entry_t);
-  localparam int unsigned ITEM_FIFO_W = 1 + $bits(placed_item_t);
+  localparam int unsigned ITEM_FIFO_W = 1 + $bits(item_t);
   localparam int unsigned WINDOW_COUNT_FW = $clog2(WINDOW_FIFO_DEPTH + 1);
   localparam int unsigned ITEM_COUNT_FW = $clog2(ITEM_FIFO_DEPTH + 1);
 
@@ -123,7 +137,7 @@ module gdb_placer_windows
   // Merge by start
   // ===========================================================================
 
-  logic [       WORD_W-1:0] discovery_start;
+  logic [       SIZE_W-1:0] discovery_start;
   logic                     discovery_first;
   logic                     pick_discovery;
   logic                     pick_window;
@@ -137,7 +151,8 @@ module gdb_placer_windows
 
   assign discovery_start = discovery_serial_r[0] ? i_serial_start : i_ranging_start;
   assign discovery_first = discovery_valid_r[0]
-      && (windows_exhausted || (window_head_valid && (discovery_start < window_head.start)));
+      && (windows_exhausted
+          || (window_head_valid && (WORD_W'(discovery_start) < window_head.start)));
 
   assign pick_discovery = running_r && discovery_first;
   assign pick_window = running_r && window_head_valid && !discovery_first;
@@ -223,8 +238,8 @@ module gdb_placer_windows
   // Stage 3: overhead, eligibility and phase
   // ===========================================================================
 
-  logic       [   WORD_W-1:0] overhead;
-  logic       [   WORD_W-1:0] window_room;
+  logic       [   SIZE_W-1:0] overhead;
+  logic       [   SIZE_W-1:0] window_room;
 
   item_kind_e                 stage3_kind_r;
   logic       [ WINDOW_W-1:0] stage3_index_r;
@@ -236,15 +251,16 @@ module gdb_placer_windows
   logic                       stage3_latency_r;
   logic                       stage3_granted_r;
   logic                       stage3_reserved_r;
-  logic       [   WORD_W-1:0] stage3_room_r;
+  logic       [   SIZE_W-1:0] stage3_room_r;
   logic       [   WORD_W-1:0] stage3_hint_r;
-  logic       [   WORD_W-1:0] stage3_rx_r;
+  logic       [   SIZE_W-1:0] stage3_rx_r;
   logic       [    EQD_W-1:0] stage3_offset_r;
-  logic       [   WORD_W-1:0] stage3_span_start_r;
-  logic       [     WORD_W:0] stage3_span_end_r;
+  logic       [   SIZE_W-1:0] stage3_span_start_r;
+  logic       [     SIZE_W:0] stage3_span_end_r;
 
   assign overhead = i_overhead[PROFILE_SEL_W'(stage2_onu_r.profile)];
-  assign window_room = (stage2_window_r.size > overhead) ? stage2_window_r.size - overhead : '0;
+  assign window_room = (stage2_window_r.size > WORD_W'(overhead)) ?
+      SIZE_W'(stage2_window_r.size) - overhead : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,10 +302,11 @@ module gdb_placer_windows
               stage2_onu_r, stage2_live_r, i_count
           );
           stage3_room_r <= window_room;
-          stage3_rx_r <= stage2_window_r.start + overhead;
+          stage3_rx_r <= SIZE_W'(stage2_window_r.start) + overhead;
           stage3_offset_r <= i_eqd_max - stage2_live_r.eqd;
-          stage3_span_start_r <= stage2_window_r.start;
-          stage3_span_end_r <= {1'b0, stage2_window_r.start} + {1'b0, stage2_window_r.size};
+          stage3_span_start_r <= SIZE_W'(stage2_window_r.start);
+          stage3_span_end_r <= {1'b0, SIZE_W'(stage2_window_r.start)}
+              + {1'b0, SIZE_W'(stage2_window_r.size)};
         end
         ITEM_SERIAL: begin
           stage3_room_r       <= i_serial_size;
@@ -313,19 +330,19 @@ module gdb_placer_windows
   // Entry assembly
   // ===========================================================================
 
-  logic         [     WORD_W-1:0] item_size;
-  placed_item_t                   item;
+  logic         [     SIZE_W-1:0] item_size;
+  item_t                          item;
   logic                           item_push;
   logic                           item_push_ready;
   logic                           item_pop_valid;
   logic                           item_pop_ready;
   logic         [ITEM_FIFO_W-1:0] item_pop_data;
   logic                           item_head_epoch;
-  placed_item_t                   item_head;
+  item_t                          item_head;
   logic                           item_head_stale;
 
-  assign item_size = (stage3_latency_r && (stage3_hint_r < stage3_room_r)) ? stage3_hint_r :
-      stage3_room_r;
+  assign item_size = (stage3_latency_r && (stage3_hint_r < WORD_W'(stage3_room_r))) ?
+      SIZE_W'(stage3_hint_r) : stage3_room_r;
 
   always_comb begin
     item                            = '0;
@@ -333,11 +350,11 @@ module gdb_placer_windows
     item.entry.grant.first_of_burst = 1'b1;
     item.entry.grant.last_of_burst  = 1'b1;
     item.entry.grant.profile        = stage3_profile_r;
-    item.entry.grant.size           = item_size;
-    item.entry.grant.start          = transmit_start(stage3_rx_r, stage3_offset_r);
+    item.entry.grant.size           = WORD_W'(item_size);
+    item.entry.grant.start          = transmit_start(WORD_W'(stage3_rx_r), stage3_offset_r);
     item.entry.grant.onu            = stage3_onu_r;
     item.entry.grant.alloc          = stage3_alloc_r;
-    item.entry.rx_position          = stage3_rx_r;
+    item.entry.rx_position          = WORD_W'(stage3_rx_r);
     item.span_start                 = stage3_span_start_r;
     item.span_end                   = stage3_span_end_r;
     item.blocking                   = stage3_reserved_r;
@@ -379,7 +396,10 @@ module gdb_placer_windows
   assign item_head_stale = item_pop_valid && !(running_r && (item_head_epoch == epoch_r));
 
   assign o_item_valid = item_pop_valid && !item_head_stale;
-  assign o_item = item_head;
+  assign o_item            = item_head.entry;
+  assign o_item_span_start = item_head.span_start;
+  assign o_item_span_end   = item_head.span_end;
+  assign o_item_blocking   = item_head.blocking;
   assign item_pop_ready = i_enable && (item_head_stale || i_item_ready);
 
   assign o_done = running_r && windows_exhausted && !discovery_valid_r[0]
