@@ -829,6 +829,139 @@ module gdb_placer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) solve_begin |-> settings_fit)
   else $error("gdb_placer: placement settings wider than the frame");
 
+  // Invariants that make the burst order inductive. The spans of the held
+  // and the write entries are kept here for the checks only.
+  logic                  emit_occupies;
+  logic [POSITION_W-1:0] emit_first;
+  logic [POSITION_W-1:0] emit_last;
+  logic                  hold_occupies_r;
+  logic [POSITION_W-1:0] hold_first_r;
+  logic [POSITION_W-1:0] hold_last_r;
+  logic                  write_occupies_r;
+  logic [POSITION_W-1:0] write_first_r;
+  logic [POSITION_W-1:0] write_last_r;
+  logic [POSITION_W-1:0] written_last_r;
+  logic [POSITION_W-1:0] write_frontier;
+  logic [POSITION_W-1:0] frontier;
+
+  always_comb begin
+    if (place_whole || place_cut) begin
+      emit_occupies = 1'b1;
+      emit_first    = cursor_r;
+      emit_last     = fits ? burst_end : limit;
+    end else begin
+      emit_occupies = item_blocking;
+      emit_first    = POSITION_W'(item_span_start);
+      emit_last     = POSITION_W'(item_span_end);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_occupies_r  <= 1'b0;
+      write_occupies_r <= 1'b0;
+      written_last_r   <= '0;
+    end else if (i_enable) begin
+      if (solve_begin) begin
+        hold_occupies_r  <= 1'b0;
+        write_occupies_r <= 1'b0;
+        written_last_r   <= '0;
+      end else if (!stop) begin
+        if (o_list_write && i_list_write_ready && write_occupies_r) begin
+          written_last_r <= write_last_r;
+        end
+        if (emit && !overflow) begin
+          hold_occupies_r <= emit_occupies;
+          hold_first_r    <= emit_first;
+          hold_last_r     <= emit_last;
+          if (hold_valid_r) begin
+            write_occupies_r <= hold_occupies_r;
+            write_first_r    <= hold_first_r;
+            write_last_r     <= hold_last_r;
+          end
+        end else if ((state_r == STATE_CLOSE) && hold_valid_r && write_free) begin
+          write_occupies_r <= hold_occupies_r;
+          write_first_r    <= hold_first_r;
+          write_last_r     <= hold_last_r;
+        end
+      end
+    end
+  end
+
+  assign write_frontier = (write_valid_r && write_occupies_r) ? write_last_r : written_last_r;
+  assign frontier = (hold_valid_r && hold_occupies_r) ? hold_last_r : write_frontier;
+
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r inside {STATE_IDLE, STATE_PLACE, STATE_JUMP, STATE_FLUSH, STATE_CLOSE})
+  else $error("gdb_placer: illegal state");
+
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == STATE_IDLE) |-> !hold_valid_r && !write_valid_r && !current_valid_r)
+  else $error("gdb_placer: entry or record held while idle");
+
+  a_write_alone_at_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write_valid_r && !hold_valid_r |-> (state_r == STATE_CLOSE))
+  else $error("gdb_placer: write entry without a held entry before the close");
+
+  a_entry_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (entries_r <= FULL_LIST)
+                   && (!hold_valid_r || (COUNT_W'(hold_index_r) == entries_r - 1'b1))
+                   && (!write_valid_r || (COUNT_W'(write_index_r)
+                                          == entries_r - 1'b1 - COUNT_W'(hold_valid_r))))
+  else $error("gdb_placer: entry indexes %0d, %0d for a count of %0d", hold_index_r, write_index_r,
+              entries_r);
+
+  a_entries_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (!write_valid_r || !write_occupies_r || (write_first_r >= written_last_r))
+                   && (!hold_valid_r || !hold_occupies_r || (hold_first_r >= write_frontier)))
+  else $error("gdb_placer: held or write entry overlaps the span before it");
+
+  a_entries_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (!write_valid_r || !write_occupies_r || (write_last_r <= FRAME_END))
+                   && (!hold_valid_r || !hold_occupies_r || (hold_last_r <= FRAME_END)))
+  else $error("gdb_placer: held or write entry ends past the frame");
+
+  a_cursor_not_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r inside {STATE_PLACE, STATE_FLUSH, STATE_CLOSE}) |-> frontier <= cursor_r)
+  else $error("gdb_placer: cursor %0d behind the last span, which ends at %0d", cursor_r, frontier);
+
+  a_jump_not_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == STATE_JUMP) |-> frontier <= POSITION_W'(item_span_start))
+  else $error("gdb_placer: cut piece past the reserved item");
+
+  a_need_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   current_valid_r && (current_size_r != '0) && (state_r != STATE_JUMP)
+                   |-> (need_fresh_r == POSITION_W'(current_overhead_r) + POSITION_W'(current_size_r))
+                   && (least_fresh_r == POSITION_W'(current_overhead_r) + POSITION_W'(min_grant_r))
+                   && (!current_mgmt_r || (current_first_r
+                       && (need_mgmt_r == POSITION_W'(current_header_r) + POSITION_W'(current_size_r))
+                       && (least_mgmt_r == POSITION_W'(current_header_r) + POSITION_W'(min_grant_r)))))
+  else $error("gdb_placer: burst length out of step with the current record");
+
+  // Group state against the record stream: a record that continues its ONU's
+  // group finds the burst of the record before it open, and the group values
+  // of a staged record are those of its profile.
+  a_group_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   current_load && !staged_head.record.onu_first && (staged_head.record.words != '0)
+                   && !dropping_r |-> open_r || place_whole)
+  else $error("gdb_placer: record continues a group whose burst is closed");
+
+  a_group_values :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   staged_push && !lookup2_record_r.onu_first && (lookup2_record_r.words != '0)
+                   |-> group_overhead_r == overhead_r[PROFILE_SEL_W'(group_profile_r)])
+  else $error("gdb_placer: group overhead does not match its profile");
+
   a_cut_pieces :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) place_cut |-> cut_words >= min_grant_r)
   else $error("gdb_placer: cut piece below the minimum grant");
