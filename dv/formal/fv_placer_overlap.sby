@@ -1,23 +1,28 @@
 [tasks]
-list
 order
+list
 reach
 
 [options]
+order: mode prove
+order: depth 1
 list: mode bmc
 list: depth 17
-order: mode bmc
-order: depth 13
 # Reach the second complete list of eight entries, at step 37
 reach: mode cover
 reach: depth 38
 
 [engines]
-smtbmc --stbv yices
+# The order task is proved by 1-induction over the wrapper's
+# strengthening invariants, which the bit-vector solver closes faster than
+# the one of the bounded tasks.
+order: smtbmc bitwuzla
+list: smtbmc --stbv yices
+reach: smtbmc --stbv yices
 
 [script]
+order: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0 -G HELPERS=1 -G DRAIN_GAP=1
 list: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_ORDER=0
-order: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0
 reach: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0 -G CHECK_ORDER=0
 prep -top fv_placer_overlap
 

@@ -15,6 +15,9 @@ module fv_placer_overlap
     parameter  bit          CAPACITY     = 1'b0,
     parameter  bit          CHECK_LIST   = 1'b1,
     parameter  bit          CHECK_ORDER  = 1'b1,
+    parameter  bit          HELPERS      = 1'b0,
+    parameter  bit          DRAIN_GAP    = 1'b0,
+    parameter  bit          HAZARD       = 1'b0,
     parameter  int unsigned VALUE_W      = 6,
     parameter  int unsigned RECORD_W     = 4,
     parameter  int unsigned OVERHEAD_0   = 2,
@@ -454,7 +457,26 @@ module fv_placer_overlap
   // Legal solver behaviour
   // ===========================================================================
 
+  // The epochs of the placer are one bit wide, so an entry left by a solve
+  // abandoned two starts earlier would count as current again. A stale entry
+  // leaves its FIFO in every enabled cycle, and the deepest FIFO holds eight,
+  // so the next start comes at least eight enabled cycles after an abandon.
+  localparam int unsigned DRAIN_CYCLES = 8;
+
+  logic [3:0] drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+    end else if (u_placer.stop) begin
+      drain_r <= 4'(DRAIN_CYCLES);
+    end else if (i_enable && (drain_r != '0)) begin
+      drain_r <= drain_r - 1'b1;
+    end
+  end
+
   always_comb begin
+    assume (!DRAIN_GAP || !i_solve_start || (drain_r == '0));
     assume (i_rst_n || !i_solve_start);
     assume (!i_solve_start || (32'(i_solve_port) < PORTS));
     assume (!i_solve_start || !busy || list_done);
@@ -689,6 +711,1065 @@ module fv_placer_overlap
           assert (dynamic_words_r >= record_words_r);
         end
         assert (fault == '0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Strengthening invariants
+  // ===========================================================================
+
+  // These make the obligations above inductive. Each names internal state of
+  // the placer, and is checked at every step of every task.
+  localparam int unsigned SIZE_W = $clog2(FRAME + 1);
+  localparam int unsigned ITEM_DEPTH = 8;
+  localparam int unsigned WINDOW_DEPTH = 4;
+  localparam int unsigned STAGED_DEPTH = 4;
+  localparam int unsigned IN_DEPTH = 2;
+
+  typedef struct packed {
+    logic [ALLOC_W-1:0] alloc;
+    logic [ONU_W-1:0]   onu;
+    logic [SIZE_W-1:0]  words;
+    logic               report;
+    logic               mgmt;
+    logic               onu_first;
+    logic               onu_last;
+    logic               last;
+  } fv_record_t;
+
+  typedef struct packed {
+    fv_record_t           record;
+    logic [SIZE_W-1:0]    overhead;
+    logic [SIZE_W-1:0]    header;
+    logic [EQD_W-1:0]     offset;
+    logic [PROFILE_W-1:0] profile;
+  } fv_staged_t;
+
+  typedef struct packed {
+    list_entry_t       entry;
+    logic [SIZE_W-1:0] span_start;
+    logic [SIZE_W:0]   span_end;
+    logic              blocking;
+  } fv_item_t;
+
+  // One window or discovery item of the walk, in list terms
+  typedef struct packed {
+    logic                valid;
+    logic [1:0]          kind;
+    logic [WINDOW_W-1:0] window;
+    logic [SUM_W-1:0]    first;
+    logic [SUM_W-1:0]    last;
+    logic                blocking;
+    logic [SUM_W-1:0]    rx;
+  } walk_item_t;
+
+  localparam int unsigned CHAIN = ITEM_DEPTH + 3;
+
+  typedef enum logic [2:0] {
+    FV_IDLE  = 3'd0,
+    FV_PLACE = 3'd1,
+    FV_JUMP  = 3'd2,
+    FV_FLUSH = 3'd3,
+    FV_CLOSE = 3'd4
+  } fv_state_e;
+
+  logic [2:0] placer_state;
+  logic       placer_active;
+  logic       walk_running;
+  logic       walk_epoch;
+
+  assign placer_state  = 3'(u_placer.state_r);
+  assign walk_running  = u_placer.u_windows.running_r;
+  assign walk_epoch    = u_placer.u_windows.epoch_r;
+  assign placer_active = (placer_state != FV_IDLE) && !u_placer.walk_start_r;
+
+  // Expected span and blocking of a walk item of the solve's port
+  function automatic walk_item_t table_item(logic valid, logic [1:0] kind,
+                                            logic [WINDOW_W-1:0] window);
+    walk_item_t item;
+    item          = '0;
+    item.valid    = valid;
+    item.kind     = kind;
+    item.window   = window;
+    item.blocking = 1'b1;
+    case (kind)
+      GRANT_WINDOW: begin
+        item.first    = SUM_W'(windows_r[port_r][WINDOW_SEL_W'(window)].start);
+        item.last     = item.first + SUM_W'(windows_r[port_r][WINDOW_SEL_W'(window)].size);
+        item.blocking = window_blocking[WINDOW_SEL_W'(window)];
+      end
+      GRANT_SERIAL: begin
+        item.first = SUM_W'(cfg_r[port_r].serial_start);
+        item.last  = item.first + SUM_W'(cfg_r[port_r].serial_size);
+      end
+      default: begin
+        item.first = SUM_W'(cfg_r[port_r].ranging_start);
+        item.last  = item.first + SUM_W'(cfg_r[port_r].ranging_size);
+      end
+    endcase
+    item.rx = item.first;
+    return item;
+  endfunction
+
+  function automatic logic item_legal(walk_item_t item);
+    case (item.kind)
+      GRANT_WINDOW:
+      return (32'(item.window) < WINDOWS) && windows_r[port_r][WINDOW_SEL_W'(item.window)].enable;
+      GRANT_SERIAL: return serial_open_r;
+      GRANT_RANGING: return ranging_open_r;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walk chain, oldest first: item FIFO, then stages 3, 2 and 1
+  // ---------------------------------------------------------------------------
+
+  walk_item_t [CHAIN-1:0] chain;
+  logic                   chain_valid;
+  walk_item_t [CHAIN-1:0] chain_expected;
+  fv_item_t   [ITEM_DEPTH-1:0] item_slots;
+
+  always_comb begin
+    for (int age = 0; age < ITEM_DEPTH; age++) begin
+      logic [2:0] slot;
+      logic [$bits(fv_item_t):0] raw;
+      slot = 3'(u_placer.u_windows.u_item_fifo.read_index_r) + 3'(age);
+      raw = u_placer.u_windows.u_item_fifo.storage[slot];
+      item_slots[age] = fv_item_t'(raw[$bits(fv_item_t)-1:0]);
+      chain[age].valid = (32'(age) < 32'(u_placer.u_windows.u_item_fifo.count_r))
+          && walk_running && (raw[$bits(fv_item_t)] == walk_epoch);
+      chain[age].kind = item_slots[age].entry.grant.kind;
+      chain[age].window = item_slots[age].entry.window;
+      chain[age].first = SUM_W'(item_slots[age].span_start);
+      chain[age].last = SUM_W'(item_slots[age].span_end);
+      chain[age].blocking = item_slots[age].blocking;
+      chain[age].rx = SUM_W'(item_slots[age].entry.rx_position);
+    end
+
+    chain[ITEM_DEPTH].valid    = u_placer.u_windows.stage3_valid_r;
+    chain[ITEM_DEPTH].kind     = 2'(u_placer.u_windows.stage3_kind_r) + 2'd1;
+    chain[ITEM_DEPTH].window   = u_placer.u_windows.stage3_index_r;
+    chain[ITEM_DEPTH].first    = SUM_W'(u_placer.u_windows.stage3_span_start_r);
+    chain[ITEM_DEPTH].last     = SUM_W'(u_placer.u_windows.stage3_span_end_r);
+    chain[ITEM_DEPTH].blocking = u_placer.u_windows.stage3_reserved_r;
+    chain[ITEM_DEPTH].rx       = SUM_W'(u_placer.u_windows.stage3_rx_r);
+
+    chain[ITEM_DEPTH+1] = table_item(u_placer.u_windows.stage2_valid_r,
+                                     2'(u_placer.u_windows.stage2_kind_r) + 2'd1,
+                                     u_placer.u_windows.stage2_index_r);
+    chain[ITEM_DEPTH+2] = table_item(u_placer.u_windows.stage1_valid_r,
+                                     2'(u_placer.u_windows.stage1_kind_r) + 2'd1,
+                                     u_placer.u_windows.stage1_index_r);
+
+    chain_valid = 1'b0;
+    for (int age = 0; age < CHAIN; age++) begin
+      chain_expected[age] = table_item(chain[age].valid, chain[age].kind, chain[age].window);
+      chain_valid |= chain[age].valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window reads ahead of the merge
+  // ---------------------------------------------------------------------------
+
+  logic [WINDOW_DEPTH-1:0]                      window_slot_valid;
+  logic [WINDOW_DEPTH-1:0][WINDOW_W-1:0]        window_slot_index;
+  window_entry_t [WINDOW_DEPTH-1:0]             window_slot_entry;
+  logic [WINDOW_DEPTH-1:0]                      window_slot_stale;
+  logic                                         wait_current;
+  logic [WINDOW_W:0]                            upcoming_low;
+
+  always_comb begin
+    for (int age = 0; age < WINDOW_DEPTH; age++) begin
+      logic [1:0] slot;
+      logic [WINDOW_W+$bits(window_entry_t):0] raw;
+      slot = 2'(u_placer.u_windows.u_window_fifo.read_index_r) + 2'(age);
+      raw = u_placer.u_windows.u_window_fifo.storage[slot];
+      {window_slot_index[age], window_slot_entry[age]} = raw[WINDOW_W+$bits(window_entry_t)-1:0];
+      window_slot_valid[age] = (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
+          && walk_running && (raw[WINDOW_W+$bits(window_entry_t)] == walk_epoch);
+      window_slot_stale[age] = (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
+          && !window_slot_valid[age];
+    end
+    wait_current = u_placer.u_windows.window_wait_r;
+    upcoming_low = (WINDOW_W + 1)'(u_placer.u_windows.window_next_r);
+    if (wait_current) begin
+      upcoming_low = (WINDOW_W + 1)'(u_placer.u_windows.window_wait_index_r);
+    end
+    for (int age = WINDOW_DEPTH - 1; age >= 0; age--) begin
+      if (window_slot_valid[age]) begin
+        upcoming_low = (WINDOW_W + 1)'(window_slot_index[age]);
+      end
+    end
+  end
+
+  // Discovery slots
+  walk_item_t [1:0] discovery;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      discovery[slot] = table_item(walk_running && u_placer.u_windows.discovery_valid_r[slot],
+                                   u_placer.u_windows.discovery_serial_r[slot] ? GRANT_SERIAL :
+                                   GRANT_RANGING, '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries held in the placer
+  // ---------------------------------------------------------------------------
+
+  span_t      held;
+  span_t      writing;
+  logic [SUM_W-1:0] frontier_write;
+  logic [SUM_W-1:0] frontier_hold;
+  logic [SUM_W-1:0] cursor;
+
+  assign held    = span_of(u_placer.hold_r);
+  assign writing = span_of(u_placer.write_entry_r);
+  assign cursor  = SUM_W'(u_placer.cursor_r);
+
+  assign frontier_write = (u_placer.write_valid_r && writing.occupies) ? writing.last : last_end_r;
+  assign frontier_hold = (u_placer.hold_valid_r && held.occupies) ? held.last : frontier_write;
+
+  function automatic logic entry_sound(list_entry_t entry, span_t span);
+    return (SUM_W'(entry.rx_position) >= span.header)
+        && (SUM_W'(entry.rx_position) >= span.first + span.header)
+        && (span.last <= SUM_W'(FRAME)) && (span.first <= span.last)
+        && ((entry.grant.kind != GRANT_DYNAMIC) || (32'(entry.grant.size) != 0));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+
+  // ---------------------------------------------------------------------------
+  // Records in the placer, oldest first: staged FIFO, lookup stages, intake
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned PENDING = STAGED_DEPTH + 2 + IN_DEPTH;
+
+  logic       [PENDING-1:0] pending_valid;
+  logic       [PENDING-1:0] pending_staged;
+  fv_record_t [PENDING-1:0] pending;
+  fv_staged_t [STAGED_DEPTH-1:0] staged_slots;
+  logic                     intake_open;
+  logic                     group_valid_r;
+  logic       [ONU_W-1:0]   group_staged_onu_r;
+
+  assign intake_open = (placer_state == FV_PLACE) || (placer_state == FV_JUMP);
+
+  always_comb begin
+    for (int age = 0; age < STAGED_DEPTH; age++) begin
+      logic [1:0] slot;
+      logic [$bits(fv_staged_t):0] raw;
+      slot = 2'(u_placer.u_staged_fifo.read_index_r) + 2'(age);
+      raw = u_placer.u_staged_fifo.storage[slot];
+      staged_slots[age] = fv_staged_t'(raw[$bits(fv_staged_t)-1:0]);
+      pending[age] = staged_slots[age].record;
+      pending_valid[age] = (32'(age) < 32'(u_placer.u_staged_fifo.count_r))
+          && (placer_state != FV_IDLE) && (raw[$bits(fv_staged_t)] == u_placer.epoch_r);
+      pending_staged[age] = 1'b1;
+    end
+    pending[STAGED_DEPTH] = u_placer.lookup2_record_r;
+    pending_valid[STAGED_DEPTH] = u_placer.lookup2_valid_r;
+    pending_staged[STAGED_DEPTH] = 1'b0;
+    pending[STAGED_DEPTH+1] = u_placer.lookup1_record_r;
+    pending_valid[STAGED_DEPTH+1] = u_placer.lookup1_valid_r;
+    pending_staged[STAGED_DEPTH+1] = 1'b0;
+    for (int age = 0; age < IN_DEPTH; age++) begin
+      logic slot;
+      logic [$bits(fv_record_t):0] raw;
+      slot = 1'(u_placer.u_in_fifo.read_index_r) + 1'(age);
+      raw = u_placer.u_in_fifo.storage[slot];
+      pending[STAGED_DEPTH+2+age] = fv_record_t'(raw[$bits(fv_record_t)-1:0]);
+      pending_valid[STAGED_DEPTH+2+age] = (32'(age) < 32'(u_placer.u_in_fifo.count_r))
+          && intake_open && (raw[$bits(fv_record_t)] == u_placer.epoch_r);
+      pending_staged[STAGED_DEPTH+2+age] = 1'b0;
+    end
+  end
+
+  // Records of the solve that the placer has finished
+  logic [7:0] retired_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin) begin
+      retired_r <= '0;
+    end else if (u_placer.current_done && !u_placer.stop) begin
+      retired_r <= retired_r + 1'b1;
+    end
+  end
+
+  // Entries that a start would make current again
+  logic alias_items;
+  logic alias_windows;
+  logic alias_staged;
+  logic alias_intake;
+  logic [1:0] alias_intake_count;
+
+  always_comb begin
+    alias_items = 1'b0;
+    alias_windows = 1'b0;
+    alias_staged = 1'b0;
+    alias_intake = 1'b0;
+    alias_intake_count = '0;
+    for (int slot = 0; slot < ITEM_DEPTH; slot++) begin
+      logic [2:0] age;
+      age = 3'(slot) - u_placer.u_windows.u_item_fifo.read_index_r;
+      if ((32'(age) < 32'(u_placer.u_windows.u_item_fifo.count_r))
+          && (u_placer.u_windows.u_item_fifo.storage[slot][$bits(fv_item_t)] != walk_epoch)) begin
+        alias_items = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < WINDOW_DEPTH; slot++) begin
+      logic [1:0] age;
+      age = 2'(slot) - u_placer.u_windows.u_window_fifo.read_index_r;
+      if ((32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
+          && (u_placer.u_windows.u_window_fifo.storage[slot][WINDOW_W+$bits(window_entry_t)]
+              != walk_epoch)) begin
+        alias_windows = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < STAGED_DEPTH; slot++) begin
+      logic [1:0] age;
+      age = 2'(slot) - u_placer.u_staged_fifo.read_index_r;
+      if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r))
+          && (u_placer.u_staged_fifo.storage[slot][$bits(fv_staged_t)] != u_placer.epoch_r)) begin
+        alias_staged = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < IN_DEPTH; slot++) begin
+      logic age;
+      age = 1'(slot) - u_placer.u_in_fifo.read_index_r;
+      if ((32'(age) < 32'(u_placer.u_in_fifo.count_r))
+          && (u_placer.u_in_fifo.storage[slot][$bits(fv_record_t)] != u_placer.epoch_r)) begin
+        alias_intake = 1'b1;
+        alias_intake_count = alias_intake_count + 1'b1;
+      end
+    end
+    if (HAZARD && started_r && i_rst_n) begin
+      cover (u_placer.u_windows.i_start && alias_items);
+      cover (u_placer.u_windows.i_start && alias_windows);
+      cover (solve_begin && alias_staged);
+      cover (solve_begin && alias_intake);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Capacity left: reserved items and split points ahead of the cursor
+  // ---------------------------------------------------------------------------
+
+  logic [WINDOWS-1:0] run_start;
+  logic [SUM_W-1:0]   reserved_ahead;
+  logic [7:0]         splits_ahead;
+  logic [7:0]         items_ahead;
+  logic [SUM_W-1:0]   words_pending;
+  logic [SUM_W-1:0]   cost_pending;
+  logic [SUM_W-1:0]   current_need;
+  logic [SUM_W-1:0]   cursor_placed;
+  logic [SUM_W-1:0]   words_held;
+  logic               continues_now;
+
+  // A window starts a run when no reserved window ends where it starts
+  always_comb begin
+    logic             any;
+    logic [SUM_W-1:0] previous_end;
+    any = 1'b0;
+    previous_end = '0;
+    for (int window = 0; window < WINDOWS; window++) begin
+      run_start[window] = window_blocking[window]
+          && (!any || (SUM_W'(windows_r[port_r][window].start) != previous_end));
+      if (window_blocking[window]) begin
+        any = 1'b1;
+        previous_end = SUM_W'(windows_r[port_r][window].start)
+            + SUM_W'(windows_r[port_r][window].size);
+      end
+    end
+  end
+
+  always_comb begin
+    reserved_ahead = '0;
+    splits_ahead = '0;
+    items_ahead = '0;
+    if (u_placer.walk_start_r) begin
+      reserved_ahead = reserved_words + discovery_words;
+      splits_ahead = split_points;
+      items_ahead = windows_enabled + open_count;
+    end else begin
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid) begin
+          items_ahead = items_ahead + 1'b1;
+          if (chain[age].blocking) begin
+            reserved_ahead = reserved_ahead + (chain[age].last - chain[age].first);
+            if (!((age == 0) && (placer_state == FV_JUMP))
+                && ((chain[age].kind != GRANT_WINDOW) || run_start[WINDOW_SEL_W'(chain[age].window)])) begin
+              splits_ahead = splits_ahead + 1'b1;
+            end
+          end
+        end
+      end
+      for (int window = 0; window < WINDOWS; window++) begin
+        if (walk_running && windows_r[port_r][window].enable
+            && ((WINDOW_W + 1)'(window) >= upcoming_low)) begin
+          items_ahead = items_ahead + 1'b1;
+          if (window_blocking[window]) begin
+            reserved_ahead = reserved_ahead + SUM_W'(windows_r[port_r][window].size);
+            if (run_start[window]) begin
+              splits_ahead = splits_ahead + 1'b1;
+            end
+          end
+        end
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (discovery[slot].valid) begin
+          items_ahead = items_ahead + 1'b1;
+          reserved_ahead = reserved_ahead + (discovery[slot].last - discovery[slot].first);
+          splits_ahead = splits_ahead + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Records of the solve with words
+  logic [7:0] granted_r;
+  logic [7:0] pending_granted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin) begin
+      granted_r <= '0;
+    end else if (record_take && session_r && (record.words != '0)) begin
+      granted_r <= granted_r + 1'b1;
+    end
+  end
+
+  // Records taken and not yet placed, with the words of their bursts
+  always_comb begin
+    words_pending = '0;
+    cost_pending = '0;
+    pending_granted = '0;
+    for (int age = 0; age < PENDING; age++) begin
+      if (pending_valid[age]) begin
+        pending_granted = pending_granted + 8'(pending[age].words != '0);
+        words_pending = words_pending + SUM_W'(pending[age].words);
+        cost_pending = cost_pending + SUM_W'(pending[age].words);
+        if (pending[age].onu_first) begin
+          cost_pending = cost_pending + onu_overhead(port_r, pending[age].onu)
+              + (pending[age].mgmt ? SUM_W'(MGMT_WORDS) : '0);
+        end
+      end
+    end
+    continues_now = u_placer.open_r && !u_placer.current_first_r;
+    current_need = '0;
+    if (u_placer.current_valid_r && (u_placer.current_size_r != '0)) begin
+      current_need = SUM_W'(u_placer.current_size_r);
+      if (!continues_now) begin
+        current_need = current_need + (u_placer.current_mgmt_r ?
+            SUM_W'(u_placer.current_header_r) : SUM_W'(u_placer.current_overhead_r));
+      end
+    end
+    cursor_placed = (placer_state == FV_JUMP) ? SUM_W'(u_placer.item_span_start) : cursor;
+    words_held = '0;
+    if (u_placer.hold_valid_r && (u_placer.hold_r.grant.kind == GRANT_DYNAMIC)) begin
+      words_held = words_held + SUM_W'(u_placer.hold_r.grant.size);
+    end
+    if (u_placer.write_valid_r && (u_placer.write_entry_r.grant.kind == GRANT_DYNAMIC)) begin
+      words_held = words_held + SUM_W'(u_placer.write_entry_r.grant.size);
+    end
+    if (u_placer.current_valid_r) begin
+      words_held = words_held + SUM_W'(u_placer.current_size_r);
+    end
+  end
+
+  // A first record of the solve has set the group values
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin || (placer_state == FV_IDLE)) begin
+      group_valid_r <= 1'b0;
+    end else if (u_placer.staged_push && u_placer.lookup2_record_r.onu_first) begin
+      group_valid_r      <= 1'b1;
+      group_staged_onu_r <= u_placer.lookup2_record_r.onu;
+    end
+  end
+
+  logic [SUM_W-1:0] chain_end;
+  logic             chain_any;
+
+  always_comb begin
+    chain_end = '0;
+    chain_any = 1'b0;
+    if (HELPERS && started_r && i_rst_n) begin
+      // Tables hold the narrow values they were loaded with
+      for (int port = 0; port < PORTS; port++) begin
+        assert ((cfg_r[port].serial_start >> VALUE_W) == '0);
+        assert ((cfg_r[port].serial_size >> VALUE_W) == '0);
+        assert ((cfg_r[port].ranging_start >> VALUE_W) == '0);
+        assert ((cfg_r[port].ranging_size >> VALUE_W) == '0);
+        for (int window = 0; window < WINDOWS; window++) begin
+          assert ((windows_r[port][window].start >> VALUE_W) == '0);
+          assert ((windows_r[port][window].size >> VALUE_W) == '0);
+          assert (32'(windows_r[port][window].onu) < ONUS);
+        end
+      end
+
+      // Solve context
+      assert (placer_state <= FV_CLOSE);
+      assert (!u_placer.done_r || (placer_state == FV_IDLE));
+      if (placer_state != FV_IDLE) begin
+        assert (u_placer.port_r == PORT_W'(port_r));
+        assert (u_placer.count_r == frame_r);
+        assert (u_placer.serial_open_r == serial_open_r);
+        assert (u_placer.ranging_open_r == ranging_open_r);
+        assert (32'(u_placer.min_grant_r) == MIN_GRANT);
+        assert (32'(u_placer.mgmt_words_r) == MGMT_WORDS);
+        assert (32'(u_placer.overhead_r[0]) == OVERHEAD_0);
+        assert (32'(u_placer.overhead_r[1]) == OVERHEAD_1);
+        assert (SUM_W'(u_placer.serial_start_r) == SUM_W'(cfg_r[port_r].serial_start));
+        assert (SUM_W'(u_placer.serial_size_r) == SUM_W'(cfg_r[port_r].serial_size));
+        assert (SUM_W'(u_placer.ranging_start_r) == SUM_W'(cfg_r[port_r].ranging_start));
+        assert (SUM_W'(u_placer.ranging_size_r) == SUM_W'(cfg_r[port_r].ranging_size));
+        assert (!serial_open_r || serial_legal[port_r]);
+        assert (!ranging_open_r || ranging_legal[port_r]);
+        assert (busy);
+      end
+
+      // Hold and write registers, entry count
+      assert (32'(u_placer.entries_r) <= LIST_ENTRIES);
+      if (placer_state == FV_IDLE) begin
+        assert (!u_placer.hold_valid_r && !u_placer.write_valid_r && !u_placer.current_valid_r);
+      end
+      if (u_placer.walk_start_r) begin
+        assert (placer_state == FV_PLACE);
+        assert (!u_placer.hold_valid_r && !u_placer.write_valid_r && !u_placer.current_valid_r);
+        assert (u_placer.entries_r == '0);
+        assert (u_placer.cursor_r == '0);
+      end
+      if (u_placer.write_valid_r && !u_placer.hold_valid_r) begin
+        assert (placer_state == FV_CLOSE);
+      end
+      if (placer_state inside {FV_FLUSH, FV_CLOSE}) begin
+        assert (!u_placer.current_valid_r);
+      end
+      if (u_placer.hold_valid_r) begin
+        assert (u_placer.entries_r != '0);
+        assert (COUNT_W'(u_placer.hold_index_r) == u_placer.entries_r - 1'b1);
+      end
+      if (u_placer.write_valid_r) begin
+        assert (COUNT_W'(u_placer.write_index_r) == u_placer.entries_r - 1'b1
+                - COUNT_W'(u_placer.hold_valid_r));
+      end
+      if (placer_state != FV_IDLE) begin
+        assert (writes_r + 8'(u_placer.hold_valid_r) + 8'(u_placer.write_valid_r)
+                == 8'(u_placer.entries_r));
+      end
+
+      // Held and written entries in order, inside the frame, behind the cursor
+      if (u_placer.write_valid_r && writing.occupies) begin
+        assert (entry_sound(u_placer.write_entry_r, writing));
+        assert (writing.first >= last_end_r);
+      end
+      if (u_placer.hold_valid_r && held.occupies) begin
+        assert (entry_sound(u_placer.hold_r, held));
+        assert (held.first >= frontier_write);
+      end
+      assert (last_end_r <= SUM_W'(FRAME));
+      assert (cursor <= SUM_W'(FRAME));
+      if (placer_state inside {FV_PLACE, FV_FLUSH, FV_CLOSE}) begin
+        assert (frontier_hold <= cursor);
+      end
+      if (placer_state == FV_JUMP) begin
+        assert (u_placer.item_valid && u_placer.item_blocking);
+        assert (u_placer.current_valid_r && (u_placer.current_size_r != '0));
+        assert (!u_placer.current_mgmt_r && !u_placer.open_r);
+        assert (frontier_hold <= SUM_W'(u_placer.item_span_start));
+      end
+
+      // Current record
+      if (u_placer.current_valid_r) begin
+        assert (placer_state inside {FV_PLACE, FV_JUMP});
+      end
+      if (u_placer.current_valid_r && (u_placer.current_size_r != '0)) begin
+        assert (SUM_W'(u_placer.current_overhead_r) == overhead_of(port_r,
+                                                                  u_placer.current_profile_r));
+        assert (32'(u_placer.current_profile_r) < PROFILES);
+        if (u_placer.current_mgmt_r) begin
+          assert (u_placer.current_first_r);
+          assert (SUM_W'(u_placer.current_header_r)
+                  == SUM_W'(u_placer.current_overhead_r) + SUM_W'(MGMT_WORDS));
+          assert (SUM_W'(u_placer.need_mgmt_r)
+                  == SUM_W'(u_placer.current_header_r) + SUM_W'(u_placer.current_size_r));
+          assert (SUM_W'(u_placer.least_mgmt_r)
+                  == SUM_W'(u_placer.current_header_r) + SUM_W'(MIN_GRANT));
+        end
+        if (placer_state != FV_JUMP) begin
+          assert (SUM_W'(u_placer.need_fresh_r)
+                  == SUM_W'(u_placer.current_overhead_r) + SUM_W'(u_placer.current_size_r));
+        end
+        assert (SUM_W'(u_placer.least_fresh_r)
+                == SUM_W'(u_placer.current_overhead_r) + SUM_W'(MIN_GRANT));
+        assert (!u_placer.dropping_r || !CAPACITY);
+      end
+
+      // Entries of an abandoned solve drain before the next start
+      assert (32'(drain_r) <= DRAIN_CYCLES);
+      if (placer_state == FV_IDLE) begin
+        assert (32'(u_placer.u_windows.u_item_fifo.count_r) <= 32'(drain_r));
+        assert (32'(u_placer.u_windows.u_window_fifo.count_r) <= 32'(drain_r));
+        assert (32'(u_placer.u_staged_fifo.count_r) <= 32'(drain_r));
+        assert (!u_placer.lookup1_valid_r && !u_placer.lookup2_valid_r);
+        assert (!u_placer.u_windows.stage1_valid_r && !u_placer.u_windows.stage2_valid_r
+                && !u_placer.u_windows.stage3_valid_r && !u_placer.u_windows.window_wait_r);
+        assert (32'(alias_intake_count) <= 32'(drain_r));
+      end
+      if (u_placer.u_in_fifo.count_r == 2'd2) begin
+        assert ((u_placer.u_in_fifo.storage[u_placer.u_in_fifo.read_index_r][$bits(fv_record_t)]
+                 != u_placer.epoch_r)
+                || (u_placer.u_in_fifo.storage[!u_placer.u_in_fifo.read_index_r][$bits(fv_record_t)]
+                    == u_placer.epoch_r));
+      end
+      if ((placer_state != FV_IDLE) && !u_placer.walk_start_r) begin
+        assert (!alias_items && !alias_windows);
+      end
+      if (placer_state != FV_IDLE) begin
+        assert (!alias_staged);
+        assert (drain_r == '0);
+      end
+      if ((placer_state != FV_IDLE) && alias_intake) begin
+        assert (placer_state == FV_PLACE);
+        assert ((retired_r == '0) && !u_placer.current_valid_r);
+        assert (pending_valid[STAGED_DEPTH+1:0] == '0);
+      end
+      if (u_placer.walk_start_r) begin
+        assert (u_placer.u_windows.u_item_fifo.count_r == '0);
+        assert (u_placer.u_windows.u_window_fifo.count_r == '0);
+      end
+
+      // Walk: FIFO counts
+      assert (32'(u_placer.u_windows.u_item_fifo.count_r) <= ITEM_DEPTH);
+      assert (3'(u_placer.u_windows.u_item_fifo.read_index_r
+                 + 3'(u_placer.u_windows.u_item_fifo.count_r))
+              == u_placer.u_windows.u_item_fifo.write_index_r);
+      assert (u_placer.u_windows.u_item_fifo.pop_valid_r
+              == (u_placer.u_windows.u_item_fifo.count_r != '0));
+      assert (u_placer.u_windows.u_item_fifo.push_ready_r
+              == (32'(u_placer.u_windows.u_item_fifo.count_r) != ITEM_DEPTH));
+      assert (32'(u_placer.u_windows.u_window_fifo.count_r) <= WINDOW_DEPTH);
+      assert (2'(u_placer.u_windows.u_window_fifo.read_index_r
+                 + 2'(u_placer.u_windows.u_window_fifo.count_r))
+              == u_placer.u_windows.u_window_fifo.write_index_r);
+      assert (u_placer.u_windows.u_window_fifo.pop_valid_r
+              == (u_placer.u_windows.u_window_fifo.count_r != '0));
+      assert (u_placer.u_windows.u_window_fifo.push_ready_r
+              == (32'(u_placer.u_windows.u_window_fifo.count_r) != WINDOW_DEPTH));
+      assert ((32'(u_placer.u_windows.item_count) + 32'(u_placer.u_windows.stage1_valid_r)
+               + 32'(u_placer.u_windows.stage2_valid_r) + 32'(u_placer.u_windows.stage3_valid_r))
+              <= ITEM_DEPTH);
+      assert ((32'(u_placer.u_windows.window_count) + 32'(u_placer.u_windows.window_wait_r))
+              <= WINDOW_DEPTH);
+
+      // Walk: stale entries only ahead of current ones
+      for (int age = 1; age < ITEM_DEPTH; age++) begin
+        if (chain[age - 1].valid && (32'(age) < 32'(u_placer.u_windows.u_item_fifo.count_r))) begin
+          assert (chain[age].valid);
+        end
+      end
+      for (int age = 1; age < WINDOW_DEPTH; age++) begin
+        if (window_slot_valid[age - 1]) begin
+          assert (!window_slot_stale[age]);
+        end
+      end
+
+      // Walk: stages only in a running walk of the solve
+      if (u_placer.u_windows.stage1_valid_r) begin
+        assert (walk_running && (u_placer.u_windows.stage1_epoch_r == walk_epoch));
+      end
+      if (u_placer.u_windows.stage1_valid_r || u_placer.u_windows.stage2_valid_r
+          || u_placer.u_windows.stage3_valid_r || wait_current
+          || (window_slot_valid != '0) || chain_valid
+          || (walk_running && (u_placer.u_windows.discovery_valid_r[0]
+                               || (u_placer.u_windows.window_next_r != (WINDOW_W + 1)'(WINDOWS))))) begin
+        assert (placer_active && (placer_state != FV_CLOSE));
+      end
+      if (placer_state == FV_CLOSE) begin
+        assert (u_placer.u_windows.u_item_fifo.count_r == '0);
+        assert (u_placer.u_windows.u_window_fifo.count_r == '0);
+      end
+      if (placer_active) begin
+        assert (walk_running);
+      end
+      if (wait_current) begin
+        assert (window_address_r
+                == {port_r, WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)});
+        assert (32'(u_placer.u_windows.window_wait_index_r) < WINDOWS);
+        assert (u_placer.u_windows.window_wait_epoch_r == walk_epoch);
+        assert (walk_running);
+        assert ((WINDOW_W + 1)'(u_placer.u_windows.window_wait_index_r) + 1'b1
+                == u_placer.u_windows.window_next_r);
+      end
+      assert (32'(u_placer.u_windows.window_next_r) <= WINDOWS);
+
+      // Walk: items match the tables
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid) begin
+          assert (item_legal(chain[age]));
+          assert (chain[age].first == chain_expected[age].first);
+          assert (chain[age].last == chain_expected[age].last);
+          assert (chain[age].blocking == chain_expected[age].blocking);
+          assert (chain[age].rx >= chain[age].first);
+        end
+      end
+      for (int age = 0; age < ITEM_DEPTH; age++) begin
+        if (chain[age].valid) begin
+          assert (item_slots[age].entry.grant.first_of_burst);
+          assert (!item_slots[age].entry.grant.mgmt);
+        end
+      end
+      if (u_placer.u_windows.stage2_valid_r
+          && (u_placer.u_windows.stage2_kind_r == ITEM_WINDOW)) begin
+        assert (u_placer.u_windows.stage2_window_r
+                == windows_r[port_r][WINDOW_SEL_W'(u_placer.u_windows.stage2_index_r)]);
+      end
+      if (u_placer.u_windows.stage1_valid_r
+          && (u_placer.u_windows.stage1_kind_r == ITEM_WINDOW)) begin
+        assert (u_placer.u_windows.stage1_window_r
+                == windows_r[port_r][WINDOW_SEL_W'(u_placer.u_windows.stage1_index_r)]);
+      end
+      for (int age = 0; age < WINDOW_DEPTH; age++) begin
+        if (window_slot_valid[age]) begin
+          assert (32'(window_slot_index[age]) < WINDOWS);
+          assert (window_slot_entry[age] == windows_r[port_r][WINDOW_SEL_W'(window_slot_index[age])]);
+          assert (window_slot_entry[age].enable);
+          assert ((WINDOW_W + 1)'(window_slot_index[age]) < u_placer.u_windows.window_next_r);
+          if (wait_current) begin
+            assert (window_slot_index[age] < u_placer.u_windows.window_wait_index_r);
+          end
+          for (int later = age + 1; later < WINDOW_DEPTH; later++) begin
+            if (window_slot_valid[later]) begin
+              assert (window_slot_index[age] < window_slot_index[later]);
+            end
+          end
+        end
+      end
+
+      // Walk: no enabled window skipped between the merge and the next read
+      for (int window = 0; window < WINDOWS; window++) begin
+        logic held;
+        held = wait_current && (32'(u_placer.u_windows.window_wait_index_r) == window);
+        for (int age = 0; age < WINDOW_DEPTH; age++) begin
+          if (window_slot_valid[age] && (32'(window_slot_index[age]) == window)) begin
+            held = 1'b1;
+          end
+        end
+        if (walk_running && windows_r[port_r][window].enable
+            && ((WINDOW_W + 1)'(window) >= upcoming_low)
+            && ((WINDOW_W + 1)'(window) < (WINDOW_W + 1)'(u_placer.u_windows.window_next_r))) begin
+          assert (held);
+        end
+      end
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)) begin
+          assert ((WINDOW_W + 1)'(chain[age].window) < upcoming_low);
+          for (int later = age + 1; later < CHAIN; later++) begin
+            if (chain[later].valid && (chain[later].kind == GRANT_WINDOW)) begin
+              assert (chain[age].window < chain[later].window);
+            end
+          end
+        end
+      end
+
+      // Walk: items in start order, each after the cursor when it blocks
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid) begin
+          if (chain_any) begin
+            assert (chain[age].first >= chain_end);
+          end
+          chain_end = chain[age].last;
+          chain_any = 1'b1;
+          if (placer_active && chain[age].blocking) begin
+            assert (chain[age].first >= cursor);
+          end
+        end
+      end
+      for (int window = 0; window < WINDOWS; window++) begin
+        if (walk_running && windows_r[port_r][window].enable
+            && ((WINDOW_W + 1)'(window) >= upcoming_low)) begin
+          if (chain_any) begin
+            assert (SUM_W'(windows_r[port_r][window].start) >= chain_end);
+          end
+          if (placer_active && window_blocking[window]) begin
+            assert (SUM_W'(windows_r[port_r][window].start) >= cursor);
+          end
+        end
+      end
+      if (discovery[1].valid) begin
+        assert (discovery[0].valid);
+        assert (u_placer.u_windows.discovery_serial_r[0] != u_placer.u_windows.discovery_serial_r[1]);
+        assert (discovery[1].first >= discovery[0].last);
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (discovery[slot].valid) begin
+          assert (item_legal(discovery[slot]));
+          if (chain_any) begin
+            assert (discovery[slot].first >= chain_end);
+          end
+          if (placer_active) begin
+            assert (discovery[slot].first >= cursor);
+          end
+        end
+      end
+
+      // Capacity: what is left of the frame covers the records still to place,
+      // the reserved items ahead and one split loss for each split point ahead
+      if (CAPACITY) begin
+        assert (!u_placer.dropping_r);
+        assert (32'(entry_budget) <= LIST_ENTRIES);
+        if (placer_state != FV_IDLE) begin
+          assert (32'(granted_r) + 32'(entry_budget) <= LIST_ENTRIES);
+          assert ((granted_r == records_r)
+                  || ((records_r == 8'd1) && (granted_r == '0) && (pending_granted == '0) && !session_r
+                      && !(u_placer.current_valid_r && (u_placer.current_size_r != '0))));
+          if (granted_r != '0) begin
+            assert (32'(cost_r) + 32'(taken_words) <= FRAME);
+          end else begin
+            assert ((cost_r == '0) && (record_words_r == '0));
+          end
+        end
+        // Reserved items already passed lie behind the cursor
+        if (placer_active) begin
+          for (int window = 0; window < WINDOWS; window++) begin
+            logic ahead;
+            ahead = (WINDOW_W + 1)'(window) >= upcoming_low;
+            for (int age = 0; age < CHAIN; age++) begin
+              if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)
+                  && (WINDOW_SEL_W'(chain[age].window) == WINDOW_SEL_W'(window))) begin
+                ahead = 1'b1;
+              end
+            end
+            if (window_blocking[window] && !ahead) begin
+              assert (cursor >= SUM_W'(windows_r[port_r][window].start)
+                      + SUM_W'(windows_r[port_r][window].size));
+              if (u_placer.open_r) begin
+                assert (cursor > SUM_W'(windows_r[port_r][window].start)
+                        + SUM_W'(windows_r[port_r][window].size));
+              end
+            end
+          end
+          for (int kind = GRANT_SERIAL; kind <= GRANT_RANGING; kind++) begin
+            logic ahead;
+            logic open;
+            walk_item_t item;
+            item = table_item(1'b1, 2'(kind), '0);
+            open = (kind == GRANT_SERIAL) ? serial_open_r : ranging_open_r;
+            ahead = 1'b0;
+            for (int age = 0; age < CHAIN; age++) begin
+              if (chain[age].valid && (chain[age].kind == 2'(kind))) begin
+                ahead = 1'b1;
+              end
+            end
+            for (int slot = 0; slot < 2; slot++) begin
+              if (discovery[slot].valid && (discovery[slot].kind == 2'(kind))) begin
+                ahead = 1'b1;
+              end
+            end
+            if (open && !ahead) begin
+              assert (cursor >= item.last);
+              if (u_placer.open_r) begin
+                assert (cursor > item.last);
+              end
+            end
+          end
+        end
+        if (placer_state inside {FV_PLACE, FV_JUMP}) begin
+          assert (32'(cursor_placed) + 32'(current_need) + 32'(cost_pending) + 32'(reserved_ahead)
+                  + 32'(splits_ahead) * 32'(split_unit) <= 32'(cost_r) + 32'(taken_words));
+        end
+        if (placer_state inside {FV_PLACE, FV_JUMP, FV_FLUSH}) begin
+          assert (32'(u_placer.entries_r) + 32'(u_placer.current_valid_r && (u_placer.current_size_r != '0))
+                  + 32'(pending_granted) + 32'(items_ahead) + 32'(splits_ahead)
+                  <= 32'(granted_r) + 32'(entry_budget));
+        end
+        assert (!u_placer.overflow && !u_placer.truncate);
+        assert (u_placer.fault_r == '0);
+        if (placer_state != FV_IDLE) begin
+          assert (record_words_r <= cost_r);
+          assert (dynamic_words_r <= last_end_r);
+          if (u_placer.write_valid_r && (u_placer.write_entry_r.grant.kind == GRANT_DYNAMIC)) begin
+            assert (32'(dynamic_words_r) + 32'(u_placer.write_entry_r.grant.size)
+                    <= 32'(frontier_write));
+          end
+          if (u_placer.hold_valid_r && (u_placer.hold_r.grant.kind == GRANT_DYNAMIC)) begin
+            assert (32'(dynamic_words_r) + 32'(u_placer.hold_r.grant.size)
+                    + ((u_placer.write_valid_r && (u_placer.write_entry_r.grant.kind == GRANT_DYNAMIC)) ?
+                       32'(u_placer.write_entry_r.grant.size) : '0) <= 32'(frontier_hold));
+          end
+          assert (32'(dynamic_words_r) + 32'(words_held) + 32'(words_pending) >= 32'(record_words_r));
+          assert (32'(u_placer.entries_r) <= 32'(granted_r) + 32'(entry_budget));
+        end
+        if (u_placer.current_valid_r && u_placer.current_first_r && (u_placer.current_size_r != '0)) begin
+          assert (u_placer.current_profile_r
+                  == onu_profiles_r[port_r][ONU_SEL_W'(u_placer.current_onu_r)]);
+        end
+        if ((placer_state == FV_PLACE) && !u_placer.current_valid_r && (retired_r != '0)) begin
+          assert (u_placer.open_r);
+        end
+        if ((retired_r == '0) && u_placer.current_valid_r) begin
+          assert (u_placer.current_first_r || (u_placer.current_size_r == '0));
+        end
+        if ((retired_r == '0) && !u_placer.current_valid_r) begin
+          for (int age = 0; age < PENDING; age++) begin
+            if (pending_valid[age] && ((pending_valid & ((PENDING)'(1) << age) - 1'b1) == '0)) begin
+              assert (pending[age].onu_first || (pending[age].words == '0));
+            end
+          end
+        end
+        if (u_placer.current_valid_r && !u_placer.current_first_r) begin
+          assert (!u_placer.current_mgmt_r);
+        end
+      end
+
+      // Records: looked-up overheads match the profiles
+      for (int age = 0; age < STAGED_DEPTH; age++) begin
+        logic [1:0] slot;
+        logic [$bits(fv_staged_t):0] raw;
+        fv_staged_t staged;
+        slot = 2'(u_placer.u_staged_fifo.read_index_r) + 2'(age);
+        raw = u_placer.u_staged_fifo.storage[slot];
+        staged = fv_staged_t'(raw[$bits(fv_staged_t)-1:0]);
+        if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r))
+            && (raw[$bits(fv_staged_t)] == u_placer.epoch_r) && (placer_state != FV_IDLE)
+            && (staged.record.words != '0)) begin
+          assert (staged.overhead == SIZE_W'(overhead_of(port_r, staged.profile)));
+          if (staged.record.onu_first) begin
+            assert (staged.profile == onu_profiles_r[port_r][ONU_SEL_W'(staged.record.onu)]);
+          end
+          assert (32'(staged.profile) < PROFILES);
+          assert (staged.header == staged.overhead
+                  + ((staged.record.onu_first && staged.record.mgmt) ? SIZE_W'(MGMT_WORDS) : '0));
+        end
+      end
+      assert (32'(u_placer.u_staged_fifo.count_r) <= STAGED_DEPTH);
+      assert (2'(u_placer.u_staged_fifo.read_index_r + 2'(u_placer.u_staged_fifo.count_r))
+              == u_placer.u_staged_fifo.write_index_r);
+      assert (u_placer.u_staged_fifo.pop_valid_r == (u_placer.u_staged_fifo.count_r != '0));
+      assert (u_placer.u_staged_fifo.push_ready_r
+              == (32'(u_placer.u_staged_fifo.count_r) != STAGED_DEPTH));
+      assert ((32'(u_placer.u_staged_fifo.count_r) + 32'(u_placer.lookup1_valid_r)
+               + 32'(u_placer.lookup2_valid_r)) <= STAGED_DEPTH);
+      assert (32'(u_placer.u_in_fifo.count_r) <= IN_DEPTH);
+      assert (1'(u_placer.u_in_fifo.read_index_r + 1'(u_placer.u_in_fifo.count_r))
+              == u_placer.u_in_fifo.write_index_r);
+      assert (u_placer.u_in_fifo.pop_valid_r == (u_placer.u_in_fifo.count_r != '0));
+      assert (u_placer.u_in_fifo.push_ready_r == (32'(u_placer.u_in_fifo.count_r) != IN_DEPTH));
+      // Records: the stream of the solve in order, groups as the solver sent them
+      assert (!session_r || (placer_state != FV_IDLE));
+      assert (!leftover_r || (placer_state == FV_IDLE));
+      assert (!(session_r && leftover_r));
+      if (placer_state != FV_IDLE) begin
+        assert (32'(records_r) <= LIST_ENTRIES);
+      end
+      if ((placer_state != FV_IDLE) && (records_r == '0)) begin
+        assert (!group_open_r);
+        assert (!group_valid_r);
+        assert (retired_r == '0);
+      end
+      if (u_placer.lookup1_valid_r || u_placer.lookup2_valid_r) begin
+        assert (intake_open);
+      end
+      for (int age = 1; age < STAGED_DEPTH; age++) begin
+        if (pending_valid[age - 1] && (32'(age) < 32'(u_placer.u_staged_fifo.count_r))) begin
+          assert (pending_valid[age]);
+        end
+      end
+      if (pending_valid[STAGED_DEPTH+2] && (u_placer.u_in_fifo.count_r == 2'd2)) begin
+        assert (pending_valid[STAGED_DEPTH+3]);
+      end
+      begin
+        logic       any;
+        fv_record_t newest;
+        logic       oldest_unstaged_seen;
+        any = 1'b0;
+        newest = '0;
+        oldest_unstaged_seen = 1'b0;
+        for (int age = 0; age < PENDING; age++) begin
+          if (pending_valid[age]) begin
+            assert (!session_r || !pending[age].last);
+            if (any) begin
+              assert (!newest.last);
+              assert (pending[age].onu_first == newest.onu_last);
+              assert (pending[age].onu_first || (pending[age].onu == newest.onu));
+              assert (pending[age].words != '0);
+            end
+            if (pending[age].words == '0) begin
+              assert (pending[age].last && !pending[age].onu_first && (records_r == 8'd1));
+            end
+            if (!pending_staged[age] && !oldest_unstaged_seen) begin
+              oldest_unstaged_seen = 1'b1;
+              if (!group_valid_r) begin
+                assert (pending[age].onu_first || (pending[age].words == '0));
+              end
+              if (group_valid_r && !pending[age].onu_first) begin
+                assert (pending[age].onu == group_staged_onu_r);
+              end
+            end
+            if (!group_valid_r && pending_staged[age]) begin
+              assert (pending[age].words == '0);
+            end
+            any = 1'b1;
+            newest = pending[age];
+          end
+        end
+        if (placer_state != FV_IDLE) begin
+          assert (32'(records_r) == 32'(retired_r) + 32'(u_placer.current_valid_r)
+                  + 32'($countones(pending_valid)));
+        end
+        if (any && !session_r) begin
+          assert (newest.last);
+        end
+        if (any) begin
+          assert (group_open_r == !newest.onu_last);
+          assert (group_onu_r == newest.onu);
+        end
+        if (!group_valid_r && !oldest_unstaged_seen && session_r) begin
+          assert (records_r == '0);
+        end
+        if (group_valid_r && !oldest_unstaged_seen && group_open_r && (placer_state != FV_IDLE)) begin
+          assert (group_onu_r == group_staged_onu_r);
+        end
+      end
+      if (placer_state inside {FV_FLUSH, FV_CLOSE}) begin
+        assert (!session_r);
+        assert (pending_valid == '0);
+      end
+      if (session_r && u_placer.current_valid_r) begin
+        assert (!u_placer.current_last_r);
+      end
+      if (u_placer.current_valid_r && u_placer.current_last_r) begin
+        assert (pending_valid == '0);
+        assert (!session_r);
+      end
+      if (u_placer.current_valid_r && (u_placer.current_size_r == '0)) begin
+        assert (u_placer.current_last_r && (records_r == 8'd1));
+      end
+      if (!group_valid_r && u_placer.current_valid_r) begin
+        assert (u_placer.current_size_r == '0);
+      end
+      if (group_valid_r && (placer_state != FV_IDLE)) begin
+        assert (SUM_W'(u_placer.group_overhead_r) == overhead_of(port_r, u_placer.group_profile_r));
+        assert (32'(u_placer.group_profile_r) < PROFILES);
+        assert (u_placer.group_profile_r == onu_profiles_r[port_r][ONU_SEL_W'(group_staged_onu_r)]);
+        assert (32'(group_staged_onu_r) < ONUS);
+      end
+      for (int age = 0; age < PENDING; age++) begin
+        if (pending_valid[age]) begin
+          assert (32'(pending[age].onu) < ONUS);
+        end
+      end
+      if (u_placer.lookup2_valid_r && u_placer.lookup2_record_r.onu_first) begin
+        assert (32'(u_placer.lookup2_profile_r) < PROFILES);
+        assert (u_placer.lookup2_profile_r
+                == onu_profiles_r[port_r][ONU_SEL_W'(u_placer.lookup2_record_r.onu)]);
+      end
+      if (u_placer.lookup1_valid_r && u_placer.lookup1_record_r.onu_first) begin
+        assert (onu_address_r == {port_r, ONU_SEL_W'(u_placer.lookup1_record_r.onu)});
       end
     end
   end
