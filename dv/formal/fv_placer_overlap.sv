@@ -18,6 +18,7 @@ module fv_placer_overlap
     parameter  bit          HELPERS      = 1'b0,
     parameter  bit          DRAIN_GAP    = 1'b0,
     parameter  bit          HAZARD       = 1'b0,
+    parameter  bit          HELPERS_ASSUMED = 1'b0,
     parameter  int unsigned VALUE_W      = 6,
     parameter  int unsigned RECORD_W     = 4,
     parameter  int unsigned OVERHEAD_0   = 2,
@@ -1191,6 +1192,10 @@ module fv_placer_overlap
     end
   end
 
+  // A task that proves the capacity takes the other invariants, proved by the
+  // order task, as assumptions.
+`define FV_HELPER(expr) if (HELPERS_ASSUMED) assume (expr); else assert (expr)
+
   logic [SUM_W-1:0] chain_end;
   logic             chain_any;
 
@@ -1200,251 +1205,251 @@ module fv_placer_overlap
     if (HELPERS && started_r && i_rst_n) begin
       // Tables hold the narrow values they were loaded with
       for (int port = 0; port < PORTS; port++) begin
-        assert ((cfg_r[port].serial_start >> VALUE_W) == '0);
-        assert ((cfg_r[port].serial_size >> VALUE_W) == '0);
-        assert ((cfg_r[port].ranging_start >> VALUE_W) == '0);
-        assert ((cfg_r[port].ranging_size >> VALUE_W) == '0);
+        `FV_HELPER((cfg_r[port].serial_start >> VALUE_W) == '0);
+        `FV_HELPER((cfg_r[port].serial_size >> VALUE_W) == '0);
+        `FV_HELPER((cfg_r[port].ranging_start >> VALUE_W) == '0);
+        `FV_HELPER((cfg_r[port].ranging_size >> VALUE_W) == '0);
         for (int window = 0; window < WINDOWS; window++) begin
-          assert ((windows_r[port][window].start >> VALUE_W) == '0);
-          assert ((windows_r[port][window].size >> VALUE_W) == '0);
-          assert (32'(windows_r[port][window].onu) < ONUS);
+          `FV_HELPER((windows_r[port][window].start >> VALUE_W) == '0);
+          `FV_HELPER((windows_r[port][window].size >> VALUE_W) == '0);
+          `FV_HELPER(32'(windows_r[port][window].onu) < ONUS);
         end
       end
 
       // Solve context
-      assert (placer_state <= FV_CLOSE);
-      assert (!u_placer.done_r || (placer_state == FV_IDLE));
+      `FV_HELPER(placer_state <= FV_CLOSE);
+      `FV_HELPER(!u_placer.done_r || (placer_state == FV_IDLE));
       if (placer_state != FV_IDLE) begin
-        assert (u_placer.port_r == PORT_W'(port_r));
-        assert (u_placer.count_r == frame_r);
-        assert (u_placer.serial_open_r == serial_open_r);
-        assert (u_placer.ranging_open_r == ranging_open_r);
-        assert (32'(u_placer.min_grant_r) == MIN_GRANT);
-        assert (32'(u_placer.mgmt_words_r) == MGMT_WORDS);
-        assert (32'(u_placer.overhead_r[0]) == OVERHEAD_0);
-        assert (32'(u_placer.overhead_r[1]) == OVERHEAD_1);
-        assert (SUM_W'(u_placer.serial_start_r) == SUM_W'(cfg_r[port_r].serial_start));
-        assert (SUM_W'(u_placer.serial_size_r) == SUM_W'(cfg_r[port_r].serial_size));
-        assert (SUM_W'(u_placer.ranging_start_r) == SUM_W'(cfg_r[port_r].ranging_start));
-        assert (SUM_W'(u_placer.ranging_size_r) == SUM_W'(cfg_r[port_r].ranging_size));
-        assert (!serial_open_r || serial_legal[port_r]);
-        assert (!ranging_open_r || ranging_legal[port_r]);
-        assert (busy);
+        `FV_HELPER(u_placer.port_r == PORT_W'(port_r));
+        `FV_HELPER(u_placer.count_r == frame_r);
+        `FV_HELPER(u_placer.serial_open_r == serial_open_r);
+        `FV_HELPER(u_placer.ranging_open_r == ranging_open_r);
+        `FV_HELPER(32'(u_placer.min_grant_r) == MIN_GRANT);
+        `FV_HELPER(32'(u_placer.mgmt_words_r) == MGMT_WORDS);
+        `FV_HELPER(32'(u_placer.overhead_r[0]) == OVERHEAD_0);
+        `FV_HELPER(32'(u_placer.overhead_r[1]) == OVERHEAD_1);
+        `FV_HELPER(SUM_W'(u_placer.serial_start_r) == SUM_W'(cfg_r[port_r].serial_start));
+        `FV_HELPER(SUM_W'(u_placer.serial_size_r) == SUM_W'(cfg_r[port_r].serial_size));
+        `FV_HELPER(SUM_W'(u_placer.ranging_start_r) == SUM_W'(cfg_r[port_r].ranging_start));
+        `FV_HELPER(SUM_W'(u_placer.ranging_size_r) == SUM_W'(cfg_r[port_r].ranging_size));
+        `FV_HELPER(!serial_open_r || serial_legal[port_r]);
+        `FV_HELPER(!ranging_open_r || ranging_legal[port_r]);
+        `FV_HELPER(busy);
       end
 
       // Hold and write registers, entry count
-      assert (32'(u_placer.entries_r) <= LIST_ENTRIES);
+      `FV_HELPER(32'(u_placer.entries_r) <= LIST_ENTRIES);
       if (placer_state == FV_IDLE) begin
-        assert (!u_placer.hold_valid_r && !u_placer.write_valid_r && !u_placer.current_valid_r);
+        `FV_HELPER(!u_placer.hold_valid_r && !u_placer.write_valid_r && !u_placer.current_valid_r);
       end
       if (u_placer.walk_start_r) begin
-        assert (placer_state == FV_PLACE);
-        assert (!u_placer.hold_valid_r && !u_placer.write_valid_r && !u_placer.current_valid_r);
-        assert (u_placer.entries_r == '0);
-        assert (u_placer.cursor_r == '0);
+        `FV_HELPER(placer_state == FV_PLACE);
+        `FV_HELPER(!u_placer.hold_valid_r && !u_placer.write_valid_r && !u_placer.current_valid_r);
+        `FV_HELPER(u_placer.entries_r == '0);
+        `FV_HELPER(u_placer.cursor_r == '0);
       end
       if (u_placer.write_valid_r && !u_placer.hold_valid_r) begin
-        assert (placer_state == FV_CLOSE);
+        `FV_HELPER(placer_state == FV_CLOSE);
       end
       if (placer_state inside {FV_FLUSH, FV_CLOSE}) begin
-        assert (!u_placer.current_valid_r);
+        `FV_HELPER(!u_placer.current_valid_r);
       end
       if (u_placer.hold_valid_r) begin
-        assert (u_placer.entries_r != '0);
-        assert (COUNT_W'(u_placer.hold_index_r) == u_placer.entries_r - 1'b1);
+        `FV_HELPER(u_placer.entries_r != '0);
+        `FV_HELPER(COUNT_W'(u_placer.hold_index_r) == u_placer.entries_r - 1'b1);
       end
       if (u_placer.write_valid_r) begin
-        assert (COUNT_W'(u_placer.write_index_r) == u_placer.entries_r - 1'b1
+        `FV_HELPER(COUNT_W'(u_placer.write_index_r) == u_placer.entries_r - 1'b1
                 - COUNT_W'(u_placer.hold_valid_r));
       end
       if (placer_state != FV_IDLE) begin
-        assert (writes_r + 8'(u_placer.hold_valid_r) + 8'(u_placer.write_valid_r)
+        `FV_HELPER(writes_r + 8'(u_placer.hold_valid_r) + 8'(u_placer.write_valid_r)
                 == 8'(u_placer.entries_r));
       end
 
       // Held and written entries in order, inside the frame, behind the cursor
       if (u_placer.write_valid_r && writing.occupies) begin
-        assert (entry_sound(u_placer.write_entry_r, writing));
-        assert (writing.first >= last_end_r);
+        `FV_HELPER(entry_sound(u_placer.write_entry_r, writing));
+        `FV_HELPER(writing.first >= last_end_r);
       end
       if (u_placer.hold_valid_r && held.occupies) begin
-        assert (entry_sound(u_placer.hold_r, held));
-        assert (held.first >= frontier_write);
+        `FV_HELPER(entry_sound(u_placer.hold_r, held));
+        `FV_HELPER(held.first >= frontier_write);
       end
-      assert (last_end_r <= SUM_W'(FRAME));
-      assert (cursor <= SUM_W'(FRAME));
+      `FV_HELPER(last_end_r <= SUM_W'(FRAME));
+      `FV_HELPER(cursor <= SUM_W'(FRAME));
       if (placer_state inside {FV_PLACE, FV_FLUSH, FV_CLOSE}) begin
-        assert (frontier_hold <= cursor);
+        `FV_HELPER(frontier_hold <= cursor);
       end
       if (placer_state == FV_JUMP) begin
-        assert (u_placer.item_valid && u_placer.item_blocking);
-        assert (u_placer.current_valid_r && (u_placer.current_size_r != '0));
-        assert (!u_placer.current_mgmt_r && !u_placer.open_r);
-        assert (frontier_hold <= SUM_W'(u_placer.item_span_start));
+        `FV_HELPER(u_placer.item_valid && u_placer.item_blocking);
+        `FV_HELPER(u_placer.current_valid_r && (u_placer.current_size_r != '0));
+        `FV_HELPER(!u_placer.current_mgmt_r && !u_placer.open_r);
+        `FV_HELPER(frontier_hold <= SUM_W'(u_placer.item_span_start));
       end
 
       // Current record
       if (u_placer.current_valid_r) begin
-        assert (placer_state inside {FV_PLACE, FV_JUMP});
+        `FV_HELPER(placer_state inside {FV_PLACE, FV_JUMP});
       end
       if (u_placer.current_valid_r && (u_placer.current_size_r != '0)) begin
-        assert (SUM_W'(u_placer.current_overhead_r) == overhead_of(port_r,
+        `FV_HELPER(SUM_W'(u_placer.current_overhead_r) == overhead_of(port_r,
                                                                   u_placer.current_profile_r));
-        assert (32'(u_placer.current_profile_r) < PROFILES);
+        `FV_HELPER(32'(u_placer.current_profile_r) < PROFILES);
         if (u_placer.current_mgmt_r) begin
-          assert (u_placer.current_first_r);
-          assert (SUM_W'(u_placer.current_header_r)
+          `FV_HELPER(u_placer.current_first_r);
+          `FV_HELPER(SUM_W'(u_placer.current_header_r)
                   == SUM_W'(u_placer.current_overhead_r) + SUM_W'(MGMT_WORDS));
-          assert (SUM_W'(u_placer.need_mgmt_r)
+          `FV_HELPER(SUM_W'(u_placer.need_mgmt_r)
                   == SUM_W'(u_placer.current_header_r) + SUM_W'(u_placer.current_size_r));
-          assert (SUM_W'(u_placer.least_mgmt_r)
+          `FV_HELPER(SUM_W'(u_placer.least_mgmt_r)
                   == SUM_W'(u_placer.current_header_r) + SUM_W'(MIN_GRANT));
         end
         if (placer_state != FV_JUMP) begin
-          assert (SUM_W'(u_placer.need_fresh_r)
+          `FV_HELPER(SUM_W'(u_placer.need_fresh_r)
                   == SUM_W'(u_placer.current_overhead_r) + SUM_W'(u_placer.current_size_r));
         end
-        assert (SUM_W'(u_placer.least_fresh_r)
+        `FV_HELPER(SUM_W'(u_placer.least_fresh_r)
                 == SUM_W'(u_placer.current_overhead_r) + SUM_W'(MIN_GRANT));
-        assert (!u_placer.dropping_r || !CAPACITY);
+        `FV_HELPER(!u_placer.dropping_r || !CAPACITY);
       end
 
       // Entries of an abandoned solve drain before the next start
-      assert (32'(drain_r) <= DRAIN_CYCLES);
+      `FV_HELPER(32'(drain_r) <= DRAIN_CYCLES);
       if (placer_state == FV_IDLE) begin
-        assert (32'(u_placer.u_windows.u_item_fifo.count_r) <= 32'(drain_r));
-        assert (32'(u_placer.u_windows.u_window_fifo.count_r) <= 32'(drain_r));
-        assert (32'(u_placer.u_staged_fifo.count_r) <= 32'(drain_r));
-        assert (!u_placer.lookup1_valid_r && !u_placer.lookup2_valid_r);
-        assert (!u_placer.u_windows.stage1_valid_r && !u_placer.u_windows.stage2_valid_r
+        `FV_HELPER(32'(u_placer.u_windows.u_item_fifo.count_r) <= 32'(drain_r));
+        `FV_HELPER(32'(u_placer.u_windows.u_window_fifo.count_r) <= 32'(drain_r));
+        `FV_HELPER(32'(u_placer.u_staged_fifo.count_r) <= 32'(drain_r));
+        `FV_HELPER(!u_placer.lookup1_valid_r && !u_placer.lookup2_valid_r);
+        `FV_HELPER(!u_placer.u_windows.stage1_valid_r && !u_placer.u_windows.stage2_valid_r
                 && !u_placer.u_windows.stage3_valid_r && !u_placer.u_windows.window_wait_r);
-        assert (32'(alias_intake_count) <= 32'(drain_r));
+        `FV_HELPER(32'(alias_intake_count) <= 32'(drain_r));
       end
       if (u_placer.u_in_fifo.count_r == 2'd2) begin
-        assert ((u_placer.u_in_fifo.storage[u_placer.u_in_fifo.read_index_r][$bits(fv_record_t)]
+        `FV_HELPER((u_placer.u_in_fifo.storage[u_placer.u_in_fifo.read_index_r][$bits(fv_record_t)]
                  != u_placer.epoch_r)
                 || (u_placer.u_in_fifo.storage[!u_placer.u_in_fifo.read_index_r][$bits(fv_record_t)]
                     == u_placer.epoch_r));
       end
       if ((placer_state != FV_IDLE) && !u_placer.walk_start_r) begin
-        assert (!alias_items && !alias_windows);
+        `FV_HELPER(!alias_items && !alias_windows);
       end
       if (placer_state != FV_IDLE) begin
-        assert (!alias_staged);
-        assert (drain_r == '0);
+        `FV_HELPER(!alias_staged);
+        `FV_HELPER(drain_r == '0);
       end
       if ((placer_state != FV_IDLE) && alias_intake) begin
-        assert (placer_state == FV_PLACE);
-        assert ((retired_r == '0) && !u_placer.current_valid_r);
-        assert (pending_valid[STAGED_DEPTH+1:0] == '0);
+        `FV_HELPER(placer_state == FV_PLACE);
+        `FV_HELPER((retired_r == '0) && !u_placer.current_valid_r);
+        `FV_HELPER(pending_valid[STAGED_DEPTH+1:0] == '0);
       end
       if (u_placer.walk_start_r) begin
-        assert (u_placer.u_windows.u_item_fifo.count_r == '0);
-        assert (u_placer.u_windows.u_window_fifo.count_r == '0);
+        `FV_HELPER(u_placer.u_windows.u_item_fifo.count_r == '0);
+        `FV_HELPER(u_placer.u_windows.u_window_fifo.count_r == '0);
       end
 
       // Walk: FIFO counts
-      assert (32'(u_placer.u_windows.u_item_fifo.count_r) <= ITEM_DEPTH);
-      assert (3'(u_placer.u_windows.u_item_fifo.read_index_r
+      `FV_HELPER(32'(u_placer.u_windows.u_item_fifo.count_r) <= ITEM_DEPTH);
+      `FV_HELPER(3'(u_placer.u_windows.u_item_fifo.read_index_r
                  + 3'(u_placer.u_windows.u_item_fifo.count_r))
               == u_placer.u_windows.u_item_fifo.write_index_r);
-      assert (u_placer.u_windows.u_item_fifo.pop_valid_r
+      `FV_HELPER(u_placer.u_windows.u_item_fifo.pop_valid_r
               == (u_placer.u_windows.u_item_fifo.count_r != '0));
-      assert (u_placer.u_windows.u_item_fifo.push_ready_r
+      `FV_HELPER(u_placer.u_windows.u_item_fifo.push_ready_r
               == (32'(u_placer.u_windows.u_item_fifo.count_r) != ITEM_DEPTH));
-      assert (32'(u_placer.u_windows.u_window_fifo.count_r) <= WINDOW_DEPTH);
-      assert (2'(u_placer.u_windows.u_window_fifo.read_index_r
+      `FV_HELPER(32'(u_placer.u_windows.u_window_fifo.count_r) <= WINDOW_DEPTH);
+      `FV_HELPER(2'(u_placer.u_windows.u_window_fifo.read_index_r
                  + 2'(u_placer.u_windows.u_window_fifo.count_r))
               == u_placer.u_windows.u_window_fifo.write_index_r);
-      assert (u_placer.u_windows.u_window_fifo.pop_valid_r
+      `FV_HELPER(u_placer.u_windows.u_window_fifo.pop_valid_r
               == (u_placer.u_windows.u_window_fifo.count_r != '0));
-      assert (u_placer.u_windows.u_window_fifo.push_ready_r
+      `FV_HELPER(u_placer.u_windows.u_window_fifo.push_ready_r
               == (32'(u_placer.u_windows.u_window_fifo.count_r) != WINDOW_DEPTH));
-      assert ((32'(u_placer.u_windows.item_count) + 32'(u_placer.u_windows.stage1_valid_r)
+      `FV_HELPER((32'(u_placer.u_windows.item_count) + 32'(u_placer.u_windows.stage1_valid_r)
                + 32'(u_placer.u_windows.stage2_valid_r) + 32'(u_placer.u_windows.stage3_valid_r))
               <= ITEM_DEPTH);
-      assert ((32'(u_placer.u_windows.window_count) + 32'(u_placer.u_windows.window_wait_r))
+      `FV_HELPER((32'(u_placer.u_windows.window_count) + 32'(u_placer.u_windows.window_wait_r))
               <= WINDOW_DEPTH);
 
       // Walk: stale entries only ahead of current ones
       for (int age = 1; age < ITEM_DEPTH; age++) begin
         if (chain[age - 1].valid && (32'(age) < 32'(u_placer.u_windows.u_item_fifo.count_r))) begin
-          assert (chain[age].valid);
+          `FV_HELPER(chain[age].valid);
         end
       end
       for (int age = 1; age < WINDOW_DEPTH; age++) begin
         if (window_slot_valid[age - 1]) begin
-          assert (!window_slot_stale[age]);
+          `FV_HELPER(!window_slot_stale[age]);
         end
       end
 
       // Walk: stages only in a running walk of the solve
       if (u_placer.u_windows.stage1_valid_r) begin
-        assert (walk_running && (u_placer.u_windows.stage1_epoch_r == walk_epoch));
+        `FV_HELPER(walk_running && (u_placer.u_windows.stage1_epoch_r == walk_epoch));
       end
       if (u_placer.u_windows.stage1_valid_r || u_placer.u_windows.stage2_valid_r
           || u_placer.u_windows.stage3_valid_r || wait_current
           || (window_slot_valid != '0) || chain_valid
           || (walk_running && (u_placer.u_windows.discovery_valid_r[0]
                                || (u_placer.u_windows.window_next_r != (WINDOW_W + 1)'(WINDOWS))))) begin
-        assert (placer_active && (placer_state != FV_CLOSE));
+        `FV_HELPER(placer_active && (placer_state != FV_CLOSE));
       end
       if (placer_state == FV_CLOSE) begin
-        assert (u_placer.u_windows.u_item_fifo.count_r == '0);
-        assert (u_placer.u_windows.u_window_fifo.count_r == '0);
+        `FV_HELPER(u_placer.u_windows.u_item_fifo.count_r == '0);
+        `FV_HELPER(u_placer.u_windows.u_window_fifo.count_r == '0);
       end
       if (placer_active) begin
-        assert (walk_running);
+        `FV_HELPER(walk_running);
       end
       if (wait_current) begin
-        assert (window_address_r
+        `FV_HELPER(window_address_r
                 == {port_r, WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)});
-        assert (32'(u_placer.u_windows.window_wait_index_r) < WINDOWS);
-        assert (u_placer.u_windows.window_wait_epoch_r == walk_epoch);
-        assert (walk_running);
-        assert ((WINDOW_W + 1)'(u_placer.u_windows.window_wait_index_r) + 1'b1
+        `FV_HELPER(32'(u_placer.u_windows.window_wait_index_r) < WINDOWS);
+        `FV_HELPER(u_placer.u_windows.window_wait_epoch_r == walk_epoch);
+        `FV_HELPER(walk_running);
+        `FV_HELPER((WINDOW_W + 1)'(u_placer.u_windows.window_wait_index_r) + 1'b1
                 == u_placer.u_windows.window_next_r);
       end
-      assert (32'(u_placer.u_windows.window_next_r) <= WINDOWS);
+      `FV_HELPER(32'(u_placer.u_windows.window_next_r) <= WINDOWS);
 
       // Walk: items match the tables
       for (int age = 0; age < CHAIN; age++) begin
         if (chain[age].valid) begin
-          assert (item_legal(chain[age]));
-          assert (chain[age].first == chain_expected[age].first);
-          assert (chain[age].last == chain_expected[age].last);
-          assert (chain[age].blocking == chain_expected[age].blocking);
-          assert (chain[age].rx >= chain[age].first);
+          `FV_HELPER(item_legal(chain[age]));
+          `FV_HELPER(chain[age].first == chain_expected[age].first);
+          `FV_HELPER(chain[age].last == chain_expected[age].last);
+          `FV_HELPER(chain[age].blocking == chain_expected[age].blocking);
+          `FV_HELPER(chain[age].rx >= chain[age].first);
         end
       end
       for (int age = 0; age < ITEM_DEPTH; age++) begin
         if (chain[age].valid) begin
-          assert (item_slots[age].entry.grant.first_of_burst);
-          assert (!item_slots[age].entry.grant.mgmt);
+          `FV_HELPER(item_slots[age].entry.grant.first_of_burst);
+          `FV_HELPER(!item_slots[age].entry.grant.mgmt);
         end
       end
       if (u_placer.u_windows.stage2_valid_r
           && (u_placer.u_windows.stage2_kind_r == ITEM_WINDOW)) begin
-        assert (u_placer.u_windows.stage2_window_r
+        `FV_HELPER(u_placer.u_windows.stage2_window_r
                 == windows_r[port_r][WINDOW_SEL_W'(u_placer.u_windows.stage2_index_r)]);
       end
       if (u_placer.u_windows.stage1_valid_r
           && (u_placer.u_windows.stage1_kind_r == ITEM_WINDOW)) begin
-        assert (u_placer.u_windows.stage1_window_r
+        `FV_HELPER(u_placer.u_windows.stage1_window_r
                 == windows_r[port_r][WINDOW_SEL_W'(u_placer.u_windows.stage1_index_r)]);
       end
       for (int age = 0; age < WINDOW_DEPTH; age++) begin
         if (window_slot_valid[age]) begin
-          assert (32'(window_slot_index[age]) < WINDOWS);
-          assert (window_slot_entry[age] == windows_r[port_r][WINDOW_SEL_W'(window_slot_index[age])]);
-          assert (window_slot_entry[age].enable);
-          assert ((WINDOW_W + 1)'(window_slot_index[age]) < u_placer.u_windows.window_next_r);
+          `FV_HELPER(32'(window_slot_index[age]) < WINDOWS);
+          `FV_HELPER(window_slot_entry[age] == windows_r[port_r][WINDOW_SEL_W'(window_slot_index[age])]);
+          `FV_HELPER(window_slot_entry[age].enable);
+          `FV_HELPER((WINDOW_W + 1)'(window_slot_index[age]) < u_placer.u_windows.window_next_r);
           if (wait_current) begin
-            assert (window_slot_index[age] < u_placer.u_windows.window_wait_index_r);
+            `FV_HELPER(window_slot_index[age] < u_placer.u_windows.window_wait_index_r);
           end
           for (int later = age + 1; later < WINDOW_DEPTH; later++) begin
             if (window_slot_valid[later]) begin
-              assert (window_slot_index[age] < window_slot_index[later]);
+              `FV_HELPER(window_slot_index[age] < window_slot_index[later]);
             end
           end
         end
@@ -1462,15 +1467,15 @@ module fv_placer_overlap
         if (walk_running && windows_r[port_r][window].enable
             && ((WINDOW_W + 1)'(window) >= upcoming_low)
             && ((WINDOW_W + 1)'(window) < (WINDOW_W + 1)'(u_placer.u_windows.window_next_r))) begin
-          assert (held);
+          `FV_HELPER(held);
         end
       end
       for (int age = 0; age < CHAIN; age++) begin
         if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)) begin
-          assert ((WINDOW_W + 1)'(chain[age].window) < upcoming_low);
+          `FV_HELPER((WINDOW_W + 1)'(chain[age].window) < upcoming_low);
           for (int later = age + 1; later < CHAIN; later++) begin
             if (chain[later].valid && (chain[later].kind == GRANT_WINDOW)) begin
-              assert (chain[age].window < chain[later].window);
+              `FV_HELPER(chain[age].window < chain[later].window);
             end
           end
         end
@@ -1480,12 +1485,12 @@ module fv_placer_overlap
       for (int age = 0; age < CHAIN; age++) begin
         if (chain[age].valid) begin
           if (chain_any) begin
-            assert (chain[age].first >= chain_end);
+            `FV_HELPER(chain[age].first >= chain_end);
           end
           chain_end = chain[age].last;
           chain_any = 1'b1;
           if (placer_active && chain[age].blocking) begin
-            assert (chain[age].first >= cursor);
+            `FV_HELPER(chain[age].first >= cursor);
           end
         end
       end
@@ -1493,26 +1498,26 @@ module fv_placer_overlap
         if (walk_running && windows_r[port_r][window].enable
             && ((WINDOW_W + 1)'(window) >= upcoming_low)) begin
           if (chain_any) begin
-            assert (SUM_W'(windows_r[port_r][window].start) >= chain_end);
+            `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= chain_end);
           end
           if (placer_active && window_blocking[window]) begin
-            assert (SUM_W'(windows_r[port_r][window].start) >= cursor);
+            `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= cursor);
           end
         end
       end
       if (discovery[1].valid) begin
-        assert (discovery[0].valid);
-        assert (u_placer.u_windows.discovery_serial_r[0] != u_placer.u_windows.discovery_serial_r[1]);
-        assert (discovery[1].first >= discovery[0].last);
+        `FV_HELPER(discovery[0].valid);
+        `FV_HELPER(u_placer.u_windows.discovery_serial_r[0] != u_placer.u_windows.discovery_serial_r[1]);
+        `FV_HELPER(discovery[1].first >= discovery[0].last);
       end
       for (int slot = 0; slot < 2; slot++) begin
         if (discovery[slot].valid) begin
-          assert (item_legal(discovery[slot]));
+          `FV_HELPER(item_legal(discovery[slot]));
           if (chain_any) begin
-            assert (discovery[slot].first >= chain_end);
+            `FV_HELPER(discovery[slot].first >= chain_end);
           end
           if (placer_active) begin
-            assert (discovery[slot].first >= cursor);
+            `FV_HELPER(discovery[slot].first >= cursor);
           end
         end
       end
@@ -1637,50 +1642,50 @@ module fv_placer_overlap
         if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r))
             && (raw[$bits(fv_staged_t)] == u_placer.epoch_r) && (placer_state != FV_IDLE)
             && (staged.record.words != '0)) begin
-          assert (staged.overhead == SIZE_W'(overhead_of(port_r, staged.profile)));
+          `FV_HELPER(staged.overhead == SIZE_W'(overhead_of(port_r, staged.profile)));
           if (staged.record.onu_first) begin
-            assert (staged.profile == onu_profiles_r[port_r][ONU_SEL_W'(staged.record.onu)]);
+            `FV_HELPER(staged.profile == onu_profiles_r[port_r][ONU_SEL_W'(staged.record.onu)]);
           end
-          assert (32'(staged.profile) < PROFILES);
-          assert (staged.header == staged.overhead
+          `FV_HELPER(32'(staged.profile) < PROFILES);
+          `FV_HELPER(staged.header == staged.overhead
                   + ((staged.record.onu_first && staged.record.mgmt) ? SIZE_W'(MGMT_WORDS) : '0));
         end
       end
-      assert (32'(u_placer.u_staged_fifo.count_r) <= STAGED_DEPTH);
-      assert (2'(u_placer.u_staged_fifo.read_index_r + 2'(u_placer.u_staged_fifo.count_r))
+      `FV_HELPER(32'(u_placer.u_staged_fifo.count_r) <= STAGED_DEPTH);
+      `FV_HELPER(2'(u_placer.u_staged_fifo.read_index_r + 2'(u_placer.u_staged_fifo.count_r))
               == u_placer.u_staged_fifo.write_index_r);
-      assert (u_placer.u_staged_fifo.pop_valid_r == (u_placer.u_staged_fifo.count_r != '0));
-      assert (u_placer.u_staged_fifo.push_ready_r
+      `FV_HELPER(u_placer.u_staged_fifo.pop_valid_r == (u_placer.u_staged_fifo.count_r != '0));
+      `FV_HELPER(u_placer.u_staged_fifo.push_ready_r
               == (32'(u_placer.u_staged_fifo.count_r) != STAGED_DEPTH));
-      assert ((32'(u_placer.u_staged_fifo.count_r) + 32'(u_placer.lookup1_valid_r)
+      `FV_HELPER((32'(u_placer.u_staged_fifo.count_r) + 32'(u_placer.lookup1_valid_r)
                + 32'(u_placer.lookup2_valid_r)) <= STAGED_DEPTH);
-      assert (32'(u_placer.u_in_fifo.count_r) <= IN_DEPTH);
-      assert (1'(u_placer.u_in_fifo.read_index_r + 1'(u_placer.u_in_fifo.count_r))
+      `FV_HELPER(32'(u_placer.u_in_fifo.count_r) <= IN_DEPTH);
+      `FV_HELPER(1'(u_placer.u_in_fifo.read_index_r + 1'(u_placer.u_in_fifo.count_r))
               == u_placer.u_in_fifo.write_index_r);
-      assert (u_placer.u_in_fifo.pop_valid_r == (u_placer.u_in_fifo.count_r != '0));
-      assert (u_placer.u_in_fifo.push_ready_r == (32'(u_placer.u_in_fifo.count_r) != IN_DEPTH));
+      `FV_HELPER(u_placer.u_in_fifo.pop_valid_r == (u_placer.u_in_fifo.count_r != '0));
+      `FV_HELPER(u_placer.u_in_fifo.push_ready_r == (32'(u_placer.u_in_fifo.count_r) != IN_DEPTH));
       // Records: the stream of the solve in order, groups as the solver sent them
-      assert (!session_r || (placer_state != FV_IDLE));
-      assert (!leftover_r || (placer_state == FV_IDLE));
-      assert (!(session_r && leftover_r));
+      `FV_HELPER(!session_r || (placer_state != FV_IDLE));
+      `FV_HELPER(!leftover_r || (placer_state == FV_IDLE));
+      `FV_HELPER(!(session_r && leftover_r));
       if (placer_state != FV_IDLE) begin
-        assert (32'(records_r) <= LIST_ENTRIES);
+        `FV_HELPER(32'(records_r) <= LIST_ENTRIES);
       end
       if ((placer_state != FV_IDLE) && (records_r == '0)) begin
-        assert (!group_open_r);
-        assert (!group_valid_r);
-        assert (retired_r == '0);
+        `FV_HELPER(!group_open_r);
+        `FV_HELPER(!group_valid_r);
+        `FV_HELPER(retired_r == '0);
       end
       if (u_placer.lookup1_valid_r || u_placer.lookup2_valid_r) begin
-        assert (intake_open);
+        `FV_HELPER(intake_open);
       end
       for (int age = 1; age < STAGED_DEPTH; age++) begin
         if (pending_valid[age - 1] && (32'(age) < 32'(u_placer.u_staged_fifo.count_r))) begin
-          assert (pending_valid[age]);
+          `FV_HELPER(pending_valid[age]);
         end
       end
       if (pending_valid[STAGED_DEPTH+2] && (u_placer.u_in_fifo.count_r == 2'd2)) begin
-        assert (pending_valid[STAGED_DEPTH+3]);
+        `FV_HELPER(pending_valid[STAGED_DEPTH+3]);
       end
       begin
         logic       any;
@@ -1691,85 +1696,85 @@ module fv_placer_overlap
         oldest_unstaged_seen = 1'b0;
         for (int age = 0; age < PENDING; age++) begin
           if (pending_valid[age]) begin
-            assert (!session_r || !pending[age].last);
+            `FV_HELPER(!session_r || !pending[age].last);
             if (any) begin
-              assert (!newest.last);
-              assert (pending[age].onu_first == newest.onu_last);
-              assert (pending[age].onu_first || (pending[age].onu == newest.onu));
-              assert (pending[age].words != '0);
+              `FV_HELPER(!newest.last);
+              `FV_HELPER(pending[age].onu_first == newest.onu_last);
+              `FV_HELPER(pending[age].onu_first || (pending[age].onu == newest.onu));
+              `FV_HELPER(pending[age].words != '0);
             end
             if (pending[age].words == '0) begin
-              assert (pending[age].last && !pending[age].onu_first && (records_r == 8'd1));
+              `FV_HELPER(pending[age].last && !pending[age].onu_first && (records_r == 8'd1));
             end
             if (!pending_staged[age] && !oldest_unstaged_seen) begin
               oldest_unstaged_seen = 1'b1;
               if (!group_valid_r) begin
-                assert (pending[age].onu_first || (pending[age].words == '0));
+                `FV_HELPER(pending[age].onu_first || (pending[age].words == '0));
               end
               if (group_valid_r && !pending[age].onu_first) begin
-                assert (pending[age].onu == group_staged_onu_r);
+                `FV_HELPER(pending[age].onu == group_staged_onu_r);
               end
             end
             if (!group_valid_r && pending_staged[age]) begin
-              assert (pending[age].words == '0);
+              `FV_HELPER(pending[age].words == '0);
             end
             any = 1'b1;
             newest = pending[age];
           end
         end
         if (placer_state != FV_IDLE) begin
-          assert (32'(records_r) == 32'(retired_r) + 32'(u_placer.current_valid_r)
+          `FV_HELPER(32'(records_r) == 32'(retired_r) + 32'(u_placer.current_valid_r)
                   + 32'($countones(pending_valid)));
         end
         if (any && !session_r) begin
-          assert (newest.last);
+          `FV_HELPER(newest.last);
         end
         if (any) begin
-          assert (group_open_r == !newest.onu_last);
-          assert (group_onu_r == newest.onu);
+          `FV_HELPER(group_open_r == !newest.onu_last);
+          `FV_HELPER(group_onu_r == newest.onu);
         end
         if (!group_valid_r && !oldest_unstaged_seen && session_r) begin
-          assert (records_r == '0);
+          `FV_HELPER(records_r == '0);
         end
         if (group_valid_r && !oldest_unstaged_seen && group_open_r && (placer_state != FV_IDLE)) begin
-          assert (group_onu_r == group_staged_onu_r);
+          `FV_HELPER(group_onu_r == group_staged_onu_r);
         end
       end
       if (placer_state inside {FV_FLUSH, FV_CLOSE}) begin
-        assert (!session_r);
-        assert (pending_valid == '0);
+        `FV_HELPER(!session_r);
+        `FV_HELPER(pending_valid == '0);
       end
       if (session_r && u_placer.current_valid_r) begin
-        assert (!u_placer.current_last_r);
+        `FV_HELPER(!u_placer.current_last_r);
       end
       if (u_placer.current_valid_r && u_placer.current_last_r) begin
-        assert (pending_valid == '0);
-        assert (!session_r);
+        `FV_HELPER(pending_valid == '0);
+        `FV_HELPER(!session_r);
       end
       if (u_placer.current_valid_r && (u_placer.current_size_r == '0)) begin
-        assert (u_placer.current_last_r && (records_r == 8'd1));
+        `FV_HELPER(u_placer.current_last_r && (records_r == 8'd1));
       end
       if (!group_valid_r && u_placer.current_valid_r) begin
-        assert (u_placer.current_size_r == '0);
+        `FV_HELPER(u_placer.current_size_r == '0);
       end
       if (group_valid_r && (placer_state != FV_IDLE)) begin
-        assert (SUM_W'(u_placer.group_overhead_r) == overhead_of(port_r, u_placer.group_profile_r));
-        assert (32'(u_placer.group_profile_r) < PROFILES);
-        assert (u_placer.group_profile_r == onu_profiles_r[port_r][ONU_SEL_W'(group_staged_onu_r)]);
-        assert (32'(group_staged_onu_r) < ONUS);
+        `FV_HELPER(SUM_W'(u_placer.group_overhead_r) == overhead_of(port_r, u_placer.group_profile_r));
+        `FV_HELPER(32'(u_placer.group_profile_r) < PROFILES);
+        `FV_HELPER(u_placer.group_profile_r == onu_profiles_r[port_r][ONU_SEL_W'(group_staged_onu_r)]);
+        `FV_HELPER(32'(group_staged_onu_r) < ONUS);
       end
       for (int age = 0; age < PENDING; age++) begin
         if (pending_valid[age]) begin
-          assert (32'(pending[age].onu) < ONUS);
+          `FV_HELPER(32'(pending[age].onu) < ONUS);
         end
       end
       if (u_placer.lookup2_valid_r && u_placer.lookup2_record_r.onu_first) begin
-        assert (32'(u_placer.lookup2_profile_r) < PROFILES);
-        assert (u_placer.lookup2_profile_r
+        `FV_HELPER(32'(u_placer.lookup2_profile_r) < PROFILES);
+        `FV_HELPER(u_placer.lookup2_profile_r
                 == onu_profiles_r[port_r][ONU_SEL_W'(u_placer.lookup2_record_r.onu)]);
       end
       if (u_placer.lookup1_valid_r && u_placer.lookup1_record_r.onu_first) begin
-        assert (onu_address_r == {port_r, ONU_SEL_W'(u_placer.lookup1_record_r.onu)});
+        `FV_HELPER(onu_address_r == {port_r, ONU_SEL_W'(u_placer.lookup1_record_r.onu)});
       end
     end
   end
