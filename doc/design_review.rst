@@ -50,7 +50,7 @@ The findings of the first review are listed in the following table.
    R8    High      The placer could run past the frame end, because discovery    The split reserve is one maximum overhead plus the            ``test_split_reserve_frame_end``,
                    windows had no split reserve and a split costs up to one      management words plus one minimum grant less one word per     ``tb_placer``, proof
                    overhead plus one minimum grant less one word                 split point, and open discovery windows are split points      ``fv_placer_overlap.order``
-                                                                                                                                               (bounded, depth 13). Partly, the
+                                                                                                                                               (unbounded). Partly, the
                                                                                                                                                non-truncation under the free
                                                                                                                                                capacity is not proved
    R9    Medium    Period-8 fixed windows were reserved every frame but used     Windows with a longer period are reserved only in frames of   ``test_fixed_period_windows``,

@@ -588,10 +588,10 @@ The runs below complete the plan. Each has its own make target.
 ~~~~~~~~~~~~~~~~~
 
 The proofs of the latest ``make formal`` run are listed in the following
-table. All seven passed. The run took 4 min 49 s with two jobs while other
-work loaded the eight cores of the machine to a load average between 33 and
-40. The run times are wall-clock times against the limit of 900 s. The
-grant-output proofs use two ports and lists of eight entries, and the
+table. All seven passed. The run took 2 min 55 s with eight jobs while
+other work loaded the eight cores of the machine to a load average between
+21 and 32. The run times are wall-clock times against the limit of 900 s.
+The grant-output proofs use two ports and lists of eight entries, and the
 placer proofs a frame of 64 words, two windows, four ONUs and lists of
 eight entries per port.
 
@@ -600,64 +600,88 @@ eight entries per port.
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Bounded     13     Every occupied span of a list starts at or after the end of     53 s
-                                                            the one before it and ends inside the frame
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          121 s
+   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     171 s
+                                         (1-ind.)           the one before it, with the burst overhead and management
+                                                            words ahead of its first payload word, and ends inside the
+                                                            frame
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          141 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
                                                             discovery window once
-   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            54 s
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            113 s
                                                             earliest, and a second one, at step 37
-   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   14 s
+   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   22 s
                                          (PDR)              of an incomplete build, and writes never reach the last good
                                                             list
-   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         107 s
+   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         135 s
                                          (PDR)              cycles, and within 18 cycles in which neither the framer nor
                                                             the supervisor holds it up, with the list's fallback mark on
                                                             every word and last on the final one
-   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              98 s
+   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              128 s
                                          (PDR)
-   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    87 s
+   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    129 s
                                          (PDR)              of e entries published to an idle port is offered in full
                                                             within e + 8 cycles of its deadline
    ====================================  ==========  =====  ==============================================================  ========
 
-The stream and offer tasks join their assertions into one property, so that
-PDR takes each assertion as strengthening of the others. Each stream task
-holds both ports and proves one port's obligations. The stream tasks carry
-helper invariants, which are proved with the obligations. They state that
-the model's build and good-list state equals the unit's, that the written
-entries of each buffer have the fallback mark clear, that the output FIFO's
-count matches its pointers, that a busy port streams the list published at
-the last deadline, and that the waiting stream, the read pipeline and the
-FIFO words carry that list's count, buffer and mark, with last only on the
-newest word once the stream has ended. The last invariant bounds the
-non-stalled cycles a list has left: its final word leaves once the
-remaining reads and the three pipeline stages behind them are through and
-once every word ahead of it has left the FIFO.
+The spans are receive spans. A grant's transmit start adds the offset
+``eqd_max - eqd`` of its ONU to the receive position (section 10.1), so
+spans that do not overlap on the receive timeline do not overlap at the
+OLT once every ONU's equalization delay is applied.
 
-Most helpers also run as concurrent assertions in ``tb_grant_output``
-through ``dv/formal/gdb_grant_output_port_sva.sv``, where the marks and the
-final word are checked at the head of the FIFO. The others are left to the
-proof, each for its own reason. The fallback marks held in the list RAM and
-the count of written entries behind them cannot be seen there, because the
-unit test builds the RAM from macros. The FIFO pointers and the words behind
-its head are internal to ``gdb_fifo``. The statements that a busy port is
-always the tracked one and that the deadline age equals the stream age rest
-on the proof's deadline gap and framer assumptions, which the unit test
-breaks on purpose with a framer stalled past the next deadline.
+The placer's positions and sizes are as wide as its frame needs, so the
+proof build at 64 words carries 9-bit positions and 7-bit sizes where the
+full frame keeps 18 and 16 bits. The order task is proved by 1-induction.
+Its assertions are strengthening invariants of the wrapper, proved together
+with the obligations, which state the following.
 
-Three properties are not proved. Non-overlap is proved to depth 13 and the
-list properties to depth 17, which is short of one complete list of eight
-entries, as the cover run shows. Two such lists would need depth 38.
-Neither an unbounded proof nor that depth fits the limit. PDR on the order
-build, with its assertions as one property, stood at frame 9 after six
-minutes, and the bounded check took 2 s, 12 s and 38 s for steps 10, 11
-and 12 on the loaded machine, three times more for each step. The placer's
-absence of truncation under the free capacity of the solve is therefore
-not proved either, and the solver's abort has no proof. The placer
-properties also run as concurrent assertions in ``tb_placer`` through
-``dv/formal/gdb_placer_sva.sv``.
+- The solve context in the placer equals the model's, and the tables keep
+  the narrow values they were loaded with.
+- The entry count, the indexes of the held and write entries and the
+  written count agree, and the held and write entries are in order, inside
+  the frame and never ahead of the cursor (of the reserved item's start
+  while a cut piece waits to be carried).
+- The burst length, least length and overhead of the current record, of
+  the staged records and of the group values match their profile.
+- The records in the placer, oldest first, follow the solver's stream:
+  groups open and close in order, later records continue the ONU of the
+  group, nothing follows the last record, and the records taken equal those
+  finished, current and still held.
+- The window walk's FIFOs, stages and reads hold windows of the solve's
+  table, in index and start order, with no enabled window skipped, each
+  blocking item and every window and discovery window still to come at or
+  after the cursor, and the discovery windows in start order.
+- An entry of an abandoned solve leaves its FIFO before the next start.
+
+The proofs keep a solve start at least eight enabled cycles after an
+abandon. The placer's epochs are one bit wide, and an entry left in a FIFO
+by a solve abandoned two starts earlier would count as current again. A
+stale entry leaves its FIFO in every enabled cycle and the deepest FIFO holds
+eight, so the gap clears them. Without the gap a cover of the wrapper
+reaches a start with such an entry in the staged FIFO at step 12, after a
+solve that is abandoned in the cycle after its start. The bounded and
+cover tasks run without the gap.
+
+The invariants of the held and write entries, the entry count and the group
+state also run in ``tb_placer`` and the top-level tests as concurrent
+assertions of ``gdb_placer``, and the placer properties as concurrent
+assertions through ``dv/formal/gdb_placer_sva.sv``.
+
+Three properties are not proved. For the placer's absence of truncation
+under the free capacity of the solve, the wrapper holds further invariants,
+selected with ``CAPACITY``. They state that the cursor, the remaining length
+of the current record, the cost of the records still held, the reserved
+items ahead and one split loss for each split point ahead fit in the cost
+taken plus the reserved words of the frame, that the entries written and
+still to come fit the list, that reserved items already passed lie behind
+the cursor, and that the dynamic words written and still held cover the
+record words. 1-induction over these and the order invariants together was
+stopped after 18 minutes without an answer. With the order invariants taken
+as assumptions, 1-induction reached its time-out of 25 minutes, and PDR had
+proved 11 of the 37 assertions after 20 minutes, both on the loaded machine.
+No capacity task is therefore in ``make formal``. The list properties are
+proved to depth 17 only, short of one complete list of eight entries, and
+the solver's abort has no proof.
 
 5.2 Coverage
 ~~~~~~~~~~~~
