@@ -660,7 +660,9 @@ stale entry leaves its FIFO in every enabled cycle and the deepest FIFO holds
 eight, so the gap clears them. Without the gap a cover of the wrapper
 reaches a start with such an entry in the staged FIFO at step 12, after a
 solve that is abandoned in the cycle after its start. The bounded and
-cover tasks run without the gap.
+cover tasks run without the gap. A run of the cover task with the gap
+reached the same four cover points, the two complete lists at steps 19
+and 37, so the gap leaves those behaviours in.
 
 The invariants of the held and write entries, the entry count and the group
 state also run in ``tb_placer`` and the top-level tests as concurrent
