@@ -18,7 +18,7 @@ TEST_TIMEOUT  ?= 1800
 CHECK_TIMEOUT ?= 300
 BUILD         := build
 
-OPEN_TOOLS := verilator slang timeout sby yosys
+OPEN_TOOLS := verilator slang timeout sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 
 # -----------------------------------------------------------------------------
 # Builds
