@@ -302,7 +302,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | A solve abandoned soon after its start can bring back entries of the solve abandoned before it | The placer and its window walk tag FIFO entries with a one-bit epoch. Entries of an abandoned solve are dropped at their FIFO heads, one per enabled cycle, and an entry still there after two more solve starts counts as current again. In the proof environment a cover (`fv_placer_overlap.sv` with `HAZARD`) reaches such a start at step 12, when a solve is abandoned in the cycle after its start. The unbounded proof assumes at least eight enabled cycles from an abandon to the next start, and no test or proof shows that the solver and the grant output keep that gap. It was found by the proof |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
-| A poll sweep may spend up to 16 cycles without a visit | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the earliest cycle. No test drives a sweep that could need more cycles without a visit. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
+| A poll sweep may spend up to 16 cycles without a visit | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the earliest cycle. No test drives a sweep that could need more cycles without a visit. The bound was read against the sweep's RTL only in part. A scan that picks an allocation which a word applied in the same cycle links (the last word before the sweep starts, or a write-back word during the sweep, if it links) leads to a visit that links nothing, and whether such visits can push a sweep past 16 cycles without a link has not been settled The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | The cover bin `awake_by_report` was missed in the last coverage run | The sampler counted the bin when the model showed the ONU awake in the cycle of the report's acceptance, and the model now writes the wake in the cycle after the report leaves the FIFO (specification, section 7.3). The sampler now counts the model's report wakes instead, and `make coverage` has not been run on it |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now writes live state at once after a passed commit, with the model accepting either order of a power write and a report wake in the window of section 7.7 (see the row on the poll sweep's cycles without a visit). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. A trace to confirm it had not reached the point of difference when this release was made. In seed 5 the block takes a monitor activation in its port's cutoff cycle, which the monitor had taken for its offer in the cycle before, while the port was still released, and the model held it to the deadline. Section 12.4 judges release when the monitor takes the allocation, so the block is right, and the section now says so in as many words. The model now judges release there too, and `test_activation_release_cutoff` checks every offset from 12 cycles before a cutoff to 3 after it. Seed 5 has not been run again. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
