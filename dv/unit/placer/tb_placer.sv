@@ -970,6 +970,93 @@ module tb_placer;
     run_solve(port, 8, records, 1);
   endtask
 
+  // Entries of an abandoned solve still queued when a second solve is
+  // abandoned in the cycle after its start, and a third starts at once. Two
+  // starts bring a one-bit tag back to its old value, so this is the spacing
+  // where a leftover would pass for current.
+  task automatic stale_case();
+    grant_record_t stale_records[$];
+    grant_record_t records[$];
+    list_entry_t   expected[$];
+    int            port;
+    int            faults;
+    int            offered;
+    bit            foreign;
+    port = 0;
+    plain_port(port);
+    for (int index = 0; index < WINDOWS; index++) begin
+      window_table[port][index] = '0;
+      window_table[port][index].enable = 1'b1;
+      window_table[port][index].onu = ONU_W'(index);
+      window_table[port][index].alloc = ALLOC_W'(400 + index);
+      window_table[port][index].start = WORD_W'(1500 + 40 * index);
+      window_table[port][index].size = 16'd30;
+    end
+    for (int r = 0; r < 12; r++) begin
+      stale_records.push_back(make_record(300 + r, 20 + r, 10, 1, 0, 1));
+      stale_records[r].onu_last = 1'b1;
+    end
+    stale_records[11].last = 1'b1;
+    for (int r = 0; r < 6; r++) begin
+      records.push_back(make_record(10 + r, 40 + r, 20, 1, 0, 1));
+      records[r].onu_last = 1'b1;
+    end
+    records[5].last = 1'b1;
+
+    // First solve backs up behind a stalled list and is abandoned
+    clear_capture(port);
+    write_ready_percent  = 0;
+    record_valid_percent = 100;
+    start_solve(port, 40);
+    offered = 0;
+    for (int cycles = 0; (cycles < 40) && (offered < stale_records.size()); cycles++) begin
+      record_valid = 1'b1;
+      record       = stale_records[offered];
+      step();
+      if (record_taken) offered++;
+    end
+    expect_true(offered >= 8, $sformatf("%0d records queued before the abandon", offered));
+    abandon[port] = 1'b1;
+    step();
+    abandon      = '0;
+    record_valid = 1'b0;
+
+    // Second solve starts at once and is abandoned in the next cycle
+    frame_status[port].count = SFC_W'(40);
+    solve_start = 1'b1;
+    solve_port  = PORT_W'(port);
+    step();
+    solve_start   = 1'b0;
+    abandon[port] = 1'b1;
+    step();
+    abandon = '0;
+
+    // Third solve starts in the cycle after, and must see none of the first
+    write_ready_percent = 100;
+    expected_list(port, 42, records, expected, faults);
+    clear_capture(port);
+    frame_status[port].count = SFC_W'(41);
+    solve_start = 1'b1;
+    step();
+    solve_start = 1'b0;
+    send_records(records);
+    wait_done(port, 5000);
+    step(3);
+    foreign = 0;
+    for (int i = 0; i < LIST_ENTRIES; i++) begin
+      if (got_written[port][i]
+          && ((int'(got_list[port][i].grant.alloc) inside {[300 : 311]})
+              || (got_list[port][i].grant.frame_tag != TAG_W'(42)))) begin
+        foreign = 1;
+      end
+    end
+    expect_true(!foreign, "no entry of an abandoned solve placed");
+    expect_true(done_events[port] == 1, "solve after two abandons completes once");
+    compare_list(port, expected);
+    expect_true(faults == 0, "model places the solve after two abandons whole");
+    for (int index = 0; index < WINDOWS; index++) window_table[port][index] = '0;
+  endtask
+
   task automatic random_cases(int solves);
     grant_record_t records[$];
     for (int iteration = 0; iteration < solves; iteration++) begin
@@ -1045,6 +1132,8 @@ module tb_placer;
     throughput_case();
     write_ready_percent = 60;
     abandon_case();
+    stale_case();
+    write_ready_percent = 60;
     model_cuts = 0;
     model_moves = 0;
     model_placeholders = 0;
