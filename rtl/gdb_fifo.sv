@@ -10,6 +10,8 @@ module gdb_fifo #(
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    // Drops every stored entry, and keeps a push of the same cycle
+    input  logic               i_clear = 1'b0,
     input  logic               i_push_valid,
     output logic               o_push_ready,
     input  logic [  WIDTH-1:0] i_push_data,
@@ -38,7 +40,9 @@ module gdb_fifo #(
   // Occupancy
   always_comb begin
     count_nxt = count_r;
-    if (push && !pop) begin
+    if (i_clear) begin
+      count_nxt = COUNT_W'(push);
+    end else if (push && !pop) begin
       count_nxt = count_r + 1'b1;
     end else if (pop && !push) begin
       count_nxt = count_r - 1'b1;
@@ -61,7 +65,9 @@ module gdb_fifo #(
       if (push) begin
         write_index_r <= (write_index_r == LAST_INDEX) ? '0 : write_index_r + 1'b1;
       end
-      if (pop) begin
+      if (i_clear) begin
+        read_index_r <= write_index_r;
+      end else if (pop) begin
         read_index_r <= (read_index_r == LAST_INDEX) ? '0 : read_index_r + 1'b1;
       end
     end
@@ -112,6 +118,12 @@ module gdb_fifo #(
                    && (pop_valid_r == (count_r != '0)))
   else $error("gdb_fifo: ready or valid disagrees with the count");
 
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> (count_r == COUNT_W'($past(
+      push
+  ))))
+  else $error("gdb_fifo: entries left after a clear");
+
   // The handshake rules name the reset in the property rather than in
   // disable iff, which reads its value after the edge and so misses a reset
   // released at the edge where the property starts.
@@ -123,7 +135,7 @@ module gdb_fifo #(
   else $error("gdb_fifo: push valid or data changed before it was accepted");
 
   a_pop_held :
-  assert property (@(posedge i_clk) i_rst_n && o_pop_valid && !i_pop_ready
+  assert property (@(posedge i_clk) i_rst_n && o_pop_valid && !i_pop_ready && !i_clear
                    |=> !i_rst_n || (o_pop_valid && $stable(
       o_pop_data
   )))

@@ -226,8 +226,10 @@ module gdb_placer
   // Record intake
   // ===========================================================================
 
-  // The epoch advances at every solve start, so records left over from an
-  // abandoned solve are recognised at the FIFO heads and dropped.
+  // A solve start clears the intake and staged FIFOs, so no record of an
+  // abandoned solve outlives it. The epoch tag alone could not do this,
+  // because two quick starts bring a one-bit tag back to its old value. The
+  // tag stays as a second check at the heads.
   logic                           in_push;
   logic                           in_push_ready;
   logic                           in_pop_valid;
@@ -266,6 +268,7 @@ module gdb_placer
   ) u_in_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_clear     (solve_begin),
       .i_push_valid(in_push),
       .o_push_ready(in_push_ready),
       .i_push_data ({push_epoch, in_record}),
@@ -374,6 +377,7 @@ module gdb_placer
   ) u_staged_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_clear     (solve_begin),
       .i_push_valid(staged_push),
       .o_push_ready(staged_push_ready),
       .i_push_data ({epoch_r, staged}),

@@ -70,8 +70,10 @@ module gdb_placer_windows
   // Walk state
   // ===========================================================================
 
-  // The epoch advances at every start. Entries left in the FIFOs by an
-  // abandoned walk keep the old epoch and are dropped at their heads.
+  // A start clears the window and item FIFOs, and a window read returning
+  // in that cycle is dropped, so nothing of an abandoned walk is left. Stale
+  // entries of a walk stopped since its start are dropped at the heads. The
+  // epoch tag stays as a second check there.
   logic                                epoch_r;
   logic                                running_r;
   logic          [ WINDOW_COUNT_W-1:0] window_next_r;
@@ -87,6 +89,7 @@ module gdb_placer_windows
   // Window table reads
   // ===========================================================================
 
+  logic                                walk_clear;
   logic                                window_push;
   logic                                window_push_ready;
   logic          [  WINDOW_FIFO_W-1:0] window_push_data;
@@ -108,7 +111,8 @@ module gdb_placer_windows
   assign o_window_read = window_issue;
   assign o_window_read_index = WINDOW_W'(window_next_r);
 
-  assign window_push = i_enable && window_wait_r && i_window_entry.enable;
+  assign walk_clear = i_enable && i_start;
+  assign window_push = i_enable && window_wait_r && i_window_entry.enable && !i_start;
   assign window_push_data = {window_wait_epoch_r, window_wait_index_r, i_window_entry};
 
   gdb_fifo #(
@@ -117,6 +121,7 @@ module gdb_placer_windows
   ) u_window_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_clear     (walk_clear),
       .i_push_valid(window_push),
       .o_push_ready(window_push_ready),
       .i_push_data (window_push_data),
@@ -383,6 +388,7 @@ module gdb_placer_windows
   ) u_item_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_clear     (walk_clear),
       .i_push_valid(item_push),
       .o_push_ready(item_push_ready),
       .i_push_data ({epoch_r, item}),

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_gdb_fifo.sv : random traffic, backpressure and reset on four FIFOs
+// tb_gdb_fifo.sv : random traffic, backpressure, clear and reset on FIFOs
 // =============================================================================
 
 module tb_gdb_fifo;
@@ -49,6 +49,7 @@ module tb_gdb_fifo;
     localparam int unsigned DEPTH = LANE_DEPTH[lane];
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
+    logic                      clear;
     logic                      push_valid;
     logic                      push_ready;
     logic        [  WIDTH-1:0] push_data;
@@ -57,13 +58,15 @@ module tb_gdb_fifo;
     logic        [  WIDTH-1:0] pop_data;
     logic        [COUNT_W-1:0] count;
 
-    logic        [  WIDTH-1:0] model        [$];
+    logic        [  WIDTH-1:0] model           [$];
     int unsigned               push_percent;
     int unsigned               pop_percent;
     int unsigned               passed;
     int unsigned               failed;
     int unsigned               full_seen;
     int unsigned               stall_seen;
+    int unsigned               clear_held_seen;
+    int unsigned               clear_push_seen;
 
     gdb_fifo #(
         .WIDTH(WIDTH),
@@ -71,6 +74,7 @@ module tb_gdb_fifo;
     ) u_dut (
         .i_clk       (clk),
         .i_rst_n     (rst_n),
+        .i_clear     (clear),
         .i_push_valid(push_valid),
         .o_push_ready(push_ready),
         .i_push_data (push_data),
@@ -92,15 +96,18 @@ module tb_gdb_fifo;
     endfunction
 
     initial begin
-      push_valid   = 1'b0;
-      push_data    = '0;
-      pop_ready    = 1'b0;
-      passed       = 0;
-      failed       = 0;
-      full_seen    = 0;
-      stall_seen   = 0;
-      push_percent = 50;
-      pop_percent  = 50;
+      clear           = 1'b0;
+      push_valid      = 1'b0;
+      push_data       = '0;
+      pop_ready       = 1'b0;
+      passed          = 0;
+      failed          = 0;
+      full_seen       = 0;
+      stall_seen      = 0;
+      clear_held_seen = 0;
+      clear_push_seen = 0;
+      push_percent    = 50;
+      pop_percent     = 50;
     end
 
     // Model and checks on the values sampled at the edge
@@ -128,7 +135,16 @@ module tb_gdb_fifo;
         if (push_valid && !push_ready) begin
           stall_seen++;
         end
-        if (pop_valid && pop_ready && (model.size() != 0)) begin
+        // A clear drops what was held and keeps a push of the same cycle
+        if (clear && (model.size() != 0)) begin
+          clear_held_seen++;
+        end
+        if (clear && push_valid && push_ready) begin
+          clear_push_seen++;
+        end
+        if (clear) begin
+          model.delete();
+        end else if (pop_valid && pop_ready && (model.size() != 0)) begin
           void'(model.pop_front());
         end
         if (push_valid && push_ready) begin
@@ -149,12 +165,14 @@ module tb_gdb_fifo;
         push_data  <= WIDTH'($urandom);
       end
       pop_ready <= ($urandom_range(0, 99) < pop_percent);
+      clear     <= ($urandom_range(0, 149) == 0);
     end
 
-    assign lane_passed[lane]  = passed;
-    assign lane_failed[lane]  = failed;
+    assign lane_passed[lane] = passed;
+    assign lane_failed[lane] = failed;
 
-    assign lane_corners[lane] = (full_seen != 0) && (stall_seen != 0);
+    assign lane_corners[lane] = (full_seen != 0) && (stall_seen != 0)
+        && (clear_held_seen != 0) && (clear_push_seen != 0);
   end
 
   // ===========================================================================
@@ -190,13 +208,14 @@ module tb_gdb_fifo;
     passed = total(1'b0);
     failed = total(1'b1) + ((cycle >= cycles) ? 0 : 1);
 
-    // Every lane must have run full and stalled its producer
+    // Every lane must have run full, stalled its producer and been cleared,
+    // once with entries held and once with a push in the same cycle
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_corners[lane]) begin
         passed++;
       end else begin
         failed++;
-        $display("ERROR lane %0d never ran full with a stalled push", lane);
+        $display("ERROR lane %0d never ran full with a stalled push, or never cleared", lane);
       end
     end
 
