@@ -3198,6 +3198,11 @@ stops placing it at once, writes nothing more for it and does not complete
 its list. Records of the abandoned solve that are still offered are taken
 and dropped.
 
+A solve start discards every record and entry of earlier solves that the
+placer still holds, so no gap is needed between an abandon and the next
+start. A new solve can start in the cycle after an abandon, and its first
+record can be offered in the cycle of its start.
+
 11. Grant output
 ================
 

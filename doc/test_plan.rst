@@ -101,9 +101,12 @@ listed in the following table.
    2.6   ``tb_placer``                 Timeline placer against a placement model of section 10.5,   exists
                                        with directed cuts, moves, raises to the minimum grant,
                                        off-phase windows, discovery windows, truncation and
-                                       overflow, one record per cycle, an abandoned solve and
-                                       reset in mid-solve. The placer's bound assertions run
-                                       through ``dv/formal/gdb_placer_sva.sv``
+                                       overflow, one record per cycle, an abandoned solve, a
+                                       start in the cycle after a solve abandoned in the cycle
+                                       after its own start, with records of an earlier abandoned
+                                       solve still queued, and reset in mid-solve. The placer's
+                                       bound assertions run through
+                                       ``dv/formal/gdb_placer_sva.sv``
    2.7   ``tb_grant_output``           Grant output against a publish model, with the offer bound   exists
                                        of e + 8 cycles, a framer stalled past the next deadline,
                                        missed deadlines and fallback lists, a build that stops an
@@ -144,8 +147,10 @@ listed in the following table.
                                        reads and writes with spells of sleep
    2.15  ``tb_gdb_ram_1r1w``           Two-port RAM wrapper in flop and macro shapes, random        exists
                                        traffic with reads of the address being written
-   2.16  ``tb_gdb_fifo``               Four FIFO shapes under random traffic, backpressure and      exists
-                                       reset, each run full and empty
+   2.16  ``tb_gdb_fifo``               Four FIFO shapes under random traffic, backpressure,         exists
+                                       random clears and reset, each run full and empty and
+                                       cleared with entries held and with a push in the same
+                                       cycle
    2.17  ``tb_gdb_divider``            Divider quotients, saturation, latency, busy and reset in    exists
                                        five shapes
    2.18  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists

@@ -8,7 +8,8 @@ order: mode prove
 order: depth 1
 list: mode bmc
 list: depth 17
-# Reach the second complete list of eight entries, at step 37
+# Reach the second complete list of eight entries, at step 37, and the
+# spacing of starts and abandons at which a one-bit epoch failed
 reach: mode cover
 reach: depth 38
 
@@ -21,9 +22,9 @@ list: smtbmc --stbv yices
 reach: smtbmc --stbv yices
 
 [script]
-order: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0 -G HELPERS=1 -G DRAIN_GAP=1
+order: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0 -G HELPERS=1
 list: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_ORDER=0
-reach: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0 -G CHECK_ORDER=0
+reach: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_fifo.sv gdb_placer_windows.sv gdb_placer.sv fv_placer_overlap.sv --top fv_placer_overlap -G CHECK_LIST=0 -G CHECK_ORDER=0 -G HAZARD=1
 prep -top fv_placer_overlap
 
 [files]

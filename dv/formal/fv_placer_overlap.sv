@@ -16,7 +16,6 @@ module fv_placer_overlap
     parameter  bit          CHECK_LIST   = 1'b1,
     parameter  bit          CHECK_ORDER  = 1'b1,
     parameter  bit          HELPERS      = 1'b0,
-    parameter  bit          DRAIN_GAP    = 1'b0,
     parameter  bit          HAZARD       = 1'b0,
     parameter  bit          HELPERS_ASSUMED = 1'b0,
     parameter  int unsigned VALUE_W      = 6,
@@ -458,26 +457,7 @@ module fv_placer_overlap
   // Legal solver behaviour
   // ===========================================================================
 
-  // The epochs of the placer are one bit wide, so an entry left by a solve
-  // abandoned two starts earlier would count as current again. A stale entry
-  // leaves its FIFO in every enabled cycle, and the deepest FIFO holds eight,
-  // so the next start comes at least eight enabled cycles after an abandon.
-  localparam int unsigned DRAIN_CYCLES = 8;
-
-  logic [3:0] drain_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_r <= '0;
-    end else if (u_placer.stop) begin
-      drain_r <= 4'(DRAIN_CYCLES);
-    end else if (i_enable && (drain_r != '0)) begin
-      drain_r <= drain_r - 1'b1;
-    end
-  end
-
   always_comb begin
-    assume (!DRAIN_GAP || !i_solve_start || (drain_r == '0));
     assume (i_rst_n || !i_solve_start);
     assume (!i_solve_start || (32'(i_solve_port) < PORTS));
     assume (!i_solve_start || !busy || list_done);
@@ -1002,19 +982,17 @@ module fv_placer_overlap
     end
   end
 
-  // Entries that a start would make current again
+  // Entries whose epoch is not the current one
   logic alias_items;
   logic alias_windows;
   logic alias_staged;
   logic alias_intake;
-  logic [1:0] alias_intake_count;
 
   always_comb begin
     alias_items = 1'b0;
     alias_windows = 1'b0;
     alias_staged = 1'b0;
     alias_intake = 1'b0;
-    alias_intake_count = '0;
     for (int slot = 0; slot < ITEM_DEPTH; slot++) begin
       logic [2:0] age;
       age = 3'(slot) - u_placer.u_windows.u_item_fifo.read_index_r;
@@ -1046,14 +1024,36 @@ module fv_placer_overlap
       if ((32'(age) < 32'(u_placer.u_in_fifo.count_r))
           && (u_placer.u_in_fifo.storage[slot][$bits(fv_record_t)] != u_placer.epoch_r)) begin
         alias_intake = 1'b1;
-        alias_intake_count = alias_intake_count + 1'b1;
       end
     end
+  end
+
+  // Spacing at which a one-bit epoch once let an entry pass for current: a
+  // start finds entries of an abandoned solve held, its own solve is
+  // abandoned in the next cycle, and another start follows.
+  logic fifo_held;
+  logic held_start_r;
+  logic quick_abandon_r;
+
+  assign fifo_held = (u_placer.u_in_fifo.count_r != '0) || (u_placer.u_staged_fifo.count_r != '0)
+      || (u_placer.u_windows.u_item_fifo.count_r != '0)
+      || (u_placer.u_windows.u_window_fifo.count_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_start_r    <= 1'b0;
+      quick_abandon_r <= 1'b0;
+    end else if (solve_begin) begin
+      held_start_r    <= fifo_held && (placer_state == FV_IDLE);
+      quick_abandon_r <= 1'b0;
+    end else if (u_placer.stop && u_placer.walk_start_r) begin
+      quick_abandon_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
     if (HAZARD && started_r && i_rst_n) begin
-      cover (u_placer.u_windows.i_start && alias_items);
-      cover (u_placer.u_windows.i_start && alias_windows);
-      cover (solve_begin && alias_staged);
-      cover (solve_begin && alias_intake);
+      cover (solve_begin && held_start_r && quick_abandon_r);
     end
   end
 
@@ -1314,36 +1314,14 @@ module fv_placer_overlap
         `FV_HELPER(!u_placer.dropping_r || !CAPACITY);
       end
 
-      // Entries of an abandoned solve drain before the next start
-      `FV_HELPER(32'(drain_r) <= DRAIN_CYCLES);
+      // Starts clear the FIFOs, so every stored entry has the current epoch
+      `FV_HELPER(!alias_items && !alias_windows && !alias_staged && !alias_intake);
       if (placer_state == FV_IDLE) begin
-        `FV_HELPER(32'(u_placer.u_windows.u_item_fifo.count_r) <= 32'(drain_r));
-        `FV_HELPER(32'(u_placer.u_windows.u_window_fifo.count_r) <= 32'(drain_r));
-        `FV_HELPER(32'(u_placer.u_staged_fifo.count_r) <= 32'(drain_r));
         `FV_HELPER(!u_placer.lookup1_valid_r && !u_placer.lookup2_valid_r);
         `FV_HELPER(!u_placer.u_windows.stage1_valid_r && !u_placer.u_windows.stage2_valid_r
                 && !u_placer.u_windows.stage3_valid_r && !u_placer.u_windows.window_wait_r);
-        `FV_HELPER(32'(alias_intake_count) <= 32'(drain_r));
       end
-      if (u_placer.u_in_fifo.count_r == 2'd2) begin
-        `FV_HELPER((u_placer.u_in_fifo.storage[u_placer.u_in_fifo.read_index_r][$bits(fv_record_t)]
-                 != u_placer.epoch_r)
-                || (u_placer.u_in_fifo.storage[!u_placer.u_in_fifo.read_index_r][$bits(fv_record_t)]
-                    == u_placer.epoch_r));
-      end
-      if ((placer_state != FV_IDLE) && !u_placer.walk_start_r) begin
-        `FV_HELPER(!alias_items && !alias_windows);
-      end
-      if (placer_state != FV_IDLE) begin
-        `FV_HELPER(!alias_staged);
-        `FV_HELPER(drain_r == '0);
-      end
-      if ((placer_state != FV_IDLE) && alias_intake) begin
-        `FV_HELPER(placer_state == FV_PLACE);
-        `FV_HELPER((retired_r == '0) && !u_placer.current_valid_r);
-        `FV_HELPER(pending_valid[STAGED_DEPTH+1:0] == '0);
-      end
-      if (u_placer.walk_start_r) begin
+      if (u_placer.walk_start_r && walk_running) begin
         `FV_HELPER(u_placer.u_windows.u_item_fifo.count_r == '0);
         `FV_HELPER(u_placer.u_windows.u_window_fifo.count_r == '0);
       end
