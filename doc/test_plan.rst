@@ -743,9 +743,9 @@ The runs below complete the plan. Each has its own make target.
 ~~~~~~~~~~~~~~~~~
 
 The proofs of the latest ``make formal`` run are listed in the following
-table. All seven passed. The run took 2 min 55 s with eight jobs while
+table. All seven passed. The run took 3 min 47 s with eight jobs while
 other work loaded the eight cores of the machine to a load average between
-21 and 32. The run times are wall-clock times against the limit of 900 s.
+16 and 26. The run times are wall-clock times against the limit of 900 s.
 The grant-output proofs use two ports and lists of eight entries, and the
 placer proofs a frame of 64 words, two windows, four ONUs and lists of
 eight entries per port.
@@ -755,26 +755,28 @@ eight entries per port.
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     171 s
+   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     227 s
                                          (1-ind.)           the one before it, with the burst overhead and management
                                                             words ahead of its first payload word, and ends inside the
                                                             frame
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          141 s
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          200 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
                                                             discovery window once
-   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            113 s
-                                                            earliest, and a second one, at step 37
-   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   22 s
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            166 s
+                                                            earliest, and a second one, at step 37. A start follows a
+                                                            solve abandoned in the cycle after its own start, whose
+                                                            start found entries of an abandoned solve held, at step 5
+   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   29 s
                                          (PDR)              of an incomplete build, and writes never reach the last good
                                                             list
-   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         135 s
+   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         193 s
                                          (PDR)              cycles, and within 18 cycles in which neither the framer nor
                                                             the supervisor holds it up, with the list's fallback mark on
                                                             every word and last on the final one
-   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              128 s
+   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              204 s
                                          (PDR)
-   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    129 s
+   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    214 s
                                          (PDR)              of e entries published to an idle port is offered in full
                                                             within e + 8 cycles of its deadline
    ====================================  ==========  =====  ==============================================================  ========
@@ -806,18 +808,16 @@ with the obligations, which state the following.
   table, in index and start order, with no enabled window skipped, each
   blocking item and every window and discovery window still to come at or
   after the cursor, and the discovery windows in start order.
-- An entry of an abandoned solve leaves its FIFO before the next start.
+- Every entry held in the placer's FIFOs and in those of the window walk
+  carries the current epoch, because each start clears them.
 
-The proofs keep a solve start at least eight enabled cycles after an
-abandon. The placer's epochs are one bit wide, and an entry left in a FIFO
-by a solve abandoned two starts earlier would count as current again. A
-stale entry leaves its FIFO in every enabled cycle and the deepest FIFO holds
-eight, so the gap clears them. Without the gap a cover of the wrapper
-reaches a start with such an entry in the staged FIFO at step 12, after a
-solve that is abandoned in the cycle after its start. The bounded and
-cover tasks run without the gap. A run of the cover task with the gap
-reached the same four cover points, the two complete lists at steps 19
-and 37, so the gap leaves those behaviours in.
+No proof constrains the spacing of solve starts and abandons, so a start
+may follow an abandon in the next cycle. The placer once tagged its FIFO
+entries with a one-bit epoch alone, and an entry of a solve abandoned two
+starts earlier then counted as current again. The reach task also covers
+that spacing (``HAZARD``): a start that finds entries of an abandoned solve
+held, a solve abandoned in the cycle after its own start, and a further
+start.
 
 The invariants of the held and write entries, the entry count and the group
 state also run in ``tb_placer`` and the top-level tests as concurrent
