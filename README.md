@@ -105,7 +105,7 @@ this tree. Each names the make target that measured it.
 | Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,000 frames without reconfiguration on the RTL of this release (60,016 checks passed, 0 failed, about 95 minutes at one thread on a loaded machine). The random test's 10,000 frames with reconfiguration have not all passed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4344 of 4350), branches 99.4% (1411 of 1420). Covergroup bins 167 of 178 hit, 10 excluded with their reasons and 1 missed (`awake_by_report`), in a run before the sampler was corrected to count a report's wake when the model applies it, which is now after the report leaves the FIFO. The corrected sampler has not had a coverage run | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), with a solve start at least eight enabled cycles after an abandon. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The slowest proof took 171 s of its 900 s on a loaded machine | `make formal` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The slowest proof took 227 s of its 900 s on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +29.7 ps (path reports +7.4 ps, second timing run: setup +509.7 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
 | Size of `gdb_top` after synthesis | none | 585,488 cells, 112,304 flops, 266 RAM macros, 159,412 um2 | `make synth` |
 
@@ -130,7 +130,7 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 | `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
 | `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
 | `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,961 / 5,046 / 4 / 4,156 |
-| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | 10,771 / 2,722 / 0 / 1,569 |
+| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | 10,783 / 2,722 / 0 / 1,569 |
 | `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
 | `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
 | `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
@@ -145,7 +145,7 @@ the Gather kept one ONU charge sum. The tree before that change gave
 36,685 / 7,292 / 4 / 6,063, so the change took 106 cells, 19 flops and 18
 um2 off. The `gdb_placer` row was synthesized before and after
 its position and size widths were derived from its frame, with the same
-figures. The `gdb_top` row was measured on the RTL of this
+figures, and again after it clears its FIFOs at every solve start. The `gdb_top` row was measured on the RTL of this
 release. The report ingress changed after its last synthesis at full size
 by the hold of its FIFO and poll sweep during an SLA copy, and was not
 synthesized on its own again.
@@ -299,7 +299,6 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
 | The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
-| A solve abandoned soon after its start can bring back entries of the solve abandoned before it | The placer and its window walk tag FIFO entries with a one-bit epoch. Entries of an abandoned solve are dropped at their FIFO heads, one per enabled cycle, and an entry still there after two more solve starts counts as current again. In the proof environment a cover (`fv_placer_overlap.sv` with `HAZARD`) reaches such a start at step 12, when a solve is abandoned in the cycle after its start. The unbounded proof assumes at least eight enabled cycles from an abandon to the next start, and no test or proof shows that the solver and the grant output keep that gap. It was found by the proof |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
 | A poll sweep may spend up to 16 cycles without a visit | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the earliest cycle. No test drives a sweep that could need more cycles without a visit. The bound was read against the sweep's RTL only in part. A scan that picks an allocation which a word applied in the same cycle links (the last word before the sweep starts, or a write-back word during the sweep, if it links) leads to a visit that links nothing, and whether such visits can push a sweep past 16 cycles without a link has not been settled The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
@@ -315,3 +314,4 @@ check that is not run and every weakness that is known. CI passes with them.
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
+| The placer's own timing estimate is thin after the FIFO clear | `make synth TOP=gdb_placer` passes with +5.1 ps on the layout estimate (before the clear: +74.2 ps), on the input-to-output path from the solve port through the start decode to the hint read. The path reports gain (+174.1 ps) and the setup slack is +373.5 ps. The epoch tags of the placer's FIFO entries are kept as a second check at the FIFO heads, although the clear makes them redundant |
