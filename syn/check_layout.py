@@ -33,13 +33,15 @@ def figure(metrics, key, path):
 
 
 def read_check_report(path):
-    """Slack by corner, routing and port lines of the layout hook."""
+    """Slack and skew by corner, design rule, routing and port lines of the
+    layout hook."""
     try:
         text = Path(path).read_text()
     except OSError as error:
         raise Miss(f"cannot read {path}: {error}")
     slack = {}
-    nets = ports = None
+    skew = {}
+    nets = ports = limits = fanout = None
     unrouted_names = []
     unconstrained_names = []
     for line in text.splitlines():
@@ -48,6 +50,12 @@ def read_check_report(path):
             continue
         if words[0] == "slack" and len(words) == 6:
             slack[words[1]] = (float(words[3]), float(words[5]))
+        elif words[0] == "skew" and len(words) == 6:
+            skew[words[1]] = (float(words[3]), float(words[5]))
+        elif words[0] == "limits" and len(words) == 9:
+            limits = (int(words[2]), int(words[4]), int(words[6]), words[8])
+        elif words[0] == "fanout" and len(words) == 5:
+            fanout = (int(words[2]), words[4])
         elif words[0] == "nets" and len(words) == 5:
             nets = (int(words[2]), int(words[4]))
         elif words[0] == "ports" and len(words) == 6:
@@ -61,9 +69,12 @@ def read_check_report(path):
     for corner in CORNERS:
         if corner not in slack:
             raise Miss(f"{path} has no slack for corner {corner}")
-    if nets is None or ports is None:
-        raise Miss(f"{path} lacks the nets or ports line")
-    return slack, nets, ports, unrouted_names, unconstrained_names
+        if corner not in skew:
+            raise Miss(f"{path} has no clock skew for corner {corner}")
+    if nets is None or ports is None or limits is None or fanout is None:
+        raise Miss(f"{path} lacks the nets, ports, limits or fanout line")
+    return (slack, skew, nets, ports, limits, fanout, unrouted_names,
+            unconstrained_names)
 
 
 def count_drc(path):
@@ -107,8 +118,8 @@ def check(args):
         misses.append(f"{antenna} nets with antenna violations")
 
     # Hook report
-    slack, nets, ports, unrouted_names, unconstrained_names = \
-        read_check_report(reports / "6_layout_check.rpt")
+    (slack, skew, nets, ports, limits, fanout, unrouted_names,
+     unconstrained_names) = read_check_report(reports / "6_layout_check.rpt")
     signal_nets, unrouted = nets
     if unrouted:
         misses.append(f"{unrouted} unrouted nets ({', '.join(unrouted_names[:5])})")
@@ -123,18 +134,30 @@ def check(args):
         if hold < 0:
             misses.append(f"hold slack {hold:.1f} ps at {corner}")
 
-    # Design rule figures are listed for the record.
-    slew = figure(finish, "finish__timing__drv__max_slew", finish_path)
-    capacitance = figure(finish, "finish__timing__drv__max_cap", finish_path)
+    # Design rules, at every corner, from the hook and the flow's metrics.
+    # Without a fan-out limit in the libraries or constraints no pin can
+    # break one, and the largest fan-out is listed instead.
+    slew = max(limits[0], figure(finish, "finish__timing__drv__max_slew", finish_path))
+    capacitance = max(limits[1], figure(finish, "finish__timing__drv__max_cap", finish_path))
+    fanout_count = max(limits[2], figure(finish, "finish__timing__drv__max_fanout", finish_path))
+    if slew:
+        misses.append(f"{slew} pins over the slew limit")
+    if capacitance:
+        misses.append(f"{capacitance} pins over the capacitance limit")
+    if fanout_count:
+        misses.append(f"{fanout_count} pins over the fan-out limit {limits[3]}")
 
     header = ("unit", "cells", "macros", "setup_WC", "hold_WC", "setup_BC",
-              "hold_BC", "drc", "antenna", "nets", "unrouted", "ports",
-              "unused", "slew", "cap", "result")
+              "hold_BC", "skew_WC", "skew_BC", "drc", "antenna", "nets",
+              "unrouted", "ports", "unused", "slew", "cap", "fanout",
+              "fanout_max", "result")
     row = (args.top, cells, macros,
            f"{slack['WC'][0]:.1f}", f"{slack['WC'][1]:.1f}",
            f"{slack['BC'][0]:.1f}", f"{slack['BC'][1]:.1f}",
+           f"{skew['WC'][0]:.1f}", f"{skew['BC'][0]:.1f}",
            drc, antenna, signal_nets, unrouted, port_count, unused,
-           slew, capacitance, "pass" if not misses else "fail")
+           slew, capacitance, fanout_count, fanout[0],
+           "pass" if not misses else "fail")
     with open(args.out, "w") as stream:
         stream.write(" ".join(f"{word:>10}" for word in header) + "\n")
         stream.write(" ".join(f"{word:>10}" for word in row) + "\n")
