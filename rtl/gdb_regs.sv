@@ -186,6 +186,7 @@ module gdb_regs
   logic [NUM_PORTS-1:0] event_done;
   logic [NUM_PORTS-1:0] event_rejected;
   logic walk_start;
+  logic [PORT_W-1:0] walk_start_port;
   logic [PORT_W-1:0] walk_port;
   logic walk_busy;
   logic walk_done;
@@ -216,6 +217,8 @@ module gdb_regs
   gdb_pkg::onu_live_t walk_live_data;
   gdb_pkg::port_cfg_t [NUM_PORTS-1:0] shadow_cfg;
   gdb_pkg::profile_entry_t [NUM_PORTS-1:0][PROFILES_PER_PORT-1:0] shadow_profiles;
+  gdb_pkg::port_cfg_t walk_cfg_r;
+  gdb_pkg::profile_entry_t [PROFILES_PER_PORT-1:0] walk_profiles_r;
 
   // Datapath reads
   gdb_pkg::sla_entry_t [NUM_PORTS-1:0] sla_data;
@@ -494,30 +497,47 @@ module gdb_regs
   gdb_regs_commit #(
       .NUM_PORTS(NUM_PORTS)
   ) u_commit (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_request_valid (request_valid),
-      .i_request       (request),
-      .o_response      (commit_response),
-      .i_frame_status  (i_frame_status),
-      .i_solve_busy    (i_solve_busy),
-      .o_walk_start    (walk_start),
-      .o_walk_port     (walk_port),
-      .i_walk_busy     (walk_busy),
-      .i_walk_done     (walk_done),
-      .i_walk_pass     (walk_pass),
-      .i_walk_error    (walk_error),
-      .i_walk_entry    (walk_entry),
-      .i_copy_done     (copy_done),
-      .o_swap          (swap),
-      .o_bank_swap     (o_bank_swap),
-      .o_placed_valid  (placed_valid),
-      .o_busy          (commit_busy),
-      .o_walking       (walking),
-      .o_active        (o_commit_active),
-      .o_event_done    (event_done),
-      .o_event_rejected(event_rejected)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_request_valid  (request_valid),
+      .i_request        (request),
+      .o_response       (commit_response),
+      .i_frame_status   (i_frame_status),
+      .i_solve_busy     (i_solve_busy),
+      .o_walk_start     (walk_start),
+      .o_walk_start_port(walk_start_port),
+      .o_walk_port      (walk_port),
+      .i_walk_busy      (walk_busy),
+      .i_walk_done      (walk_done),
+      .i_walk_pass      (walk_pass),
+      .i_walk_error     (walk_error),
+      .i_walk_entry     (walk_entry),
+      .i_copy_done      (copy_done),
+      .o_swap           (swap),
+      .o_bank_swap      (o_bank_swap),
+      .o_placed_valid   (placed_valid),
+      .o_busy           (commit_busy),
+      .o_walking        (walking),
+      .o_active         (o_commit_active),
+      .o_event_done     (event_done),
+      .o_event_rejected (event_rejected)
   );
+
+  // Settings and profiles of the walked port
+  //
+  // Taken at the walk start from the port that starts, so that the walk's
+  // sums do not sit behind the port select of every settings bit. Shadow
+  // writes of a busy port are refused, so the copy equals the shadow bank
+  // for the whole walk.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_cfg_r      <= '0;
+      walk_profiles_r <= '0;
+    end else if (walk_start) begin
+      walk_cfg_r      <= shadow_cfg[walk_start_port];
+      walk_profiles_r <= shadow_profiles[walk_start_port];
+    end
+  end
 
   gdb_regs_walk #(
       .FRAME_WORDS      (FRAME_WORDS),
@@ -530,8 +550,8 @@ module gdb_regs
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (walk_start),
-      .i_cfg          (shadow_cfg[walk_port]),
-      .i_profiles     (shadow_profiles[walk_port]),
+      .i_cfg          (walk_cfg_r),
+      .i_profiles     (walk_profiles_r),
       .o_busy         (walk_busy),
       .o_done         (walk_done),
       .o_pass         (walk_pass),

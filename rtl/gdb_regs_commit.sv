@@ -23,6 +23,7 @@ module gdb_regs_commit
 
     // Walk
     output logic              o_walk_start,
+    output logic [PORT_W-1:0] o_walk_start_port,
     output logic [PORT_W-1:0] o_walk_port,
     input  logic              i_walk_busy,
     input  logic              i_walk_done,
@@ -144,6 +145,7 @@ module gdb_regs_commit
   end
 
   assign o_walk_start = start;
+  assign o_walk_start_port = start_port;
   assign o_walk_port = walk_port_r;
 
   // ===========================================================================
