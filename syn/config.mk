@@ -58,4 +58,5 @@ export HOLD_SLACK_MARGIN   = 20
 # Hooks
 # -----------------------------------------------------------------------------
 
+export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_SYN_DIR)/layout_route_limits.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_SYN_DIR)/layout_report.tcl
