@@ -114,21 +114,8 @@ EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
                 --findings $(3).found -o $(3) $(addprefix -G ,$(4)) -f $(2)
 
 # Job lines that one unit adds, separated by semicolons, in EQUIV_KEYS_<top>.
-#
-# The reference of the traffic monitor at two ports holds an x where the
-# estimate is read at a port index past the two lanes, which only the reduced
-# size allows. Under golden_x: free the job gave no answer twice, with and
-# without the reset named, so this unit takes that x as a free choice, as
-# the reference's findings call for. The checker names the key on its pass
-# line.
-EQUIV_KEYS_gdb_traffic_monitor := golden_x: dont_care
-
-# The report ingress and the register unit, built at one port, read per-port
-# arrays past their end for port numbers that do not exist at that size, and
-# their references hold x there. Under golden_x: free both jobs
-# gave no answer at the budget.
-EQUIV_KEYS_gdb_report_ingress := golden_x: dont_care
-EQUIV_KEYS_gdb_regs           := golden_x: dont_care
+# No unit adds any: every unit is laid out at full size, where the reference
+# holds no x, and every job keeps the common golden_x: free.
 
 # The job file is written by tools/equivalence.sh, which runs the check in
 # the folder given. $(1) folder, $(2) top, $(3) wall budget in seconds
