@@ -13,7 +13,7 @@ LAYOUT_ABSTRACT  := syn/fix_macro_abstract.py
 LAYOUT_JOBS      ?= 2
 LAYOUT_CORES     ?= 2
 LAYOUT_TIMEOUT   ?= 7200
-LAYOUT_MAX_CELLS := 40000
+LAYOUT_MAX_CELLS := 600000
 EQUIV_BUDGET     ?= 1800
 EQUIV_TIMEOUT    ?= 2400
 GATE_FROM        ?= synth
@@ -24,22 +24,12 @@ LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
                 gdb_solver gdb_report_ingress gdb_regs
 UNITS        ?= $(LAYOUT_UNITS)
 
-# A block of more than 40,000 cells after synthesis is not laid out whole.
-# gdb_top is taken unit by unit, and a unit that does not fit at full size is
-# taken at a reduced size, with top parameters as NAME=VALUE words in
-# LAYOUT_PARAMS_<unit>. The README gives the size taken for each unit.
-
-# The traffic monitor is over the limit at four ports (44,804 cells).
-LAYOUT_PARAMS_gdb_traffic_monitor := NUM_PORTS=2
-
-# The report ingress and the register unit are taken at one port. At 256
-# allocations the report ingress keeps its kept, demand, flight and hint
-# register files, and only its next-link RAM falls to flops. The register
-# unit keeps 512 allocations, below which the CE banks fall to flops, and at
-# 16 ONUs its ONU table copies fall to flops. Any size that keeps the ONU
-# table in register files is past twice the limit.
-LAYOUT_PARAMS_gdb_report_ingress := PORTS=1 ALLOCS=256 ONUS=16
-LAYOUT_PARAMS_gdb_regs           := NUM_PORTS=1 ONUS_PER_PORT=16
+# Every unit and gdb_top itself (UNITS=gdb_top) are taken at full size, with
+# every RAM in the macro that the product uses. The limit on cells after
+# synthesis stands just over gdb_top, whose flat layout the router takes on
+# four cores. A unit can still be taken at a reduced size for a trial, with
+# top parameters as NAME=VALUE words in LAYOUT_PARAMS_<unit>, and the README
+# then names that size.
 
 # Macros whose abstract the layout takes from a corrected copy, written at
 # run time into the unit's folder. The power stripes of the platform's
