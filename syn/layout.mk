@@ -43,6 +43,11 @@ LAYOUT_FIXED_MACROS := fakeregfile_128x64
 # common utilization its edge holds 1,296 pin positions, and at 25% 1,704.
 LAYOUT_FLOORPLAN_gdb_discovery := LAYOUT_UTILIZATION=20
 
+# At the common utilization and density the global routes of gdb_top still
+# overflowed 30,818 tracks after five of the router's extra iterations, with
+# the 266 macros crowding the rows between them, so it is given more room.
+LAYOUT_FLOORPLAN_gdb_top := LAYOUT_UTILIZATION=35 LAYOUT_DENSITY=0.50
+
 layout_empty     :=
 layout_space     := $(layout_empty) $(layout_empty)
 layout_params    = $(LAYOUT_PARAMS_$(1))
