@@ -26,10 +26,11 @@ UNITS        ?= $(LAYOUT_UNITS)
 
 # Every unit and gdb_top itself (UNITS=gdb_top) are taken at full size, with
 # every RAM in the macro that the product uses. The limit on cells after
-# synthesis stands just over gdb_top, whose flat layout the router takes on
-# four cores. A unit can still be taken at a reduced size for a trial, with
-# top parameters as NAME=VALUE words in LAYOUT_PARAMS_<unit>, and the README
-# then names that size.
+# synthesis stands just over gdb_top, whose flat layout of 582,229 cells the
+# router took in 98 minutes on four cores and at most 10.4 GB. A unit can
+# still be taken at a reduced size for a trial, with top parameters as
+# NAME=VALUE words in LAYOUT_PARAMS_<unit>, and the README then names that
+# size.
 
 # Macros whose abstract the layout takes from a corrected copy, written at
 # run time into the unit's folder. The power stripes of the platform's
@@ -43,15 +44,20 @@ LAYOUT_FIXED_MACROS := fakeregfile_128x64
 # common utilization its edge holds 1,296 pin positions, and at 25% 1,704.
 LAYOUT_FLOORPLAN_gdb_discovery := LAYOUT_UTILIZATION=20
 
-# At the common utilization and density the global routes of gdb_top still
-# overflowed 30,818 tracks after five of the router's extra iterations, with
-# the 266 macros crowding the rows between them, so it is given more room.
+# At the common utilization and density the global routes of gdb_top kept an
+# overflow of 2,256 tracks after the router's 30 extra iterations, which left
+# the detailed router to clear it, so the whole block is given more room.
 LAYOUT_FLOORPLAN_gdb_top := LAYOUT_UTILIZATION=35 LAYOUT_DENSITY=0.50
+
+# The flat gdb_top takes over an hour and a half on a shared machine, so it
+# has a time limit of its own, at about two and a half times that.
+LAYOUT_TIMEOUT_gdb_top ?= 14400
 
 layout_empty     :=
 layout_space     := $(layout_empty) $(layout_empty)
 layout_params    = $(LAYOUT_PARAMS_$(1))
 layout_floorplan = $(LAYOUT_FLOORPLAN_$(1))
+layout_timeout   = $(or $(LAYOUT_TIMEOUT_$(1)),$(LAYOUT_TIMEOUT))
 layout_results   = $(LAYOUT_DIR)/$(1)/flow/results/asap7/$(1)/base
 layout_reports   = $(LAYOUT_DIR)/$(1)/flow/reports/asap7/$(1)/base
 layout_logs      = $(LAYOUT_DIR)/$(1)/flow/logs/asap7/$(1)/base
@@ -139,7 +145,7 @@ $(LAYOUT_DIR)/%/layout.result: force
 	  fi; \
 	done; \
 	started=$$(date +%s); \
-	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS timeout $(LAYOUT_TIMEOUT) \
+	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS timeout $(call layout_timeout,$*) \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
 	  WORK_HOME=$(abspath $(LAYOUT_DIR)/$*/flow) NUM_CORES=$(LAYOUT_CORES) \
 	  LAYOUT_TOP=$* LAYOUT_NETLIST=$(abspath $(LAYOUT_DIR)/$*/synth/$*.v) \
@@ -150,7 +156,7 @@ $(LAYOUT_DIR)/%/layout.result: force
 	status=$$?; \
 	echo "$* $$(( $$(date +%s) - started )) s" > $$folder/flow.time; \
 	if [[ $$status -eq 124 ]]; then \
-	  echo "fail: layout timed out after $(LAYOUT_TIMEOUT) s, see $$folder/flow.log" > $@; \
+	  echo "fail: layout timed out after $(call layout_timeout,$*) s, see $$folder/flow.log" > $@; \
 	elif [[ $$status -ne 0 ]]; then \
 	  echo "fail: layout stopped with exit $$status, see $$folder/flow.log" > $@; \
 	elif python3 $(LAYOUT_CHECK) --top $* \
