@@ -18,7 +18,7 @@ TEST_TIMEOUT  ?= 1800
 CHECK_TIMEOUT ?= 300
 BUILD         := build
 
-OPEN_TOOLS := verilator slang timeout sby yosys
+OPEN_TOOLS := verilator slang timeout sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 
 # -----------------------------------------------------------------------------
 # Builds
@@ -56,11 +56,6 @@ check_params = $(PARAMS_$(1))
 MACRO_LIST   := dv/models/gdb_macros.f
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
 MACRO_NAMES  := $(filter-out gdb_%,$(notdir $(basename $(MACRO_MODELS))))
-
-# Under synthesis the clock gate wrapper holds the PDK's gate cell, which the
-# elaboration keeps as a black box.
-CELL_MODELS := dv/models/ICGx1_ASAP7_75t_R.sv
-CELL_NAMES  := ICGx1_ASAP7_75t_R
 
 LINT_WAIVERS := rtl/waivers.vlt
 
@@ -290,43 +285,6 @@ $(BUILD)/formal/%.result: force
 	echo "$* $$seconds s" > $(BUILD)/formal/$*.time
 
 # -----------------------------------------------------------------------------
-# Equivalence of the waived mutant
-# -----------------------------------------------------------------------------
-
-# eqy compares mutant M02 with the original Gather, both with their two ONU
-# charges seen as the one sum the solver takes. It passes only when eqy ends
-# with PASS in time. The check is not part of CI.
-EQUIVALENCE_MUTANT := M02
-EQUIVALENCE_CONFIG := dv/formal/fv_gather_charges.eqy
-
-.PHONY: mutant-equivalence
-
-mutant-equivalence:
-	@folder=$(BUILD)/mutant-equivalence/$(EQUIVALENCE_MUTANT); \
-	rm -rf $$folder $$folder.result; \
-	mkdir -p $$folder/gold; \
-	cp -r rtl dv $$folder/gold/; \
-	if ! python3 scripts/mutants/apply.py apply $(MUTANT_TABLE) $(EQUIVALENCE_MUTANT) \
-	       $$folder/gate > $$folder/apply.log 2>&1; then \
-	  echo "fail: could not apply $(EQUIVALENCE_MUTANT), see $$folder/apply.log" > $$folder.result; \
-	else \
-	  started=$$(date +%s); \
-	  (cd $$folder && timeout $(FORMAL_TIMEOUT) eqy -f -j $(JOBS) -d run $(CURDIR)/$(EQUIVALENCE_CONFIG)) \
-	    > $$folder/eqy.log 2>&1 < /dev/null; \
-	  status=$$?; \
-	  seconds=$$(( $$(date +%s) - started )); \
-	  if [[ $$status -eq 124 ]]; then \
-	    echo "fail: timed out after $(FORMAL_TIMEOUT) s, see $$folder/eqy.log" > $$folder.result; \
-	  elif [[ $$status -eq 0 ]] && grep -q 'DONE (PASS' $$folder/eqy.log; then \
-	    echo pass > $$folder.result; \
-	  else \
-	    echo "fail: not proved, exit $$status after $$seconds s, see $$folder/eqy.log" > $$folder.result; \
-	  fi; \
-	fi; \
-	echo "mutant-equivalence $(EQUIVALENCE_MUTANT): $$(cat $$folder.result)"; \
-	[[ "$$(cat $$folder.result)" == pass ]]
-
-# -----------------------------------------------------------------------------
 # Synthesis elaboration
 # -----------------------------------------------------------------------------
 
@@ -432,18 +390,14 @@ $(BUILD)/synth/%.result: force $(BUILD)/lint/%.verilator.result $(BUILD)/lint/%.
 # take part, and each must pass on the unchanged tree, which runs first,
 # before its mutants count.
 MUTANT_TABLE   := dv/mutants/mutants.csv
-MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_clock_gate \
-                  gdb_divider gdb_fifo gdb_ram_1r1w gdb_ram_sp grant_output \
-                  ingress placer power regs solver traffic_monitor
+MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_divider gdb_fifo \
+                  gdb_ram_1r1w gdb_ram_sp grant_output ingress placer power regs \
+                  solver traffic_monitor
 MUTANT_IDS      = $(shell python3 scripts/mutants/apply.py list $(MUTANT_TABLE) $(MUTANT_TESTS))
 MUTANT_JOBS    ?= $(JOBS)
 
-# Survivors waived, at most two, each with its reason.
-# M02: the solver uses the guaranteed and the sharing ONU charges only as
-# their sum when it forms the sharing pool, so moving a charge from one to the
-# other changes no output. make mutant-equivalence runs eqy on it and does not close
-# (README, Known issues).
-MUTANT_WAIVED  := M02
+# Survivors waived, at most two, each with its reason. None is waived.
+MUTANT_WAIVED  :=
 MUTANT_TIMEOUT ?= 600
 
 MUTANT_BASELINES := $(addprefix $(BUILD)/mutants/baseline/,$(addsuffix .result,$(MUTANT_TESTS)))
@@ -515,51 +469,66 @@ $(BUILD)/mutants/%.result: force
 
 include dv/coverage.mk
 include syn/layout.mk
+include syn/power.mk
 
 # -----------------------------------------------------------------------------
 # Long stability run
 # -----------------------------------------------------------------------------
 
-# The fixed-window check of test_target_stability over STABILITY_FRAMES
-# frames in one run, and the random test over as many frames split evenly
-# over the seeds of STABILITY_SEEDS, which run side by side. The random test
-# keeps committing new banks at random positions, ranges ONUs, writes the
+# test_target_stability and test_random each run STABILITY_FRAMES frames,
+# split evenly over the seeds of each test, and every seed runs as its own
+# job beside the others with one simulator thread. Each seed of the stability
+# test draws its own four banks and keeps them for its whole run. The random
+# test keeps committing new banks at random positions, ranges ONUs, writes the
 # live state, forces missed deadlines and resets the block throughout, with
 # resets made rarer than in make test to keep the frames for traffic.
 STABILITY_FRAMES         ?= 10000
-STABILITY_SEEDS          ?= 1 2 3 4 5 6 7 8
-STABILITY_RANDOM_FRAMES  := $(shell expr $(STABILITY_FRAMES) / $(words $(STABILITY_SEEDS)))
+STABILITY_TARGET_SEEDS   ?= 1 2 3 4 5 6
+STABILITY_RANDOM_SEEDS   ?= 1 2 3 4 5 6 7 8 9 10
+stability_share           = $(shell expr \( $(STABILITY_FRAMES) + $(words $(1)) - 1 \) / $(words $(1)))
+STABILITY_TARGET_FRAMES  := $(call stability_share,$(STABILITY_TARGET_SEEDS))
+STABILITY_RANDOM_FRAMES  := $(call stability_share,$(STABILITY_RANDOM_SEEDS))
 STABILITY_RANDOM_ARGS    ?= +RESET_PCT=2
-STABILITY_JOBS           ?= 4
+STABILITY_JOBS           ?= $(words $(STABILITY_TARGET_SEEDS) $(STABILITY_RANDOM_SEEDS))
 STABILITY_THREADS        ?= 1
-# The fixed-window run took 72 and 85 minutes on a loaded machine, so its
-# limit leaves room for three times that.
-STABILITY_TIMEOUT        ?= 14400
-STABILITY_RANDOM_TIMEOUT ?= 21600
+# At one thread on a loaded machine a frame took 0.7 to 0.9 s of CPU time in
+# the stability test and 1.5 to 2.0 s in the random test, so with these
+# splits each of the 16 jobs holds about half an hour of CPU time and the
+# whole run takes about an hour on eight cores. The limit of a job is three
+# times that.
+STABILITY_TIMEOUT        ?= 10800
 
-STABILITY_TARGET_RESULT  := $(BUILD)/stability/test_target_stability.result
+STABILITY_TARGET_RESULTS := $(addprefix $(BUILD)/stability/test_target_stability@,\
+                              $(addsuffix .result,$(STABILITY_TARGET_SEEDS)))
 STABILITY_RANDOM_RESULTS := $(addprefix $(BUILD)/stability/test_random@,\
-                              $(addsuffix .result,$(STABILITY_SEEDS)))
+                              $(addsuffix .result,$(STABILITY_RANDOM_SEEDS)))
 
-STABILITY_ARGS_test_target_stability := +FRAMES=$(STABILITY_FRAMES)
+STABILITY_ARGS_test_target_stability := +FRAMES=$(STABILITY_TARGET_FRAMES) +STABILITY
 STABILITY_ARGS_test_random           := +FRAMES=$(STABILITY_RANDOM_FRAMES) $(STABILITY_RANDOM_ARGS)
 
-$(STABILITY_TARGET_RESULT): TEST_TIMEOUT := $(STABILITY_TIMEOUT)
-$(STABILITY_RANDOM_RESULTS): TEST_TIMEOUT := $(STABILITY_RANDOM_TIMEOUT)
-
+$(BUILD)/stability/%.result: TEST_TIMEOUT := $(STABILITY_TIMEOUT)
 $(BUILD)/stability/%.result: force
 	$(call run_test,$@,$(BUILD)/stability/$*.log,$(TOP_TEST_LIST),$(TOP_TEST_TOP),\
 	  $(call test_seed,$*),+TEST=$(call test_name,$*) $(STABILITY_ARGS_$(call test_name,$*)),\
 	  $(call test_name,$*))
 
-.PHONY: stability stability-random stability-results
+.PHONY: stability stability-target stability-random stability-results
 
-# stability-random leaves out test_target_stability
+# stability-target and stability-random each run one of the two tests. The
+# figure lines of the stability seeds are printed ahead of the summary.
 stability:
-	@rm -f $(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS)
+	@rm -f $(STABILITY_TARGET_RESULTS) $(STABILITY_RANDOM_RESULTS)
 	@$(MAKE) --no-print-directory -j$(STABILITY_JOBS) -k SIM_THREADS=$(STABILITY_THREADS) \
-	  stability-results STABILITY_RESULTS="$(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS)"
-	@$(call summarize,stability,$(STABILITY_TARGET_RESULT) $(STABILITY_RANDOM_RESULTS),$(KNOWN_FAILING))
+	  stability-results STABILITY_RESULTS="$(STABILITY_TARGET_RESULTS) $(STABILITY_RANDOM_RESULTS)"
+	@grep -H '^measured:' $(STABILITY_TARGET_RESULTS:.result=.log) 2> /dev/null; true
+	@$(call summarize,stability,$(STABILITY_TARGET_RESULTS) $(STABILITY_RANDOM_RESULTS),$(KNOWN_FAILING))
+
+stability-target:
+	@rm -f $(STABILITY_TARGET_RESULTS)
+	@$(MAKE) --no-print-directory -j$(STABILITY_JOBS) -k SIM_THREADS=$(STABILITY_THREADS) \
+	  stability-results STABILITY_RESULTS="$(STABILITY_TARGET_RESULTS)"
+	@grep -H '^measured:' $(STABILITY_TARGET_RESULTS:.result=.log) 2> /dev/null; true
+	@$(call summarize,stability,$(STABILITY_TARGET_RESULTS),$(KNOWN_FAILING))
 
 stability-random:
 	@rm -f $(STABILITY_RANDOM_RESULTS)

@@ -1695,9 +1695,10 @@ spread evenly over the period, ``ALLOCS_PER_PORT / 2^k`` in each frame.
 The sweep links every due allocation that is enabled and unlinked, with
 its poll mark set, in ascending index order. An allocation that is already
 linked is left as it is and gets no mark. The sweep visits only the
-allocations that it links, one per cycle, so it takes as many cycles as it
-makes links (none when it links nothing). The port's FIFO is not emptied
-while the sweep runs.
+allocations that it links, one per cycle. It can also spend cycles without
+a visit, which the ports do not show, at most one for each group of 32
+allocations, so at most ``ALLOCS_PER_PORT / 32`` (16) in one sweep. The
+port's FIFO is not emptied while the sweep runs.
 
 The sweep starts in the cycle after the frame start. When words accepted
 before the frame start are still in the FIFO, it starts in the cycle after
@@ -1713,8 +1714,21 @@ and visits it in the following cycle. It pauses in every cycle in which the
 port takes a write-back word, and from the port's bank swap pulse up to
 and including the cycle of the port's last SLA copy word, and a visit that
 falls in such a cycle moves to the next one. A sweep that starts in
-cycle t therefore visits allocation a no later than cycle ``t + 1 + a + n``,
-where n is the number of pauses before the visit.
+cycle t therefore visits allocation a no later than cycle
+``t + 1 + a + n + i``, where n is the number of pauses and i the number of
+cycles without a visit before the visit.
+
+A sweep that starts in cycle t and links m allocations ends at the
+earliest in cycle ``t + m + n``, its last visit or, when it links nothing,
+its start cycle, and at the latest 16 cycles later. The first word behind
+it leaves the FIFO in the cycle after the end at the earliest, and up to 16
+cycles after that earliest cycle, so its write and its wake request
+(section 7.3) fall in a window of 17 cycles. Each later word leaves in the
+cycle after the word before it at the earliest, so it is late by at most
+as many cycles as the first word, and the words behind one sweep take
+their delays from that one shift. The window matters only where a host
+write meets a wake (section 14.2), because the words are applied in their
+order whatever the shift.
 
 The find works on groups of 32 allocations. A summary register holds one
 bit per group, set when the group holds an allocation to link, and the
@@ -1949,6 +1963,15 @@ Hints are not held and a hint may be dropped during the copy. The walk's
 ONU check (section 8.3.3) unlinks an allocation linked before the swap
 under an ONU that its new entry does not name, after which it is linked
 again under the right one.
+
+After a swap at a frame start the words held through the copy also wait
+for the swap frame's sweep. Let e be the cycle after the port's last SLA
+copy word, the first cycle in which its ``COMMIT_STATUS`` reads done
+(section 6.8). When no word accepted before the frame start is still in
+the FIFO and the port is not frozen, the sweep starts in cycle e, and with
+m links and n pauses the first word held through the copy leaves the FIFO
+from cycle ``e + m + n + 1`` to cycle ``e + m + n + 17``. The words held behind it take their
+delays from the same shift (section 7.7).
 
 7.13 Host view
 --------------
@@ -2359,18 +2382,20 @@ Should a configuration break that guarantee, an entry that finds all
 8.3.6 Sums and sharing pool
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An ONU with at least one work entry is charged once. It is a guaranteed
-ONU when one of its entries has ``a > 0`` or a poll grant, and a sharing
-ONU otherwise. After the last entry of the walk the solver forms the sums
-of the following table over the work entries.
+An ONU with at least one work entry is charged once, with h(o) taken off
+the pool. It is a guaranteed ONU when one of its entries has ``a > 0`` or a
+poll grant, and a sharing ONU otherwise. The two kinds are charged alike in
+Gather and differ only in the hand-back of the Count phase (section 8.6).
+After the last entry of the walk the solver forms the sums of the
+following table over the work entries.
 
 .. table:: Gather sums
 
    ======  =================================================================  ===========================
    Sum     Formula                                                            Meaning
    ======  =================================================================  ===========================
-   G       sum of a, plus sum of pg, plus sum of h(o) over guaranteed ONUs    Guaranteed part
-   C       sum of h(o) over sharing ONUs                                      Sharing ONU charges
+   G       sum of a, plus sum of pg                                           Guaranteed grants
+   C       sum of h(o) over ONUs with a work entry                            ONU charges
    P       ``F - G - C``, signed                                              Sharing pool
    K       sum of c                                                           Catch-up demand
    Dn, Wn  sums of x and w over non-assured entries with ``x > 0``            Non-assured tier
@@ -2651,7 +2676,7 @@ order in the following table, with their Gather values.
 ONU 7 has ``mgmt_req`` set and a profile overhead of 20, so h = 23.
 Entry 41 has its poll mark set and gets the poll grant. Entry 60 has
 d = 2, raised to dm = 4. ONUs 3 and 7 are guaranteed and ONU 9 is a
-sharing ONU, so ``G = 100 + 2 + 10 + 23 = 135`` and ``C = 10``.
+sharing ONU, so ``G = 100 + 2 = 102`` and ``C = 10 + 23 + 10 = 43``.
 With F = 1201 the pool is P = 1056. Catch-up is whole (K = 50, Q1 = 1006),
 non-assured is whole (Dn = 650, Q2 = 356) and best-effort is at level with
 Q = 356 and Db = 1604.
@@ -2669,7 +2694,7 @@ on entry 40.
 Example 2, catch-up in walk order. Three ONUs with h = 10, 13 and 10 have
 one entry each: entry 1 (a = 50, c = 150, x = 200, non-assured), entry 2
 (x = 100, non-assured, ONU with ``mgmt_req``) and entry 3 (a = 60, c = 0,
-x = 0). Then G = 130, C = 13, and with F = 280 the pool is P = 137, below
+x = 0). Then G = 110, C = 33, and with F = 280 the pool is P = 137, below
 K = 150. Entry 1 gets the catch-up part 137, and both tiers get nothing. The
 sharing ONU of entry 2 has no grant and hands back 13, so R0 = 13, and the
 fill gives the 13 words to entry 1 (room 213). The final grants are 200, 0
@@ -3451,6 +3476,39 @@ cutoff cycle, and the reference model needs no cycle timing to know them.
 The solver starts the walk of p only while ``o_settled[p]`` is high
 (section 8.1).
 
+The ports do not show the cycle in which the hold ends, but it is bounded.
+The Gather phase reads the estimate of every walk entry whose allocation is
+enabled, does not report and names the ONU it is walked under (section
+8.3.3), whether or not that ONU is eligible, and it reads it in the cycle
+in which the entry arrives or later. The walk starts 2 cycles after the
+cutoff at the earliest, when the free capacity is formed (section 8.1), and
+its first entry arrives 3 cycles after the start at the earliest (section
+7.8), so entry i of the walk, counted from 0, arrives in cycle ``c + 5 + i``
+or later, where c is the cutoff cycle. The bounds of the hold are given in
+the following table, with i the last walk entry that reads an estimate.
+
+.. table:: End of the usage-event hold
+
+   ======================================  ==========================================================
+   Event taken in cycle                    Treatment
+   ======================================  ==========================================================
+   c to ``c + 4 + i``, or c alone when     Held
+   no entry reads an estimate
+   After that, up to the deadline cycle    Held or applied at once
+   of p or its first cycle without sync
+   Later                                   Applied at once, after the events held
+   ======================================  ==========================================================
+
+A solve abandoned in Gather at its deadline walks to its end (section 8.9),
+and its hold can then last past the deadline. The events are applied in the
+order of acceptance wherever the hold ends, and the solve never reads an
+event taken from the cutoff on, so the estimates and the list do not depend
+on the end of the hold. A host read of the estimate window shows it: from
+the cutoff until ``USAGE_FIFO_DEPTH + 4`` cycles after the last cycle of
+the table's middle row, or after the end of such a walk, a read of an allocation's estimate returns its
+value after every event taken before the cutoff and after any leading part
+of the events taken from the cutoff on.
+
 Each port has an estimate RAM of its own, because the usage events of the
 four ports are applied in the same cycles. Access to a port's estimate RAM
 has the priority solver, then monitor, then host. Because the monitor is held while its port's Gather phase runs, the
@@ -3911,13 +3969,37 @@ ONU's ``awake`` flag are resolved as given in the following table.
    Cutoff and a pending clear of the port        Cannot meet, because cutoffs of a port are a frame apart
    ============================================  ==========================================================
 
+A report that waited behind a poll sweep, and in particular one held
+through an SLA copy, is written in a window of 17 cycles (sections 7.7 and
+7.12), so a host write of its ONU's power state can meet its wake in
+either order. Let w be the report's earliest write cycle and h the cycle of
+the host write. The outcomes differ only when the write sets doze or sleep
+without a wake request, and are given in the following table.
+
+.. table:: Power write and a report wake in its window
+
+   ============================  ===================================  ============================================
+   Host write                    Order                                ``awake`` after both
+   ============================  ===================================  ============================================
+   h <= w                        Host write first                     1
+   w < h <= w + 16               Either, by the sweep's shift         1 when the shift is at least h - w, else 0
+   h > w + 16                    Report wake first                    0
+   ============================  ===================================  ============================================
+
+The delays of all words behind one sweep follow from one shift (section
+7.7), so the outcomes of several such writes on a port agree with one
+shift. A host that needs to know the
+outcome reads ``awake`` after cycle ``w + 16``, or writes the power state
+outside the window.
+
 14.3 Unit enables
 -----------------
 
 Every unit other than the register unit, the frame timers, the discovery
 unit and the power coordinator has one enable. Its flops change only while
 the enable is high, apart from their synchronous reset, and its RAMs are
-accessed only then. Each such unit drives an active output, which it
+accessed only then. The enable acts on the flops as a load enable, and no
+clock of the block is gated. Each such unit drives an active output, which it
 raises in every cycle in which one of its flops must change or one of its
 RAMs must be accessed, including the cycle in which it takes a transfer or
 a strobe. The output may depend on the

@@ -148,11 +148,9 @@ listed in the following table.
                                        reset, each run full and empty
    2.17  ``tb_gdb_divider``            Divider quotients, saturation, latency, busy and reset in    exists
                                        five shapes
-   2.18  ``tb_gdb_clock_gate``         Gated pulses and the absence of glitches when enables        exists
-                                       change in either clock phase
-   2.19  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
+   2.18  ``tb_gdb_ram_1r1w_mask``      Two-port RAM wrapper with a bit write mask in the shapes of  exists
                                        ``tb_gdb_ram_1r1w``, with random masks
-   2.20  ``tb_regs_onus``              Register unit at 16 ONUs per port: ONU tables made active    exists
+   2.19  ``tb_regs_onus``              Register unit at 16 ONUs per port: ONU tables made active    exists
                                        by commits, live states by ranging and wake writes, then
                                        both datapath ONU reads, the fallback reads, the four live
                                        reads and the wake sweep read in every cycle, each with its
@@ -250,8 +248,9 @@ test covers.
                                                  counters and interrupt read over APB
    3.35  ``test_traffic_monitor``                Estimates of silent allocations that use all, part and none of  Section 12              exists
                                                  their grants rise, fall and hold, read over APB against the
-                                                 rules and the model, usage events held at the cutoff, and the
-                                                 activation of a drained allocation that is refilled
+                                                 rules and the model, usage events taken from the cutoff cycle
+                                                 while the hold is certain, in four frames, and the activation
+                                                 of a drained allocation that is refilled
    3.36  ``test_power_wake``                     Doze and sleep ONUs granted only in their wake windows, a       Section 14              exists
                                                  sleeping ONU woken by its own report and a dozing ONU by the
                                                  host, both granted from the next frame and cleared after their
@@ -285,9 +284,11 @@ test covers.
    3.45  ``test_random``                         Random banks on one to four ports, faulty banks rejected with   Sections 5 to 16        exists
                                                  the code and entry of the commit-check model, new banks
                                                  committed at random positions, random traffic, ranging
-                                                 commands with every outcome, live-state writes and forced
-                                                 missed deadlines in random frames, and resets under traffic,
-                                                 with every list, result and counter compared with the model
+                                                 commands with every outcome, live-state writes, forced
+                                                 missed deadlines in random frames, on one port or on two or
+                                                 more ports in one hold, with empty fallback lists among them,
+                                                 and resets under traffic, with every list, result and counter
+                                                 compared with the model
    3.46  ``test_stream_stalls``                  Report, burst-event, usage and hint words offered through       Sections 12, 15, 17     exists
                                                  reset and the sweep wait 512 cycles and are taken and counted
                                                  in cycle 512, and 48 usage events sent at the cutoff fill the
@@ -328,6 +329,32 @@ test covers.
    3.54  ``test_burst_event_onu_out_of_range``   At 16 ONUs per port, events of every known kind naming ONU 16   Section 16              exists
                                                  or 127 are dropped and counted as burst-event errors, and the
                                                  same kinds naming ONU 15 take their usual course
+   3.55  ``test_activation_release_cutoff``      A usage event of an unlinked silent allocation taken at every   Section 12.4            exists
+                                                 offset from 12 cycles before a cutoff to 3 after it, and a
+                                                 report of another allocation of its ONU after the cutoff. The
+                                                 activation is linked before the walk from offset -7 down, held
+                                                 in the freeze ahead of the report at -6, and offered after the
+                                                 deadline behind the report from -5 up
+   3.56  ``test_fallback_empty_late``            Solves held past their deadlines whose complete and fallback    Sections 11.3 to 11.5   exists
+                                                 lists are both empty, the first one before any good list,
+                                                 publish nothing but count the fallback event, write nothing
+                                                 back and leave the rotation, which decides the head ONU of the
+                                                 next wake frame
+   3.57  ``test_fallback_two_ports``             One hold makes two ports miss together. The second port's       Sections 8.9, 11.3      exists
+                                                 solve waits behind the first, walks when the first is dropped
+                                                 at its deadline and misses its own. One fallback streams
+                                                 windows and the other is empty
+   3.58  ``test_supervisor_sync_pulse_drain``    Sixteen supervisor events taken in the 16 cycles before a sync  Sections 4.4, 15.4      exists
+                                                 loss, held behind a start that skips about 120 bursts, and a
+                                                 pulse 2 or 40 cycles after the loss, inside their drain. All
+                                                 of them are counted, per port and per ONU, with the interrupt
+                                                 bits
+   3.59  ``test_power_write_after_copy``         A report of a doze ONU held through the SLA copy, and a power   Sections 7.7, 14.2      exists
+                                                 write of that ONU in each cycle from two before the earliest
+                                                 write of its wake to two after the latest, in 21 commits of
+                                                 the same bank and 21 that alternate with a bank without half
+                                                 the polled allocations, and in four frames without a commit,
+                                                 with ``awake`` read after the window against the model
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -342,9 +369,16 @@ count. ``make coverage`` builds the testbench at the package sizes, so it
 leaves that test out.
 
 Test 3.45 runs in ``make test`` on seeds 1 to 7 and 12 for four frames
-each, and in ``make stability`` for 10,000 frames split over eight seeds.
+each, and in ``make stability`` for 10,000 frames split over ten seeds
+(section 4.2).
 Seed 7 resets the block and forces a missed deadline, and seed 12 has one
-ranging done and one failed on a single port. Its
+ranging done and one failed on a single port. In seeds 4 and 6 a hold makes
+two ports miss their deadlines together, and in seed 4 the fallback lists
+of both held solves are empty. A hold is still cancelled when it would
+delay a solve of another port whose deadline falls less than 6,000 cycles
+after the hold, or when the solver has not been idle for 1,000 cycles,
+because the model does not time a delayed solve closely enough to tell
+whether it completes. Its
 stimulus is described in section 3.1.
 
 The framer model can hold its pulse for several cycles and add pulses at
@@ -448,12 +482,14 @@ an earlier check catches is judged correctly.
 The first commit of a port is made while the port is out of sync, at the
 position that ``align_commit`` picks. Later commits of an in-sync port are
 requested at random positions, a third of them so that the walk slot ends
-within eight cycles of a frame start. After a passed commit the test waits
-600 cycles before it writes the live state of the new bank. The report
-words that the port's FIFO held through the copy are written after the
-poll sweep, whose cycles section 7.7 bounds but does not fix, and a power
-write among them would meet their wakes in an order the model cannot
-tell. Traffic is drawn again for every
+within eight cycles of a frame start. After a passed commit the test
+writes the live state of the new bank at once, so its power writes can
+meet the wakes of the reports that the port's FIFO held through the copy
+and the swap frame's poll sweep. Either order is allowed within the window
+of section 7.7, and when a write falls there the test reads the ONU's
+``awake`` flag once the window has passed, and the model takes the order
+the flag shows if the window allows it. The random live-state writes of
+the frames are read back in the same way. Traffic is drawn again for every
 port and frame from ``gdb_rand_traffic``: the share of allocations whose
 load changes, the loads, the hint share, grant backpressure and stalls,
 gaps in the report and burst-event streams, lost and late bursts and the
@@ -535,29 +571,27 @@ the following table with the make target that runs them.
 
 .. table:: Measured targets
 
-   ====  ============================  ===============================================================  ==================  ========
-   No.   Test                          Target                                                           Make target         Status
-   ====  ============================  ===============================================================  ==================  ========
-   4.1   ``test_target_latency``       All four lists complete within 16,000 cycles of the cutoff,      ``make test``       exists
-                                       with all 2,048 allocations active and reporting
-   4.2   ``test_target_efficiency``    Granted payload at least 95 percent of the free words under      ``make test``       exists
-                                       overload with 64 active ONUs per port
-   4.3   ``test_target_activity``      Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
-                                       percent of cycles with all allocations active, and 6 percent
-                                       with a tenth
-   4.4   ``test_target_stability``     10,000 random frames without reconfiguration, no fixed or        ``make stability``  exists
-                                       latency-critical allocation missed or moved. ``make
-                                       stability`` also runs ``test_random`` for 10,000 frames,
-                                       as eight seeds of 1,250 frames
-   ====  ============================  ===============================================================  ==================  ========
+   ====  ==================================  ===============================================================  ==================  ========
+   No.   Test                                Target                                                           Make target         Status
+   ====  ==================================  ===============================================================  ==================  ========
+   4.1   ``test_target_latency``             All four lists complete within 16,000 cycles of the cutoff,      ``make test``       exists
+                                             with all 2,048 allocations active and reporting
+   4.2   ``test_target_efficiency``          Granted payload at least 95 percent of the free words under      ``make test``       exists
+                                             overload with 64 active ONUs per port
+   4.3   ``test_target_activity``            Solver, credit engine and state RAMs enabled in at most 35       ``make test``       exists
+                                             percent of cycles with all allocations active, and 6 percent
+                                             with a tenth
+   4.4   ``test_target_stability``           10,000 random frames without reconfiguration on four ports,      ``make stability``  exists
+                                             no fixed or latency-critical allocation missed or moved
+   4.5   ``test_target_latency_sla_copy``    Target 4.1 in a frame in which all four ports swap their banks   ``make test``       exists
+                                             at one frame start, with the cutoff of every port early in the
+                                             frame, inside the time in which its SLA copy holds its FIFO
+                                             and poll sweep
+   ====  ==================================  ===============================================================  ==================  ========
 
 The figures of the latest ``make test`` run on this tree are given in the
-following table. ``make test`` runs test 4.4 for 12 frames only. Its
-10,000-frame run of ``make stability`` on the RTL of this release found no
-fixed or latency-critical grant missed or moved in 60,016 checks. The
-10,000 frames of ``test_random`` that ``make stability`` also runs have not
-completed on the final test. The run made on an earlier test and model,
-and what it found, is described among the known issues of the README.
+following table. ``make test`` runs test 4.4 for 12 frames on seed 1 only,
+and its figure comes from ``make stability`` (section 4.2).
 
 .. table:: Measured figures
 
@@ -573,6 +607,112 @@ and what it found, is described among the known issues of the README.
 The figures are from the ``make test`` run of ``.ci/run`` on a fresh
 clone of this tree, which took 19 unit tests and 62 top-level runs (55
 tests, ``test_random`` on eight seeds), all passed.
+
+Test 4.5 was added after that run and measured on its own with ``make
+build/test/top/test_target_latency_sla_copy.result``. The last of the four
+lists of the swap frame was complete 3,828 cycles after the cutoff,
+against 16,000, and 3,748 cycles in the plain frames of the same test,
+whose cutoff lies at word 300. The copies end at most 2,057 cycles after
+the swap, before the third solve of the queue has ended, so they delay
+only the first walks and the queue hides most of the wait.
+
+4.1 Stability test
+~~~~~~~~~~~~~~~~~~
+
+Test 4.4 draws one bank for each of the four ports from
+``gdb_rand_port_config`` (section 3.1). Every bank must be legal and must
+keep at least one fixed, one circuit-emulation and one latency-critical
+window after its repair, or it is drawn again, up to 20 times. The draw
+also asks for discovery frames, which the repair may still drop, and for
+at least 5 percent silent, 2 percent rogue, 5 percent dozing and 5 percent
+sleeping ONUs. Each bank is committed once, and the live state of its ONUs
+is written once after the commit. Neither changes for the rest of the run,
+and no ranging command, live-state write, forced missed deadline or reset
+follows. Hints are on, and the traffic of every port is drawn again in
+every frame from ``gdb_rand_traffic`` as in test 3.45, with backpressure
+left off on the same ports. Each seed draws its own banks and frame
+phases.
+
+Every list is compared with the model as in the other tests. From the
+second frame after the last port is configured, each enabled window of
+the bank is also judged on its own in every list, by the rules of the
+following table, where h is the overhead of the window ONU's profile.
+
+.. table:: Window checks of test 4.4
+
+   ===================  =====================================================================
+   Check                Rule
+   ===================  =====================================================================
+   Due                  Reserved in the frame, its ONU eligible (specification, section
+                        14.1) and its size not 0. The tables and the written live state
+                        decide eligibility, except for a dozing or sleeping ONU outside its
+                        wake window, which is eligible only while awake, where the model's
+                        eligibility at the walk is taken
+   Size                 ``size - h`` for a fixed window. For a latency-critical window the
+                        smaller of that and the words of the last hint taken for the
+                        frame's cutoff (section 7.10), 0 without a hint. The test samples
+                        the hint stream itself and assigns each hint to a cutoff by the
+                        position of the cycle in which it was taken
+   Missed               A due window has no grant in the list
+   Moved                A grant starts elsewhere than ``start + h + eqd_max - eqd[o]``
+                        (sections 10.1 and 10.4), than the model's grant or than its own
+                        first grant of the run, or names another ONU
+   Resized              A grant differs in size from the size above or from the model's
+   Unexpected           A window is granted when it is not due
+   Model                The model omits a due window of an ONU that the tables make
+                        eligible, or grants a window that is not due
+   ===================  =====================================================================
+
+The test also fails when a port sees fewer lists than frames less one,
+when a list differs from the model, or when no fixed or no latency-critical
+window was due in the whole run. It prints the windows due per port and
+the figure as the sum of missed, moved, resized and unexpected windows. A
+probe on a copy of the test wrote a new delay to the ONU of one window in
+the fifth frame of a 10-frame run. The block and the model moved the grant
+alike, and the test failed on each of the five grants after the write,
+against the start of the first grant. A second probe assigned the hints
+taken in the last two cycles before each cutoff to the next cutoff. The
+block and the model still agreed, and the test failed on 57
+latency-critical sizes in 12 frames, so its reading of the hint rule
+agrees with the block's to the cycle.
+
+4.2 Stability run
+~~~~~~~~~~~~~~~~~
+
+``make stability`` runs test 4.4 and test 3.45 for 10,000 frames each.
+Test 4.4 runs as seeds 1 to 6 of 1,667 frames and test 3.45 as seeds 1 to
+10 of 1,000 frames, with ``RESET_PCT`` at 2. Each seed is one job with one
+simulator thread, and all 16 jobs run side by side. ``make
+stability-target`` and ``make stability-random`` run one of the two tests.
+The split rests on the speeds in the following table, measured on short
+runs with one simulator thread on a machine of eight cores that other work
+held at a load average of 25 to 40. The CPU time counts the simulator's
+helper threads as well, which add most in the first frames of a run.
+
+.. table:: Speed of the stability tests
+
+   ==========================  ============================  ===================  ==================
+   Test                        Run                           CPU time per frame   Frames per minute
+   ==========================  ============================  ===================  ==================
+   ``test_target_stability``   Seed 5, frames 100 to 400     0.90 s               67 of CPU time,
+                                                                                  41 of wall time
+   ``test_target_stability``   Seed 3, frames 100 to 300     0.66 s               91 of CPU time,
+                                                                                  94 of wall time
+   ``test_target_stability``   Seeds 4, 6 and 7, first 42    2.1 to 2.4 s         25 to 28 of CPU
+                               frames after configuration                         time
+   ``test_random``             Seed 4, frames 100 to 300     1.53 to 1.73 s       37 of CPU time,
+                                                                                  26 of wall time
+   ``test_random``             Seed 3, runs of 240 and 40    1.97 s               30 of CPU time
+                               frames compared
+   ==========================  ============================  ===================  ==================
+
+Configuration and the first frames add 80 to 140 s of CPU time to a seed
+of test 4.4 and about 250 s to a seed of test 3.45. Taking 0.8 s and 1.7 s
+per frame, a seed of test 4.4 holds about 1,450 s of CPU time and a seed
+of test 3.45 about 1,950 s. At least eight jobs are left until the last
+seed of test 4.4 ends, so the eight cores stay busy, and the whole run is
+expected to take about 60 minutes (28,200 s of CPU time over eight cores).
+The limit of each job is three hours.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
@@ -598,10 +738,10 @@ The runs below complete the plan. Each has its own make target.
 ~~~~~~~~~~~~~~~~~
 
 The proofs of the latest ``make formal`` run are listed in the following
-table. All seven passed. The run took 4 min 49 s with two jobs while other
-work loaded the eight cores of the machine to a load average between 33 and
-40. The run times are wall-clock times against the limit of 900 s. The
-grant-output proofs use two ports and lists of eight entries, and the
+table. All seven passed. The run took 2 min 55 s with eight jobs while
+other work loaded the eight cores of the machine to a load average between
+21 and 32. The run times are wall-clock times against the limit of 900 s.
+The grant-output proofs use two ports and lists of eight entries, and the
 placer proofs a frame of 64 words, two windows, four ONUs and lists of
 eight entries per port.
 
@@ -610,64 +750,90 @@ eight entries per port.
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Bounded     13     Every occupied span of a list starts at or after the end of     53 s
-                                                            the one before it and ends inside the frame
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          121 s
+   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     171 s
+                                         (1-ind.)           the one before it, with the burst overhead and management
+                                                            words ahead of its first payload word, and ends inside the
+                                                            frame
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          141 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
                                                             discovery window once
-   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            54 s
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            113 s
                                                             earliest, and a second one, at step 37
-   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   14 s
+   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   22 s
                                          (PDR)              of an incomplete build, and writes never reach the last good
                                                             list
-   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         107 s
+   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         135 s
                                          (PDR)              cycles, and within 18 cycles in which neither the framer nor
                                                             the supervisor holds it up, with the list's fallback mark on
                                                             every word and last on the final one
-   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              98 s
+   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              128 s
                                          (PDR)
-   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    87 s
+   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    129 s
                                          (PDR)              of e entries published to an idle port is offered in full
                                                             within e + 8 cycles of its deadline
    ====================================  ==========  =====  ==============================================================  ========
 
-The stream and offer tasks join their assertions into one property, so that
-PDR takes each assertion as strengthening of the others. Each stream task
-holds both ports and proves one port's obligations. The stream tasks carry
-helper invariants, which are proved with the obligations. They state that
-the model's build and good-list state equals the unit's, that the written
-entries of each buffer have the fallback mark clear, that the output FIFO's
-count matches its pointers, that a busy port streams the list published at
-the last deadline, and that the waiting stream, the read pipeline and the
-FIFO words carry that list's count, buffer and mark, with last only on the
-newest word once the stream has ended. The last invariant bounds the
-non-stalled cycles a list has left: its final word leaves once the
-remaining reads and the three pipeline stages behind them are through and
-once every word ahead of it has left the FIFO.
+The spans are receive spans. A grant's transmit start adds the offset
+``eqd_max - eqd`` of its ONU to the receive position (section 10.1), so
+spans that do not overlap on the receive timeline do not overlap at the
+OLT once every ONU's equalization delay is applied.
 
-Most helpers also run as concurrent assertions in ``tb_grant_output``
-through ``dv/formal/gdb_grant_output_port_sva.sv``, where the marks and the
-final word are checked at the head of the FIFO. The others are left to the
-proof, each for its own reason. The fallback marks held in the list RAM and
-the count of written entries behind them cannot be seen there, because the
-unit test builds the RAM from macros. The FIFO pointers and the words behind
-its head are internal to ``gdb_fifo``. The statements that a busy port is
-always the tracked one and that the deadline age equals the stream age rest
-on the proof's deadline gap and framer assumptions, which the unit test
-breaks on purpose with a framer stalled past the next deadline.
+The placer's positions and sizes are as wide as its frame needs, so the
+proof build at 64 words carries 9-bit positions and 7-bit sizes where the
+full frame keeps 18 and 16 bits. The order task is proved by 1-induction.
+Its assertions are strengthening invariants of the wrapper, proved together
+with the obligations, which state the following.
 
-Three properties are not proved. Non-overlap is proved to depth 13 and the
-list properties to depth 17, which is short of one complete list of eight
-entries, as the cover run shows. Two such lists would need depth 38.
-Neither an unbounded proof nor that depth fits the limit. PDR on the order
-build, with its assertions as one property, stood at frame 9 after six
-minutes, and the bounded check took 2 s, 12 s and 38 s for steps 10, 11
-and 12 on the loaded machine, three times more for each step. The placer's
-absence of truncation under the free capacity of the solve is therefore
-not proved either, and the solver's abort has no proof. The placer
-properties also run as concurrent assertions in ``tb_placer`` through
-``dv/formal/gdb_placer_sva.sv``.
+- The solve context in the placer equals the model's, and the tables keep
+  the narrow values they were loaded with.
+- The entry count, the indexes of the held and write entries and the
+  written count agree, and the held and write entries are in order, inside
+  the frame and never ahead of the cursor (of the reserved item's start
+  while a cut piece waits to be carried).
+- The burst length, least length and overhead of the current record, of
+  the staged records and of the group values match their profile.
+- The records in the placer, oldest first, follow the solver's stream:
+  groups open and close in order, later records continue the ONU of the
+  group, nothing follows the last record, and the records taken equal those
+  finished, current and still held.
+- The window walk's FIFOs, stages and reads hold windows of the solve's
+  table, in index and start order, with no enabled window skipped, each
+  blocking item and every window and discovery window still to come at or
+  after the cursor, and the discovery windows in start order.
+- An entry of an abandoned solve leaves its FIFO before the next start.
+
+The proofs keep a solve start at least eight enabled cycles after an
+abandon. The placer's epochs are one bit wide, and an entry left in a FIFO
+by a solve abandoned two starts earlier would count as current again. A
+stale entry leaves its FIFO in every enabled cycle and the deepest FIFO holds
+eight, so the gap clears them. Without the gap a cover of the wrapper
+reaches a start with such an entry in the staged FIFO at step 12, after a
+solve that is abandoned in the cycle after its start. The bounded and
+cover tasks run without the gap. A run of the cover task with the gap
+reached the same four cover points, the two complete lists at steps 19
+and 37, so the gap leaves those behaviours in.
+
+The invariants of the held and write entries, the entry count and the group
+state also run in ``tb_placer`` and the top-level tests as concurrent
+assertions of ``gdb_placer``, and the placer properties as concurrent
+assertions through ``dv/formal/gdb_placer_sva.sv``.
+
+Three properties are not proved. For the placer's absence of truncation
+under the free capacity of the solve, the wrapper holds further invariants,
+selected with ``CAPACITY``. They state that the cursor, the remaining length
+of the current record, the cost of the records still held, the reserved
+items ahead and one split loss for each split point ahead fit in the cost
+taken plus the reserved words of the frame, that the entries written and
+still to come fit the list, that reserved items already passed lie behind
+the cursor, and that the dynamic words written and still held cover the
+record words. 1-induction over these and the order invariants together was
+stopped after 18 minutes without an answer. With the order invariants taken
+as assumptions, 1-induction reached its time-out of 25 minutes, and PDR had
+proved 11 of the 37 assertions after 20 minutes, both on the loaded machine.
+No capacity task is therefore in ``make formal``. The list properties are
+proved to depth 17 only, short of one complete list of eight entries, and
+the solver's abort has no proof.
 
 5.2 Coverage
 ~~~~~~~~~~~~
@@ -696,18 +862,17 @@ full usage FIFO, exhausted list entries and the stream stalls).
 5.3 Mutants
 ~~~~~~~~~~~
 
-The latest ``make mutants`` run applied 59 deliberate one-line faults, the 29
-rows of the first draw and the 30 of the second (M31 to M60), each to its
-own copy of the tree, and ran the unit test named for it. 58 were killed.
-Mutants M38 and M40 survived their first run and are killed by two directed
-cases of the register unit test, an unmapped read during the initialization
-sweep and a host read held through a copy that its last window word ends.
-Mutant M02 survived and is waived with its reason, which is that
-the solver uses the guaranteed and the sharing ONU charges only as their
-sum, so moving a charge from one to the other changes no output.
-``make mutant-equivalence`` runs eqy on it and leaves the partition of the charge
-sum undecided, so no equivalence proof has been completed (Mutants,
-section 4).
+The mutant table holds 58 rows: 28 of the first draw and the 30 of the
+second (M31 to M60). Mutant M02 of the first draw survived, because the
+solver used the guaranteed and the sharing ONU charges of the Gather only
+as their sum. The Gather now keeps one sum of every ONU charge
+(specification, section 8.3.6), so the line of M02 is gone and its row has
+left the table. The row of M28 has left it too, because the line it was
+drawn on was rewritten when the monitor's estimate update was split. In
+the second draw, mutants M38 and M40 survived their first run and are
+killed by two directed cases of the register unit test, an unmapped read
+during the initialization sweep and a host read held through a copy that
+its last window word ends. No mutant is waived.
 
 6. Cover points
 ---------------
@@ -779,11 +944,11 @@ so a burst lost by a frame close is counted when the event of the next
 frame closes it. An event inside a discovery window is judged after the
 model has taken it, against the list of the event's own frame, and a loss
 with a stale tag counts as a stale event, not as a loss without a match.
-A usage event counts as held during Gather only when it is taken between
-the cutoff cycle and the cycle before the earliest arrival of the last
-walk entry whose estimate must be read (enabled, not reporting and under
-its own ONU), because the specification makes the hold certain only there.
-The model holds the events longer, so the raise, lower and no-change bins
+A usage event counts as held during Gather when the model holds it. The
+model holds an event only from the cutoff cycle to the cycle before the
+earliest arrival of the last walk entry whose estimate is read (enabled,
+not reporting and under its own ONU), where the specification makes the
+hold certain, and ends the hold there. The raise, lower and no-change bins
 skip an event that the model held, and one for an allocation that the
 monitor drops. The fill skipping an ONU is inferred from the final state of the model's
 solve, and the ranging outcomes from changes of the model's ranging

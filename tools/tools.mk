@@ -26,15 +26,14 @@ SIM_BUILD = $(SIMULATOR) sim --lint-only -f $(1) --top $(2)
 
 SYNTHESIS := gatesyn
 
-# The synthesis reader defines SYNTHESIS, so the clock gate wrapper holds the
-# library cell there. The cell and the SRAM macros stay black boxes, and their
-# models are read as trusted files that declare the ports.
+# The SRAM macros stay black boxes, and their models are read as trusted
+# files that declare the ports.
 ELAB_RULES := --rules chip --no-latches
 
 # $(1) file list, $(2) top, $(3) parameters as NAME=VALUE
 ELAB_RUN = $(SYNTHESIS) lint --top $(2) $(ELAB_RULES) \
-           $(addprefix --ours ,$(CELL_MODELS) $(MACRO_MODELS)) \
-           $(addprefix --blackbox ,$(CELL_NAMES) $(MACRO_NAMES)) \
+           $(addprefix --ours ,$(MACRO_MODELS)) \
+           $(addprefix --blackbox ,$(MACRO_NAMES)) \
            $(addprefix -G ,$(3)) -f $(1)
 
 # The synthesis script takes its settings as name=value words. It writes
@@ -105,12 +104,12 @@ LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(ROUTER_EXE) \
 
 EQUIVALENCE := eqcheck
 
-# Word-level reference of the RTL. The macros and the clock gate cell stay
-# black boxes and are compared at their pins.
+# Word-level reference of the RTL. The macros stay black boxes and are
+# compared at their pins.
 # $(1) top, $(2) file list, $(3) reference file, $(4) top parameters
 EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
                 $(addprefix --lib ,$(SYNTH_LIBS)) \
-                $(addprefix --blackbox ,$(CELL_NAMES) $(MACRO_NAMES)) \
+                $(addprefix --blackbox ,$(MACRO_NAMES)) \
                 --findings $(3).found -o $(3) $(addprefix -G ,$(4)) -f $(2)
 
 # Job lines that one unit adds, separated by semicolons, in EQUIV_KEYS_<top>.
@@ -131,3 +130,21 @@ EQUIV_RUN = bash tools/equivalence.sh $(1) $(2) $(3) "$(SYNTH_LIBS)" "$(EQUIV_KE
 GATE_SIM_THREADS ?= 3
 GATE_SIM_RUN      = $(SIMULATOR) sim -nospecify --threads $(GATE_SIM_THREADS) \
                     --build-threads $(GATE_SIM_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
+
+# -----------------------------------------------------------------------------
+# Power
+# -----------------------------------------------------------------------------
+
+# A netlist run of a top-level test that writes the switching activity of the
+# nets of one instance as SAIF, from the start of a window, and ends at the
+# end of the window, in the time unit of the testbench. The simulator writes
+# the nets of the instance but not the pins of its library cells.
+# $(1) file list, $(2) top, $(3) seed, $(4) plusargs, $(5) activity file,
+# $(6) instance, $(7) window start, $(8) window end
+POWER_SIM_THREADS ?= 2
+POWER_SIM_RUN      = $(SIMULATOR) sim -nospecify --threads $(POWER_SIM_THREADS) \
+                     --build-threads $(POWER_SIM_THREADS) -f $(1) --top $(2) --seed $(3) \
+                     --activity $(5) --activity-scope $(6) --activity-from $(7) -timeout $(8) $(4)
+
+# The router runs the OpenROAD script of the power analysis. $(1) script
+POWER_RUN = $(ROUTER) -exit $(1)

@@ -15,9 +15,17 @@ class gdb_ref_model;
   localparam int unsigned LEVEL_CYCLES = 90;
   localparam int unsigned ROTATION_CYCLES = 2;
 
+  // Usage events held at the end of their hold reach the estimate RAM
+  // within this many cycles
+  localparam int unsigned USAGE_DRAIN_CYCLES = 32 + 4;
+
   // A report is written, and its wake applied, in the cycle after it leaves
   // the ingress FIFO
   localparam int unsigned REPORT_WRITE_LATENCY = 1;
+
+  // A sweep spends at most one cycle without a visit for each group of this
+  // many allocations
+  localparam int unsigned SWEEP_GROUP = 32;
   localparam longint unsigned SLOT_NOT_STARTED = 64'h1000_0000_0000_0000;
 
   int unsigned     num_ports;
@@ -54,6 +62,12 @@ class gdb_ref_model;
   int              wake_port          [$ ];
   int unsigned     wake_onu           [$ ];
   longint          wake_cycle         [$ ];
+  longint          wake_chain         [$ ];
+
+  // Power writes whose order against a report wake the ports leave open,
+  // and cutoffs that found such an order still unresolved
+  longint          awake_open_writes;
+  longint          awake_unresolved;
 
   // Configuration copy streams, one port at a time
   int              copy_port;
@@ -64,12 +78,16 @@ class gdb_ref_model;
 
   // Activation offers, one at a time over the ports. The offer waits for a
   // cycle in which its port's report stream is ready and carries no word.
+  // Release is judged in the cycle before the offer, so the hold of each
+  // port in the previous cycle is kept.
   int              offer_last;
   int              offer_port;
   int unsigned     offer_alloc;
   longint          activations;
   longint          report_wakes;
   bit              in_hold            [];
+  bit              held_cycle         [];
+  bit              held_before        [];
   bit              report_free        [];
   longint          report_free_cycle;
 
@@ -108,6 +126,8 @@ class gdb_ref_model;
     good_tables = new[num_ports];
     last_sync = new[num_ports];
     in_hold = new[num_ports];
+    held_cycle = new[num_ports];
+    held_before = new[num_ports];
     report_free = new[num_ports];
     foreach (port[p]) port[p] = new(p, allocs, onus);
     reset();
@@ -141,6 +161,7 @@ class gdb_ref_model;
     wake_port.delete();
     wake_onu.delete();
     wake_cycle.delete();
+    wake_chain.delete();
     hint_checks.delete();
     copy_port  = -1;
     copy_first = 0;
@@ -150,7 +171,11 @@ class gdb_ref_model;
     offer_last = -1;
     offer_port = -1;
     offer_alloc = 0;
-    foreach (in_hold[p]) in_hold[p] = 0;
+    foreach (in_hold[p]) begin
+      in_hold[p] = 0;
+      held_cycle[p] = 0;
+      held_before[p] = 0;
+    end
     foreach (report_free[p]) report_free[p] = 1;
     report_free_cycle = -1;
     slot_end = -1;
@@ -391,6 +416,11 @@ class gdb_ref_model;
     // words of the cycle
     foreach (port[p]) begin
       if (port[p].usage_hold_end >= 0 && t >= port[p].usage_hold_end) release_usage(p);
+      if (port[p].estimate_open_until >= 0 && t > port[p].estimate_open_until) begin
+        port[p].estimate_from = -1;
+        port[p].estimate_open_until = -1;
+        port[p].estimate_before.delete();
+      end
 
       // A port that leaves sync drops its solve without write-back
       if (!port[p].in_sync && build[p] != null && build[p].has_solve &&
@@ -421,11 +451,13 @@ class gdb_ref_model;
     foreach (port[p]) if (frame_start[p]) on_frame_start(p, t);
     foreach (port[p]) begin
       if (cutoff[p]) in_hold[p] = 1;
+      held_cycle[p] = in_hold[p];
       if (!port[p].in_sync && in_hold[p]) end_hold(p, t);
     end
     foreach (port[p]) if (cutoff[p]) on_cutoff(p, t);
     foreach (port[p]) if (deadline[p]) on_deadline(p, t);
     foreach (port[p]) if (deadline[p]) end_hold(p, t);
+    foreach (port[p]) if (deadline[p] || !port[p].in_sync) close_estimates(p, t);
     copy_step(t);
 
     if (waiting.size() != 0) begin
@@ -438,6 +470,7 @@ class gdb_ref_model;
     if (wake_port.size() != 0) apply_wakes(t, -1);
 
     offer_activation(t);
+    foreach (port[p]) held_before[p] = held_cycle[p];
 
     foreach (port[p]) begin
       if (port[p].ranging_timeout_due) begin
@@ -571,9 +604,19 @@ class gdb_ref_model;
            t > longint'(state.held[0].cycle)) begin
       item = state.held.pop_front();
       if (item.kind == REF_SWEEP) begin
-        state.sweep_end = t + apply_sweep(item);
+        state.sweep_end  = t + apply_sweep(item);
+        state.run_chain  = state.sweep_end + 1;
+        state.delta_low  = 0;
+        state.delta_high = (allocs + SWEEP_GROUP - 1) / SWEEP_GROUP;
       end else begin
+        if (state.run_chain >= 0 && t < state.run_chain + state.delta_high) begin
+          state.run_word_chain = state.run_chain;
+          state.run_chain++;
+        end else begin
+          state.run_chain = -1;
+        end
         apply(item);
+        state.run_word_chain = -1;
         break;
       end
     end
@@ -588,6 +631,7 @@ class gdb_ref_model;
     if (state.copying && state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
       state.copy_ingress_all();
     end
+    state.run_chain = -1;
     while (state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
       gdb_ref_event_t item;
       item = state.held.pop_front();
@@ -597,7 +641,8 @@ class gdb_ref_model;
   endfunction
 
   // Usage events taken from the cutoff on wait until the Gather phase has
-  // read every estimate
+  // read every estimate. The model releases them at the earliest end of
+  // that hold.
   function void release_usage(int p);
     gdb_ref_event_t held[$];
     held = port[p].usage_held;
@@ -605,6 +650,23 @@ class gdb_ref_model;
     port[p].usage_hold_end = -1;
     port[p].usage_hold_sure_end = -1;
     foreach (held[i]) apply(held[i]);
+  endfunction
+
+  // The block can end the hold as late as the deadline, or the first cycle
+  // without sync, and then applies what it held
+  function void close_estimates(int p, longint t);
+    if (port[p].estimate_from >= 0 && port[p].estimate_open_until < 0) begin
+      port[p].estimate_open_until = t + USAGE_DRAIN_CYCLES;
+    end
+  endfunction
+
+  // A host read of an estimate while the end of the hold is open
+  function bit estimate_allowed(int p, int unsigned a, longint value);
+    if (value == port[p].estimate[a]) return 1;
+    if (port[p].estimate_before.exists(a)) begin
+      foreach (port[p].estimate_before[a][i]) if (port[p].estimate_before[a][i] == value) return 1;
+    end
+    return 0;
   endfunction
 
   // Last cycle in which the block certainly still holds usage events. The
@@ -676,6 +738,8 @@ class gdb_ref_model;
       wake_port.push_back(event_item.port);
       wake_onu.push_back(state.copy_onu[alloc]);
       wake_cycle.push_back(now + REPORT_WRITE_LATENCY);
+      wake_chain.push_back(state.run_word_chain < 0 ? -1 :
+                           state.run_word_chain + REPORT_WRITE_LATENCY);
     end
   endfunction
 
@@ -683,21 +747,80 @@ class gdb_ref_model;
   function void apply_wakes(longint t, int p);
     for (int i = 0; i < wake_port.size(); ) begin
       if (wake_cycle[i] <= t && (p < 0 || wake_port[i] == p)) begin
-        wake(wake_port[i], wake_onu[i]);
+        wake(wake_port[i], wake_onu[i], wake_cycle[i], wake_chain[i]);
         wake_port.delete(i);
         wake_onu.delete(i);
         wake_cycle.delete(i);
+        wake_chain.delete(i);
       end else begin
         i++;
       end
     end
   endfunction
 
-  function void wake(int p, int unsigned onu);
+  // The write cycle of a wake of a run can lie up to the run's shift after
+  // the model's, so the next power write of the ONU remembers both
+  function void wake(int p, int unsigned onu, longint cycle, longint chain);
+    port[p].wake_write[onu] = cycle;
+    port[p].wake_chain[onu] = chain;
     if (port[p].live[onu].power == POWER_DOZE || port[p].live[onu].power == POWER_SLEEP) begin
       if (!port[p].live[onu].awake) report_wakes++;
       port[p].live[onu].awake = 1;
+      port[p].awake_threshold[onu] = -1;
     end
+  endfunction
+
+  // A power write in cycle h that leaves a doze or sleep ONU asleep meets a
+  // report wake of a run that the model wrote before h. The block writes
+  // that wake in h or later, so that the ONU stays awake, exactly when the
+  // run's shift is at least h minus the wake's cycle in the run.
+  function void order_power_write(int p, int unsigned onu, longint h, ref onu_live_t live);
+    gdb_ref_port state;
+    longint      shift;
+    state = port[p];
+    state.awake_threshold[onu] = -1;
+    if (!(live.power == POWER_DOZE || live.power == POWER_SLEEP) || live.awake) return;
+    if (state.wake_chain[onu] < 0 || state.wake_write[onu] >= h) return;
+    shift = h - state.wake_chain[onu];
+    if (shift <= state.delta_low) begin
+      live.awake = 1;
+    end else if (shift <= state.delta_high) begin
+      state.awake_threshold[onu] = int'(shift);
+      awake_open_writes++;
+      note($sformatf("port %0d ONU %0d power write in cycle %0d meets a wake of cycle %0d to %0d", p,
+                     onu, h, state.wake_write[onu], state.wake_chain[onu] + state.delta_high));
+    end
+  endfunction
+
+  // Last cycle in which the block can still write the wake that an open
+  // power write of the ONU met, or -1 when the flag is known
+  function longint awake_open_until(int p, int unsigned onu);
+    if (port[p].awake_threshold[onu] < 0) return -1;
+    return port[p].wake_chain[onu] + port[p].delta_high;
+  endfunction
+
+  // A host read of the awake flag after awake_open_until fixes the order.
+  // The shift of the run is narrowed, which may fix other ONUs of the port
+  // as well. Returns 0 when the flag read is one the order cannot give.
+  function bit awake_read(int p, int unsigned onu, bit awake);
+    gdb_ref_port state;
+    int          threshold;
+    state = port[p];
+    threshold = state.awake_threshold[onu];
+    if (threshold < 0) return awake == state.live[onu].awake;
+    if (awake && threshold > state.delta_low) state.delta_low = threshold;
+    if (!awake && threshold - 1 < state.delta_high) state.delta_high = threshold - 1;
+    if (state.delta_low > state.delta_high) return 0;
+    foreach (state.awake_threshold[o]) begin
+      if (state.awake_threshold[o] < 0) continue;
+      if (state.awake_threshold[o] <= state.delta_low) begin
+        state.live[o].awake = 1;
+        state.awake_threshold[o] = -1;
+      end else if (state.awake_threshold[o] > state.delta_high) begin
+        state.awake_threshold[o] = -1;
+      end
+    end
+    return 1;
   endfunction
 
   // Returns the number of links
@@ -757,6 +880,10 @@ class gdb_ref_model;
     estimate = state.estimate[word.alloc];
     if (target > estimate) estimate = estimate + ((target - estimate) >> shift);
     else if (target < estimate && !full) estimate = estimate - ((estimate - target) >> shift);
+    if (estimate != state.estimate[word.alloc] && state.estimate_from >= 0 &&
+        longint'(event_item.cycle) >= state.estimate_from) begin
+      state.estimate_before[word.alloc].push_back(state.estimate[word.alloc]);
+    end
     state.estimate[word.alloc] = estimate;
 
     // Written at the end of leave + 3, offered two cycles later. Events held by
@@ -771,10 +898,13 @@ class gdb_ref_model;
   endfunction
 
   // One activation a cycle, ports in turn, lowest marked allocation first,
-  // from ports outside their hold. The solver's busy plays no part, so a
-  // port still frozen after its deadline is offered too. The offer is taken
-  // in the first cycle in which its port's report stream is ready and idle,
-  // and waits in the FIFO with the held reports when its port is frozen.
+  // from ports outside their hold. The monitor takes the allocation in the
+  // cycle before the offer and judges release there, so an offer can come
+  // in the cutoff cycle, and the first after a deadline two cycles after it.
+  // The solver's busy plays no part, so a port still frozen after its
+  // deadline is offered too. The offer is taken in the first cycle in which
+  // its port's report stream is ready and idle, and waits in the FIFO with
+  // the held reports when its port is frozen.
   function void offer_activation(longint t);
     if (offer_port < 0) begin
       for (int k = 1; k <= num_ports && offer_port < 0; k++) begin
@@ -782,7 +912,7 @@ class gdb_ref_model;
         gdb_ref_port state;
         p = (offer_last + k) % num_ports;
         state = port[p];
-        if (in_hold[p] || state.mark_count == 0) continue;
+        if (held_before[p] || state.mark_count == 0) continue;
         foreach (state.marked[a]) begin
           if (state.marked[a] && longint'(state.mark_ready[a]) <= t) begin
             state.marked[a] = 0;
@@ -928,6 +1058,7 @@ class gdb_ref_model;
       live.awake = (live.power == POWER_DOZE || live.power == POWER_SLEEP) && event_item.data[8];
       power_write = 1;
     end
+    if (power_write) order_power_write(event_item.port, event_item.onu, event_item.cycle, live);
     state.live[event_item.onu] = live;
     if (power_write && build[event_item.port] != null && !build[event_item.port].resolved) begin
       build[event_item.port].power_written[event_item.onu] = 1;
@@ -963,7 +1094,6 @@ class gdb_ref_model;
         if (state.usage_hold_end >= 0) begin
           state.usage_held.push_back(event_item);
           state.usage_held_total++;
-          if (now <= state.usage_hold_sure_end) state.usage_held_sure++;
         end else begin
           apply(event_item);
         end
@@ -1216,6 +1346,12 @@ class gdb_ref_model;
     end
     flush(p, t);
     apply_wakes(t + REPORT_WRITE_LATENCY, p);
+    foreach (state.awake_threshold[o]) begin
+      if (state.awake_threshold[o] >= 0) begin
+        awake_unresolved++;
+        warn($sformatf("port %0d ONU %0d awake unknown at the cutoff in cycle %0d", p, o, t));
+      end
+    end
     tables = state.tables;
     count = state.count;
     frame_count = (count + 1) & COUNT_MASK;
@@ -1348,6 +1484,8 @@ class gdb_ref_model;
       foreach (item.solver.entry[i]) if (item.solver.entry[i].work) work_entries++;
       at_level = item.solver.tier_stage[TIER_NON_ASSURED] == gdb_ref_solve::STAGE_LEVEL ||
           item.solver.tier_stage[TIER_BEST_EFFORT] == gdb_ref_solve::STAGE_LEVEL;
+      item.earliest_start = t + SCAN_CYCLES;
+      if (copy_wait_end + 1 > item.earliest_start) item.earliest_start = copy_wait_end + 1;
       item.walk_start = start;
       item.gather_end = start + WALK_LEAD;
       if (item.solver.walk.size() != 0) begin
@@ -1355,14 +1493,18 @@ class gdb_ref_model;
       end
       item.writeback_end = item.gather_end + (at_level ? LEVEL_CYCLES : 0) + 3 * work_entries +
           ROTATION_CYCLES;
+      item.solve_cycles = item.writeback_end - start;
       item.writeback_end += held_cycles(start, item.writeback_end);
       solver_free = item.writeback_end - 1;
     end
 
     build[p] = item;
     state.frozen = 1;
-    state.usage_hold_end = item.gather_end;
     state.usage_hold_sure_end = sure_hold_end(item.solver, t);
+    state.usage_hold_end = state.usage_hold_sure_end + 1;
+    state.estimate_from = t;
+    state.estimate_open_until = -1;
+    state.estimate_before.delete();
     if (trace_solves) $display("gdb_ref_model: %s", solve_summary(item));
   endfunction
 
@@ -1382,7 +1524,7 @@ class gdb_ref_model;
         solver.free_capacity,
         solver.extra_slots,
         solver.guaranteed,
-        solver.sharing_charge,
+        solver.onu_charges,
         solver.pool,
         solver.catch_up,
         solver.demand_na,
@@ -1490,10 +1632,23 @@ class gdb_ref_model;
     end
     item.deadline_seen = 1;
 
+    // A late solve publishes the fallback. Otherwise the stream tells, unless
+    // the complete list has nothing to stream.
     item.fallback_list = fallback_list(p, frame_count);
-    if (auto_publish || !item.has_solve) begin
+    if (solve_late(item, t)) resolve(p, 1);
+    else if (auto_publish || !item.has_solve || item.complete_list.grants.size() == 0) begin
       resolve(p, !item.has_solve);
     end
+  endfunction
+
+  // Every solve completes its list long before its deadline unless the
+  // testbench holds its records, and a solve whose records are held in the
+  // deadline cycle cannot complete by then. This takes the records of every
+  // solve not yet written back as held, which fails only for a solve that
+  // sent its last record before the hold began.
+  function bit solve_late(gdb_ref_build item, longint t);
+    if (!item.has_solve || item.written_back || item.abandoned) return 0;
+    return hold_start <= t && t < hold_end;
   endfunction
 
   function gdb_ref_list fallback_list(int p, int unsigned frame_count);
@@ -1539,8 +1694,17 @@ class gdb_ref_model;
     return list;
   endfunction
 
-  // The first grant word of a published list shows whether it is a fallback
+  // The first grant word of a published list shows whether it is a fallback.
+  // A publication already decided at the deadline only has to agree.
   function void list_started(int p, bit fallback, longint unsigned cycle);
+    if (build[p] != null && build[p].resolved && build[p].deadline_seen) begin
+      if (build[p].published_fallback != fallback) begin
+        warn($sformatf("port %0d %s list started where the model published a %s list", p,
+                       fallback ? "fallback" : "complete",
+                       build[p].published_fallback ? "fallback" : "complete"));
+      end
+      return;
+    end
     if (build[p] == null || build[p].resolved || !build[p].deadline_seen) begin
       warn($sformatf("port %0d list started with no publication pending", p));
       return;
@@ -1612,20 +1776,58 @@ class gdb_ref_model;
   // but a solve dropped while still queued never walked.
   function void drop_solve(int p);
     gdb_ref_build item;
+    longint       free_from;
     item = build[p];
     item.abandoned = 1;
     port[p].usage_hold_sure_end = -1;
-    if (solver_free == item.writeback_end - 1) begin
-      if (now < item.walk_start) solver_free = item.walk_start - 1;
-      else if (now < item.gather_end) solver_free = item.gather_end;
-      else solver_free = now;
-    end
+    if (now < item.walk_start) free_from = item.walk_start - 1;
+    else if (now < item.gather_end) free_from = item.gather_end;
+    else free_from = now;
+    start_queued(free_from);
     if (now < item.walk_start) begin
       port[p].restore_walk_state();
       release_usage(p);
       note($sformatf("port %0d frame %0d solve dropped before its walk", p, item.frame_count));
     end
     release_freeze(p);
+  endfunction
+
+  // The solves queued behind a dropped one start in turn from the cycle after
+  // it frees the solver, each at its own earliest start, so one that would
+  // have waited for the dropped write-back walks before its own deadline
+  function void start_queued(longint free_from);
+    gdb_ref_build queued[$];
+    longint       start;
+    foreach (build[q]) begin
+      gdb_ref_build item;
+      int           index;
+      item = build[q];
+      if (item == null || !item.has_solve || item.written_back || item.abandoned ||
+          item.walk_start <= free_from) begin
+        continue;
+      end
+      index = queued.size();
+      while (index > 0 && queued[index-1].walk_start > item.walk_start) index--;
+      queued.insert(index, item);
+    end
+    start = free_from + 1;
+    solver_free = free_from;
+    foreach (queued[i]) begin
+      gdb_ref_build item;
+      longint       gather_cycles;
+      item = queued[i];
+      if (item.earliest_start > start) start = item.earliest_start;
+      gather_cycles = item.gather_end - item.walk_start;
+      item.walk_start = start;
+      item.gather_end = start + gather_cycles;
+      item.writeback_end = start + item.solve_cycles;
+      item.writeback_end += held_cycles(start, item.writeback_end);
+      if (port[item.port].usage_hold_end >= 0 && build[item.port] == item) begin
+        port[item.port].usage_hold_end = item.gather_end;
+      end
+      start = item.writeback_end;
+      solver_free = item.writeback_end - 1;
+    end
   endfunction
 
   function void finish_solve(int p);
@@ -1643,6 +1845,7 @@ class gdb_ref_model;
     item = build[p];
     state = port[p];
     item.resolved = 1;
+    item.published_fallback = fallback;
     if (!fallback) begin
       if (!item.written_back) finish_solve(p);
 
@@ -1715,6 +1918,7 @@ class gdb_ref_model;
     foreach (state.live[o]) begin
       if (state.wake_window(o, item.frame_count) && !item.power_written.exists(o)) begin
         state.live[o].awake = 0;
+        state.awake_threshold[o] = -1;
       end
     end
 

@@ -57,6 +57,7 @@ package gdb_tests_pkg;
   `include "test_wake_report_discovery_frame.svh"
   `include "test_supervision_populations.svh"
   `include "test_wake_during_copy.svh"
+  `include "test_power_write_after_copy.svh"
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_supervisor_port_disable.svh"
   `include "test_burst_event_onu_range.svh"
@@ -69,6 +70,11 @@ package gdb_tests_pkg;
   `include "test_frame_sync_pulses.svh"
   `include "test_supervisor_discovery_window.svh"
   `include "test_swap_sweep_onu.svh"
+  `include "test_activation_release_cutoff.svh"
+  `include "test_fallback_empty_late.svh"
+  `include "test_fallback_two_ports.svh"
+  `include "test_target_latency_sla_copy.svh"
+  `include "test_supervisor_sync_pulse_drain.svh"
   `include "test_random.svh"
 
   // Tests are chosen with +TEST=name
@@ -118,6 +124,7 @@ package gdb_tests_pkg;
     test_wake_report_discovery_frame   wake_report_discovery_frame;
     test_supervision_populations       supervision_populations;
     test_wake_during_copy              wake_during_copy;
+    test_power_write_after_copy        power_write_after_copy;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_supervisor_port_disable       supervisor_port_disable;
     test_burst_event_onu_range         burst_event_onu_range;
@@ -130,6 +137,11 @@ package gdb_tests_pkg;
     test_frame_sync_pulses             frame_sync_pulses;
     test_supervisor_discovery_window   supervisor_discovery_window;
     test_swap_sweep_onu                swap_sweep_onu;
+    test_activation_release_cutoff     activation_release_cutoff;
+    test_fallback_empty_late           fallback_empty_late;
+    test_fallback_two_ports            fallback_two_ports;
+    test_target_latency_sla_copy       target_latency_sla_copy;
+    test_supervisor_sync_pulse_drain   supervisor_sync_pulse_drain;
     test_random                        random_banks;
 
     case (name)
@@ -313,6 +325,10 @@ package gdb_tests_pkg;
         wake_during_copy = new();
         return wake_during_copy;
       end
+      "test_power_write_after_copy": begin
+        power_write_after_copy = new();
+        return power_write_after_copy;
+      end
       "test_supervisor_settings_at_commit": begin
         supervisor_settings_at_commit = new();
         return supervisor_settings_at_commit;
@@ -360,6 +376,26 @@ package gdb_tests_pkg;
       "test_swap_sweep_onu": begin
         swap_sweep_onu = new();
         return swap_sweep_onu;
+      end
+      "test_activation_release_cutoff": begin
+        activation_release_cutoff = new();
+        return activation_release_cutoff;
+      end
+      "test_fallback_empty_late": begin
+        fallback_empty_late = new();
+        return fallback_empty_late;
+      end
+      "test_fallback_two_ports": begin
+        fallback_two_ports = new();
+        return fallback_two_ports;
+      end
+      "test_target_latency_sla_copy": begin
+        target_latency_sla_copy = new();
+        return target_latency_sla_copy;
+      end
+      "test_supervisor_sync_pulse_drain": begin
+        supervisor_sync_pulse_drain = new();
+        return supervisor_sync_pulse_drain;
       end
       "test_random": begin
         random_banks = new();

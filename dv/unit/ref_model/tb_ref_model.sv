@@ -280,9 +280,9 @@ module tb_ref_model;
     check_value(solver.entry[0].x, 350, "example 1: x of 20");
     check_value(solver.entry[3].pg, 2, "example 1: poll grant of 41");
     check_value(solver.entry[4].x, 4, "example 1: x of 60");
-    // G = 100 + 2 + 10 + 23 = 135, C = 10, P = 1201 - 145 = 1056
-    check_value(solver.guaranteed, 135, "example 1: G");
-    check_value(solver.sharing_charge, 10, "example 1: C");
+    // G = 100 + 2 = 102, C = 10 + 23 + 10 = 43, P = 1201 - 145 = 1056
+    check_value(solver.guaranteed, 102, "example 1: G");
+    check_value(solver.onu_charges, 43, "example 1: C");
     check_value(solver.pool, 1056, "example 1: P");
     check_value(solver.demand_na, 650, "example 1: Dn");
     check_value(solver.demand_be, 1604, "example 1: Db");
@@ -318,8 +318,9 @@ module tb_ref_model;
     solver.walk.push_back(walk_item(3, 3, 60, 0, make_sla(3, 0, 1, 1, 60, 1000, 0, 0), 60, 0, 10, 0
                           ));
     solver.run();
-    // G = 50 + 60 + 10 + 10 = 130, C = 13, P = 137 < K = 150
-    check_value(solver.guaranteed, 130, "example 2: G");
+    // G = 50 + 60 = 110, C = 10 + 13 + 10 = 33, P = 137 < K = 150
+    check_value(solver.guaranteed, 110, "example 2: G");
+    check_value(solver.onu_charges, 33, "example 2: C");
     check_value(solver.pool, 137, "example 2: P");
     check(!solver.catch_up_whole, "example 2: catch-up in walk order");
     check_value(solver.entry[0].s, 137, "example 2: catch-up part");
@@ -1059,6 +1060,40 @@ module tb_ref_model;
     check_value(model.port[0].live[3].awake, awake, name);
   endfunction
 
+  // A report taken in the frame start cycle waits behind the sweep, which
+  // links allocation 2 and ends in s + 2. The report is written, with its
+  // wake, in s + 4 at the earliest and s + 20 at the latest. A doze write
+  // without a wake request in s + 4 leaves the ONU awake, one after s + 20
+  // clears it, and one between leaves the order open until the awake flag
+  // is read.
+  function automatic void power_window_case(int offset, bit open, bit read_awake, bit awake,
+                                            string name);
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    onu_live_t       live;
+    longint unsigned start;
+    tables = base_tables();
+    tables.cfg.wake_threshold = 100;
+    tables.sla[240] = make_sla(3, 2, 1, 1, 0, 0, 0, 10000);
+    tables.sla[2] = make_sla(4, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    live = model.port[0].live[3];
+    live.power = POWER_SLEEP;
+    model.set_onu_live(0, 3, live, 1);
+    start = frame_cycle(2, 0);
+    model.report(0, make_report(240, 500, 0), start);
+    model.set_onu_live_word(0, 3, 1, 32'(POWER_DOZE), start + 4 + offset);
+    run_to(model, start + 4 + offset);
+    check_value(model.port[0].sweep_end, start + 2, {name, ": sweep end"});
+    check((model.awake_open_until(0, 3) >= 0) == open, {name, ": order open"});
+    if (open) begin
+      check_value(model.awake_open_until(0, 3), start + 20, {name, ": last wake cycle"});
+      check(model.awake_read(0, 3, read_awake), {name, ": awake read allowed"});
+    end
+    check_value(model.port[0].live[3].awake, awake, name);
+    check_value(model.awake_unresolved, 0, {name, ": resolved before the cutoff"});
+  endfunction
+
   function automatic void test_wake();
     gdb_ref_tables tables;
     gdb_ref_model  model;
@@ -1075,6 +1110,10 @@ module tb_ref_model;
     model.set_onu_live(0, 3, live, 1);
     wake_and_host_write_case(2, 1, "wake: host write in the write cycle comes first");
     wake_and_host_write_case(3, 0, "wake: host write a cycle later clears it");
+    power_window_case(0, 0, 0, 1, "wake window: write at the earliest wake");
+    power_window_case(1, 1, 1, 1, "wake window: write a cycle later, wake after it");
+    power_window_case(5, 1, 0, 0, "wake window: write five cycles later, wake before it");
+    power_window_case(17, 0, 0, 0, "wake window: write after the latest wake");
 
     // 500 > 100 wakes ONU 3, so it is granted in frame 2 (r 10, start 90)
     model.report(0, make_report(240, 500, 0), frame_cycle(1, 5));
@@ -1451,15 +1490,18 @@ module tb_ref_model;
     usage.value_a = 8;
     usage.value_b = 8;
 
-    // Frame 1, empty walk. A report in the cutoff cycle is held, and a usage
-    // event in the Gather phase waits for its end.
+    // Frame 1, empty walk. A report in the cutoff cycle is held, and so is
+    // a usage event of that cycle, the only cycle of a certain hold when no
+    // entry reads an estimate.
     cutoff = frame_cycle(1, CUTOFF);
     model.report(0, make_report(231, 40, 0), cutoff);
     usage.alloc = 225;
-    model.burst_event(0, usage, cutoff + 2);
+    model.burst_event(0, usage, cutoff);
+    run_to(model, cutoff);
+    check_value(model.port[0].estimate[225], 0, {name, ": usage held in Gather"});
     run_to(model, cutoff + 20);
     check_value(model.demand(0, 231), 0, {name, ": report held"});
-    check_value(model.port[0].estimate[225], 0, {name, ": usage held in Gather"});
+    check_value(model.port[0].estimate[225], 128, {name, ": usage applied after the certain hold"});
     run_to(model, cutoff + 200);
     check_value(model.port[0].estimate[225], 128, {name, ": usage applied after Gather"});
     check_value(model.demand(0, 231), estimate_writeback ? 40 : 0, {
@@ -1482,8 +1524,9 @@ module tb_ref_model;
           name, ": activation after the deadline"});
   endfunction
 
-  // Records held past the deadline: the freeze waits for the publication,
-  // which is a fallback, and nothing is written back
+  // Records held past the deadline: the solve is late, the fallback is
+  // published at the deadline, the freeze ends with it and nothing is
+  // written back. The stream's fallback mark then only agrees.
   function automatic void records_held_case();
     gdb_ref_tables   tables;
     gdb_ref_model    model;
@@ -1498,8 +1541,11 @@ module tb_ref_model;
     model.report(0, make_report(232, 30, 0), cutoff + 200);
     run_to(model, cutoff - 1);
     model.records_held(cutoff, DEADLINE - CUTOFF + 64);
-    run_to(model, frame_cycle(1, DEADLINE + 1));
+    run_to(model, frame_cycle(1, DEADLINE));
     check_value(model.demand(0, 232), 0, "records held: report still held at the deadline");
+    check_value(model.expected_event_count(0, EVENT_FALLBACK), 1,
+                "records held: fallback counted at the deadline");
+    run_to(model, frame_cycle(1, DEADLINE + 1));
     model.list_started(0, 1, frame_cycle(1, DEADLINE + 2));
     run_to(model, frame_cycle(1, DEADLINE + 2));
     check_value(model.demand(0, 231), 40, "records held: no write-back");
@@ -1513,9 +1559,9 @@ module tb_ref_model;
     return count;
   endfunction
 
-  // The freeze outlasts the deadline while the records are held. The mark
-  // set in the hold is still offered two cycles after the deadline, and the
-  // activation then waits in the FIFO behind the held report.
+  // The records are held past the deadline. The mark set in the hold is
+  // offered two cycles after the deadline, and the activation then comes
+  // behind the held report, which the freeze released at the deadline.
   function automatic void release_while_frozen_case();
     gdb_ref_tables   tables;
     gdb_ref_model    model;
@@ -1583,14 +1629,12 @@ module tb_ref_model;
     check_value(model.port[0].onu_ring[0], 2, "abandon in Grant: next rotation");
   endfunction
 
-  // Port 1 is queued behind port 0, whose records are held, and its deadline
-  // passes before its walk starts. The dropped solve never walked, so the
-  // unlink and the clear of its walk are not made.
-  function automatic void abandon_queued_case();
-    gdb_ref_tables   tables [2];
-    gdb_ref_model    model;
-    onu_live_t       live;
-    longint unsigned cutoff;
+  // Two ports with allocations 10 (ONU 1) and 20 (ONU 2) reporting in frame
+  // 1, and port 1's deadline moved to the given word
+  function automatic gdb_ref_model two_port_model(int deadline_1);
+    gdb_ref_tables tables [2];
+    gdb_ref_model  model;
+    onu_live_t     live;
     model = new(2, FRAME);
     model.commit_walk_cycles = 0;
     model.auto_publish = 0;
@@ -1606,14 +1650,24 @@ module tb_ref_model;
         model.port[p].live[o] = live;
       end
     end
-    tables[1].cfg.deadline = WORD_W'(CUTOFF + 100);
+    tables[1].cfg.deadline = WORD_W'(deadline_1);
     model.set_tables(1, tables[1]);
-    cutoff = frame_cycle(1, CUTOFF);
     for (int p = 0; p < 2; p++) begin
       model.report(p, make_report(10, 20, 0), frame_cycle(1, 5));
       model.report(p, make_report(10, 0, 0), frame_cycle(1, 6));
       model.report(p, make_report(20, 20, 0), frame_cycle(1, 7));
     end
+    return model;
+  endfunction
+
+  // Port 1 is queued behind port 0, whose records are held, and its deadline
+  // passes before its walk starts. The dropped solve never walked, so the
+  // unlink and the clear of its walk are not made.
+  function automatic void abandon_queued_case();
+    gdb_ref_model    model;
+    longint unsigned cutoff;
+    model = two_port_model(CUTOFF + 100);
+    cutoff = frame_cycle(1, CUTOFF);
     for (longint t = model.now + 1; t <= longint'(frame_cycle(1, DEADLINE + 1)); t++) begin
       if (t >= 10 && (t - 10) % FRAME == 0) begin
         model.frame_sync(0, t);
@@ -1630,13 +1684,162 @@ module tb_ref_model;
     check_value(model.port[0].onu_ring[0], 2, "abandon queued: port 0 head left at ONU 2");
   endfunction
 
+  // A late solve whose complete and fallback lists are both empty streams
+  // nothing. It is still a missed deadline: the fallback is counted, nothing
+  // is written back and the freeze ends at the deadline.
+  function automatic void empty_late_case();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[231] = make_sla(2, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    model.auto_publish = 0;
+    cutoff = frame_cycle(1, CUTOFF);
+    model.report(0, make_report(231, 40, 0), cutoff + 200);
+    run_to(model, cutoff - 1);
+    model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+    run_to(model, frame_cycle(1, DEADLINE));
+    check(model.build[0].resolved && model.build[0].published_fallback,
+          "empty late: fallback published at the deadline");
+    check_value(model.expected_event_count(0, EVENT_FALLBACK), 1, "empty late: fallback counted");
+    expect_no_list(model, "empty late");
+    run_to(model, frame_cycle(1, DEADLINE + 3));
+    check_value(model.demand(0, 231), 40, "empty late: held report applied after the deadline");
+
+    // The next solve is not held, and its list is complete
+    run_to(model, frame_cycle(2, DEADLINE + 1));
+    model.list_started(0, 0, frame_cycle(2, DEADLINE + 2));
+    check(model.build[0].resolved && !model.build[0].published_fallback,
+          "empty late: next list complete");
+    check_value(model.expected_event_count(0, EVENT_FALLBACK), 1,
+                "empty late: one fallback in two frames");
+    check_value(model.warnings, 0, "empty late: model warnings");
+  endfunction
+
+  // Two ports miss together. Port 1 is queued behind port 0, whose records
+  // are held, and its deadline comes after port 0's but inside the hold.
+  // Port 0 is dropped at its deadline, so port 1 walks then, keeps the
+  // unlink of its walk and misses its own deadline too.
+  function automatic void two_late_case();
+    gdb_ref_model    model;
+    longint unsigned cutoff;
+    model = two_port_model(DEADLINE + 20);
+    cutoff = frame_cycle(1, CUTOFF);
+    for (longint t = model.now + 1; t <= longint'(frame_cycle(1, DEADLINE + 30)); t++) begin
+      if (t >= 10 && (t - 10) % FRAME == 0) begin
+        model.frame_sync(0, t);
+        model.frame_sync(1, t);
+      end
+      if (t == longint'(cutoff)) model.records_held(cutoff, DEADLINE - CUTOFF + 64);
+      model.advance(t);
+      if (t == longint'(frame_cycle(1, DEADLINE))) begin
+        check(model.build[1].walk_start <= longint'(frame_cycle(1, DEADLINE + 1)),
+              "two late: port 1 walks once port 0 is dropped");
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      check(model.build[p].resolved && model.build[p].published_fallback, $sformatf(
+            "two late: port %0d published a fallback", p));
+      check_value(model.expected_event_count(p, EVENT_FALLBACK), 1, $sformatf(
+                  "two late: port %0d fallback counted", p));
+      check(!model.port[p].linked[10], $sformatf("two late: port %0d unlinked 10 in its walk", p));
+      check_value(model.demand(p, 20), 20, $sformatf("two late: port %0d no write-back", p));
+    end
+    check_value(model.warnings, 0, "two late: model warnings");
+  endfunction
+
+  // Two non-reporting allocations are walked as entries 0 and 1, so a usage
+  // event is certainly held up to cycle c + 5 and may be held up to the
+  // deadline. The model ends the hold at c + 6, and an estimate read may
+  // give the value from before the event until 36 cycles after the deadline.
+  function automatic void usage_hold_window_case();
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    burst_event_t    usage;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[221] = make_sla(1, 2, 1, 0, 0, 0, 0, 10000);
+    tables.sla[222] = make_sla(2, 2, 1, 0, 0, 0, 0, 10000);
+    model = new_model(tables);
+    usage = '0;
+    usage.kind = EVENT_USAGE;
+    usage.value_a = 8;
+    usage.value_b = 8;
+    usage.alloc = 221;
+    model.burst_event(0, usage, frame_cycle(1, 5));
+    usage.alloc = 222;
+    model.burst_event(0, usage, frame_cycle(1, 6));
+    cutoff = frame_cycle(1, CUTOFF);
+    run_to(model, cutoff - 1);
+    check(model.port[0].linked[221] && model.port[0].linked[222], "hold window: both activated");
+
+    usage.alloc = 221;
+    model.burst_event(0, usage, cutoff + 5);
+    usage.alloc = 222;
+    model.burst_event(0, usage, cutoff + 6);
+    run_to(model, cutoff + 5);
+    check_value(model.port[0].usage_hold_sure_end, cutoff + 5, "hold window: certain end");
+    check_value(model.port[0].estimate[221], 128, "hold window: event of c + 5 held");
+    run_to(model, cutoff + 6);
+    check_value(model.port[0].estimate[221], 192, "hold window: held event applied at c + 6");
+    check_value(model.port[0].estimate[222], 192, "hold window: event of c + 6 applied at once");
+    check_value(model.port[0].usage_held_total, 1, "hold window: one event held");
+    run_to(model, frame_cycle(1, DEADLINE + 36));
+    check(model.estimate_allowed(0, 222, 128) && model.estimate_allowed(0, 222, 192) &&
+          !model.estimate_allowed(0, 222, 160), "hold window: reads before and after the event");
+    run_to(model, frame_cycle(1, DEADLINE + 37));
+    check(!model.estimate_allowed(0, 222, 128) && model.estimate_allowed(0, 222, 192),
+          "hold window: only the applied value after the window");
+  endfunction
+
   function automatic void test_freeze_end();
     freeze_case(1, "freeze end");
     freeze_case(0, "freeze to publication");
+    usage_hold_window_case();
     records_held_case();
     release_while_frozen_case();
     abandon_grant_case();
     abandon_queued_case();
+    empty_late_case();
+    two_late_case();
+  endfunction
+
+  // Release is judged when the monitor takes the allocation, the cycle
+  // before the offer. A usage event taken seven cycles before the cutoff is
+  // offered and taken in the cycle before it and linked before the walk. One
+  // taken six cycles before is offered in the cutoff cycle and held by the
+  // freeze, ahead of a report of the same ONU taken after the cutoff. One
+  // taken five cycles before waits for the deadline, behind the report.
+  function automatic void release_case(int offset, bit before_walk, bit ahead, string name);
+    gdb_ref_tables   tables;
+    gdb_ref_model    model;
+    burst_event_t    usage;
+    longint unsigned cutoff;
+    tables = base_tables();
+    tables.sla[225] = make_sla(1, 2, 1, 0, 0, 0, 0, 10000);
+    tables.sla[226] = make_sla(1, 2, 1, 1, 0, 0, 0, 10000);
+    model = new_model(tables);
+    usage = '0;
+    usage.kind = EVENT_USAGE;
+    usage.alloc = 225;
+    usage.value_a = 8;
+    usage.value_b = 8;
+    cutoff = frame_cycle(1, CUTOFF);
+    model.burst_event(0, usage, longint'(cutoff) + offset);
+    model.report(0, make_report(226, 40, 0), cutoff + 10);
+    run_to(model, cutoff);
+    check_value(model.port[0].linked[225], before_walk, {name, ": linked before the walk"});
+    check_value(held_activations(model), offset == -6, {name, ": held in the freeze"});
+    run_to(model, frame_cycle(1, DEADLINE + 10));
+    check(model.port[0].linked[225] && model.port[0].linked[226], {name, ": both linked"});
+    check_value(model.port[0].alloc_ring[1][0] == 225, ahead, {name, ": activation ahead"});
+  endfunction
+
+  function automatic void test_activation_release();
+    release_case(-7, 1, 1, "release seven before the cutoff");
+    release_case(-6, 0, 1, "release six before the cutoff");
+    release_case(-5, 0, 0, "release five before the cutoff");
   endfunction
 
   // Discovery every frame, ranging time-out 1 and ONU 5 enabled
@@ -2313,6 +2516,7 @@ module tb_ref_model;
     gdb_ref_list         list;
     int                  lists;
     int                  violations;
+    bit                  missed;
     for (int run = 0; run < runs; run++) begin
       tables = random_tables();
       model = new_model(tables);
@@ -2360,10 +2564,13 @@ module tb_ref_model;
           word.words = 16'(pick(0, 80));
           if (pick(0, 1) == 1) model.hint(word, frame_cycle(frame, pick(1, FRAME - 2)));
         end
-        // One deadline in eight is missed, in the runs that wait for the publication
+        // One deadline in eight is missed, in the runs that wait for the
+        // publication, by holding the records from the cutoff
+        missed = !model.estimate_writeback && pick(0, 7) == 0;
+        run_to(model, frame_cycle(frame, CUTOFF) - 1);
+        if (missed) model.records_held(frame_cycle(frame, CUTOFF), DEADLINE - CUTOFF + 64);
         run_to(model, frame_cycle(frame, DEADLINE));
-        model.list_started(0, !model.estimate_writeback && pick(0, 7) == 0, frame_cycle(
-                           frame, DEADLINE + 1));
+        model.list_started(0, missed, frame_cycle(frame, DEADLINE + 1));
         run_to(model, frame_cycle(frame + 1, 0) - 1);
         while (model.next_list(
             0, list
@@ -2421,6 +2628,7 @@ module tb_ref_model;
     test_swap_sweep();
     test_hint_edges();
     test_activation_order();
+    test_activation_release();
     test_freeze_end();
     test_ranging_timing();
     test_wake();

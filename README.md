@@ -89,7 +89,7 @@ repository root, which is also the command to use by hand:
 | `make pnr` | Synthesis and layout of each unit of `UNITS` on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
 | `make equivalence` | Equivalence of each routed netlist of `make pnr` with its RTL (not in CI) |
 | `make gate-level` | The synthesized netlist of each unit (`GATE_FROM=routed`: the routed one) from unknown values through reset, compared with the RTL, the unit tests of `GATE_UNIT_TESTS` on the netlist, and with `UNITS=gdb_top` the top-level tests of `GATE_TOP_TESTS` on the netlist of `make synth` (not in CI) |
-| `make mutant-equivalence` | eqy on mutant M02 against the original Gather, with the two ONU charges compared as their sum (not in CI) |
+| `make power` | The routed netlist of each unit of `UNITS` (or `gdb_top`) in place of its RTL under `test_target_activity`, with the switching activity of the test's two measurement windows (all allocations active, a tenth active), and its power at the typical corner from the routed layout, with the share of the RAM macros and of the pins annotated from the run (not in CI) |
 
 ## Measured results
 
@@ -99,12 +99,13 @@ this tree. Each names the make target that measured it.
 | Figure | Target | Measured | Target of measurement |
 | --- | --- | --- | --- |
 | Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,744 | `make test` (`test_target_latency`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting, every port's cutoff inside its SLA copy | at most 16,000 | 3,828 (3,748 in the plain frames of the same test, cutoff at word 300) | `make test` (`test_target_latency_sla_copy`) |
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.66% | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.27% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,000 frames without reconfiguration on the RTL of this release (60,016 checks passed, 0 failed, about 95 minutes at one thread on a loaded machine). The random test's 10,000 frames with reconfiguration have not all passed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4344 of 4350), branches 99.4% (1411 of 1420). Covergroup bins 167 of 178 hit, 10 excluded with their reasons and 1 missed (`awake_by_report`), in a run before the sampler was corrected to count a report's wake when the model applies it, which is now after the report leaves the FIFO. The corrected sampler has not had a coverage run | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). Non-overlap is proved only to depth 13, short of one complete list (missed). The slowest proof took 121 s of its 900 s on a loaded machine | `make formal` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), with a solve start at least eight enabled cycles after an abandon. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The slowest proof took 171 s of its 900 s on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +29.7 ps (path reports +7.4 ps, second timing run: setup +509.7 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
 | Size of `gdb_top` after synthesis | none | 585,488 cells, 112,304 flops, 266 RAM macros, 159,412 um2 | `make synth` |
 
@@ -123,13 +124,13 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 | --- | --- | --- |
 | `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 585,488 / 112,304 / 266 / 159,412 |
 | `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
-| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,436 / 7,292 / 4 / 6,042 |
+| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,579 / 7,273 / 4 / 6,046 |
 | `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
 | `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | not synthesized again |
 | `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
 | `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
-| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,864 / 5,042 / 4 / 4,142 |
-| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | unchanged |
+| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,961 / 5,046 / 4 / 4,156 |
+| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | 10,771 / 2,722 / 0 / 1,569 |
 | `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
 | `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
 | `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
@@ -137,7 +138,14 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 The `gdb_burst_supervisor` row was synthesized again after the unit's frame
 tags and its checking after a sync loss changed. The tree before that
 change gave 21,424 / 4,938 / 4 / 4,081, so the change added 440 cells, 104
-flops and 61 um2. The `gdb_top` row was measured on the RTL of this
+flops and 61 um2. It was synthesized again after its drain was made to
+continue through an acquisition, which added 97 cells, 4 flops and 14 um2
+to 21,864 / 5,042 / 4 / 4,142. The `gdb_solver` row was synthesized again after
+the Gather kept one ONU charge sum. The tree before that change gave
+36,685 / 7,292 / 4 / 6,063, so the change took 106 cells, 19 flops and 18
+um2 off. The `gdb_placer` row was synthesized before and after
+its position and size widths were derived from its frame, with the same
+figures. The `gdb_top` row was measured on the RTL of this
 release. The report ingress changed after its last synthesis at full size
 by the hold of its FIFO and poll sweep during an SLA copy, and was not
 synthesized on its own again.
@@ -290,21 +298,20 @@ check that is not run and every weakness that is known. CI passes with them.
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
-| Mutant M02 survives and is waived | The solver uses the guaranteed and the sharing ONU charges only as their sum, so moving one charge between them changes no output. `make mutant-equivalence` runs eqy on the Gather with the two charges compared as their sum. It proves 231 of 232 partitions equivalent and leaves the sum's partition undecided (induction to depth 10 unknown, PDR stopped at 240 s), because the charges are cleared only at a Gather start and the partition's other inputs are free. No equivalence proof has been completed |
-| Placer non-overlap is proved only to depth 13 and the list properties to depth 17, short of one complete list of eight entries, and the placer's absence of truncation under the free capacity is not proved | The cover task of `make formal` reaches the first list of eight entries at step 19 and the second at step 37. PDR on the order build stood at frame 9 after six minutes, and the bounded check triples its time with each step past step 10 (38 s for step 12 on a loaded machine), so neither an unbounded proof nor depth 38 fits the limit. Simulation checks non-overlap and truncation through the placer's bound assertions. The solver's abort is not proved formally |
+| The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
+| A solve abandoned soon after its start can bring back entries of the solve abandoned before it | The placer and its window walk tag FIFO entries with a one-bit epoch. Entries of an abandoned solve are dropped at their FIFO heads, one per enabled cycle, and an entry still there after two more solve starts counts as current again. In the proof environment a cover (`fv_placer_overlap.sv` with `HAZARD`) reaches such a start at step 12, when a solve is abandoned in the cycle after its start. The unbounded proof assumes at least eight enabled cycles from an abandon to the next start, and no test or proof shows that the solver and the grant output keep that gap. It was found by the proof |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
-| The reference model ends the hold of usage events later than the block | The specification gives no cycle that the ports show for the end of the hold. It lasts until the Gather phase has read its last estimate (section 8.1), and the walk waits for `o_settled`, which rises within 36 cycles of the cutoff (section 12.3), its entries may come later than their earliest cycle, and which entries read an estimate is not stated. The model ends the hold at its own estimate of the end of the Gather phase, which puts 65 cycles before the walk. In a probe of `test_stream_stalls` with 16 linked allocations, the block took 48 usage events from the cutoff on without a stall, so its hold had ended within 33 cycles, while the model held them for 78. The estimates agree, because the held events are applied in order either way and the activations they mark wait for the deadline, and the tests read estimates only far from a cutoff, where both have applied them. The `held_in_gather` bin now counts only an event taken from the cutoff cycle up to the cycle before the earliest arrival of the last walk entry whose estimate must be read (enabled, not reporting, under its own ONU), where the hold is certain, and the raise, lower and no-change bins skip events that the model held. `test_stream_stalls` reaches the bin with 32 events. `test_traffic_monitor` counts the usage events of the 64 cycles after the cutoff as held, and in a run on the default seed none of them fell in the certain part, so that test does not show that the block held any |
-| A pulse soon after a sync loss drops supervisor events accepted before the loss | The specification (section 15.4) checks every start, end, loss and idle-energy event accepted while the port is in sync, also after it leaves sync, but an acquisition ends that drain. Events still waiting in the supervisor FIFO are then dropped without a count, while the reference model judges each event when it is accepted and counts it. This needs events queued at the loss (up to 16, each held by skips, a close or the list walk) and a pulse within those cycles. No test sends it and the unit test has no directed case for it. It was found by reasoning |
-| A commit's SLA copy can delay the walk of its port | The report FIFO and the poll sweep of a port wait from its bank swap until its SLA copy ends (specification, sections 7.7 and 7.12), at most 2,057 cycles after the swap plus datapath reads, and the walk comes after the words taken before the cutoff (section 7.5). A cutoff that falls in that time therefore starts its walk late, and its list comes later by as much. With the measured 3,744 cycles from cutoff to the last list this stays within the 16,000 cycles of the requirements, but no test measures the latency of such a frame. It was found by reasoning |
-| The ingress activity output stays high while a walk request waits for an SLA copy | The activity table of the report ingress (specification, section 7.15) does not list a walk request that waits for the copy to end, so the unit is active in the gaps of a copy stream where the table counts no work. Only commits with a cutoff in the copy are affected. It was found by reading the RTL |
-| The cycle of the first report after an SLA copy is not fixed by the specification | After the copy the sweep spends one cycle without a visit for each summarized group whose candidates are gone (section 7.7), which the ports do not show, so the reference model cannot time the words the copy held to the cycle. A wake of such a report and a host write of the same ONU's power state in those cycles can then meet in another order in the model than in the block. `test_random` waits 600 cycles after a passed commit before it writes the live state of the port, so that no such meeting is generated. A host that writes the power state of an ONU right after a commit may see either order |
+| The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
+| A poll sweep may spend up to 16 cycles without a visit | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the earliest cycle. No test drives a sweep that could need more cycles without a visit. The bound was read against the sweep's RTL only in part. A scan that picks an allocation which a word applied in the same cycle links (the last word before the sweep starts, or a write-back word during the sweep, if it links) leads to a visit that links nothing, and whether such visits can push a sweep past 16 cycles without a link has not been settled The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | The cover bin `awake_by_report` was missed in the last coverage run | The sampler counted the bin when the model showed the ONU awake in the cycle of the report's acceptance, and the model now writes the wake in the cycle after the report leaves the FIFO (specification, section 7.3). The sampler now counts the model's report wakes instead, and `make coverage` has not been run on it |
-| The reference model judges an activation's release one cycle late | Section 12.4 judges whether a port is released in the cycle in which the monitor takes an allocation for its offer, the cycle before the offer is made. The model judges it in the cycle of the offer, so for a usage event six cycles before a cutoff it holds the activation to the deadline, where the block offers it in the cutoff cycle and the ingress holds it in the freeze. The lists then differ only in the order of an ONU's allocations (`test_random` seed 5 at 1,250 frames). The model was not corrected in this release |
-| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now waits 600 cycles after a passed commit before it writes live state (see the row on the first report after an SLA copy). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. A trace to confirm it had not reached the point of difference when this release was made. In seed 5 the block takes a monitor activation in its port's cutoff cycle, which the monitor had taken for its offer in the cycle before, while the port was still released, and the model held it to the deadline. Section 12.4 judges release when the monitor takes the allocation, so the block is right, and the section now says so in as many words. The model still judges release in the cycle of the offer (see the row on it). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
-| `test_random` forces a missed deadline on one port at a time only | The test cancels a planned hold when another solve that the hold delays would end within 6,000 cycles of its own deadline, and when the port's fallback list holds no window of an active ONU. A late solve whose complete and fallback lists are both empty streams nothing, and the reference model then takes the list as complete (seen on an early draft of the test), so its fallback count and write-back differ from the block's. No random run misses the deadlines of two ports together or publishes an empty fallback list |
+| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as eight seeds of 1,250 frames with one simulator thread each. On the RTL of this release with the reference model and test one commit before their last changes, seeds 1 and 7 passed (35,598 and 34,192 checks, with 22 resets and about 1,000 passed commits each). Seeds 3, 4, 6 and 8 differed at the eligibility of an ONU whose report the SLA copy had held, when the host wrote that ONU's power state in the cycles in which the report left the FIFO. The model had written the report's wake before the host write of the same cycle and a cycle early, where the specification applies the host write first (section 14.2) and writes a report in the cycle after it leaves the FIFO (section 7.3). The model was corrected, and the test now writes live state at once after a passed commit, with the model accepting either order of a power write and a report wake in the window of section 7.7 (see the row on the poll sweep's cycles without a visit). A rerun of seed 8 on the corrected model passed its old point of difference, and it and the other seeds were not completed on it. Seeds 2 and 5 differed in the order of allocations within an ONU's list, seed 2 in the frame after a forced missed deadline and seed 5 after a commit, with every grant going to its own ONU and no overlap. For seed 2 the probable cause is the model, whose record hold delays a solve that had already sent its records, and the test now forces a miss only with the solver idle for 1,000 cycles before it. A trace to confirm it had not reached the point of difference when this release was made. In seed 5 the block takes a monitor activation in its port's cutoff cycle, which the monitor had taken for its offer in the cycle before, while the port was still released, and the model held it to the deadline. Section 12.4 judges release when the monitor takes the allocation, so the block is right, and the section now says so in as many words. The model now judges release there too, and `test_activation_release_cutoff` checks every offset from 12 cycles before a cutoff to 3 after it. Seed 5 has not been run again. `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
 | `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (585,488 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
 | The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port arrays past their end for port numbers that do not exist at that size, which gives x. The findings of the reference list 10 such reads in the report ingress and 28 in the register unit, all of arrays of one port, and the same 28 before and after the register unit's ONU indices were narrowed. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 39 s and 54 s. The netlist is not compared where the reference is x |
 | Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
 | `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
 | Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
+| The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
+| Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
