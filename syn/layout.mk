@@ -13,7 +13,7 @@ LAYOUT_ABSTRACT  := syn/fix_macro_abstract.py
 LAYOUT_JOBS      ?= 2
 LAYOUT_CORES     ?= 2
 LAYOUT_TIMEOUT   ?= 7200
-LAYOUT_MAX_CELLS := 40000
+LAYOUT_MAX_CELLS := 600000
 EQUIV_BUDGET     ?= 1800
 EQUIV_TIMEOUT    ?= 2400
 GATE_FROM        ?= synth
@@ -24,22 +24,13 @@ LAYOUT_UNITS := gdb_frame_timer gdb_discovery gdb_burst_supervisor gdb_placer \
                 gdb_solver gdb_report_ingress gdb_regs
 UNITS        ?= $(LAYOUT_UNITS)
 
-# A block of more than 40,000 cells after synthesis is not laid out whole.
-# gdb_top is taken unit by unit, and a unit that does not fit at full size is
-# taken at a reduced size, with top parameters as NAME=VALUE words in
-# LAYOUT_PARAMS_<unit>. The README gives the size taken for each unit.
-
-# The traffic monitor is over the limit at four ports (44,804 cells).
-LAYOUT_PARAMS_gdb_traffic_monitor := NUM_PORTS=2
-
-# The report ingress and the register unit are taken at one port. At 256
-# allocations the report ingress keeps its kept, demand, flight and hint
-# register files, and only its next-link RAM falls to flops. The register
-# unit keeps 512 allocations, below which the CE banks fall to flops, and at
-# 16 ONUs its ONU table copies fall to flops. Any size that keeps the ONU
-# table in register files is past twice the limit.
-LAYOUT_PARAMS_gdb_report_ingress := PORTS=1 ALLOCS=256 ONUS=16
-LAYOUT_PARAMS_gdb_regs           := NUM_PORTS=1 ONUS_PER_PORT=16
+# Every unit and gdb_top itself (UNITS=gdb_top) are taken at full size, with
+# every RAM in the macro that the product uses. The limit on cells after
+# synthesis stands just over gdb_top, whose flat layout of 582,229 cells the
+# router took in 98 minutes on four cores and at most 10.4 GB. A unit can
+# still be taken at a reduced size for a trial, with top parameters as
+# NAME=VALUE words in LAYOUT_PARAMS_<unit>, and the README then names that
+# size.
 
 # Macros whose abstract the layout takes from a corrected copy, written at
 # run time into the unit's folder. The power stripes of the platform's
@@ -53,10 +44,20 @@ LAYOUT_FIXED_MACROS := fakeregfile_128x64
 # common utilization its edge holds 1,296 pin positions, and at 25% 1,704.
 LAYOUT_FLOORPLAN_gdb_discovery := LAYOUT_UTILIZATION=20
 
+# At the common utilization and density the global routes of gdb_top kept an
+# overflow of 2,256 tracks after the router's 30 extra iterations, which left
+# the detailed router to clear it, so the whole block is given more room.
+LAYOUT_FLOORPLAN_gdb_top := LAYOUT_UTILIZATION=35 LAYOUT_DENSITY=0.50
+
+# The flat gdb_top takes over an hour and a half on a shared machine, so it
+# has a time limit of its own, at about two and a half times that.
+LAYOUT_TIMEOUT_gdb_top ?= 14400
+
 layout_empty     :=
 layout_space     := $(layout_empty) $(layout_empty)
 layout_params    = $(LAYOUT_PARAMS_$(1))
 layout_floorplan = $(LAYOUT_FLOORPLAN_$(1))
+layout_timeout   = $(or $(LAYOUT_TIMEOUT_$(1)),$(LAYOUT_TIMEOUT))
 layout_results   = $(LAYOUT_DIR)/$(1)/flow/results/asap7/$(1)/base
 layout_reports   = $(LAYOUT_DIR)/$(1)/flow/reports/asap7/$(1)/base
 layout_logs      = $(LAYOUT_DIR)/$(1)/flow/logs/asap7/$(1)/base
@@ -144,7 +145,7 @@ $(LAYOUT_DIR)/%/layout.result: force
 	  fi; \
 	done; \
 	started=$$(date +%s); \
-	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS timeout $(LAYOUT_TIMEOUT) \
+	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS timeout $(call layout_timeout,$*) \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) \
 	  WORK_HOME=$(abspath $(LAYOUT_DIR)/$*/flow) NUM_CORES=$(LAYOUT_CORES) \
 	  LAYOUT_TOP=$* LAYOUT_NETLIST=$(abspath $(LAYOUT_DIR)/$*/synth/$*.v) \
@@ -155,7 +156,7 @@ $(LAYOUT_DIR)/%/layout.result: force
 	status=$$?; \
 	echo "$* $$(( $$(date +%s) - started )) s" > $$folder/flow.time; \
 	if [[ $$status -eq 124 ]]; then \
-	  echo "fail: layout timed out after $(LAYOUT_TIMEOUT) s, see $$folder/flow.log" > $@; \
+	  echo "fail: layout timed out after $(call layout_timeout,$*) s, see $$folder/flow.log" > $@; \
 	elif [[ $$status -ne 0 ]]; then \
 	  echo "fail: layout stopped with exit $$status, see $$folder/flow.log" > $@; \
 	elif python3 $(LAYOUT_CHECK) --top $* \
