@@ -882,7 +882,14 @@ class gdb_ref_model;
     else if (target < estimate && !full) estimate = estimate - ((estimate - target) >> shift);
     if (estimate != state.estimate[word.alloc] && state.estimate_from >= 0 &&
         longint'(event_item.cycle) >= state.estimate_from) begin
-      state.estimate_before[word.alloc].push_back(state.estimate[word.alloc]);
+      // Copied out and back, because Verilator takes the element of an
+      // associative array of queues as constant here
+      longint history [$];
+      if (state.estimate_before.exists(int'(word.alloc))) begin
+        history = state.estimate_before[int'(word.alloc)];
+      end
+      history.push_back(state.estimate[word.alloc]);
+      state.estimate_before[int'(word.alloc)] = history;
     end
     state.estimate[word.alloc] = estimate;
 
