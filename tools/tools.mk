@@ -92,11 +92,14 @@ SYNTH_LAYOUT_RUN = $(call SYNTH_RUN,$(1),$(2),$(3),$(4)) stages=$(5) \
 # constraints intend. Left at its synthesis figure of 800 ps, it put 540 ps
 # of hold at the outputs of a unit whose tree reached 210 ps at the fast
 # corner. The flow's PNR_ALIGN_VIRTUAL_CLOCKS=1 was set and had no effect.
+# After detailed routing the router repairs hold, slew and load once more on
+# extracted parasitics (tools/layout_route_repair.tcl).
 ROUTER     := laypnr
 ROUTER_EXE  = $(shell command -v $(ROUTER))
 
 LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(ROUTER_EXE) \
-                    POST_FLOORPLAN_TCL=$(abspath tools/layout_clocks.tcl)
+                    POST_FLOORPLAN_TCL=$(abspath tools/layout_clocks.tcl) \
+                    POST_DETAIL_ROUTE_TCL=$(abspath tools/layout_route_repair.tcl)
 
 # -----------------------------------------------------------------------------
 # Equivalence
