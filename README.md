@@ -86,7 +86,7 @@ repository root, which is also the command to use by hand:
 | `make coverage` | Line and branch coverage of the RTL with Verilator over the unit and top-level tests |
 | `make synth` | Synthesis of `gdb_top` (or `TOP=<unit>`) at the slow corner and 311.04 MHz, with a second timing run for hold (not in CI) |
 | `make stability` | `test_target_stability` on seeds 1 to 6 and `test_random` on seeds 1 to 10, the 10,000 frames of each test split evenly over its seeds (1,667 and 1,000 frames), all 16 seeds side by side with one simulator thread each. `make stability-target` and `make stability-random` run one of the two tests (not in CI) |
-| `make pnr` | Synthesis and layout of each unit of `UNITS` on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
+| `make pnr` | Synthesis and layout of each block of `UNITS` (every unit by default, or `gdb_top` whole) on ASAP7 with the stock OpenROAD flow scripts, and a check of the flow's reports (not in CI) |
 | `make equivalence` | Equivalence of each routed netlist of `make pnr` with its RTL (not in CI) |
 | `make gate-level` | The synthesized netlist of each unit (`GATE_FROM=routed`: the routed one) from unknown values through reset, compared with the RTL, the unit tests of `GATE_UNIT_TESTS` on the netlist, and with `UNITS=gdb_top` the top-level tests of `GATE_TOP_TESTS` on the netlist of `make synth` (not in CI) |
 | `make power` | The routed netlist of each unit of `UNITS` (or `gdb_top`) in place of its RTL under `test_target_activity`, with the switching activity of the test's two measurement windows (all allocations active, a tenth active), and its power at the typical corner from the routed layout, with the share of the RAM macros and of the pins annotated from the run (not in CI) |
@@ -106,8 +106,11 @@ this tree. Each names the make target that measured it.
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,000 frames without reconfiguration on the RTL of this release (60,016 checks passed, 0 failed, about 95 minutes at one thread on a loaded machine). The random test's 10,000 frames with reconfiguration have not all passed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4344 of 4350), branches 99.4% (1411 of 1420). Covergroup bins 167 of 178 hit, 10 excluded with their reasons and 1 missed (`awake_by_report`), in a run before the sampler was corrected to count a report's wake when the model applies it, which is now after the report leaves the FIFO. The corrected sampler has not had a coverage run | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The slowest proof took 227 s of its 900 s on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +29.7 ps (path reports +7.4 ps, second timing run: setup +509.7 ps, hold +29.8 ps). The margin is thin, see Known issues | `make synth` |
-| Size of `gdb_top` after synthesis | none | 585,488 cells, 112,304 flops, 266 RAM macros, 159,412 um2 | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +40.3 ps (path reports -23.4 ps, second timing run: setup +646.7 ps, hold +29.8 ps). The path reports miss, see Known issues | `make synth` |
+| Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +160.4 ps, hold +19.3 ps, BC setup +519.0 ps, hold +9.7 ps, 709,863 of 709,863 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the tree of commit e4d122e, which predates the placer's and the Gather's changes of this tree (see Layout) | `make pnr UNITS=gdb_top` |
+| Size of `gdb_top` after synthesis | none | 584,367 cells, 112,571 flops, 266 RAM macros, 159,488 um2 | `make synth` |
+| Power of `gdb_solver` after layout, typical corner (TT, 0.7 V, 25 C), all allocations active | none | 11.08 mW: internal 9.73, switching 0.83, leakage 0.52, of which the four register files 7.21 mW (65.0%), all 161,994 pins annotated from the run. A tenth active: 11.07 mW | `make power UNITS=gdb_solver` |
+| Power of `gdb_power` after layout, typical corner, all allocations active | none | 0.907 mW: internal 0.719, switching 0.187, leakage 0.002, no RAM macros, all 45,191 pins annotated. A tenth active: 0.905 mW | `make power UNITS=gdb_power` |
 
 ## Size by unit
 
@@ -122,7 +125,7 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 
 | Build | Before | After |
 | --- | --- | --- |
-| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 585,488 / 112,304 / 266 / 159,412 |
+| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 584,367 / 112,571 / 266 / 159,488 |
 | `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
 | `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,579 / 7,273 / 4 / 6,046 |
 | `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
@@ -145,10 +148,11 @@ the Gather kept one ONU charge sum. The tree before that change gave
 36,685 / 7,292 / 4 / 6,063, so the change took 106 cells, 19 flops and 18
 um2 off. The `gdb_placer` row was synthesized before and after
 its position and size widths were derived from its frame, with the same
-figures, and again after it clears its FIFOs at every solve start. The `gdb_top` row was measured on the RTL of this
-release. The report ingress changed after its last synthesis at full size
-by the hold of its FIFO and poll sweep during an SLA copy, and was not
-synthesized on its own again.
+figures, and again after it clears its FIFOs at every solve start. The
+`gdb_top` row was measured on this tree with all its RTL changes. The
+report ingress was last synthesized on its own before the hold of its FIFO
+and poll sweep during an SLA copy, and its layout below gives its size at
+full size after that change.
 
 In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
 tables 14 register files, the fallback ONU copies 4 and the phase table 8.
@@ -158,19 +162,48 @@ flops. Before the change the ONU and window tables took 24 flop arrays of
 
 ## Layout
 
-`gdb_top` is far past the 40,000 cells that one layout run takes, so it is
-laid out unit by unit, each unit at full size where it fits and at a reduced
-size, from its own parameters, where it does not. `make pnr` synthesizes
-each unit as `make synth` does, takes the netlist through the stock OpenROAD
-flow scripts for ASAP7 with `syn/config.mk`, and fails the unit on any miss
-that `syn/check_layout.py` finds in the flow's reports. One configuration and
-one constraint file (`syn/gdb_top.sdc`) serve every unit, with no timing
-exception. Setup and hold are timed at the slow (WC) and fast (BC) corners of
-the platform at 3,215 ps, and every port that a path reaches has its own
-minimum and maximum delay. From the floorplan on, the virtual clock of the
-port delays follows the built tree, so the ports of a unit are timed against
-neighbours clocked as its own registers are. The tools of each step are
-listed in `tools/README.rst`.
+`gdb_top` is laid out whole and flat, and the units are laid out on their
+own at full size, with every RAM in the macro that the product uses.
+`make pnr` synthesizes each block of `UNITS` as `make synth` does, takes
+the netlist through the stock OpenROAD flow scripts for ASAP7 with
+`syn/config.mk`, and fails the block on any miss that `syn/check_layout.py`
+finds in the flow's reports. `make pnr UNITS=gdb_top LAYOUT_CORES=4` lays
+out the whole block. One configuration and one constraint file
+(`syn/gdb_top.sdc`) serve every block, with no timing exception. Setup and
+hold are timed at the slow (WC) and fast (BC) corners of the platform at
+3,215 ps, and every port that a path reaches has its own minimum and
+maximum delay. From the floorplan on, the virtual clock of the port delays
+follows the built tree. The tools of each step are listed in
+`tools/README.rst`.
+
+A block passes when every net is routed, the router leaves no DRC or
+antenna violation, no setup or hold slack is negative at either corner, and
+no pin is over its slew, capacitance or fan-out limit at either corner. The
+slew and capacitance limits are those of the libraries. Neither the
+libraries nor the constraints set a fan-out limit, so no pin can break one,
+and the check lists the largest fan-out of a signal net instead. The check
+also reports the clock skew at each corner, the largest between two
+registers joined by a path, with the common part of the tree and the clock
+uncertainty taken off. A block of more than 600,000 cells after synthesis
+is refused before the flow starts.
+
+The flow repairs slew and load after global routing before its last timing
+repair, whose buffers then drive their loads unchecked. `make pnr`
+therefore repairs slew and load once more at the end of global routing
+(`syn/layout_route_limits.tcl`), with 40% of each slew limit and 20% of
+each load limit in hand, and repairs hold again behind the buffers it adds.
+After detailed routing the router repairs hold, slew and load on extracted
+parasitics in one more round, and keeps it only if it gains. Without these
+steps `gdb_grant_output` ended with 14 pins over the slew limit, all at
+small hold buffers before macro data pins, and the first flat layout of
+`gdb_top`, with a tenth of each limit in hand, with 73 pins at up to 446 ps
+against 320 ps.
+
+`gdb_top` is drawn at 35% utilization and placed at a density of 0.50
+(`LAYOUT_FLOORPLAN_gdb_top`), where the units take 45% and 0.60. At 45% and
+0.60 its global routes kept an overflow of 2,256 tracks after the router's
+30 extra iterations, which the detailed router then cleared. The flat run
+has a time limit of its own (`LAYOUT_TIMEOUT_gdb_top`, 14,400 s).
 
 The platform's abstract of the register file macro `fakeregfile_128x64`
 starts its M4 power stripes 24 nm from the M4 signal pins on its left edge,
@@ -189,46 +222,84 @@ its stripes, and a real register file in its place must keep the same
 clearance.
 
 The table below gives the figures of `make pnr`, except the last column,
+which is that of `make equivalence`. Slack and skew are in ps. The skew is
+that of the setup check. The commit on which each row was measured follows
+the table.
 
-| Unit | Size taken | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Routed nets | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gdb_frame_timer` | Full | 317 | 0 | +1491.5 | +45.6 | +1815.4 | +20.3 | 0 | 351 of 351 | Equivalent (6 s) |
-| `gdb_discovery` | Full | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | 0 | 4,662 of 4,662 | Equivalent (9 s) |
-| `gdb_burst_supervisor` | Full | 26,535 | 4 | +463.1 | +31.2 | +801.4 | +19.1 | 0 | 28,130 of 28,130 | Equivalent (21 s) |
-| `gdb_placer` | Full | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | 0 | 14,510 of 14,510 | Equivalent (36 s) |
-| `gdb_grant_output` | Full | 29,296 | 24 | +625.8 | +30.7 | +864.3 | +19.1 | 0 | 30,426 of 30,426 | Equivalent (60 s) |
-| `gdb_power` | Full | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | 0 | 11,759 of 11,759 | Equivalent (42 s) |
-| `gdb_credit_engine` | Full | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | 0 | 10,221 of 10,221 | Equivalent (25 s) |
-| `gdb_traffic_monitor` | `NUM_PORTS=2` | 25,485 | 8 | +732.3 | +28.7 | +920.9 | +19.6 | 0 | 25,720 of 25,720 | Equivalent (17 s), x of the reference free |
-| `gdb_solver` | Full | 41,330 | 4 | +436.6 | +32.8 | +795.7 | +18.0 | 0 | 43,472 of 43,472 | Equivalent (146 s) |
-| `gdb_report_ingress` | `PORTS=1 ALLOCS=256 ONUS=16` | 42,977 | 10 | +354.4 | +33.7 | +736.8 | +17.7 | 0 | 43,689 of 43,689 | Equivalent (39 s), x of the reference free |
-| `gdb_regs` | `NUM_PORTS=1 ONUS_PER_PORT=16` | 55,553 | 29 | +535.0 | +31.2 | +798.4 | +17.7 | 0 | 56,729 of 56,729 | Equivalent (54 s), x of the reference free |
+| Block | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Router DRC | Routed nets | Slew, capacitance and fan-out | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gdb_top` | 703,579 | 266 | +160.4 | +19.3 | +519.0 | +9.7 | 117.7 | 65.2 | 0 | 709,863 of 709,863 | 0, 0, 0 (largest fan-out 64) | not run |
+| `gdb_report_ingress` | 329,518 | 96 | +128.7 | +28.7 | +550.0 | +14.9 | 40.8 | 31.7 | 0 | 333,317 of 333,317 | 0, 0, 0 (64) | Equivalent (272 s) |
+| `gdb_traffic_monitor` | 50,741 | 16 | +512.9 | +24.4 | +828.2 | +16.7 | 27.0 | 17.8 | 0 | 51,131 of 51,131 | 0, 0, 0 (64) | Equivalent (99 s) |
+| `gdb_grant_output` | 29,481 | 24 | +477.2 | +32.9 | +780.3 | +19.5 | 21.4 | 21.3 | 0 | 30,591 of 30,591 | 0, 0, 0 (64) | Equivalent (26 s) |
+| `gdb_regs` | not completed | | | | | | | | | | | not run |
+| `gdb_frame_timer` | 315 | 0 | +1553.0 | +43.7 | +1845.9 | +20.2 | 2.5 | 2.7 | 0 | 349 of 349 | 0, 0, 0 (39) | Equivalent (6 s), earlier layout |
+| `gdb_discovery` | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | not reported | not reported | 0 | 4,662 of 4,662 | not checked | Equivalent (9 s) |
+| `gdb_burst_supervisor` | 26,535 | 4 | +463.1 | +31.2 | +801.4 | +19.1 | not reported | not reported | 0 | 28,130 of 28,130 | not checked | Equivalent (21 s) |
+| `gdb_placer` | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | not reported | not reported | 0 | 14,510 of 14,510 | not checked | Equivalent (36 s) |
+| `gdb_power` | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | not reported | not reported | 0 | 11,759 of 11,759 | not checked | Equivalent (42 s) |
+| `gdb_credit_engine` | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | not reported | not reported | 0 | 10,221 of 10,221 | not checked | Equivalent (25 s) |
+| `gdb_solver` | 41,253 | 4 | +438.6 | +35.2 | +805.2 | +18.0 | not reported | not reported | 0 | 43,243 of 43,243 | not checked | Equivalent (156 s) |
 
-Every unit meets the layout criteria: every net is routed, the router
-leaves no DRC violation, and no setup or hold slack is negative at either
-corner, so no path goes back to the RTL. The sizes were chosen as follows.
+The rows were measured as follows.
 
-| Unit | Reason for the size taken |
-| --- | --- |
-| `gdb_solver` | Synthesis for layout gives 35,909 cells, so it is taken whole |
-| `gdb_traffic_monitor` | 44,804 cells at four ports, so it is taken at two |
-| `gdb_report_ingress` | 47,503 cells at one port with 512 allocations and 16 ONUs, and 40,073 at 256 allocations and 32 ONUs. At 256 allocations and 16 ONUs it has 36,971 cells. Its kept, demand, flight and hint RAMs stay in 10 register files there, and only the next-link RAM (256 words of 9 bits) falls below the 4,096 bits under which the RAM wrappers use flops |
-| `gdb_regs` | 90,601 cells at one port with 128 ONUs and 42,934 with 32. At 16 ONUs it has 35,179 cells and 29 macros (20 SLA, 4 CE, 2 window, 2 phase and 1 fallback), and its three ONU table copies of 8 words are flops. Allocations stay at 512, because the CE banks fall to flops below that. The ONU table stays in register files only with 256 ONUs over all ports, and the smallest such build has 84,870 cells |
+- `gdb_top`: on the tree that merged the main line up to its supervisor
+  drain and ingress activity fixes, with the registered walk settings
+  (commit e4d122e, whose RTL is that of b7ce634). It has neither the
+  placer's frame-derived widths, the single Gather charge sum nor the
+  removal of the clock gate wrapper, which landed later. The layout ran
+  with the repair after global routing of this tree. The repair round after
+  detailed routing was then applied to its routed database in the form
+  that `tools/layout_route_repair.tcl` now runs, and the fill, final report
+  and GDS steps were run again behind it. Before that round the layout held
+  +160.4 and -6.6 ps at WC and +519.0 and +1.4 ps at BC, with two pins at
+  up to 328.6 ps against the 320 ps slew limit. The worst hold path ran
+  from the input port `i_burst_event_data[201]` into the supervisor's
+  event FIFO. The round rerouted 11 nets, and the router's DRC count after
+  it was 0. The flow took 4,108 s on two cores and at most 9.6 GB.
+- `gdb_report_ingress`: on the same RTL (b7ce634), with the repair after
+  global routing and without the round after detailed routing, on three
+  cores.
+- `gdb_traffic_monitor`: on the RTL of this release (db01d7d), whose
+  monitor RTL is unchanged since, without either repair step.
+- `gdb_grant_output`: on the RTL of this release, with the repair after
+  global routing and without the round after detailed routing.
+- `gdb_frame_timer`: on the RTL of this release, without either repair
+  step. Its equivalence figure is from the earlier layout.
+- `gdb_solver`: after the Gather kept one ONU charge sum, under the earlier
+  check, before the repair steps.
+- The other units keep the figures of the earlier layout, under the
+  earlier check, which did not fail on slew, capacitance or fan-out and
+  reported no skew. None of them was laid out after this tree's changes
+  to the supervisor's drain, the placer's widths and FIFO clear.
 
-`gdb_discovery` has 1,845 ports for about 3,000 cells, so its floorplan is
-drawn at 20% utilization instead of 45% to give the pins room. In the routed
-register unit the hold repair added 15,463 buffers and the placement 2,325
-at its ports, so it holds 55,553 cells against 35,179 after synthesis. With
-the platform's abstract the macro pins of `gdb_burst_supervisor`,
-`gdb_credit_engine` and `gdb_traffic_monitor` left 719, 2,384 and 1,256
-router violations, and with the corrected copy none. The four register
-files of `gdb_solver` routed clean with either abstract. The row of
-`gdb_traffic_monitor` was measured after its activation release changed,
-the row of `gdb_report_ingress` after the hold of its FIFO and poll sweep
-from a bank swap to the end of the SLA copy, that of `gdb_burst_supervisor`
-after its frame tags and its checking after a sync loss changed, the row of
-`gdb_regs` after its ONU indices were narrowed one by one for the reduced
-size, and the other rows on the same RTL of their units.
+The first flat layout of `gdb_top` ran on the RTL of this release, before
+the walk settings were registered, at 45% utilization and 0.60 density, on
+four cores. It took 5,853 s and at most 10.4 GB, routed all 707,871 nets
+with no DRC violation, and met setup and hold at both corners (WC +86.5
+and +20.6 ps, BC +490.9 and +4.5 ps), but ended with 73 pins over the slew
+limit, which led to the repairs above.
+
+### Timing of the whole block
+
+The flat layout times the paths between units, the reset tree and the
+ports of the block. The following table gives the worst slack in ps of
+each kind of path in the final flat layout, read from its timing reports.
+
+| Path kind | Setup WC | Hold |
+| --- | --- | --- |
+| Between units | +495.1 | +64.8 WC, +19.5 BC |
+| Within one unit | +429.3 | +9.7 BC |
+| Reset input to flops | +801.8 | +94.2 WC |
+| Reset input to outputs (`o_prdata`) | +172.7 | not reported |
+| Worst setup of the block (`i_burst_event_data` to `o_burst_event_ready`) | +160.4 | |
+| Worst hold at a port (an input into the traffic monitor's FIFO) | | +19.3 WC |
+
+The routed flat netlist of `gdb_top` (commit e4d122e) left reset with the
+same three data outputs unknown as the RTL (`make gate-level
+GATE_FROM=routed UNITS=gdb_top`), and `top_smoke` passed on it (15
+checks). `test_end_to_end` did not finish on it in the time of this run,
+and `test_random` was not run on it.
 
 ### Gate level
 
@@ -293,8 +364,8 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` after synthesis is thin | `make synth` passes with +29.7 ps on the layout estimate and +7.4 ps in the synthesis path reports, which assume unbuffered fan-out (second timing run: setup +509.7 ps, hold +29.8 ps). The worst estimated path runs in the register unit, from the port register of the commit walk through a fan-out of 267 loads into the capacity sum of the walk. The worst reported path runs in the placer, from its first-entry flag through an adder chain into the ready of its staged FIFO. The worst paths move between units as the synthesis of the rest of the block changes: on the tree before this release's copy hold the worst path ran in the report ingress, from the allocation register of the write stage through fan-outs of 171 and 323 loads into the poll summary (+10.7 ps), and with the copy hold but without the supervisor's changes the estimate read +62.3 ps and the path reports -0.2 ps. A variant of the ingress that registers the hit of its in-flight bypass from the read address and applies the list insert last raised the ingress alone from +189.2 ps to +367.7 ps between registers (`make synth TOP=gdb_report_ingress`), but gave +48.2 ps on the layout estimate of `gdb_top` with the worst path moved into the solver, so it is not in this release. Every unit meets timing in its own layout, but `gdb_top` is not laid out whole, so the paths between units and the full-size fan-outs are not timed after layout |
-| Reset input timing rests on an assumed synchronizer placement | `i_rst_n` reaches only flop resets and one gate at each stream ready, `o_grant_valid`, the APB response and `o_irq`, and `syn/gdb_top.sdc` gives it an input delay of a tenth of the period, on the assumption that the reset synchronizer sits at the block's edge. The reset tree is left to layout, which has not been run on `gdb_top` |
+| Timing margin of `gdb_top` after synthesis is thin, and its path reports miss | `make synth` on this tree gives +40.3 ps on the layout estimate and -23.4 ps in the synthesis path reports, which assume unbuffered fan-out (second timing run: setup +646.7 ps, hold +29.8 ps). The worst reported path runs in the placer, from its open flag into its fresh-entry register, and the worst estimated path from the allocation register of the ingress write stage into its RAM write data. On the tree before the placer's FIFO clear (commit b7ce634) the same run gave +1.7 ps and +7.1 ps. The commit walk's settings are now registered at the walk start, so the 267-load port select no longer feeds the capacity sum. The flat layout of `gdb_top` on commit e4d122e met setup by +160.4 ps at WC, with +429.3 ps between registers of one unit and +495.1 ps between units, but it predates the placer's FIFO clear, and the final tree has not been laid out |
+| Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree. From `i_rst_n`, WC setup slack is +801.8 ps to flops and +172.7 ps to outputs, and hold is +94.2 ps. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
@@ -305,13 +376,14 @@ check that is not run and every weakness that is known. CI passes with them.
 | The cover bin `awake_by_report` was missed in the last coverage run | The sampler counted the bin when the model showed the ONU awake in the cycle of the report's acceptance, and the model now writes the wake in the cycle after the report leaves the FIFO (specification, section 7.3). The sampler now counts the model's report wakes instead, and `make coverage` has not been run on it |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
-| The equivalence of `gdb_traffic_monitor` at `NUM_PORTS=2` lets an x of the reference take any value | The reference reads the estimate at a lane index past the two lanes, which gives x and which only the reduced size allows. Under the common job the checker gave no answer twice (exit 2 after 1,057 s, and at the budget of 1,500 s with the reset named). The job of this unit lets such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 52 s. The netlist is not compared where the reference is x |
-| `gdb_top` is not laid out whole, and three units are laid out only at reduced sizes | `make pnr` refuses a block of more than 40,000 cells, so `gdb_top` (585,488 cells, `make synth`) is taken unit by unit and the paths between units are not laid out. `gdb_traffic_monitor` is taken at two ports, and `gdb_report_ingress` (279,511 cells at full size before the table storage change) and `gdb_regs` (150,630 cells, `make synth`) at one port. In these two units the RAMs below 4,096 bits fall to flops, so the next-link RAM of the report ingress and the three ONU table copies of the register unit are flops in their layouts, where the full size holds them in register files. The register unit is also laid out with 16 ONUs of live state in place of 128 per port. No size under the limit keeps the ONU table in register files, since that needs 256 ONUs over all ports and the smallest such build has 84,870 cells. The fallback copies of `gdb_regs` use `fakeregfile_64x64`, whose stripes start 72 nm from its pins and are taken as the platform gives them |
-| The equivalence of `gdb_report_ingress` and `gdb_regs` at one port lets an x of the reference take any value | At one port the RTL reads per-port arrays past their end for port numbers that do not exist at that size, which gives x. The findings of the reference list 10 such reads in the report ingress and 28 in the register unit, all of arrays of one port, and the same 28 before and after the register unit's ONU indices were narrowed. Under the common job the checker gave no answer for either unit at the budget of 1,800 s. Their jobs let such an x take any value (Tools of the project, section 3.5), and `make equivalence` then passed in 39 s and 54 s. The netlist is not compared where the reference is x |
-| Port timing in layout is at unit level | The virtual clock of the port delays follows each unit's own tree, so the ports of a unit are timed against neighbours with the same tree. One latency spans both corners, as the router warns, so the port paths read somewhat worse than they are. The paths between units are not timed in any layout |
-| `gdb_grant_output` ends the flow with 8 pins over the slew limit | The check lists slew and capacitance figures but does not fail on them, since the layout criteria do not name them |
-| Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis because `gdb_top` is not laid out whole. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| Port timing of the laid-out blocks rests on a virtual clock | The flat layout times the paths between units (worst WC setup +495.1 ps, hold +19.5 ps at BC). The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree with one latency for both corners. The worst hold of `gdb_top` before the repair round after detailed routing was at an input port (-6.6 ps), and that round was applied to the routed database by hand, in the form that `make pnr` now runs, so the final figure is not from one uninterrupted `make pnr`, and the DRC report on disk predates the round, after which the router reported 0 violations |
+| Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis. The routed flat netlist is covered in the section on the timing of the whole block. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
 | The placer's own timing estimate is thin after the FIFO clear | `make synth TOP=gdb_placer` passes with +5.1 ps on the layout estimate (before the clear: +74.2 ps), on the input-to-output path from the solve port through the start decode to the hint read. The path reports gain (+174.1 ps) and the setup slack is +373.5 ps. The epoch tags of the placer's FIFO entries are kept as a second check at the FIFO heads, although the clear makes them redundant |
+| `gdb_regs` has no full-size layout of its own | At unit level its hold repair stopped at -202.8 ps on its ports after 42,745 buffers, global routing overflowed 113,779 tracks, and the run was killed after 64 minutes, most likely for memory, while the flat `gdb_top` ran beside it. Its logic is laid out only inside the flat `gdb_top`, so no routed register unit has an equivalence proof. Two real attempts were not made at unit level |
+| The flat `gdb_top` has no equivalence proof, and its netlist tests are partial | `make equivalence UNITS=gdb_top` was not run. On the routed netlist the reset check and `top_smoke` passed, `test_end_to_end` did not finish in the session and `test_random` on seed 1 was not run |
+| Seven units keep layout figures from before the slew, capacitance and skew checks | `gdb_discovery`, `gdb_burst_supervisor`, `gdb_placer`, `gdb_power`, `gdb_credit_engine` and `gdb_solver` were not laid out again under the new criteria, and the supervisor and placer rows predate their changes of this tree. The equivalence figure of `gdb_frame_timer` is from its earlier layout |
+| No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
+| `make power` has run on two units only | It takes any unit and `gdb_top`, and has run on `gdb_power` and `gdb_solver`. The flat `gdb_top` was not ready in time for it |
