@@ -719,6 +719,14 @@ seed of test 4.4 ends, so the eight cores stay busy, and the whole run is
 expected to take about 60 minutes (28,200 s of CPU time over eight cores).
 The limit of each job is three hours.
 
+The first run of the split, on commit 500dafe, shared the machine with
+layout and other simulations at a load average of 15 to 38. The ten seeds
+of test 3.45 were stopped after 69 to 178 frames to make room, with no
+failed check. The six seeds of test 4.4 took 66 to 112 minutes. Five
+passed, and seed 4 failed only its count of streamed lists on port 1
+(README, Known issues), with no window missed, moved, resized or
+unexpected in any seed.
+
 5. Formal proofs, coverage and mutants
 --------------------------------------
 
