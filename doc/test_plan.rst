@@ -722,7 +722,7 @@ The limit of each job is three hours.
 The first run of the split, on commit 500dafe, shared the machine with
 layout and other simulations at a load average of 15 to 38. The ten seeds
 of test 3.45 were stopped after 69 to 178 frames to make room, with no
-failed check. The six seeds of test 4.4 took 66 to 112 minutes. Five
+failed check. The six seeds of test 4.4 took about 60 to 115 minutes. Five
 passed, and seed 4 failed only its count of streamed lists on port 1
 (README, Known issues), with no window missed, moved, resized or
 unexpected in any seed.
