@@ -607,19 +607,18 @@ and its figure comes from ``make stability`` (section 4.2).
    4.2   ``test_target_efficiency``    Worst list 99.48 percent and mean 99.66 percent, against 95 percent
    4.3   ``test_target_activity``      19.27 percent with all allocations active, against 35 percent, and
                                        5.33 percent with a tenth active, against 6 percent
+   4.5   ``test_target_latency_sla_``  3,828 cycles from the cutoff to the last of four lists in the frame
+         ``copy``                      in which every port's cutoff falls inside its SLA copy, against 16,000
    ====  ============================  =======================================================================
 
 The figures are from the ``make test`` run of ``.ci/run`` on a fresh
-clone of this tree, which took 19 unit tests and 62 top-level runs (55
-tests, ``test_random`` on eight seeds), all passed.
-
-Test 4.5 was added after that run and measured on its own with ``make
-build/test/top/test_target_latency_sla_copy.result``. The last of the four
-lists of the swap frame was complete 3,828 cycles after the cutoff,
-against 16,000, and 3,748 cycles in the plain frames of the same test,
-whose cutoff lies at word 300. The copies end at most 2,057 cycles after
-the swap, before the third solve of the queue has ended, so they delay
-only the first walks and the queue hides most of the wait.
+clone of this tree before its last model and document changes, which took
+19 unit tests and 71 top-level runs (64 tests, ``test_random`` on eight
+seeds), all passed. In the swap frame of test 4.5 the copies end at most
+2,057 cycles after the swap, before the third solve of the queue has
+ended, so they delay only the first walks and the queue hides most of the
+wait. The plain frames of the same test, whose cutoff lies at word 300,
+gave 3,748 cycles.
 
 4.1 Stability test
 ~~~~~~~~~~~~~~~~~~
@@ -854,15 +853,15 @@ the solver's abort has no proof.
 The figures of the latest ``make coverage`` run, made by ``.ci/run`` on
 a fresh clone, are given in the following table. The run merges the unit
 tests and the top-level tests, with ``test_random`` on its eight seeds,
-over ``rtl/*.sv``. It took 827 s.
+over ``rtl/*.sv``. It took 1,123 s on a fresh clone of this tree.
 
 .. table:: Coverage
 
    ========================  ====================================  ==========
    Measure                   Measured                              Target
    ========================  ====================================  ==========
-   Lines                     99.9 % (4306/4312)                    90 %
-   Branches                  99.4 % (1401/1410)                    90 %
+   Lines                     99.9 % (4367/4373)                    90 %
+   Branches                  99.4 % (1411/1420)                    90 %
    Covergroup bins           168 of 178 hit, 10 excluded           All
    ========================  ====================================  ==========
 
