@@ -884,7 +884,8 @@ drawn on was rewritten when the monitor's estimate update was split. In
 the second draw, mutants M38 and M40 survived their first run and are
 killed by two directed cases of the register unit test, an unmapped read
 during the initialization sweep and a host read held through a copy that
-its last window word ends. No mutant is waived.
+its last window word ends. No mutant is waived. The ``make mutants`` run
+of ``.ci/run`` on a fresh clone of this tree killed all 57.
 
 6. Cover points
 ---------------
