@@ -163,7 +163,8 @@ flops. Before the change the ONU and window tables took 24 flop arrays of
 ## Layout
 
 `gdb_top` is laid out whole and flat, and the units are laid out on their
-own at full size, with every RAM in the macro that the product uses.
+own at full size, with every RAM in the macro that the product uses. The
+layout of `gdb_regs` on its own did not complete (Known issues).
 `make pnr` synthesizes each block of `UNITS` as `make synth` does, takes
 the netlist through the stock OpenROAD flow scripts for ASAP7 with
 `syn/config.mk`, and fails the block on any miss that `syn/check_layout.py`
