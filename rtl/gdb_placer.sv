@@ -423,8 +423,6 @@ module gdb_placer
 
   logic                  continues;
   logic [    SIZE_W-1:0] header;
-  logic [POSITION_W-1:0] need;
-  logic [POSITION_W-1:0] least;
   logic [POSITION_W-1:0] cursor_r;
   logic                  open_r;
   logic [POSITION_W-1:0] rx_position;
@@ -441,17 +439,49 @@ module gdb_placer
 
   assign continues = open_r && !current_first_r;
   assign header = continues ? '0 : (current_mgmt_r ? current_header_r : current_overhead_r);
-  assign need      = continues ? POSITION_W'(current_size_r) :
-      (current_mgmt_r ? need_mgmt_r : need_fresh_r);
-  assign least     = continues ? POSITION_W'(min_grant_r) :
-      (current_mgmt_r ? least_mgmt_r : least_fresh_r);
 
   assign limit = item_valid ? POSITION_W'(item_span_start) : FRAME_END;
   assign rx_position = cursor_r + POSITION_W'(header);
-  assign burst_end = cursor_r + need;
-  assign fits = burst_end <= limit;
-  assign cut_fits = (cursor_r + least) <= limit;
   assign decide = item_valid || items_done;
+
+  // Burst ends and fit tests of the three burst lengths
+  logic [POSITION_W-1:0] end_continue;
+  logic [POSITION_W-1:0] end_mgmt;
+  logic [POSITION_W-1:0] end_fresh;
+  logic                  fits_continue;
+  logic                  fits_mgmt;
+  logic                  fits_fresh;
+  logic                  cut_fits_continue;
+  logic                  cut_fits_mgmt;
+  logic                  cut_fits_fresh;
+
+  assign end_continue      = cursor_r + POSITION_W'(current_size_r);
+  assign end_mgmt          = cursor_r + need_mgmt_r;
+  assign end_fresh         = cursor_r + need_fresh_r;
+  assign fits_continue     = end_continue <= limit;
+  assign fits_mgmt         = end_mgmt <= limit;
+  assign fits_fresh        = end_fresh <= limit;
+  assign cut_fits_continue = (cursor_r + POSITION_W'(min_grant_r)) <= limit;
+  assign cut_fits_mgmt     = (cursor_r + least_mgmt_r) <= limit;
+  assign cut_fits_fresh    = (cursor_r + least_fresh_r) <= limit;
+
+  // The open flag selects after the compares, so it stays off the adders.
+  // The selects are written as and-or terms, because synthesis shares the
+  // adders of a multiplexer's inputs and would put the flag back in front.
+  logic select_continue;
+  logic select_mgmt;
+  logic select_fresh;
+
+  assign select_continue = continues;
+  assign select_mgmt     = !continues && current_mgmt_r;
+  assign select_fresh    = !continues && !current_mgmt_r;
+
+  assign burst_end = ({POSITION_W{select_continue}} & end_continue)
+      | ({POSITION_W{select_mgmt}} & end_mgmt) | ({POSITION_W{select_fresh}} & end_fresh);
+  assign fits = (select_continue && fits_continue) || (select_mgmt && fits_mgmt)
+      || (select_fresh && fits_fresh);
+  assign cut_fits = (select_continue && cut_fits_continue) || (select_mgmt && cut_fits_mgmt)
+      || (select_fresh && cut_fits_fresh);
 
   assign cut_words = SIZE_W'(limit - rx_position);
   assign rest_words = burst_end - limit;
