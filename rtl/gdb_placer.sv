@@ -88,7 +88,7 @@ module gdb_placer
   localparam int unsigned RECORD_W = $bits(record_t);
   localparam int unsigned IN_FIFO_DEPTH = 2;
   localparam int unsigned STAGED_FIFO_DEPTH = 4;
-  localparam int unsigned IN_FIFO_W = 1 + RECORD_W;
+  localparam int unsigned IN_FIFO_W = RECORD_W;
   localparam int unsigned IN_COUNT_W = $clog2(IN_FIFO_DEPTH + 1);
   localparam int unsigned STAGED_COUNT_W = $clog2(STAGED_FIFO_DEPTH + 1);
   localparam int unsigned PROFILE_SEL_W = (PROFILES > 1) ? $clog2(PROFILES) : 1;
@@ -96,7 +96,7 @@ module gdb_placer
   localparam logic [POSITION_W-1:0] FRAME_END = POSITION_W'(FRAME);
   localparam logic [COUNT_W-1:0] FULL_LIST = COUNT_W'(LIST_ENTRIES);
 
-  localparam int unsigned STAGED_FIFO_W = 1 + $bits(staged_record_t);
+  localparam int unsigned STAGED_FIFO_W = $bits(staged_record_t);
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -107,7 +107,6 @@ module gdb_placer
   } state_e;
 
   state_e                               state_r;
-  logic                                 epoch_r;
   logic                                 running;
   logic                                 stop;
 
@@ -227,25 +226,20 @@ module gdb_placer
   // ===========================================================================
 
   // A solve start clears the intake and staged FIFOs, so no record of an
-  // abandoned solve outlives it. The epoch tag alone could not do this,
-  // because two quick starts bring a one-bit tag back to its old value. The
-  // tag stays as a second check at the heads.
+  // abandoned solve outlives it, and a head is dropped as stale only while
+  // the placer takes no records.
   logic                           in_push;
   logic                           in_push_ready;
   logic                           in_pop_valid;
   logic                           in_pop_ready;
-  logic          [ IN_FIFO_W-1:0] in_pop_data;
   // The intake FIFO level is not needed, because its ready is registered.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [IN_COUNT_W-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           in_head_epoch;
   record_t                        in_record;
   record_t                        in_head;
   logic                           in_head_stale;
   logic                           intake;
-
-  logic                           push_epoch;
 
   always_comb begin
     in_record.alloc     = i_record.alloc;
@@ -258,7 +252,6 @@ module gdb_placer
     in_record.last      = i_record.last;
   end
 
-  assign push_epoch     = solve_begin ? !epoch_r : epoch_r;
   assign in_push        = i_record_valid && o_record_ready;
   assign o_record_ready = in_push_ready && i_enable;
 
@@ -271,16 +264,14 @@ module gdb_placer
       .i_clear     (solve_begin),
       .i_push_valid(in_push),
       .o_push_ready(in_push_ready),
-      .i_push_data ({push_epoch, in_record}),
+      .i_push_data (in_record),
       .o_pop_valid (in_pop_valid),
       .i_pop_ready (in_pop_ready),
-      .o_pop_data  (in_pop_data),
+      .o_pop_data  (in_head),
       .o_count     (in_count)
   );
 
-  assign {in_head_epoch, in_head} = in_pop_data;
-  assign in_head_stale = in_pop_valid && !((state_r == STATE_PLACE || state_r == STATE_JUMP)
-      && (in_head_epoch == epoch_r));
+  assign in_head_stale = in_pop_valid && !(state_r == STATE_PLACE || state_r == STATE_JUMP);
 
   // ===========================================================================
   // ONU lookup: two fixed stages into the staged FIFO
@@ -366,8 +357,6 @@ module gdb_placer
 
   logic                               staged_pop_valid;
   logic                               staged_pop_ready;
-  logic           [STAGED_FIFO_W-1:0] staged_pop_data;
-  logic                               staged_head_epoch;
   staged_record_t                     staged_head;
   logic                               staged_head_stale;
 
@@ -380,15 +369,14 @@ module gdb_placer
       .i_clear     (solve_begin),
       .i_push_valid(staged_push),
       .o_push_ready(staged_push_ready),
-      .i_push_data ({epoch_r, staged}),
+      .i_push_data (staged),
       .o_pop_valid (staged_pop_valid),
       .i_pop_ready (staged_pop_ready),
-      .o_pop_data  (staged_pop_data),
+      .o_pop_data  (staged_head),
       .o_count     (staged_count)
   );
 
-  assign {staged_head_epoch, staged_head} = staged_pop_data;
-  assign staged_head_stale = staged_pop_valid && !(running && (staged_head_epoch == epoch_r));
+  assign staged_head_stale = staged_pop_valid && !running;
 
   // ===========================================================================
   // Current record
@@ -622,7 +610,6 @@ module gdb_placer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= STATE_IDLE;
-      epoch_r         <= 1'b0;
       walk_start_r    <= 1'b0;
       current_valid_r <= 1'b0;
       cursor_r        <= '0;
@@ -636,7 +623,6 @@ module gdb_placer
       walk_start_r <= solve_begin;
       if (solve_begin) begin
         state_r         <= STATE_PLACE;
-        epoch_r         <= !epoch_r;
         current_valid_r <= 1'b0;
         cursor_r        <= '0;
         open_r          <= 1'b0;

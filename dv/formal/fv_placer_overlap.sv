@@ -944,13 +944,11 @@ module fv_placer_overlap
   always_comb begin
     for (int age = 0; age < STAGED_DEPTH; age++) begin
       logic [1:0] slot;
-      logic [$bits(fv_staged_t):0] raw;
       slot = 2'(u_placer.u_staged_fifo.read_index_r) + 2'(age);
-      raw = u_placer.u_staged_fifo.storage[slot];
-      staged_slots[age] = fv_staged_t'(raw[$bits(fv_staged_t)-1:0]);
+      staged_slots[age] = fv_staged_t'(u_placer.u_staged_fifo.storage[slot]);
       pending[age] = staged_slots[age].record;
       pending_valid[age] = (32'(age) < 32'(u_placer.u_staged_fifo.count_r))
-          && (placer_state != FV_IDLE) && (raw[$bits(fv_staged_t)] == u_placer.epoch_r);
+          && (placer_state != FV_IDLE);
       pending_staged[age] = 1'b1;
     end
     pending[STAGED_DEPTH] = u_placer.lookup2_record_r;
@@ -961,12 +959,10 @@ module fv_placer_overlap
     pending_staged[STAGED_DEPTH+1] = 1'b0;
     for (int age = 0; age < IN_DEPTH; age++) begin
       logic slot;
-      logic [$bits(fv_record_t):0] raw;
       slot = 1'(u_placer.u_in_fifo.read_index_r) + 1'(age);
-      raw = u_placer.u_in_fifo.storage[slot];
-      pending[STAGED_DEPTH+2+age] = fv_record_t'(raw[$bits(fv_record_t)-1:0]);
+      pending[STAGED_DEPTH+2+age] = fv_record_t'(u_placer.u_in_fifo.storage[slot]);
       pending_valid[STAGED_DEPTH+2+age] = (32'(age) < 32'(u_placer.u_in_fifo.count_r))
-          && intake_open && (raw[$bits(fv_record_t)] == u_placer.epoch_r);
+          && intake_open;
       pending_staged[STAGED_DEPTH+2+age] = 1'b0;
     end
   end
@@ -982,17 +978,13 @@ module fv_placer_overlap
     end
   end
 
-  // Entries whose epoch is not the current one
+  // Walk entries whose epoch is not the current one
   logic alias_items;
   logic alias_windows;
-  logic alias_staged;
-  logic alias_intake;
 
   always_comb begin
     alias_items = 1'b0;
     alias_windows = 1'b0;
-    alias_staged = 1'b0;
-    alias_intake = 1'b0;
     for (int slot = 0; slot < ITEM_DEPTH; slot++) begin
       logic [2:0] age;
       age = 3'(slot) - u_placer.u_windows.u_item_fifo.read_index_r;
@@ -1008,22 +1000,6 @@ module fv_placer_overlap
           && (u_placer.u_windows.u_window_fifo.storage[slot][WINDOW_W+$bits(window_entry_t)]
               != walk_epoch)) begin
         alias_windows = 1'b1;
-      end
-    end
-    for (int slot = 0; slot < STAGED_DEPTH; slot++) begin
-      logic [1:0] age;
-      age = 2'(slot) - u_placer.u_staged_fifo.read_index_r;
-      if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r))
-          && (u_placer.u_staged_fifo.storage[slot][$bits(fv_staged_t)] != u_placer.epoch_r)) begin
-        alias_staged = 1'b1;
-      end
-    end
-    for (int slot = 0; slot < IN_DEPTH; slot++) begin
-      logic age;
-      age = 1'(slot) - u_placer.u_in_fifo.read_index_r;
-      if ((32'(age) < 32'(u_placer.u_in_fifo.count_r))
-          && (u_placer.u_in_fifo.storage[slot][$bits(fv_record_t)] != u_placer.epoch_r)) begin
-        alias_intake = 1'b1;
       end
     end
   end
@@ -1314,8 +1290,8 @@ module fv_placer_overlap
         `FV_HELPER(!u_placer.dropping_r || !CAPACITY);
       end
 
-      // Starts clear the FIFOs, so every stored entry has the current epoch
-      `FV_HELPER(!alias_items && !alias_windows && !alias_staged && !alias_intake);
+      // Starts clear the walk FIFOs, so every stored entry has the current epoch
+      `FV_HELPER(!alias_items && !alias_windows);
       if (placer_state == FV_IDLE) begin
         `FV_HELPER(!u_placer.lookup1_valid_r && !u_placer.lookup2_valid_r);
         `FV_HELPER(!u_placer.u_windows.stage1_valid_r && !u_placer.u_windows.stage2_valid_r
@@ -1612,13 +1588,10 @@ module fv_placer_overlap
       // Records: looked-up overheads match the profiles
       for (int age = 0; age < STAGED_DEPTH; age++) begin
         logic [1:0] slot;
-        logic [$bits(fv_staged_t):0] raw;
         fv_staged_t staged;
         slot = 2'(u_placer.u_staged_fifo.read_index_r) + 2'(age);
-        raw = u_placer.u_staged_fifo.storage[slot];
-        staged = fv_staged_t'(raw[$bits(fv_staged_t)-1:0]);
-        if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r))
-            && (raw[$bits(fv_staged_t)] == u_placer.epoch_r) && (placer_state != FV_IDLE)
+        staged = fv_staged_t'(u_placer.u_staged_fifo.storage[slot]);
+        if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r)) && (placer_state != FV_IDLE)
             && (staged.record.words != '0)) begin
           `FV_HELPER(staged.overhead == SIZE_W'(overhead_of(port_r, staged.profile)));
           if (staged.record.onu_first) begin
