@@ -128,6 +128,7 @@ module gdb_placer
   logic      [   ONU_W-1:0]             ranging_onu_r;
   logic      [PROFILES-1:0][SIZE_W-1:0] overhead_r;
   logic                                 walk_start_r;
+  logic                                 solve_request;
   logic                                 solve_begin;
 
   // Only the placement settings are taken from the port's configuration.
@@ -135,10 +136,11 @@ module gdb_placer
   port_cfg_t                            start_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign start_cfg   = i_port_cfg[PORT_SEL_W'(i_solve_port)];
-  assign solve_begin = i_enable && i_solve_start && !i_abandon[PORT_SEL_W'(i_solve_port)];
-  assign stop        = i_enable && (state_r != STATE_IDLE) && i_abandon[PORT_SEL_W'(port_r)];
-  assign running     = (state_r != STATE_IDLE);
+  assign start_cfg     = i_port_cfg[PORT_SEL_W'(i_solve_port)];
+  assign solve_request = i_solve_start && !i_abandon[PORT_SEL_W'(i_solve_port)];
+  assign solve_begin   = i_enable && solve_request;
+  assign stop          = i_enable && (state_r != STATE_IDLE) && i_abandon[PORT_SEL_W'(port_r)];
+  assign running       = (state_r != STATE_IDLE);
 
   // Not reset: read only while a solve runs, and loaded at its start
   always_ff @(posedge i_clk) begin
@@ -288,8 +290,10 @@ module gdb_placer
 
   assign lookup_credit = (32'(staged_count) + 32'(lookup1_valid_r) + 32'(lookup2_valid_r))
       < STAGED_FIFO_DEPTH;
+  // The intake takes the start request before the enable, which the intake
+  // holds already, so it stays off the fan-out of the solve start.
   assign intake = i_enable && in_pop_valid && !in_head_stale && lookup_credit && !stop
-      && !solve_begin;
+      && !solve_request;
   assign in_pop_ready = i_enable && (in_head_stale || intake);
 
   // Records have the read port first, so the window walk never holds them.
