@@ -815,8 +815,9 @@ with the obligations, which state the following.
   table, in index and start order, with no enabled window skipped, each
   blocking item and every window and discovery window still to come at or
   after the cursor, and the discovery windows in start order.
-- Every entry held in the placer's FIFOs and in those of the window walk
-  carries the current epoch, because each start clears them.
+- Every entry held in the FIFOs of the window walk carries the current
+  epoch, because each start clears them. The placer's intake and staged
+  FIFOs, which the start also clears, carry no epoch.
 
 No proof constrains the spacing of solve starts and abandons, so a start
 may follow an abandon in the next cycle. The placer once tagged its FIFO
