@@ -88,7 +88,7 @@ module gdb_placer
   localparam int unsigned RECORD_W = $bits(record_t);
   localparam int unsigned IN_FIFO_DEPTH = 2;
   localparam int unsigned STAGED_FIFO_DEPTH = 4;
-  localparam int unsigned IN_FIFO_W = 1 + RECORD_W;
+  localparam int unsigned IN_FIFO_W = RECORD_W;
   localparam int unsigned IN_COUNT_W = $clog2(IN_FIFO_DEPTH + 1);
   localparam int unsigned STAGED_COUNT_W = $clog2(STAGED_FIFO_DEPTH + 1);
   localparam int unsigned PROFILE_SEL_W = (PROFILES > 1) ? $clog2(PROFILES) : 1;
@@ -96,7 +96,7 @@ module gdb_placer
   localparam logic [POSITION_W-1:0] FRAME_END = POSITION_W'(FRAME);
   localparam logic [COUNT_W-1:0] FULL_LIST = COUNT_W'(LIST_ENTRIES);
 
-  localparam int unsigned STAGED_FIFO_W = 1 + $bits(staged_record_t);
+  localparam int unsigned STAGED_FIFO_W = $bits(staged_record_t);
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -107,7 +107,6 @@ module gdb_placer
   } state_e;
 
   state_e                               state_r;
-  logic                                 epoch_r;
   logic                                 running;
   logic                                 stop;
 
@@ -129,6 +128,7 @@ module gdb_placer
   logic      [   ONU_W-1:0]             ranging_onu_r;
   logic      [PROFILES-1:0][SIZE_W-1:0] overhead_r;
   logic                                 walk_start_r;
+  logic                                 solve_request;
   logic                                 solve_begin;
 
   // Only the placement settings are taken from the port's configuration.
@@ -136,10 +136,11 @@ module gdb_placer
   port_cfg_t                            start_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign start_cfg   = i_port_cfg[PORT_SEL_W'(i_solve_port)];
-  assign solve_begin = i_enable && i_solve_start && !i_abandon[PORT_SEL_W'(i_solve_port)];
-  assign stop        = i_enable && (state_r != STATE_IDLE) && i_abandon[PORT_SEL_W'(port_r)];
-  assign running     = (state_r != STATE_IDLE);
+  assign start_cfg     = i_port_cfg[PORT_SEL_W'(i_solve_port)];
+  assign solve_request = i_solve_start && !i_abandon[PORT_SEL_W'(i_solve_port)];
+  assign solve_begin   = i_enable && solve_request;
+  assign stop          = i_enable && (state_r != STATE_IDLE) && i_abandon[PORT_SEL_W'(port_r)];
+  assign running       = (state_r != STATE_IDLE);
 
   // Not reset: read only while a solve runs, and loaded at its start
   always_ff @(posedge i_clk) begin
@@ -227,25 +228,20 @@ module gdb_placer
   // ===========================================================================
 
   // A solve start clears the intake and staged FIFOs, so no record of an
-  // abandoned solve outlives it. The epoch tag alone could not do this,
-  // because two quick starts bring a one-bit tag back to its old value. The
-  // tag stays as a second check at the heads.
+  // abandoned solve outlives it, and a head is dropped as stale only while
+  // the placer takes no records.
   logic                           in_push;
   logic                           in_push_ready;
   logic                           in_pop_valid;
   logic                           in_pop_ready;
-  logic          [ IN_FIFO_W-1:0] in_pop_data;
   // The intake FIFO level is not needed, because its ready is registered.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [IN_COUNT_W-1:0] in_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           in_head_epoch;
   record_t                        in_record;
   record_t                        in_head;
   logic                           in_head_stale;
   logic                           intake;
-
-  logic                           push_epoch;
 
   always_comb begin
     in_record.alloc     = i_record.alloc;
@@ -258,7 +254,6 @@ module gdb_placer
     in_record.last      = i_record.last;
   end
 
-  assign push_epoch     = solve_begin ? !epoch_r : epoch_r;
   assign in_push        = i_record_valid && o_record_ready;
   assign o_record_ready = in_push_ready && i_enable;
 
@@ -271,16 +266,14 @@ module gdb_placer
       .i_clear     (solve_begin),
       .i_push_valid(in_push),
       .o_push_ready(in_push_ready),
-      .i_push_data ({push_epoch, in_record}),
+      .i_push_data (in_record),
       .o_pop_valid (in_pop_valid),
       .i_pop_ready (in_pop_ready),
-      .o_pop_data  (in_pop_data),
+      .o_pop_data  (in_head),
       .o_count     (in_count)
   );
 
-  assign {in_head_epoch, in_head} = in_pop_data;
-  assign in_head_stale = in_pop_valid && !((state_r == STATE_PLACE || state_r == STATE_JUMP)
-      && (in_head_epoch == epoch_r));
+  assign in_head_stale = in_pop_valid && !(state_r == STATE_PLACE || state_r == STATE_JUMP);
 
   // ===========================================================================
   // ONU lookup: two fixed stages into the staged FIFO
@@ -297,8 +290,10 @@ module gdb_placer
 
   assign lookup_credit = (32'(staged_count) + 32'(lookup1_valid_r) + 32'(lookup2_valid_r))
       < STAGED_FIFO_DEPTH;
+  // The intake takes the start request before the enable, which the intake
+  // holds already, so it stays off the fan-out of the solve start.
   assign intake = i_enable && in_pop_valid && !in_head_stale && lookup_credit && !stop
-      && !solve_begin;
+      && !solve_request;
   assign in_pop_ready = i_enable && (in_head_stale || intake);
 
   // Records have the read port first, so the window walk never holds them.
@@ -366,8 +361,6 @@ module gdb_placer
 
   logic                               staged_pop_valid;
   logic                               staged_pop_ready;
-  logic           [STAGED_FIFO_W-1:0] staged_pop_data;
-  logic                               staged_head_epoch;
   staged_record_t                     staged_head;
   logic                               staged_head_stale;
 
@@ -380,15 +373,14 @@ module gdb_placer
       .i_clear     (solve_begin),
       .i_push_valid(staged_push),
       .o_push_ready(staged_push_ready),
-      .i_push_data ({epoch_r, staged}),
+      .i_push_data (staged),
       .o_pop_valid (staged_pop_valid),
       .i_pop_ready (staged_pop_ready),
-      .o_pop_data  (staged_pop_data),
+      .o_pop_data  (staged_head),
       .o_count     (staged_count)
   );
 
-  assign {staged_head_epoch, staged_head} = staged_pop_data;
-  assign staged_head_stale = staged_pop_valid && !(running && (staged_head_epoch == epoch_r));
+  assign staged_head_stale = staged_pop_valid && !running;
 
   // ===========================================================================
   // Current record
@@ -423,8 +415,6 @@ module gdb_placer
 
   logic                  continues;
   logic [    SIZE_W-1:0] header;
-  logic [POSITION_W-1:0] need;
-  logic [POSITION_W-1:0] least;
   logic [POSITION_W-1:0] cursor_r;
   logic                  open_r;
   logic [POSITION_W-1:0] rx_position;
@@ -441,17 +431,49 @@ module gdb_placer
 
   assign continues = open_r && !current_first_r;
   assign header = continues ? '0 : (current_mgmt_r ? current_header_r : current_overhead_r);
-  assign need      = continues ? POSITION_W'(current_size_r) :
-      (current_mgmt_r ? need_mgmt_r : need_fresh_r);
-  assign least     = continues ? POSITION_W'(min_grant_r) :
-      (current_mgmt_r ? least_mgmt_r : least_fresh_r);
 
   assign limit = item_valid ? POSITION_W'(item_span_start) : FRAME_END;
   assign rx_position = cursor_r + POSITION_W'(header);
-  assign burst_end = cursor_r + need;
-  assign fits = burst_end <= limit;
-  assign cut_fits = (cursor_r + least) <= limit;
   assign decide = item_valid || items_done;
+
+  // Burst ends and fit tests of the three burst lengths
+  logic [POSITION_W-1:0] end_continue;
+  logic [POSITION_W-1:0] end_mgmt;
+  logic [POSITION_W-1:0] end_fresh;
+  logic                  fits_continue;
+  logic                  fits_mgmt;
+  logic                  fits_fresh;
+  logic                  cut_fits_continue;
+  logic                  cut_fits_mgmt;
+  logic                  cut_fits_fresh;
+
+  assign end_continue      = cursor_r + POSITION_W'(current_size_r);
+  assign end_mgmt          = cursor_r + need_mgmt_r;
+  assign end_fresh         = cursor_r + need_fresh_r;
+  assign fits_continue     = end_continue <= limit;
+  assign fits_mgmt         = end_mgmt <= limit;
+  assign fits_fresh        = end_fresh <= limit;
+  assign cut_fits_continue = (cursor_r + POSITION_W'(min_grant_r)) <= limit;
+  assign cut_fits_mgmt     = (cursor_r + least_mgmt_r) <= limit;
+  assign cut_fits_fresh    = (cursor_r + least_fresh_r) <= limit;
+
+  // The open flag selects after the compares, so it stays off the adders.
+  // The selects are written as and-or terms, because synthesis shares the
+  // adders of a multiplexer's inputs and would put the flag back in front.
+  logic select_continue;
+  logic select_mgmt;
+  logic select_fresh;
+
+  assign select_continue = continues;
+  assign select_mgmt     = !continues && current_mgmt_r;
+  assign select_fresh    = !continues && !current_mgmt_r;
+
+  assign burst_end = ({POSITION_W{select_continue}} & end_continue)
+      | ({POSITION_W{select_mgmt}} & end_mgmt) | ({POSITION_W{select_fresh}} & end_fresh);
+  assign fits = (select_continue && fits_continue) || (select_mgmt && fits_mgmt)
+      || (select_fresh && fits_fresh);
+  assign cut_fits = (select_continue && cut_fits_continue) || (select_mgmt && cut_fits_mgmt)
+      || (select_fresh && cut_fits_fresh);
 
   assign cut_words = SIZE_W'(limit - rx_position);
   assign rest_words = burst_end - limit;
@@ -592,7 +614,6 @@ module gdb_placer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= STATE_IDLE;
-      epoch_r         <= 1'b0;
       walk_start_r    <= 1'b0;
       current_valid_r <= 1'b0;
       cursor_r        <= '0;
@@ -606,7 +627,6 @@ module gdb_placer
       walk_start_r <= solve_begin;
       if (solve_begin) begin
         state_r         <= STATE_PLACE;
-        epoch_r         <= !epoch_r;
         current_valid_r <= 1'b0;
         cursor_r        <= '0;
         open_r          <= 1'b0;
