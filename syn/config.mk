@@ -21,9 +21,22 @@ export SDC_FILE            = $(LAYOUT_SYN_DIR)/gdb_top.sdc
 # Corners and macros
 # -----------------------------------------------------------------------------
 
-export CORNERS             = WC BC
+export LAYOUT_CORNERS      = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The port delays refer to a virtual clock that follows the built tree, and
+# a neighbouring block sees its tree at the same corner as ours. In one
+# timing mode that clock takes a single latency for both corners, so every
+# port paid the gap between the slow and the fast tree as hold, about 250 ps
+# in gdb_regs. The flow therefore loads the slow corner alone, and from
+# global routing on a hook of the layout make file times each corner of
+# LAYOUT_CORNERS in a mode of its own. The repair after clock tree synthesis
+# would still see one mode, so the first timing repair is that of global
+# routing.
+export CORNERS             =
+export CORNER              = WC
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # A macro of LAYOUT_FIXED_MACROS takes the corrected abstract in
 # LAYOUT_LEF_DIR and keeps the platform's Liberty view.

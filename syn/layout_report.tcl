@@ -11,7 +11,7 @@ set channel [open $report_file w]
 # Slack by corner
 # -----------------------------------------------------------------------------
 
-foreach corner $::env(CORNERS) {
+foreach corner $::env(LAYOUT_CORNERS) {
   set setup [worst_slack -corner $corner -max]
   set hold  [worst_slack -corner $corner -min]
   puts $channel [format "slack %-4s setup %12.2f hold %12.2f" $corner $setup $hold]
@@ -43,7 +43,7 @@ proc clock_skew {corner kind} {
   return [expr {$skew - $uncertainty}]
 }
 
-foreach corner $::env(CORNERS) {
+foreach corner $::env(LAYOUT_CORNERS) {
   puts $channel [format "skew %-4s setup %12.2f hold %12.2f" $corner \
     [clock_skew $corner setup] [clock_skew $corner hold]]
 }
