@@ -99,6 +99,9 @@ ROUTER_EXE  = $(shell command -v $(ROUTER))
 
 LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(ROUTER_EXE) \
                     POST_FLOORPLAN_TCL=$(abspath tools/layout_clocks.tcl) \
+                    PRE_GLOBAL_ROUTE_TCL=$(abspath tools/layout_modes.tcl) \
+                    PRE_DETAIL_ROUTE_TCL=$(abspath tools/layout_modes.tcl) \
+                    PRE_FINAL_REPORT_TCL=$(abspath tools/layout_modes.tcl) \
                     POST_DETAIL_ROUTE_TCL=$(abspath tools/layout_route_repair.tcl)
 
 # -----------------------------------------------------------------------------
