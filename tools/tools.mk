@@ -92,6 +92,9 @@ SYNTH_LAYOUT_RUN = $(call SYNTH_RUN,$(1),$(2),$(3),$(4)) stages=$(5) \
 # constraints intend. Left at its synthesis figure of 800 ps, it put 540 ps
 # of hold at the outputs of a unit whose tree reached 210 ps at the fast
 # corner. The flow's PNR_ALIGN_VIRTUAL_CLOCKS=1 was set and had no effect.
+# From global routing on each corner is timed in a mode of its own
+# (tools/layout_modes.tcl), so that the virtual clock follows the tree of
+# that corner and not a span of both.
 # After detailed routing the router repairs hold, slew and load once more on
 # extracted parasitics (tools/layout_route_repair.tcl).
 ROUTER     := laypnr
