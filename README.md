@@ -106,9 +106,9 @@ this tree. Each names the make target that measured it.
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected, 275,141 checks passed and 1 failed (seed 4 saw 1,528 lists on port 1 where the test asks for 1,666, see Known issues). A seventh seed of 767 frames, run while seed 3 seemed stalled, also passed (22,417 checks). The run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, at one simulator thread per seed. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4367 of 4373), branches 99.4% (1411 of 1420). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The slowest proof took 227 s of its 900 s on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +40.3 ps (path reports -23.4 ps, second timing run: setup +646.7 ps, hold +29.8 ps). The path reports miss, see Known issues | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +44.4 ps (path reports +210.1 ps, second timing run: setup +670.0 ps, hold +29.8 ps) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +160.4 ps, hold +19.3 ps, BC setup +519.0 ps, hold +9.7 ps, 709,863 of 709,863 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the tree of commit e4d122e, which predates the placer's and the Gather's changes of this tree (see Layout) | `make pnr UNITS=gdb_top` |
-| Size of `gdb_top` after synthesis | none | 584,367 cells, 112,571 flops, 266 RAM macros, 159,488 um2 | `make synth` |
+| Size of `gdb_top` after synthesis | none | 585,286 cells, 112,564 flops, 266 RAM macros, 159,510 um2 | `make synth` |
 | Power of `gdb_solver` after layout, typical corner (TT, 0.7 V, 25 C), all allocations active | none | 11.08 mW: internal 9.73, switching 0.83, leakage 0.52, of which the four register files 7.21 mW (65.0%), all 161,994 pins annotated from the run. A tenth active: 11.07 mW | `make power UNITS=gdb_solver` |
 | Power of `gdb_power` after layout, typical corner, all allocations active | none | 0.907 mW: internal 0.719, switching 0.187, leakage 0.002, no RAM macros, all 45,191 pins annotated. A tenth active: 0.905 mW | `make power UNITS=gdb_power` |
 
@@ -125,7 +125,7 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 
 | Build | Before | After |
 | --- | --- | --- |
-| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 584,367 / 112,571 / 266 / 159,488 |
+| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 585,286 / 112,564 / 266 / 159,510 |
 | `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
 | `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,579 / 7,273 / 4 / 6,046 |
 | `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
@@ -133,7 +133,7 @@ synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
 | `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
 | `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
 | `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,961 / 5,046 / 4 / 4,156 |
-| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | 10,783 / 2,722 / 0 / 1,569 |
+| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | 10,947 / 2,715 / 0 / 1,588 |
 | `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
 | `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
 | `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
@@ -148,7 +148,11 @@ the Gather kept one ONU charge sum. The tree before that change gave
 36,685 / 7,292 / 4 / 6,063, so the change took 106 cells, 19 flops and 18
 um2 off. The `gdb_placer` row was synthesized before and after
 its position and size widths were derived from its frame, with the same
-figures, and again after it clears its FIFOs at every solve start. The
+figures, and again after it clears its FIFOs at every solve start
+(10,783 / 2,722 / 0 / 1,569). It was synthesized once more after its fit
+tests were split by burst length and the epoch tags of its intake and
+staged FIFO entries were dropped, which added 164 cells and 19 um2 and took
+7 flops off. The
 `gdb_top` row was measured on this tree with all its RTL changes. The
 report ingress was last synthesized on its own before the hold of its FIFO
 and poll sweep during an SLA copy, and its layout below gives its size at
@@ -365,7 +369,7 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` after synthesis is thin, and its path reports miss | `make synth` on this tree gives +40.3 ps on the layout estimate and -23.4 ps in the synthesis path reports, which assume unbuffered fan-out (second timing run: setup +646.7 ps, hold +29.8 ps). The worst reported path runs in the placer, from its open flag into its fresh-entry register, and the worst estimated path from the allocation register of the ingress write stage into its RAM write data. On the tree before the placer's FIFO clear (commit b7ce634) the same run gave +1.7 ps and +7.1 ps. The commit walk's settings are now registered at the walk start, so the 267-load port select no longer feeds the capacity sum. The flat layout of `gdb_top` on commit e4d122e met setup by +160.4 ps at WC, with +429.3 ps between registers of one unit and +495.1 ps between units, but it predates the placer's FIFO clear, and the final tree has not been laid out |
+| Timing margin of `gdb_top` after synthesis is thin on the layout estimate | `make synth` on this tree gives +44.4 ps on the layout estimate and +210.1 ps in the synthesis path reports (second timing run: setup +670.0 ps, hold +29.8 ps). The worst estimated path runs from the allocation register of the ingress write stage into its demand RAM write data, and the worst reported path from the solver's work RAM row register into the Grant stage's product register. The placer's worst reported path, which missed by 23.4 ps from its open flag into its fresh-entry register before its fit tests were split by burst length, now has +439.5 ps. The flat layout gives the block's timing after layout (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree. From `i_rst_n`, WC setup slack is +801.8 ps to flops and +172.7 ps to outputs, and hold is +94.2 ps. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
@@ -381,7 +385,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
-| The placer's own timing estimate is thin after the FIFO clear | `make synth TOP=gdb_placer` passes with +5.1 ps on the layout estimate (before the clear: +74.2 ps), on the input-to-output path from the solve port through the start decode to the hint read. The path reports gain (+174.1 ps) and the setup slack is +373.5 ps. The epoch tags of the placer's FIFO entries are kept as a second check at the FIFO heads, although the clear makes them redundant |
+| The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. The window walk's FIFOs keep their epoch tags |
 | `gdb_regs` has no full-size layout of its own | At unit level its hold repair stopped at -202.8 ps on its ports after 42,745 buffers, global routing overflowed 113,779 tracks, and the run was killed after 64 minutes, most likely for memory, while the flat `gdb_top` ran beside it. Its logic is laid out only inside the flat `gdb_top`, so no routed register unit has an equivalence proof. Two real attempts were not made at unit level |
 | The flat `gdb_top` has no equivalence proof, and its netlist tests are partial | `make equivalence UNITS=gdb_top` was not run. On the routed netlist the reset check and `top_smoke` passed, `test_end_to_end` did not finish in the session and `test_random` on seed 1 was not run |
 | Seven units keep layout figures from before the slew, capacitance and skew checks | `gdb_discovery`, `gdb_burst_supervisor`, `gdb_placer`, `gdb_power`, `gdb_credit_engine` and `gdb_solver` were not laid out again under the new criteria, and the supervisor and placer rows predate their changes of this tree. The equivalence figure of `gdb_frame_timer` is from its earlier layout |
