@@ -284,6 +284,41 @@ module gdb_ingress_poll
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r)
   else $error("gdb_ingress_poll: sweep started while one runs");
+
+  // Cycles of one sweep without a visit
+  localparam int unsigned IDLE_W = $clog2(GROUPS + 2);
+
+  logic               idle_cycle;
+  logic [ IDLE_W-1:0] idle_count_r;
+  logic [ GROUPS-1:0] idle_groups_r;
+  logic [GROUP_W-1:0] idle_group;
+
+  // A cycle that takes a write-back word or is held is a pause. A link
+  // proposed in a write-back cycle is dropped by the port and repeated.
+  assign idle_cycle = running_r && !i_writeback && !i_hold && !o_link;
+  assign idle_group = GROUP_W'(index_r >> MEMBER_W);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      idle_count_r  <= '0;
+      idle_groups_r <= '0;
+    end else if (idle_cycle) begin
+      if (idle_count_r <= IDLE_W'(GROUPS)) begin
+        idle_count_r <= idle_count_r + 1'b1;
+      end
+      idle_groups_r[idle_group] <= 1'b1;
+    end
+  end
+
+  a_sweep_idle_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   idle_cycle |-> (idle_count_r < IDLE_W'(GROUPS)))
+  else $error("gdb_ingress_poll: sweep spent more than %0d cycles without a visit", GROUPS);
+
+  a_sweep_idle_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   idle_cycle |-> !idle_groups_r[idle_group])
+  else $error("gdb_ingress_poll: second cycle without a visit in group %0d", idle_group);
 `endif
 
 endmodule
