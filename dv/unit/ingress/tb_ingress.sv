@@ -294,6 +294,16 @@ module tb_ingress;
     assign port_busy[port] = dut.g_port[port].u_port.o_active || dut.g_port[port].u_port.fifo_valid;
   end
 
+  // Poll sweep cycles without a visit, whose bound the sweep asserts
+  int seen_sweep_idle[PORTS];
+  for (genvar port = 0; port < PORTS; port++) begin : g_sweep_idle
+    always @(posedge clk) begin
+      if (rst_n && dut.g_port[port].u_port.u_poll.idle_cycle) begin
+        seen_sweep_idle[port] <= seen_sweep_idle[port] + 1;
+      end
+    end
+  end
+
   // ===========================================================================
   // Reference model
   // ===========================================================================
@@ -1249,10 +1259,11 @@ module tb_ingress;
         check(hint_malformed_seen == hint_malformed_expect, $sformatf(
               "malformed hints %0d, expected %0d", hint_malformed_seen, hint_malformed_expect));
         $display(
-            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d advances after a removed head, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints, %0d hints meeting a copy word and %0d a bank swap, %0d idle and %0d asleep cycles",
+            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d advances after a removed head, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints, %0d hints meeting a copy word and %0d a bank swap, %0d idle and %0d asleep cycles, %0d poll sweep cycles without a visit",
             seen_entries, seen_unlinks, seen_rotations, seen_advances, seen_head_removed,
             seen_stale, seen_subtract, seen_polls, seen_mismatch, seen_abandon, seen_empty,
-            seen_hints, seen_hint_copy, seen_hint_swap, seen_idle, seen_asleep);
+            seen_hints, seen_hint_copy, seen_hint_swap, seen_idle, seen_asleep,
+            seen_sweep_idle.sum());
         $display("tb_ingress: %0d passed, %0d failed", passed, failed);
         if (failed != 0) begin
           $fatal(1, "tb_ingress: %0d checks failed", failed);
