@@ -84,7 +84,8 @@ listed in the following table.
                                        checks that no word leaves the FIFO and no poll link is
                                        made before the last copy word, and that the activity
                                        output is low in the gaps of the copy while the walk
-                                       request of the cutoff waits for it
+                                       request of the cutoff waits for it. The test prints how
+                                       many poll sweep cycles had no visit
    2.4   ``tb_credit``                 Credit engine against a token bucket model, with lookups,    exists
                                        debits of allocations in flight, long elapsed frame counts,
                                        table changes, host reads, the enable and RAM sleep
@@ -736,9 +737,10 @@ The runs below complete the plan. Each has its own make target.
    ====  ===================  ===============================================================  ========
    No.   Make target          Content                                                          Status
    ====  ===================  ===============================================================  ========
-   5.1   ``make formal``      Six proofs and one cover run on the placer and the grant         exists
-                              output at two ports and eight list entries, each task of
-                              ``dv/formal/*.sby`` one run
+   5.1   ``make formal``      Seven proofs and two cover runs on the placer and the grant      exists
+                              output at two ports and eight list entries and on the poll
+                              sweep at 64 allocations, each task of ``dv/formal/*.sby``
+                              one run
    5.2   ``make coverage``    Line and branch coverage of ``rtl/*.sv`` over the unit and       exists
                               top-level tests merged, target 90 percent, and the cover
                               points of section 6
@@ -750,42 +752,47 @@ The runs below complete the plan. Each has its own make target.
 ~~~~~~~~~~~~~~~~~
 
 The proofs of the latest ``make formal`` run are listed in the following
-table. All seven passed. The run took 3 min 47 s with eight jobs while
-other work loaded the eight cores of the machine to a load average between
-16 and 26. The run times are wall-clock times against the limit of 900 s.
-The grant-output proofs use two ports and lists of eight entries, and the
-placer proofs a frame of 64 words, two windows, four ONUs and lists of
-eight entries per port.
+table. All nine passed. The run took 5 min 34 s with two jobs while other
+work loaded the eight cores of the machine to a load average of about 16
+to 19. The run times are wall-clock times against the limit of 900 s. The
+grant-output proofs use two ports and lists of eight entries, the placer
+proofs a frame of 64 words, two windows, four ONUs and lists of eight
+entries per port, and the poll sweep proofs 64 allocations.
 
 .. table:: Formal proofs
 
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     227 s
+   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     113 s
                                          (1-ind.)           the one before it, with the burst overhead and management
                                                             words ahead of its first payload word, and ends inside the
                                                             frame
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          200 s
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          62 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
                                                             discovery window once
-   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            166 s
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            60 s
                                                             earliest, and a second one, at step 37. A start follows a
                                                             solve abandoned in the cycle after its own start, whose
                                                             start found entries of an abandoned solve held, at step 5
-   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   29 s
+   ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   7 s
                                          (PDR)              of an incomplete build, and writes never reach the last good
                                                             list
-   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         193 s
+   ``fv_grant_output_progress.stream0``  Unbounded   NA     A list published on port 0 streams to its end within 24         117 s
                                          (PDR)              cycles, and within 18 cycles in which neither the framer nor
                                                             the supervisor holds it up, with the list's fallback mark on
                                                             every word and last on the final one
-   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              204 s
+   ``fv_grant_output_progress.stream1``  Unbounded   NA     The same on port 1                                              135 s
                                          (PDR)
-   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    214 s
+   ``fv_grant_output_progress.offer``    Unbounded   NA     With the framer always ready and no supervisor reads, a list    122 s
                                          (PDR)              of e entries published to an idle port is offered in full
                                                             within e + 8 cycles of its deadline
+   ``fv_ingress_poll_sweep.bound``       Unbounded   NA     A poll sweep spends at most one cycle without a visit for       12 s
+                                         (4-ind.)           each group of 32 allocations, in total and within each group
+   ``fv_ingress_poll_sweep.reach``       Cover       12     A sweep whose first visit meets the link of the word applied    7 s
+                                                            in its start cycle, and which then links another allocation,
+                                                            ends at step 5
    ====================================  ==========  =====  ==============================================================  ========
 
 The spans are receive spans. A grant's transmit start adds the offset
@@ -846,6 +853,48 @@ proved 11 of the 37 assertions after 20 minutes, both on the loaded machine.
 No capacity task is therefore in ``make formal``. The list properties are
 proved to depth 17 only, short of one complete list of eight entries, and
 the solver's abort has no proof.
+
+The poll sweep proof takes ``gdb_ingress_poll`` at 64 allocations, two
+groups of 32, in a wrapper that stands for the port around it. As in
+``gdb_ingress_port``, stage A takes a write-back word, else the sweep's
+link while the sweep runs, else a FIFO word, and stage B links one cycle
+later. The FIFO words, their allocations and whether they link, the
+write-back words, the hold from a bank swap to the end of its copy, the
+sweep starts and the unlinks are free. The wrapper assumes what the port
+and its frame timing give: no word leaves the FIFO in a start cycle, a
+start comes neither in a frame start cycle nor in the first cycle after
+reset, the settings and the enable and assured bits change only in a held
+cycle, and no frame start or change of the bits meets a running sweep. A
+cycle without a visit is a cycle of a running sweep that is neither a
+pause nor a link. The bound task proves that a sweep has at most one such
+cycle for each group, in total and within each group. Its strengthening
+invariants state the following.
+
+- The search registers follow the visited allocation, and an idle sweep
+  holds them at their start values.
+- A running sweep always has a visit pending.
+- Only the first visit of a sweep can find its allocation no longer due,
+  because it was linked by the word in stage B in the start cycle. Every
+  later visit links, because stage B then holds the sweep's own link of a
+  lower allocation.
+- A sweep therefore has at most one cycle without a visit.
+
+The reach task covers a sweep whose first visit meets the link of that
+word and which then links another allocation. The same two bounds run in
+every unit and top-level test as concurrent assertions of
+``gdb_ingress_poll``. On a copy of the sweep whose scan mask keeps the
+visited allocation, a bounded run of the wrapper fails the bound of each
+group at step 6, and ``tb_ingress`` fails on both assertions. A bounded run of the wrapper that allows one frame
+start or change of the bits during a running sweep (``DISTURB``) finds two
+cycles without a visit in one group, which stays inside the total bound
+but not inside the bound of each group. A running sweep takes no
+write-back word, because write-back words come only after the walk, which
+waits for a sweep of a frame start before the cutoff, and a sweep of a frame
+start in the freeze waits for the freeze to end. It links at most 512 allocations, and it starts once
+the freeze, the SLA copy and the words ahead of it allow, well before the
+port's next frame start or bank swap. That a running sweep meets neither
+is therefore reasoned and not proved, and the run is not in ``make
+formal``.
 
 5.2 Coverage
 ~~~~~~~~~~~~
