@@ -144,8 +144,9 @@ module fv_ingress_poll_sweep
 
   // A sweep starts at the earliest in the cycle after a frame start, which
   // itself comes after reset. The settings and bits change only in the bank
-  // swap pulse, which holds the sweep. Without DISTURB no frame start or swap meets a running sweep,
-  // as at the block's frame length. With it one of them may, once a sweep.
+  // swap pulse, which holds the sweep. Without DISTURB no frame start or
+  // swap meets a running sweep, as at the block's frame length. With it one
+  // of them may, once in a sweep.
   logic [ALLOCS-1:0] enable_r;
   logic [ALLOCS-1:0] assured_r;
   logic [       3:0] poll_log2_r;
