@@ -105,7 +105,7 @@ this tree. Each names the make target that measured it.
 | Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected, 275,141 checks passed and 1 failed (seed 4 saw 1,528 lists on port 1 where the test asks for 1,666, see Known issues). A seventh seed of 767 frames, run while seed 3 seemed stalled, also passed (22,417 checks). The run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, at one simulator thread per seed. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4367 of 4373), branches 99.4% (1411 of 1420). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The slowest proof took 227 s of its 900 s on a loaded machine | `make formal` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. The slowest proof took 180 s of its 900 s in this tree's runs on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +44.4 ps (path reports +210.1 ps, second timing run: setup +670.0 ps, hold +29.8 ps) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +160.4 ps, hold +19.3 ps, BC setup +519.0 ps, hold +9.7 ps, 709,863 of 709,863 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the tree of commit e4d122e, which predates the placer's and the Gather's changes of this tree (see Layout) | `make pnr UNITS=gdb_top` |
 | Size of `gdb_top` after synthesis | none | 585,286 cells, 112,564 flops, 266 RAM macros, 159,510 um2 | `make synth` |
@@ -377,7 +377,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
 | A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
-| A poll sweep may spend up to 16 cycles without a visit | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the earliest cycle. No test drives a sweep that could need more cycles without a visit. The bound was read against the sweep's RTL only in part. A scan that picks an allocation which a word applied in the same cycle links (the last word before the sweep starts, or a write-back word during the sweep, if it links) leads to a visit that links nothing, and whether such visits can push a sweep past 16 cycles without a link has not been settled The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
+| A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | Port timing of the laid-out blocks rests on a virtual clock | The flat layout times the paths between units (worst WC setup +495.1 ps, hold +19.5 ps at BC). The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree with one latency for both corners. The worst hold of `gdb_top` before the repair round after detailed routing was at an input port (-6.6 ps), and that round was applied to the routed database by hand, in the form that `make pnr` now runs, so the final figure is not from one uninterrupted `make pnr`, and the DRC report on disk predates the round, after which the router reported 0 violations |
