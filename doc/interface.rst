@@ -504,6 +504,14 @@ ignored.
                          time (section 5.6)                                  time-out (3) of the
                                                                              port, none for the
                                                                              activity window
+   Uncorrectable read    A read of a table word or live RAM window word      None, counted as an
+                         that uses a lane read as uncorrectable              error (section 18.9)
+                         (section 18.6)
+   Injection busy        A write to ``ECC_TARGET`` or ``ECC_INJECT``         None
+                         while a command is pending (section 18.8)
+   Injection refused     A write of 1 to ``ECC_INJECT`` bit 31 that names    None
+                         a RAM, word, lane or bit the build does not have,
+                         two equal bits, or a RAM held in flops
    ====================  ==================================================  ====================
 
 5.2 Address map
@@ -551,7 +559,7 @@ taken at reset and again at no other time.
    Offset   Name                  Type    Reset         Fields
    =======  ====================  ======  ============  =========================================================
    0x000    ``BLOCK_ID``          RO      0x4744_4241   Block identifier ("GDBA")
-   0x004    ``VERSION``           RO      0x0001_0000   [31:16] major, [15:0] minor
+   0x004    ``VERSION``           RO      0x0001_0001   [31:16] major, [15:0] minor
    0x008    ``SIZES0``            RO      parameters    [7:0] ``NUM_PORTS``, [15:8] ``PROFILES_PER_PORT``,
                                                         [23:16] ``WINDOWS_PER_PORT``
    0x00C    ``SIZES1``            RO      parameters    [15:0] ``ALLOCS_PER_PORT``, [31:16] ``ONUS_PER_PORT``
@@ -559,16 +567,34 @@ taken at reset and again at no other time.
    0x014    ``STATUS``            RO      0             [0] ready (sweep ended), [11:8] commit busy of each
                                                         port, [19:16] interrupt pending of each port,
                                                         [20] global interrupt pending
-   0x020    ``GLOBAL_IRQ``        W1C     0             [0] malformed hint (section 16)
-   0x024    ``GLOBAL_IRQ_MASK``   RW      0             [0] enable of ``GLOBAL_IRQ`` bit 0
+   0x020    ``GLOBAL_IRQ``        W1C     0             [0] malformed hint (section 16), [1] corrected error,
+                                                        [2] uncorrectable error (section 18.9)
+   0x024    ``GLOBAL_IRQ_MASK``   RW      0x0000_0004   [2:0] enable of each ``GLOBAL_IRQ`` bit
    0x028    ``MALFORMED_HINTS``   RO, RC  0             [15:0] malformed hints counted (section 5.7)
    0x030    ``ACTIVITY_CLEAR``    WO      0             [0] write 1 to clear every activity counter
+   0x040    ``SCRUB_INTERVAL``    RW      0x0001_28A1   [31:0] cycles from one scrub slot to the next, 0 for
+                                                        none (section 18.7)
+   0x044    ``ECC_CLEAR``         WO      0             [0] write 1 to clear every ``ECC_COUNT``,
+                                                        ``SCRUB_WRITES`` and ``ECC_FIRST``
+   0x048    ``ECC_FIRST``         RO      0             [11:0] word address, [13:12] lane, [22:16] RAM
+                                                        instance, [31] valid (section 18.9)
+   0x04C    ``SCRUB_WRITES``      RO      0             [15:0] scrub writes made, saturating
+   0x050    ``ECC_TARGET``        RW      0             [11:0] word address, [13:12] lane, [22:16] RAM
+                                                        instance (section 18.8)
+   0x054    ``ECC_INJECT``        RW      0             [6:0] first bit, [14:8] second bit, [16] flip the
+                                                        second bit too, [31] write 1 to start, reads 1
+                                                        while the command is pending
+   0x060    ``ECC_COUNT[g]``      RO      0             [15:0] corrected, [31:16] uncorrectable, at
+                                                        0x060 + 4g for g = 0 to 6 (section 18.9)
    =======  ====================  ======  ============  =========================================================
 
 A write of 1 to ``ACTIVITY_CLEAR`` bit 0 clears all activity counters in
-one cycle, so they always cover the same cycles. The activity window holds
-the counters in the order of the table of section 14.5, from the cycles
-counter at 0x00100 to the supervisor group at 0x00144.
+one cycle, so they always cover the same cycles. The reset value of
+``SCRUB_INTERVAL`` is 75,937 cycles, and that of ``GLOBAL_IRQ_MASK``
+enables the uncorrectable error interrupt alone. ``ECC_TARGET`` and the
+bit fields of ``ECC_INJECT`` read back as written. The activity window
+holds the counters in the order of the table of section 14.5, from the
+cycles counter at 0x00100 to the supervisor group at 0x00144.
 
 5.4 Port registers
 ------------------
@@ -736,7 +762,10 @@ The events are listed in the following table.
 
 The malformed input interrupt of section 16 is bit 11 for malformed
 reports and bit 12 for burst-event errors. Each source gives at most one
-pulse per event and cycle.
+pulse per event and cycle. The causes that belong to no port, the
+malformed hint and the corrected and uncorrectable RAM errors of section
+18.9, are bits of ``GLOBAL_IRQ`` and follow the same rules with
+``GLOBAL_IRQ_MASK``.
 
 A counter adds one for every pulse and saturates at 65,535. Counters are
 read-to-clear: a read returns the count and clears it. When a read and a
@@ -1088,10 +1117,13 @@ ranging window. The capacity checks give the frame phase.
    4     Minimum grant       ``min_grant`` is 0
    5     Discovery sizes     ``discovery_period`` is not 0 and ``serial_size`` or ``ranging_size`` is 0
    6     Live delay          A ranged ONU of the port, enabled or not, has a live ``eqd`` above ``eqd_max``
+   22    ONU unreadable      The ONU entry reads as uncorrectable (section 18.6)
    7     ONU profile         The ONU's profile is ``PROFILES_PER_PORT`` or above, or missing
    8     ONU wake            ``wake_log2 > 8``, or ``wake_phase >= 2^wake_log2``
+   23    SLA unreadable      A word of the SLA entry reads as uncorrectable
    9     Allocation ONU      The allocation's ``onu`` is ``ONUS_PER_PORT`` or above, or its ONU is disabled
    10    Allocation tier     ``tier`` is 3, or ``tier`` is not 0 and ``weight`` is 0
+   24    Window unreadable   A word of the window entry reads as uncorrectable
    11    Window allocation   The window's ``alloc`` is ``ALLOCS_PER_PORT`` or above, or disabled
    12    Window ONU          The window's ``onu`` is not the ``onu`` of its allocation
    13    Window shared       An earlier enabled window names the same allocation
@@ -1104,6 +1136,14 @@ ranging window. The capacity checks give the frame phase.
    20    Guarantee           ``G > F(n)`` for frame phase n (section 6.6)
    21    Slots               ``E(n) > GRANTS_PER_LIST`` for frame phase n (section 6.7)
    ====  ==================  ==============================================================================
+
+Checks 22 to 24 are made for every entry that the walk reads, enabled or
+not, because an entry that cannot be read cannot be known to be disabled.
+The walk also makes check 24 at each later read of a window, for the
+placement and for each frame phase, and rejects the commit at the first
+such read that fails, with the window as entry. Check 23 covers the five
+SLA words that the walk reads. The size column is written by the walk and
+not read by it.
 
 The payload of check 18 is ``ce_words`` for a fixed window whose
 allocation has ``ce_circuits`` above 0, and ``fixed_words`` otherwise. A
@@ -1349,6 +1389,9 @@ port returns the old bank, like the other datapath reads.
 until the next read of the same RAM. A read in the swap cycle of its port
 returns the old bank (section 6.4). Every reader takes its data at the fixed latency and none of them
 waits, except the wake sweep, which waits for its ready (section 5.8).
+Every read port also returns an uncorrectable flag with the same latency,
+set when a lane that the read returns is uncorrectable. The reader then
+acts as section 18.6 gives, and the data are not used.
 
 6.11 Table RAMs
 ---------------
@@ -1366,13 +1409,13 @@ of that table, for its ports, in the same cycle.
    RAM             Words x      Readers, in priority order              Storage
                    bits
    ==============  ===========  ======================================  ======================================
-   ONU copy 0      256 x 64     Solver                                  2 x ``fakeregfile_128x64``
-   ONU copy 1      256 x 64     Placer                                  2 x ``fakeregfile_128x64``
-   Shared ONU      256 x 64     Commit walk, background copy, wake      2 x ``fakeregfile_128x64``
+   ONU copy 0      256 x 64     Solver                                  4 x ``fakeregfile_128x64``
+   ONU copy 1      256 x 64     Placer                                  4 x ``fakeregfile_128x64``
+   Shared ONU      256 x 64     Commit walk, background copy, wake      4 x ``fakeregfile_128x64``
                                 sweep, host
-   Fallback copy   64 x 64      Fallback of the port                    1 x ``fakeregfile_64x64`` per port
-   Window copy 0   512 x 64     Placer, background copy, host           4 x ``fakeregfile_128x64``
-   Window copy 1   512 x 64     Commit walk                             4 x ``fakeregfile_128x64``
+   Fallback copy   64 x 64      Fallback of the port                    2 x ``fakeregfile_64x64`` per port
+   Window copy 0   512 x 64     Placer, background copy, host           8 x ``fakeregfile_128x64``
+   Window copy 1   512 x 64     Commit walk                             8 x ``fakeregfile_128x64``
    ==============  ===========  ======================================  ======================================
 
 An ONU word holds the entries of four ONUs of one port and bank. Its
@@ -1380,6 +1423,9 @@ address is ``{port, bank, onu[6:2]}``, and the entry of ONU o is in bits
 ``16 * o[1:0] + 15`` down to ``16 * o[1:0]``. A stored entry holds the
 fields of the ONU entry (section 6.1) as
 ``{enable, wake_log2, wake_phase, profile}`` in bits 14:0, and bit 15 is 0.
+The bits given here are data bits. Each ONU entry and each host word of a
+window is one codeword lane with check bits of its own (section 18.2), so
+the stored words are 88 and 78 bits wide.
 A window word holds one window entry as ``window_entry_t``, with host word
 0 in bits 31:0 and host word 1 in bits 63:32, at address
 ``{port, bank, window}``. A fallback copy holds the ONU table of one port
@@ -1402,16 +1448,21 @@ shadow bank.
 The write port of a table serves, in this order:
 
 1. the initialization sweep, which writes 0 to every word of every copy
-   (both banks of all ports) in its first 256 (ONU), 512 (window) or 64
-   (fallback) cycles. Host accesses wait until the sweep ends
-   (section 5.1), so no host write meets it,
+   (both banks of all ports) in its first 128 (ONU and window copies) or 64
+   (fallback) cycles (section 17.2). Host accesses wait until the sweep
+   ends (section 5.1), so no host write meets it,
 2. a host write of an ONU entry or a window word of port p, which is
    refused while p's commit is busy (section 6.4),
-3. a write of the background copy.
+3. a write of the background copy,
+4. a scrub or injection write, which is dropped when one of the writes
+   above takes the port (section 18.7).
 
 The background copy reads a whole word of the new active bank, four ONU
 entries or one window, and writes it whole to the same address in the new
-shadow bank of every copy in the next cycle. It reads the shared ONU copy
+shadow bank of every copy in the next cycle. It writes the corrected data
+of each lane, encoded again, and the stored bits of a lane that reads as
+uncorrectable, unchanged, so that the shadow bank keeps the error
+(section 18.6). It reads the shared ONU copy
 in the cycles in which the commit walk of another port does not, so the
 ONU table of a port copies in 32 reads and waits for at most 704 walk
 reads. It reads window copy 0 in the cycles in which the placer does not.
@@ -1447,12 +1498,16 @@ clears both banks of every port. The held copy word and the bank bits are
 reset.
 
 The SLA table stays one set of single-port RAMs per port and bank, as five
-32-bit columns of 512 words and the circuit-emulation size column. Its
+32-bit columns of 512 words and the circuit-emulation size column. Each
+column word is one codeword lane, so a column is 39 bits wide (22 for the
+size column) and takes five ``fakeram_512x8`` macros (three for the size
+column). The background copy of the SLA table treats an uncorrectable
+column word as the table copy does. Its
 datapath reader is the credit engine, which cannot wait, and the commit
 walk reads the shadow bank of a port in the same cycles, which cannot wait
 either. One merged RAM of either kind cannot serve both reads, and two
-merged copies in register files would take 192 macros against the 96
-single-port ones.
+merged copies in register files would take 256 macros against the 224
+single-port ones, with the check bits of section 18.
 
 The following state stays in flops, because it is read by many units in
 every cycle: the settings and profiles of both banks, the per-allocation
@@ -1816,6 +1871,11 @@ The decisions take effect during the walk, whatever happens to the solve
 afterwards. The entries that the walk still has to send are never touched
 by a decision, so the walk is not disturbed by its own unlinks.
 
+An uncorrectable link ends the walk early, at the entry whose link it is,
+which is sent with ``last`` set (section 18.4). The port's lists are then
+rebuilt before the next walk of the port, and the entries after it are
+walked again from the next solve on.
+
 7.9 Write-back and rotation
 ---------------------------
 
@@ -1906,7 +1966,8 @@ in the following table.
    ===================================================  ====================================================================
    Report and activation of one port in one cycle       The report is accepted first, the activation waits a cycle
    Two reports of one allocation back to back           Applied in order. The second sees the first's demand and in-flight
-                                                        words, through a bypass of the RAM
+                                                        words, through a bypass of the RAM that carries corrected data
+                                                        (section 18.5)
    Report and write-back of one allocation              Cannot meet, because the report is held by the freeze
    Report and poll link of one allocation               Ordered by section 7.5. If the report links first, the sweep
                                                         finds the allocation linked and sets no mark. If the sweep links
@@ -1919,6 +1980,7 @@ in the following table.
    Window copy word or bank swap and hint               The hint is checked in the next cycle, so it sees the new bits
    Write-back words of one allocation back to back      Applied in order, through the same bypass
    Host read and datapath use of a RAM                  The host waits for an idle cycle of the read port
+   Scrub slot and any access of a RAM                   The access comes first (section 18.10)
    ===================================================  ====================================================================
 
 7.12 Configuration copy
@@ -2062,7 +2124,8 @@ The report ingress has no enable. It tells the power coordinator when it has
 work through ``o_active`` (section 14.3) and when it accesses a RAM through
 ``o_ram_active``, and ``i_sleep_occupancy`` holds every RAM of the unit
 asleep. These are the demand, flight and ONU copy
-RAMs and the active list links of each port, and the hint RAM. All of them
+RAMs, the link and kept entry RAMs of each port, and the hint RAM. All of
+them but the ONU copy are protected (section 18). All of them
 belong to the occupancy group of section 14.4.
 
 ``o_active`` is high in every cycle in which one of the conditions of the
@@ -2088,6 +2151,8 @@ unit's flops and on its inputs in the same cycle.
    A walk, an empty-walk pulse or a decision pending                Link and occupancy RAM reads and writes
    A write-back word or rotation taken or being applied             Occupancy and link RAM writes
    A host read waits or is answered                                 Demand and flight RAM read
+   A list rebuild runs (section 18.4)                               Link RAM writes
+   A scrub slot (section 18.7)                                      Scrub reads and writes, injection
    ===============================================================  ==============================================
 
 A port that only holds words in its FIFO during a freeze or a copy, or a
@@ -2121,6 +2186,8 @@ sweep, freeze, walk request or hint slot flops accesses no RAM.
    A host read is taken                                             Demand and flight RAM read
    A hint is stored                                                 Hint RAM write
    A placer hint read                                               Hint RAM read
+   A list rebuild links an allocation                               Link RAM write
+   A cycle of a scrub slot (section 18.7)                           Scrub or injection read and write of each RAM
    ===============================================================  ==============================================
 
 ``i_sleep_occupancy`` must be low in every cycle in which ``o_ram_active``
@@ -2135,7 +2202,8 @@ and the RAM contents are kept.
 Reset empties every FIFO, unlinks every allocation, clears every poll mark,
 copied bit and stored hint, and ends any walk, freeze and sweep. The
 initialization sweep (section 17.2) then writes 0 into every entry of the
-demand, flight and ONU copy RAMs. Every ready of the unit is low from the
+demand, flight and ONU copy RAMs, and the all-zero codeword into every word
+of the link, kept entry and hint RAMs. Every ready of the unit is low from the
 first cycle in which ``i_rst_n`` is low until the sweep ends, and walk
 starts, write-back words and rotations are not taken in that time.
 
@@ -2199,7 +2267,8 @@ value of the cutoff cycle.
 
 The phase entry is read from the phase table (section 6.10) in the cutoff
 cycle, or in a later cycle when cutoffs of several ports meet, lowest port
-first. A queued port is solved once its free capacity is formed, in the
+first. An uncorrectable phase entry gives ``F0 = 0`` and
+``WS = GRANTS_PER_LIST`` (section 18.6). A queued port is solved once its free capacity is formed, in the
 second cycle after its phase read, and once the traffic monitor's
 ``o_settled`` of the port is high (section 12.3). A cutoff or an abandon of
 p drops p's free capacity and any phase read of p that has not gone out,
@@ -2310,8 +2379,10 @@ grant. The solver does not clear the request.
 For each walk entry the solver reads the allocation's entitlement from the
 credit engine (section 9): the active SLA entry and the assured tokens
 ``at`` and peak tokens ``pt``, refilled to frame n. An entry is skipped, and
-gets the decision ``unlink`` and ``clear``, when its SLA entry is disabled
-or names another ONU than the one it is walked under. A skipped entry
+gets the decision ``unlink`` and ``clear``, when its SLA entry is disabled,
+reads as uncorrectable (section 18.6) or names another ONU than the one it
+is walked under. An entry whose ONU entry reads as uncorrectable is taken
+as an entry of an ineligible ONU. A skipped entry
 takes no part in anything below.
 
 Otherwise the values of the following table are formed in this order. The
@@ -2353,7 +2424,7 @@ that applies decides.
    ================================================  ==========  =========
    Entry                                             ``unlink``  ``clear``
    ================================================  ==========  =========
-   SLA entry disabled or names another ONU           1           1
+   SLA entry disabled, bad or names another ONU      1           1
    d = 0 and ``poll`` mark clear                     1           0
    Any other                                         0           0
    ================================================  ==========  =========
@@ -2523,7 +2594,9 @@ so a grant limited by tokens, by the level or by the leftover can be
 smaller than ``min_grant``.
 
 Every work entry with ``gf > 0`` gives one ``grant_record_t`` to the placer,
-in walk order, so the records of one ONU are contiguous. Its fields are
+in walk order, so the records of one ONU are contiguous. A work entry that
+reads as uncorrectable in this or an earlier pass gives no record, and the
+ONU marks below are set over the records that are sent (section 18.6). Its fields are
 set as given in the following table.
 
 .. table:: Grant record fields
@@ -2621,12 +2694,15 @@ request, without a handshake.
    Write-back words        Report ingress       Valid and ready, in walk order
    Rotation                Report ingress       Valid and ready, once after the last write-back word: left-out
                                                 flag, ONU and allocation of the new start
-   Entitlement             Credit engine        Request with port and allocation, answer after 3 cycles
+   Entitlement             Credit engine        Request with port and allocation, answer after 3 cycles, with a
+                                                bad flag for an uncorrectable SLA entry
    Debits                  Credit engine        Valid and ready, in walk order
    Estimate                Traffic monitor      Request with port and allocation, answer E (section 12.2) after
                                                 1 cycle
-   ONU entry and live      Register unit        Request with port and ONU, answer after 1 cycle
-   Phase entry             Register unit        Request with port and frame phase, answer after 1 cycle
+   ONU entry and live      Register unit        Request with port and ONU, answer after 1 cycle, with an
+                                                uncorrectable flag
+   Phase entry             Register unit        Request with port and frame phase, answer after 1 cycle, with an
+                                                uncorrectable flag
    Settled                 Traffic monitor      Level per port. The walk of p starts only while it is high
    Discovery windows       Discovery unit       Serial-number and ranging open flags per port, valid from the
                                                 cycle after the cutoff until the deadline
@@ -2643,7 +2719,8 @@ A solve of a port with E walk entries and N work entries takes about
 ``E + N + N + N`` cycles for the four passes, or ``E + N + N`` when the
 Count phase is skipped (section 8.6), plus about 90 cycles for the Level
 phase when a tier is served at level, plus the placer's tail before the
-write-back. The first solve after a cutoff also waits 2 cycles for its
+write-back. The decode stage of the work RAM (section 18.3) adds one cycle
+to each of the Count, Grant and Write-back passes. The first solve after a cutoff also waits 2 cycles for its
 phase entry, or until the monitor has settled if that comes later (at
 most 35 cycles, section 12.3). With four coincident cutoffs and 512 walk
 entries and 256 work entries per port, the last list is complete about
@@ -2778,7 +2855,9 @@ engine takes at the port's cutoff as the count of the cutoff cycle plus 1
 ``peak_tokens' = min(peak_tokens + peak_rate * e, peak_depth)``
 
 computed without overflow. For an entry with ``used`` clear, the returned
-tokens are ``assured_depth`` and ``peak_depth``. The entry is then written
+tokens are ``assured_depth`` and ``peak_depth``. A credit entry that reads
+as uncorrectable is taken as the all-zero entry, with ``used`` clear
+(section 18.6). The entry is then written
 as given in the following table.
 
 .. table:: Entry written by a lookup
@@ -2788,6 +2867,7 @@ as given in the following table.
    ======================  ==================================================================
    Enabled                 ``used`` 1, ``stamp`` n, the returned tokens
    Disabled                ``used`` 0, so the allocation starts full when it is enabled again
+   Uncorrectable           No entry is written, and the answer carries the bad flag
    ======================  ==================================================================
 
 The elapsed count is exact up to 65,535 frames. A linked allocation is
@@ -2823,7 +2903,8 @@ ready stream, with ``i_debit_port`` (section 8.8). A debit of an entry with
 ``peak_tokens = max(peak_tokens - peak_words, 0)``
 
 and leaves ``stamp`` and ``used`` unchanged. A debit of an entry with
-``used`` clear changes nothing.
+``used`` clear changes nothing, except that a debit of an entry read as
+uncorrectable writes the all-zero entry, so the error leaves the RAM.
 
 9.5 Timing and collisions
 -------------------------
@@ -2937,6 +3018,7 @@ flops and on its inputs in the same cycle, never on ``i_enable``.
    One of the 3 cycles after a lookup or debit        Pipeline stages, and the RAM write in the third
    A cutoff strobe of any port                        Frame n of the port
    ``i_host_read_valid`` is high                      Credit RAM read and answer
+   A cycle of a scrub slot (section 18.7)             Scrub or injection read and write
    =================================================  ================================================
 
 ``i_enable`` must be high in every cycle in which ``o_active`` is high, and
@@ -3037,7 +3119,9 @@ which is ascending start, and merges the open discovery windows into it by
 start. A discovery window is taken before a window with a larger start,
 and the serial-number window before the ranging window when it starts
 first. This walk order is the order of the window and discovery entries in
-the list.
+the list. A window whose word reads as uncorrectable gives no entry and
+turns the gap between its enabled neighbours into one reserved item
+(section 18.6).
 
 10.4 Window entries
 -------------------
@@ -3067,7 +3151,9 @@ less the overhead. The commit checks that this is at least the allocation's
 fixed or circuit-emulation size (section 6). A window that is not granted
 gives a placeholder entry, with ``placeholder`` set and all other fields
 evaluated as in the table, so that a fallback can grant it later
-(section 11.4). Placeholders are not streamed and are not bursts for the
+(section 11.4). When the ONU entry of o reads as uncorrectable, the
+window is not granted and its placeholder has size 0, so that no fallback
+grants it, and the records of o are dropped (section 18.6). Placeholders are not streamed and are not bursts for the
 supervisor.
 
 10.5 Placing the ONU bursts
@@ -3188,7 +3274,11 @@ follows.
 
 In both cases the list is still completed with the entries written, and
 the placer fault event of the port (section 5, event 15) is pulsed once
-per solve, in the cycle after its first fault.
+per solve, in the cycle after its first fault. A gap reserved for an
+uncorrectable window word takes capacity that the solve counted, so a
+truncation can follow it in a valid configuration. It is handled the same
+way, and the simulation assertion allows it in a solve that read such a
+word.
 
 10.10 Abandon
 -------------
@@ -3243,8 +3333,9 @@ the new last good list, which is published as it was built. Otherwise the
 list is a fallback (section 11.3).
 
 A published list is streamed on ``o_grant_data[p]`` in index order, one
-entry per cycle under valid and ready. Placeholders are not streamed, and
-a fallback streams only the entries that section 11.4 grants.
+entry per cycle under valid and ready. Placeholders are not streamed, nor
+is an entry that reads as uncorrectable (section 18.6), and a fallback
+streams only the entries that section 11.4 grants.
 ``o_grant_last[p]`` is high with the final streamed entry, and
 ``o_grant_fallback[p]`` equals the ``fallback`` bit of the entry, which is
 set in all entries of a fallback list. A list with no entry to stream gives
@@ -3289,7 +3380,9 @@ streams. The entry is streamed when all of the following hold:
 - ``n mod 2^period_log2 == phase`` with the entry's own fields,
 - its ONU is eligible in frame n (section 14.1), with the ONU entry and the
   live state as they stand when the entry is read,
-- its ``size`` is not 0.
+- its ``size`` is not 0,
+- neither the entry nor the ONU entry of the fallback copy reads as
+  uncorrectable (section 18.6).
 
 The streamed word is the entry's grant with the changes listed in the
 following table. Every other field, the latency-critical size included,
@@ -3350,7 +3443,9 @@ supervisor can finish that frame after it ends (section 15.4).
 The burst supervisor reads the list of the current frame or of the
 previous frame by index, one entry per cycle, with the read data valid in
 the next cycle. An entry of a frame governed by a fallback list reads with
-``fallback`` set, and with ``placeholder`` set unless it was streamed. Its
+``fallback`` set, and with ``placeholder`` set unless it was streamed. An
+entry that reads as uncorrectable is given to the supervisor with
+``placeholder`` set. Its
 other fields read as stored in the last good list. A supervisor read of a
 buffer is served first. A placer write or a stream read of the same buffer
 in that cycle waits one cycle.
@@ -3521,7 +3616,9 @@ solver and the monitor never contend for one RAM. A solver lookup names the
 port and the allocation, and the estimate E (all 24 bits) is on
 ``o_lookup_estimate`` in the next cycle. A host read waits for a cycle in
 which the port's RAM has no other read, and is answered in the next cycle
-(section 12.6).
+(section 12.6). An estimate that reads as uncorrectable is taken as 0 by
+the solver and by the event being applied, which writes its new estimate
+whole (section 18.6).
 
 12.4 Activation
 ---------------
@@ -3646,7 +3743,8 @@ The ports of ``gdb_traffic_monitor`` are given in the following table. P is
 
 Reset empties the usage FIFOs, clears every monitored bit and activation
 mark, withdraws the activation offer and ends every hold. The
-initialization sweep then writes 0 into every estimate. Until it ends the
+initialization sweep then writes the all-zero codeword into every
+estimate. Until it ends the
 usage readies are low and host reads wait.
 
 13. Discovery and ranging
@@ -4038,6 +4136,13 @@ conditions are given in the following table.
                         update or host read is in progress (section 15)
    ===================  ======================================================================
 
+Every unit that owns a protected RAM (section 18.1) is active in the four
+cycles of each scrub slot (section 18.7), which the power coordinator
+announces to them with ``o_scrub_slot``, so the solver, credit engine,
+traffic monitor, grant output and burst supervisor are enabled in those
+cycles, and the placer with the solver. No unit keeps a scrub timer, so no
+unit is enabled between slots for scrubbing.
+
 The report ingress takes no enable input (section 7.15). Its enable is
 counted by its activity counter. The occupancy group is woken by the
 ingress RAM activity output instead, which is high only in the active
@@ -4076,7 +4181,9 @@ the initialization sweep ends. The groups are listed in the following table.
    Supervisor          Per-ONU burst counters             Burst supervisor enabled
    ==================  =================================  =============================================
 
-The occupancy, credit, estimate and work groups are the state RAMs.
+Every group is also awake in the four cycles of each scrub slot
+(section 18.7). The occupancy, credit, estimate and work groups are the
+state RAMs.
 
 14.5 Activity counters
 ----------------------
@@ -4120,7 +4227,9 @@ to 0 at the end of its cycle, so the clear cycle itself is not counted. A
 read in the clear cycle returns the value before the clear.
 
 The activity figure of the requirements is the solve activity counter
-divided by the cycles counter over the measured frames.
+divided by the cycles counter over the measured frames. The cycles of scrub
+slots are counted like any others, so the figure includes them. At the
+reset value of ``SCRUB_INTERVAL`` they add about 4 cycles in 75,937.
 
 14.6 Unit ports
 ---------------
@@ -4158,6 +4267,9 @@ The ports of ``gdb_power`` are given in the following table. P is
    ``i_shadow_access``          in     1                   A host access to a shadow table waits or runs
    ``o_<unit>_enable``          out    1 each              Unit enables, same seven units
    ``o_sleep_<group>``          out    1 each              Sleep of the eight groups of section 14.4
+   ``i_scrub_interval``         in     32                  ``SCRUB_INTERVAL`` (section 18.7)
+   ``i_scrub_interval_write``   in     1                   A host write of ``SCRUB_INTERVAL`` in this cycle
+   ``o_scrub_slot``             out    1                   High in the four cycles of each scrub slot
    ``i_activity_clear``         in     1                   ``ACTIVITY_CLEAR`` pulse
    ``i_host_read_valid``        in     1                   Activity window read, held until answered
    ``i_host_read_index``        in     5                   Counter word
@@ -4169,7 +4281,8 @@ The ports of ``gdb_power`` are given in the following table. P is
 ----------
 
 Reset clears the activity counters and every solve, sweep and drain in
-progress. No awake clear of a solve that was running is made afterwards.
+progress, and ends any scrub slot. The scrub timer starts again after the
+initialization sweep (section 18.7). No awake clear of a solve that was running is made afterwards.
 Every enable is high and every RAM group is awake in every cycle of reset
 after the first and of the initialization sweep, because the register
 unit's sweep writes table entry 0 in those reset cycles (section 17.2).
@@ -4396,7 +4509,10 @@ entry o holding ONU o in the words of the following table.
    1      31:16   reserved             Zero
    =====  ======  ===================  ============================================
 
-A read returns the word and clears the counters in it. The counters are
+A read returns the word and clears the counters in it. A counter word that
+reads as uncorrectable is taken as zero, so an update restarts its
+counters at zero, and a host read of it ends with ``PSLVERR``, reads 0 and
+still clears the word (section 18.6). The counters are
 updated by read-modify-write at one update per cycle, and the host read is
 served in a cycle without an update, so an update and a read of the same
 counter never meet. A read waits at most for the updates of one frame
@@ -4515,8 +4631,9 @@ delay above the port's ``eqd_max`` is refused as given in section 5.
 
 The block has one clock and one reset, ``i_rst_n``, which is synchronous
 and active low. Reset puts every control flop in its reset state. An
-initialization sweep then writes zero into every entry of every RAM, so
-the block never relies on the power-up contents of a RAM. The block takes
+initialization sweep then writes zero into every word of every RAM, with
+zero check bits in the protected RAMs, so the block never relies on the
+power-up contents of a RAM and no read or scrub meets them. The block takes
 no transfer from reset until the sweep ends.
 
 17.1 Reset
@@ -4562,10 +4679,17 @@ sweep clears the tables.
 The sweep starts in the first cycle in which ``i_rst_n`` is high, called
 cycle 0 here, and lasts ``INIT_SWEEP_CYCLES`` cycles, the larger of
 ``ALLOCS_PER_PORT`` and ``2 * GRANTS_PER_LIST`` (512). In cycle c of the
-sweep every unit writes zero into entry c of each RAM that it owns, for
-every RAM deeper than c, and every port at once. The register unit clears
-both banks of the SLA, ONU and window tables of every port in the same
-way, so every table entry reads as disabled after the sweep. The sweep
+sweep every protected RAM writes the all-zero codeword into word c of every
+row of its macros that is deeper than c, in all rows at once, and every
+port at once. A RAM held in flops writes zero into its entry c when it is
+deeper than c. No macro row is deeper than ``INIT_SWEEP_CYCLES``, so every
+word of every protected RAM is written. The deepest rows at the product's
+sizes are the 512-word macros of the SLA columns, and the deep RAMs that
+are built of shorter rows are swept in parallel slices: the phase table in
+its 8 rows of 128 words and the hint RAM in its 32 rows of 128 words, both
+in the first 128 cycles. The register unit clears both banks of the SLA,
+ONU and window tables of every port in the same way, so every table entry
+reads as disabled after the sweep. The sweep
 uses no RAM read, so it takes the same number of cycles in every case.
 The register unit's sweep also writes entry 0 in every cycle of reset after
 the first, so both table sleep inputs must be low from the second reset
@@ -4595,3 +4719,543 @@ reads 1. APB timing is as given in section 5.1, counted from that cycle:
 
 A transfer in the first cycle after the sweep has no other restriction. It
 can write a table, request a commit or read any window.
+
+18. Error correction of the RAMs
+================================
+
+Every array that the RAM wrappers place in macros at the product's sizes
+holds its data with a single-error-correcting, double-error-detecting
+(SECDED) code. The wrapper encodes every write and decodes every read, so
+a single flipped bit in a codeword is corrected on every read and two
+flipped bits are reported as uncorrectable. The owner of each RAM decides
+what its readers do with an uncorrectable word (section 18.6). The power
+coordinator grants scrub slots in which every protected RAM reads one word
+and writes it back corrected (section 18.7), and the host can count
+errors, find the first uncorrectable one and inject errors of its own
+(sections 18.8 and 18.9).
+
+The code belongs to the wrapper. An array that a build holds in flops, as
+the reduced builds of the formal proofs do, has no check bits, no scrub and
+no injection, and its readers never see an error.
+
+18.1 Protected RAMs
+-------------------
+
+The protected RAMs at the product's sizes are listed in the following
+table, with their owners, readers and writers. Words and bits are those of
+one instance. The macros are the wrappers' choice for the data bits alone
+(before) and for the codewords (after), as the wrappers' catalogue and
+selection rule give them.
+
+.. table:: Protected RAMs
+
+   ====================  ========  =====  ===========  ================================  =====================================  ==============================  ==============================
+   RAM                   Owner     Inst.  Words x      Readers                           Writers                                Macros before                   Macros after
+                                          data bits
+   ====================  ========  =====  ===========  ================================  =====================================  ==============================  ==============================
+   SLA column 0 to 4     Register  40     512 x 32     Credit engine, commit walk,       Host, background copy                  2 x ``fakeram7_256x32``         5 x ``fakeram_512x8``
+                                                       background copy, host
+   SLA size column       Register  8      512 x 16     Credit engine, background copy    Commit walk, background copy           2 x ``fakeram_512x8``           3 x ``fakeram_512x8``
+   ONU copy 0, copy 1,   Register  3      256 x 64     Section 6.11                      Host, background copy                  2 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   shared ONU copy
+   Fallback copy         Register  4      64 x 64      Fallback of the port              Host, background copy                  1 x ``fakeregfile_64x64``       2 x ``fakeregfile_64x64``
+   Window copy 0, 1      Register  2      512 x 64     Section 6.11                      Host, background copy                  4 x ``fakeregfile_128x64``      8 x ``fakeregfile_128x64``
+   Phase table           Register  1      1,024 x 24   Solver                            Commit walk                            8 x ``fakeregfile_128x64``      8 x ``fakeregfile_128x64``
+   Demand                Ingress   4      512 x 40     Report, walk, host                Report, decision, write-back           4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Flight                Ingress   4      512 x 20     Report, walk, host                Report, decision, write-back           4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Link                  Ingress   4      512 x 9      Walk                              Insert, decision, rotation, rebuild    4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Kept entry            Ingress   4      512 x 17     Rotation                          Decision                               4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Hint                  Ingress   1      4,096 x 16   Placer                            Hint store                             32 x ``fakeregfile_128x64``     32 x ``fakeregfile_128x64``
+   Credit                Credit    4      512 x 57     Lookup, debit, host               Lookup, debit                          4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Estimate              Monitor   4      512 x 24     Monitor, solver, host             Monitor                                4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Work                  Solver    1      256 x 96     Count, Grant, Write-back          Gather, Count                          4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Grant list buffer     Grant     8      256 x 97     Stream, fallback, supervisor      Placer                                 3 x ``fakeram7_256x34``         1 x ``fakeram_256x128``
+                         output
+   Burst counters        Super-    4      128 x 48     Counter update, host              Counter update, host read              1 x ``fakeregfile_128x64``      1 x ``fakeregfile_128x64``
+                         visor
+   ====================  ========  =====  ===========  ================================  =====================================  ==============================  ==============================
+
+All 96 instances together hold 46,848 words and 1,531,904 data bits, which
+take 1,881,088 bits with their check bits. The macros go from 282 to 412,
+nearly all of them in the SLA columns. The SLA columns and the ONU and
+window copies are single-port or masked RAMs whose codewords no longer fit
+the macro they used. The other RAMs keep their macros, because their
+words already used fewer bits than the macro has. The size column of the
+SLA table is written by the commit walk and passed on in ``sla_entry_t``,
+but no unit uses ``ce_words`` after the commit, so synthesis of the
+released RTL removes its macros. It is protected like the other columns
+so that the code does not depend on that.
+
+The following arrays are held in flops at the product's sizes and carry no
+code: the ONU copy of the report ingress (512 x 7 per port), the grant
+output's view of each list (512 x 1 per port), every FIFO of the block, the
+ONU live state, the settings, profiles and per-allocation bits of both
+banks, and the list, ring and poll flops of the ingress.
+
+18.2 Code
+---------
+
+Each word of a protected RAM is split into lanes, and each lane is one
+codeword of a Hsiao code. A lane holds at most 64 data bits. A masked RAM
+has one lane per write-mask lane, and each SLA column is one lane, so no
+write ever needs a read. A lane of k data bits has r check bits, the
+smallest r with ``2^(r-1) >= k + r``. The lanes of each RAM are given in
+the following table. Lane 0 holds the lowest data bits of the word.
+
+.. table:: Lanes
+
+   ====================  =========================  ==========  ============  ============
+   RAM                   Lanes, data bits           Check bits  Codeword      Word stored
+                                                    per lane    bits per      (bits)
+                                                                lane
+   ====================  =========================  ==========  ============  ============
+   SLA column            1 x 32                     7           39            39
+   SLA size column       1 x 16                     6           22            22
+   ONU and fallback      4 x 16, one ONU entry      6           22            88
+   copies                each
+   Window copies         2 x 32, one host word      7           39            78
+                         each
+   Phase table           1 x 24                     6           30            30
+   Demand                1 x 40                     7           47            47
+   Flight                1 x 20                     6           26            26
+   Link                  1 x 9                      5           14            14
+   Kept entry            1 x 17                     6           23            23
+   Hint                  1 x 16                     6           22            22
+   Credit                1 x 57                     7           64            64
+   Estimate              1 x 24                     6           30            30
+   Work                  2 x 48, bits 47:0 and      7           55            110
+                         95:48
+   Grant list buffer     Lane 0 bits 48:0 (49),     7           56 and 55     111
+                         lane 1 bits 96:49 (48)
+   Burst counters        1 x 48                     7           55            55
+   ====================  =========================  ==========  ============  ============
+
+Bit i of a lane's codeword is data bit i for i below k and check bit
+``i - k`` above. The lanes sit side by side in the stored word, lane 0 at
+bit 0. Check bit j is the even parity of the data bits whose column has bit
+j set. The data columns are the r-bit vectors of weight 3 in ascending
+numeric order, then those of weight 5, then weight 7, taken until there
+are k of them, so every column has odd weight and all-zero data encodes to
+all-zero check bits. The syndrome is the parity check of the read
+codeword. A zero syndrome is a clean read. A syndrome equal to a data
+column or to a single check bit is corrected by flipping that bit. Any
+other non-zero syndrome is uncorrectable, which covers every double flip.
+
+The encoder sits in the wrapper's write path, after the registered write
+stage where the wrapper has one. The decoder sits on the read data after
+the row select of the macros. Every read returns the corrected data with
+two flags per lane, corrected and uncorrectable. A lane with the
+uncorrectable flag returns its data bits as stored, and no reader uses
+them (section 18.6).
+
+18.3 Decode placement and read latency
+--------------------------------------
+
+The decoder is placed in the read cycle, so that the corrected word comes
+out of the RAM with the latency the RAM has today, wherever the read path
+has room for it. The room was measured at the slow corner. The read-data
+slack of each RAM is the worst slack of the paths from its macros' outputs
+in the synthesis netlist of ``gdb_top`` (``make synth``), timed again with
+its constraints and ideal wires. The decoder delay is that of a decoder of
+each lane width synthesized alone at the slow corner for speed, from its
+input register to its output register less the clock-to-output time. A
+read keeps its decoder in the read cycle when the slack less the decoder
+delay is at least 700 ps. That keeps it above the 647 ps worst slack of the
+whole released netlist with ideal wires, whose layout estimate is -23 ps,
+so the decoder path is left the wire allowance of the block's other paths.
+Otherwise the read takes one register stage of decode.
+
+The figures and the result are given in the following table. Latency is
+the number of cycles from the read to the corrected data, as the unit
+sections give it.
+
+.. table:: Decode placement
+
+   ====================  ===========  ==========  ==========  ==========  ============  =========
+   RAM                   Widest lane  Read slack  Decoder     Remaining   Decode        Latency
+                         (data bits)  (ps)        (ps)        (ps)
+   ====================  ===========  ==========  ==========  ==========  ============  =========
+   SLA columns           32           2,129       370         1,759       Read cycle    2
+   SLA size column       16           none        341         none        Read cycle    2
+   ONU copies            16           1,272       341         931         Read cycle    1
+   Fallback copies       16           1,504       341         1,163       Read cycle    1
+   Window copies         32           1,771       370         1,401       Read cycle    1
+   Phase table           24           1,508       359         1,149       Read cycle    1
+   Demand                40           1,310       425         885         Read cycle    1
+   Flight                20           1,091       354         737         Read cycle    1
+   Link                  9            2,207       305         1,902       Read cycle    1
+   Kept entry            17           1,337       358         979         Read cycle    1
+   Hint                  16           2,598       341         2,257       Read cycle    1
+   Credit                57           1,614       457         1,157       Read cycle    1
+   Estimate              24           2,227       359         1,868       Read cycle    1
+   Work                  48           872         401         471         One stage     2
+   Grant list buffer     49           1,897       426         1,471       Read cycle    1
+   Burst counters        48           2,065       401         1,664       Read cycle    1
+   ====================  ===========  ==========  ==========  ==========  ============  =========
+
+The decoder figures come from a scratch synthesis that no make target
+repeats, so the build of the block confirms them with ``make synth``. The
+SLA size column has no figure of its own, because synthesis removes its
+macros (section 18.1). Its word is read with the other columns of the
+entry and decoded in the same cycle. The SLA read port keeps its latency of
+2 (section 6.9). The flight RAM is the closest, 37 ps above the rule, and
+the layout must confirm it. The macro choices of section 18.1 change the
+clock-to-output time of the SLA, ONU, window and grant list macros, which
+these figures do not include.
+
+The work RAM takes one stage of decode, so a work entry read by the Count,
+Grant or Write-back pass is used one cycle later than before. Each of those
+passes grows by one cycle of pipeline fill, and no interface of the solver
+changes.
+
+On the write side the encoder adds 157 ps (link) to 239 ps (credit) to a
+write-data path. Every write path has room for it except that of the demand
+RAM, whose write data keep 753 ps of slack with ideal wires and 40 ps in
+the layout estimate. The demand RAM therefore takes a registered write
+stage with the encoder after it, as the masked table RAMs have, and its
+writes reach the array one cycle after the write port takes them
+(section 18.5).
+
+18.4 Link walk
+--------------
+
+The walk of section 7.8 feeds the link read of one entry straight back as
+the address of the next. The link decoder fits that loop (section 18.3),
+so the corrected link is the next address, and the walk keeps one entry
+per cycle with no cancelled or repeated read. The flags of a link read
+are known in the cycle after the read, which is the cycle in which the
+entry's walk entry leaves, so the entry's ``last`` field can take them.
+
+When the link read of an entry that is not the last of its ONU is
+uncorrectable, the walk ends at that entry. The entry is sent with
+``last`` set, no further read is issued, and the walk's decisions are
+applied as usual up to that entry. The port's lists are then rebuilt as
+given below. The link of the last entry of an ONU is not used
+(section 7.8), so an error in it is neither counted nor acted on.
+
+A rotation reads the kept entry of its allocation. When that read is
+uncorrectable, the rotation is taken and not applied, and the port's lists
+are rebuilt.
+
+A rebuild of port p starts in the cycle after the decision of the walk's
+last entry, or in the cycle after the rotation is taken. In its first cycle
+it empties p's ring and every ONU list, and keeps the ``linked`` flags and
+poll marks as they are. It then links every allocation whose ``linked``
+flag is set, in ascending index order, one per cycle, at the tail of its
+ONU's list under the ONU of the ingress copy (section 7.12), with the find
+of the poll sweep (section 7.7). It ends at most
+``ALLOCS_PER_PORT + ALLOCS_PER_PORT / 32 + 1`` (529) cycles after it
+starts. While it runs, p's FIFO, poll sweep and walk start wait, and a
+rotation of p is taken and not applied. Write-back words of p are applied
+as usual, because they write no link. The new walk order is the ascending
+order of the allocations, from the ONU of the lowest linked allocation.
+
+18.5 Bypasses
+-------------
+
+The ingress passes the demand and flight words of a report or write-back
+to the next word of the same allocation through a bypass of the RAMs
+(section 7.11), and the monitor passes an estimate being formed to the next
+event of the same allocation (section 12.3). A bypass compares addresses
+and forwards the corrected data that its stage holds, never a raw
+codeword, and its own flags go with it. A word that the bypass serves
+counts no error, because the RAM read it replaces is not used.
+
+The demand RAM's write stage adds one cycle in which a written word has
+not reached the array. The ingress bypass covers that cycle as well, so a
+word of the same allocation read in it takes the staged data.
+
+18.6 Uncorrectable words
+------------------------
+
+No reader uses a lane that reads uncorrectable. What each reader does
+instead is given in the following table. A reader that uses some lanes of
+a word judges only those (an ONU entry is one lane of an ONU word, a host
+read of a window word one lane of a window entry), and a reader that reads
+several RAMs for one item treats the item as bad when any lane it uses is
+bad. Every rule keeps the reservations of the frame at least as large as
+the tables give, so no rule can lead to an overlap, to a grant that the
+active tables do not give, to a grant outside a sleeping or unranged ONU's
+windows, to a hang or an unbounded walk, or to a need for reset.
+
+.. table:: Readers of an uncorrectable word
+
+   ====================  ======================  ================================================================
+   RAM                   Reader                  Action
+   ====================  ======================  ================================================================
+   SLA column or size    Credit engine lookup    The entitlement is marked bad. The solver treats the entry as
+   column                                        disabled (decision ``unlink`` and ``clear``, no grant), and the
+                                                 engine writes no credit entry for the lookup
+   SLA column            Commit walk             Commit rejected, code 23, entry the allocation
+   SLA column or size    Background copy         The raw codeword is written to the new shadow bank unchanged,
+   column                                        so the shadow reads uncorrectable too
+   ONU copy 0            Solver                  The ONU is not eligible in that solve, so its entries get no
+                                                 grant and no poll, and keep their demand
+   ONU copy 1            Placer                  The ONU's records are not placed, and its windows are written
+                                                 as placeholders of size 0 with their spans reserved
+   Shared ONU copy       Commit walk             Commit rejected, code 22, entry the ONU
+   Shared ONU copy       Wake sweep              The ONU is marked for the awake clear as if frame n were one of
+                                                 its wake windows (section 14.2)
+   Shared ONU copy       Background copy         The raw lane is written to every copy's new shadow bank
+                                                 unchanged
+   Fallback copy         Fallback                The entries of that ONU are not streamed
+   Window copy 0         Placer                  The window gives no entry. The placer reserves the whole gap from
+                                                 the end of the enabled window before it to the start of the
+                                                 enabled window after it (0 and ``FRAME_WORDS`` at the ends)
+   Window copy 0         Background copy         The raw lane is written unchanged, and no latency-critical copy
+                                                 word is sent for the window (section 6.8)
+   Window copy 1         Commit walk             Commit rejected, code 24, entry the window
+   Phase table           Solver                  The solve takes ``F0 = 0`` and ``WS = GRANTS_PER_LIST``, so it
+                                                 has no free capacity and gives no dynamic grant and no poll
+   Demand or flight      Report, write-back      The word reads as zero, and the result is written whole
+   Demand or flight      Walk                    The entry's ``demand`` is 0
+   Link                  Walk                    The walk ends at the entry, and the lists are rebuilt
+                                                 (section 18.4)
+   Kept entry            Rotation                The rotation is not applied, and the lists are rebuilt
+                                                 (section 18.4)
+   Hint                  Placer                  The hint reads as 0, so the window is not granted
+   Credit                Lookup or debit         The entry reads as zero (``used`` clear), and the lookup or
+                                                 debit writes its result, a debit of an unused entry writing
+                                                 the zero entry
+   Estimate              Monitor event           The estimate reads as zero, and the new estimate is written
+   Estimate              Solver lookup           E is 0
+   Work                  Count, Grant,           The work entry is dropped from that pass and every later pass
+                         Write-back              of the solve. It gives no record, no write-back word and no
+                                                 debit
+   Grant list buffer     Stream, fallback        The entry is not streamed, and the rest of the list is
+   Grant list buffer     Burst supervisor        The entry is taken as a placeholder, so it is no expected burst
+   Burst counters        Counter update          The word reads as zero, so its counters restart at zero
+   Any live window RAM   Host read               The read ends with ``PSLVERR`` and reads 0 (section 5.1). A
+   or table RAM                                  supervisor read still clears its word
+   ====================  ======================  ================================================================
+
+A bad SLA or ONU word in an active bank stays until a commit of the port
+swaps it out and the background copy overwrites it, so its allocation or
+ONU has no grant until then. A bad word in a shadow bank rejects every
+commit that reads it until the host rewrites the entry. A bad phase entry
+costs the free capacity of the frames of its phase until the next commit
+of the port. Occupancy, credit, estimate and counter words are rewritten
+by the next normal write of the word.
+
+The placer's gap rule covers the window's real span whatever its bad word
+holds, because the commit keeps the enabled windows of the port in
+ascending, non-overlapping order in every copy. The gap takes free
+capacity that the solve counted, so records that no longer fit are lost as
+a truncation of section 10.9, with its placer fault event. A window whose
+ONU entry is bad in the placer's copy is written with size 0, so that no
+fallback grants it (section 11.4). Records dropped by these rules are
+written back like placed ones (section 8.8), as after a truncation.
+
+A double error in one copy of the ONU or window table with the other
+copies clean is handled by each reader on its own copy. In the case of a
+bad window in the commit walk's copy only, the commit is rejected and
+nothing reaches the active bank. In the case of a bad window in the
+placer's copy only, the commit passes, and the placer reserves the gap, so
+no serial-number or other grant is placed over the window.
+
+18.7 Scrubbing
+--------------
+
+A single flipped bit is corrected on every read but stays in the RAM, and
+a word that is rarely read could gather a second one. Scrubbing reads
+every protected word in turn and writes it back corrected. The power
+coordinator times the scrub interval, ``SCRUB_INTERVAL`` (section 5.3),
+and grants a scrub slot to every protected RAM at once when it expires.
+No unit keeps a timer of its own, so no unit is enabled between slots.
+
+Let e be the first cycle after the initialization sweep, or the cycle
+after a write of ``SCRUB_INTERVAL``, and N the register's value. Slots
+start in cycles ``e + N``, ``e + 2N`` and onward. N = 0 grants no slot,
+and values 1 to 3 act as 4, the slot length ``SCRUB_SLOT_CYCLES``. The
+reset value scrubs every protected word about once a second: the hint RAM,
+the deepest, takes 4,096 slots for one pass, which is 311,037,952 cycles at
+the reset value of 75,937.
+
+A slot that starts in cycle s lasts from s to ``s + 3``. In those cycles the
+solver, the credit engine, the traffic monitor, the grant output and the
+burst supervisor are enabled, the report ingress is active, and every RAM
+group is awake (section 14.4). The activity counters count these cycles
+like any other (section 14.5). At the reset value a slot comes about once
+in two frames, so the slots add 4 cycles in 75,937 to each counter.
+
+Each protected RAM keeps a scrub address, which is 0 after the
+initialization sweep. The slot uses the RAM as follows:
+
+1. In cycle s the RAM reads the word at its scrub address, unless its read
+   port takes another read in s, or, for a single-port RAM, its port takes
+   any other access. Every other reader comes first, so a scrub never delays
+   a datapath or host access. A RAM that does not read in s skips the slot
+   and keeps its scrub address.
+2. The word is decoded as every read is. Every lane with an error is
+   counted (section 18.9).
+3. When at least one lane is correctable, the RAM writes the word back in
+   cycle ``s + 2`` (``s + 3`` for the work RAM, after its decode stage),
+   with the correctable lanes corrected and every other lane as it was
+   stored. A clean word, or one whose only errors are uncorrectable, is not
+   written.
+4. The scrub address advances to the next word, wrapping at the RAM's
+   depth, whether or not the write was made.
+
+A scrub write is dropped in any of the following cases, and its word is
+corrected on the next pass:
+
+- the RAM's write port takes another write in the scrub write's cycle, or,
+  for a single-port RAM, its port takes any other access in that cycle,
+- another write to the same word reaches the array in any cycle from the
+  scrub read to the cycle in which the scrub write would reach it,
+- a read of the same word falls in the cycle in which the scrub write would
+  reach the array.
+
+A scrub write therefore never blocks a datapath read and never undoes a
+newer value. A write reaches the array in the cycle in which the write port
+takes it, or one cycle later for the masked table RAMs and the demand RAM,
+which register their writes. Each copy of a table is scrubbed as a RAM of
+its own, so a scrub write goes to the copy that it read. The scrub ignores
+banks and reads active and shadow words alike.
+
+Each completed scrub write adds one to ``SCRUB_WRITES`` (section 5.3).
+
+18.8 Error injection
+--------------------
+
+The host injects an error by naming one RAM instance, a word address, a
+lane and one or two bit positions of that lane's codeword in
+``ECC_TARGET`` and ``ECC_INJECT`` (section 5.3), and writing 1 to
+``ECC_INJECT`` bit 31. The command is pending from the cycle after the
+write. In the next slot in which the named RAM makes its read (step 1 of
+section 18.7), it reads the named word instead of its scrub word, flips the
+named bits of the stored codeword and writes the word back without
+encoding it again, in the cycle in which a scrub write would be made. The
+other lanes and bits are written as they were stored. The injection read
+counts no error and corrects nothing, and the scrub address does not
+advance. The command stays pending until its write reaches the array, and
+``ECC_INJECT`` bit 31 reads 1 until then. A write that is dropped by the
+rules of section 18.7 is made again in the next slot.
+
+The RAM instances are numbered as given in the following table, where p is
+the port and b the bank or buffer. A command that names an instance, word,
+lane or bit that the build does not have, two equal bit positions, or a RAM
+held in flops, is refused (section 5.1) and does nothing. Bit positions
+follow section 18.2, so a position of k or more flips a check bit.
+
+.. table:: RAM instances
+
+   =============  ====================================  =======  ==========
+   Instance       RAM                                   Words    Lanes
+   =============  ====================================  =======  ==========
+   0 to 47        SLA column c (0 to 4, 5 for the size  512      1
+                  column) of bank b of port p, at
+                  ``12 * p + 6 * b + c``
+   48             ONU copy 0                            256      4
+   49             ONU copy 1                            256      4
+   50             Shared ONU copy                       256      4
+   51 to 54       Fallback copy of port ``p - 51``      64       4
+   55             Window copy 0                         512      2
+   56             Window copy 1                         512      2
+   57             Phase table                           1,024    1
+   58 to 61       Demand RAM of port ``p - 58``         512      1
+   62 to 65       Flight RAM of port ``p - 62``         512      1
+   66 to 69       Link RAM of port ``p - 66``           512      1
+   70 to 73       Kept entry RAM of port ``p - 70``     512      1
+   74             Hint RAM                              4,096    1
+   75 to 78       Credit RAM of port ``p - 75``         512      1
+   79 to 82       Estimate RAM of port ``p - 79``       512      1
+   83             Work RAM                              256      2
+   84 to 91       Grant list buffer b of port p, at     256      2
+                  ``84 + 2 * p + b``
+   92 to 95       Burst counter RAM of port ``p - 92``  128      1
+   =============  ====================================  =======  ==========
+
+The word address is the address of the RAM's wrapper, as the owning unit's
+section gives it (``{port, bank, onu[6:2]}`` for the ONU copies, for
+example). An injection flips stored bits only, so a test can build a
+latent error with one command, let a scrub pass correct it, and flip
+another bit of the same word. One flip, a scrub of the word and a second
+flip leave a correctable word. Two flips with no scrub write of the word
+between them, or one command with two bits, leave an uncorrectable one.
+
+18.9 Error reporting
+--------------------
+
+Every lane that reads with an error on a read whose data is used, or on a
+scrub read, counts once. A read whose data is used is one that section
+18.6 judges, so a link of the last entry of an ONU, a hint word of an
+allocation without a hint for the cutoff, and a lane that the reader does
+not use, count nothing. Injection reads and the initialization sweep count
+nothing.
+
+The register unit keeps a corrected and an uncorrectable counter for each
+of the counting groups of the following table, in ``ECC_COUNT[g]``
+(section 5.3). Each is 16 bits and saturates at 65,535, and every lane of a
+cycle is added. A counter is cleared only by ``ECC_CLEAR``. The table RAMs
+hold both banks, so the active and shadow table groups of section 14.4 count
+together.
+
+.. table:: Counting groups
+
+   ===  ==================  ==========================================================
+   g    Group               RAM instances
+   ===  ==================  ==========================================================
+   0    Occupancy           58 to 74: demand, flight, link, kept entry, hint
+   1    Credit              75 to 78
+   2    Estimate            79 to 82
+   3    Work                83
+   4    Tables              0 to 57: SLA columns, ONU, fallback and window copies,
+                            phase table
+   5    Lists               84 to 91
+   6    Supervisor          92 to 95
+   ===  ==================  ==========================================================
+
+``ECC_FIRST`` holds the instance, word address and lane of the first
+uncorrectable lane since the last clear, and its valid bit. While the valid
+bit is set it does not change. When several lanes are uncorrectable in the
+cycle that sets it, the lowest instance is taken, then the lowest lane.
+
+``GLOBAL_IRQ`` bit 1 is set in every cycle in which a corrected count is
+added, and bit 2 in every cycle in which an uncorrectable count is added,
+whether or not the counter has saturated. Bit 1 is masked at reset and bit
+2 is not (section 5.3).
+
+``ECC_CLEAR`` clears every ``ECC_COUNT``, ``SCRUB_WRITES`` and
+``ECC_FIRST`` at the end of its cycle. Errors of the clear cycle itself are
+counted after the clear, so no error is lost.
+
+18.10 Meetings
+--------------
+
+The cases in which a scrub, an injection, a host access and a datapath
+access meet on one word or RAM are given in the following table. The order
+of any pair not listed is free, because they touch different words, or
+different lanes of one masked word whose writes do not meet.
+
+.. table:: Scrub, injection and access meetings
+
+   ===================================================  ================================================================
+   Meeting                                              Outcome
+   ===================================================  ================================================================
+   Scrub or injection read and another read of the RAM  The other read is served. The RAM skips the slot, and an
+   in cycle s                                           injection stays pending
+   Scrub or injection read and any access of a          The access is served. The RAM skips the slot
+   single-port RAM in cycle s
+   Scrub or injection write and another write taken by  The other write is served. The scrub write is dropped, and the
+   the write port in the same cycle                     injection is made again in the next slot
+   Scrub or injection write and any access of a         The access is served, with the same outcome
+   single-port RAM in the same cycle
+   Host or datapath write of the word between the       The newer write stays. The scrub write is dropped, and the
+   scrub or injection read and its write                injection is made again in the next slot
+   Read of the word in the cycle the scrub or           The read returns the stored word before the scrub. The scrub
+   injection write would reach the array                write is dropped, and the injection is made again
+   Read of the word after an injection write            The read decodes the flipped word: one flip corrects, two
+                                                        report uncorrectable
+   Injection and the scrub of the same RAM in one slot  The injection takes the slot. The scrub address stays
+   ``ECC_INJECT`` or ``ECC_TARGET`` written             Refused with ``PSLVERR`` (section 5.1), the command unchanged
+   while a command is pending
+   Bank swap or background copy during a slot           No effect on the slot. The copy's writes are newer writes of the
+                                                        words they write
+   Commit walk of a port during a slot                  The walk's reads come first. A shadow word is scrubbed only in a
+                                                        slot in which its RAM has no walk read
+   ``ECC_CLEAR`` and an error in one cycle              The error is counted after the clear
+   ``SCRUB_INTERVAL`` written during a slot             The slot runs to its end. The next slot is timed from the
+                                                        cycle after the write
+   Reset during a slot or a pending injection           The slot and the command are lost, the sweep clears every word
+   ===================================================  ================================================================
