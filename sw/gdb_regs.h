@@ -24,6 +24,9 @@
 #define GDB_COMMIT_SLOT        10000u
 #define GDB_HOST_READ_TIMEOUT  8192u
 #define GDB_INIT_SWEEP_CYCLES  512u
+#define GDB_RAM_INSTANCES      96u
+#define GDB_ECC_GROUPS         7u
+#define GDB_SCRUB_SLOT_CYCLES  4u
 
 /* =============================================================================
  * Global block
@@ -39,10 +42,17 @@
 #define GDB_GLOBAL_IRQ_MASK    0x00024u
 #define GDB_MALFORMED_HINTS    0x00028u
 #define GDB_ACTIVITY_CLEAR     0x00030u
+#define GDB_SCRUB_INTERVAL     0x00040u
+#define GDB_ECC_CLEAR          0x00044u
+#define GDB_ECC_FIRST          0x00048u
+#define GDB_SCRUB_WRITES       0x0004Cu
+#define GDB_ECC_TARGET         0x00050u
+#define GDB_ECC_INJECT         0x00054u
+#define GDB_ECC_COUNT(g)       (0x00060u + 4u * (uint32_t)(g))
 #define GDB_ACTIVITY(k)        (0x00100u + 4u * (uint32_t)(k))
 
 #define GDB_BLOCK_ID_VALUE     0x47444241u
-#define GDB_VERSION_VALUE      0x00010000u
+#define GDB_VERSION_VALUE      0x00010001u
 
 #define GDB_STATUS_READY             (1u << 0)
 #define GDB_STATUS_COMMIT_BUSY(p)    (1u << (8u + (uint32_t)(p)))
@@ -50,6 +60,38 @@
 #define GDB_STATUS_GLOBAL_PENDING    (1u << 20)
 
 #define GDB_GLOBAL_IRQ_MALFORMED_HINT (1u << 0)
+#define GDB_GLOBAL_IRQ_CORRECTED      (1u << 1)
+#define GDB_GLOBAL_IRQ_UNCORRECTABLE  (1u << 2)
+#define GDB_GLOBAL_IRQ_MASK_RESET     GDB_GLOBAL_IRQ_UNCORRECTABLE
+
+/* SCRUB_INTERVAL, about one pass of the deepest RAM a second at reset */
+#define GDB_SCRUB_INTERVAL_RESET      75937u
+
+/* ECC_CLEAR */
+#define GDB_ECC_CLEAR_ALL             (1u << 0)
+
+/* ECC_FIRST and ECC_TARGET share the RAM, address and lane fields */
+#define GDB_ECC_WORD(instance, lane, address) \
+    (GDB_FIELD(address, 0, 12) | GDB_FIELD(lane, 12, 2) | GDB_FIELD(instance, 16, 7))
+#define GDB_ECC_ADDRESS(reg)          GDB_GET(reg, 0, 12)
+#define GDB_ECC_LANE(reg)             GDB_GET(reg, 12, 2)
+#define GDB_ECC_INSTANCE(reg)         GDB_GET(reg, 16, 7)
+#define GDB_ECC_FIRST_VALID           (1u << 31)
+
+/* ECC_INJECT */
+#define GDB_ECC_INJECT_START          (1u << 31)
+#define GDB_ECC_INJECT_PENDING        (1u << 31)
+#define GDB_ECC_INJECT_ONE(bit) \
+    (GDB_FIELD(bit, 0, 7) | GDB_ECC_INJECT_START)
+#define GDB_ECC_INJECT_TWO(bit, second_bit) \
+    (GDB_FIELD(bit, 0, 7) | GDB_FIELD(second_bit, 8, 7) | (1u << 16) | GDB_ECC_INJECT_START)
+
+/* ECC_COUNT */
+#define GDB_ECC_CORRECTED(reg)        GDB_GET(reg, 0, 16)
+#define GDB_ECC_UNCORRECTABLE(reg)    GDB_GET(reg, 16, 16)
+
+/* SCRUB_WRITES */
+#define GDB_SCRUB_WRITES_COUNT(reg)   GDB_GET(reg, 0, 16)
 
 /* Activity counters, in window order */
 enum gdb_activity {
@@ -72,6 +114,39 @@ enum gdb_activity {
     GDB_ACTIVITY_GROUP_LISTS    = 16,
     GDB_ACTIVITY_GROUP_SUPERVISOR = 17
 };
+
+/* Error counting groups, index of ECC_COUNT */
+enum gdb_ecc_group {
+    GDB_ECC_GROUP_OCCUPANCY  = 0,
+    GDB_ECC_GROUP_CREDIT     = 1,
+    GDB_ECC_GROUP_ESTIMATE   = 2,
+    GDB_ECC_GROUP_WORK       = 3,
+    GDB_ECC_GROUP_TABLES     = 4,
+    GDB_ECC_GROUP_LISTS      = 5,
+    GDB_ECC_GROUP_SUPERVISOR = 6
+};
+
+/* Protected RAM instances, as named by ECC_FIRST and ECC_TARGET. The SLA
+ * column 5 is the circuit-emulation size column. */
+#define GDB_RAM_SLA(p, bank, column) \
+    (12u * (uint32_t)(p) + 6u * (uint32_t)(bank) + (uint32_t)(column))
+#define GDB_RAM_ONU_COPY0            48u
+#define GDB_RAM_ONU_COPY1            49u
+#define GDB_RAM_ONU_SHARED           50u
+#define GDB_RAM_FALLBACK(p)          (51u + (uint32_t)(p))
+#define GDB_RAM_WINDOW_COPY0         55u
+#define GDB_RAM_WINDOW_COPY1         56u
+#define GDB_RAM_PHASE                57u
+#define GDB_RAM_DEMAND(p)            (58u + (uint32_t)(p))
+#define GDB_RAM_FLIGHT(p)            (62u + (uint32_t)(p))
+#define GDB_RAM_LINK(p)              (66u + (uint32_t)(p))
+#define GDB_RAM_KEPT(p)              (70u + (uint32_t)(p))
+#define GDB_RAM_HINT                 74u
+#define GDB_RAM_CREDIT(p)            (75u + (uint32_t)(p))
+#define GDB_RAM_ESTIMATE(p)          (79u + (uint32_t)(p))
+#define GDB_RAM_WORK                 83u
+#define GDB_RAM_LIST(p, buffer)      (84u + 2u * (uint32_t)(p) + (uint32_t)(buffer))
+#define GDB_RAM_COUNTERS(p)          (92u + (uint32_t)(p))
 
 /* =============================================================================
  * Port blocks
@@ -209,7 +284,10 @@ enum gdb_commit_error {
     GDB_ERROR_WINDOW_SIZE     = 18,
     GDB_ERROR_DISCOVERY_PLACE = 19,
     GDB_ERROR_GUARANTEE       = 20,
-    GDB_ERROR_SLOTS           = 21
+    GDB_ERROR_SLOTS           = 21,
+    GDB_ERROR_ONU_UNREADABLE    = 22,
+    GDB_ERROR_SLA_UNREADABLE    = 23,
+    GDB_ERROR_WINDOW_UNREADABLE = 24
 };
 
 /* Port events: counter index and IRQ_STATUS bit */
