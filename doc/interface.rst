@@ -42,6 +42,10 @@ The block contains the following units.
    Grant output            ``gdb_grant_output``        List buffers, publish, fallback, framer streams
    ======================  ==========================  ==============================================
 
+Every RAM that is placed in macros holds its words with a single-error
+correcting, double-error detecting code, and is scrubbed in the
+background (section 18).
+
 2. Conventions
 ==============
 
@@ -4768,7 +4772,7 @@ selection rule give them.
    Hint                  Ingress   1      4,096 x 16   Placer                            Hint store                             32 x ``fakeregfile_128x64``     32 x ``fakeregfile_128x64``
    Credit                Credit    4      512 x 57     Lookup, debit, host               Lookup, debit                          4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
    Estimate              Monitor   4      512 x 24     Monitor, solver, host             Monitor                                4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
-   Work                  Solver    1      256 x 96     Count, Grant, Write-back          Gather, Count                          4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Work                  Solver    1      256 x 96     Count, Grant, Write-back          Gather, Grant                          4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
    Grant list buffer     Grant     8      256 x 97     Stream, fallback, supervisor      Placer                                 3 x ``fakeram7_256x34``         1 x ``fakeram_256x128``
                          output
    Burst counters        Super-    4      128 x 48     Counter update, host              Counter update, host read              1 x ``fakeregfile_128x64``      1 x ``fakeregfile_128x64``
@@ -4945,9 +4949,12 @@ flag is set, in ascending index order, one per cycle, at the tail of its
 ONU's list under the ONU of the ingress copy (section 7.12), with the find
 of the poll sweep (section 7.7). It ends at most
 ``ALLOCS_PER_PORT + ALLOCS_PER_PORT / 32 + 1`` (529) cycles after it
-starts. While it runs, p's FIFO, poll sweep and walk start wait, and a
-rotation of p is taken and not applied. Write-back words of p are applied
-as usual, because they write no link. The new walk order is the ascending
+starts. While it runs, p's FIFO, poll sweep and walk start wait, and the
+bounds of sections 7.7 and 7.12 count from its end. The rotation of the
+solve whose walk ended early, and any rotation of p taken while the
+rebuild runs, is taken and not applied, because its kept entries describe
+the old lists. Write-back words of p are applied as usual, because they
+write no link. The new walk order is the ascending
 order of the allocations, from the ONU of the lowest linked allocation.
 
 18.5 Bypasses
@@ -5000,8 +5007,9 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                                                  unchanged
    Fallback copy         Fallback                The entries of that ONU are not streamed
    Window copy 0         Placer                  The window gives no entry. The placer reserves the whole gap from
-                                                 the end of the enabled window before it to the start of the
-                                                 enabled window after it (0 and ``FRAME_WORDS`` at the ends)
+                                                 the end of the readable enabled window before it to the start of
+                                                 the readable enabled window after it (0 and ``FRAME_WORDS`` at
+                                                 the ends)
    Window copy 0         Background copy         The raw lane is written unchanged, and no latency-critical copy
                                                  word is sent for the window (section 6.8)
    Window copy 1         Commit walk             Commit rejected, code 24, entry the window
@@ -5020,8 +5028,9 @@ windows, to a hang or an unbounded walk, or to a need for reset.
    Estimate              Monitor event           The estimate reads as zero, and the new estimate is written
    Estimate              Solver lookup           E is 0
    Work                  Count, Grant,           The work entry is dropped from that pass and every later pass
-                         Write-back              of the solve. It gives no record, no write-back word and no
-                                                 debit
+                         Write-back              of the solve, because the Grant pass never writes back an entry
+                                                 that it read as uncorrectable. It gives no record, no
+                                                 write-back word and no debit
    Grant list buffer     Stream, fallback        The entry is not streamed, and the rest of the list is
    Grant list buffer     Burst supervisor        The entry is taken as a placeholder, so it is no expected burst
    Burst counters        Counter update          The word reads as zero, so its counters restart at zero
@@ -5039,12 +5048,18 @@ by the next normal write of the word.
 
 The placer's gap rule covers the window's real span whatever its bad word
 holds, because the commit keeps the enabled windows of the port in
-ascending, non-overlapping order in every copy. The gap takes free
+ascending, non-overlapping order in every copy. A discovery window that
+lies in the gap is still written, because the commit placed it clear of
+every enabled window. The gap takes free
 capacity that the solve counted, so records that no longer fit are lost as
 a truncation of section 10.9, with its placer fault event. A window whose
 ONU entry is bad in the placer's copy is written with size 0, so that no
 fallback grants it (section 11.4). Records dropped by these rules are
 written back like placed ones (section 8.8), as after a truncation.
+
+A list entry that reads as uncorrectable in the burst supervisor is no
+expected burst, so a burst that its ONU sends in that span is counted as
+rogue. That is the only count that such an entry can make wrong.
 
 A double error in one copy of the ONU or window table with the other
 copies clean is handled by each reader on its own copy. In the case of a
@@ -5069,7 +5084,7 @@ start in cycles ``e + N``, ``e + 2N`` and onward. N = 0 grants no slot,
 and values 1 to 3 act as 4, the slot length ``SCRUB_SLOT_CYCLES``. The
 reset value scrubs every protected word about once a second: the hint RAM,
 the deepest, takes 4,096 slots for one pass, which is 311,037,952 cycles at
-the reset value of 75,937.
+the reset value of 75,937 when no slot is skipped.
 
 A slot that starts in cycle s lasts from s to ``s + 3``. In those cycles the
 solver, the credit engine, the traffic monitor, the grant output and the
@@ -5187,7 +5202,7 @@ nothing.
 The register unit keeps a corrected and an uncorrectable counter for each
 of the counting groups of the following table, in ``ECC_COUNT[g]``
 (section 5.3). Each is 16 bits and saturates at 65,535, and every lane of a
-cycle is added. A counter is cleared only by ``ECC_CLEAR``. The table RAMs
+cycle is added. A counter is cleared only by ``ECC_CLEAR`` and by reset. The table RAMs
 hold both banks, so the active and shadow table groups of section 14.4 count
 together.
 
