@@ -4781,14 +4781,16 @@ selection rule give them.
 
 All 96 instances together hold 46,848 words and 1,531,904 data bits, which
 take 1,881,088 bits with their check bits. The macros go from 282 to 412,
-nearly all of them in the SLA columns. The SLA columns and the ONU and
-window copies are single-port or masked RAMs whose codewords no longer fit
-the macro they used. The other RAMs keep their macros, because their
-words already used fewer bits than the macro has. The size column of the
-SLA table is written by the commit walk and passed on in ``sla_entry_t``,
-but no unit uses ``ce_words`` after the commit, so synthesis of the
-released RTL removes its macros. It is protected like the other columns
-so that the code does not depend on that.
+and most of the increase is in the SLA columns. The SLA columns and the
+ONU, fallback and window copies need more macros, because their codewords
+no longer fit the macro width they used. The grant list buffers need
+fewer, because one ``fakeram_256x128`` is the smallest choice for the
+wider word. The other RAMs keep their macros, because their words already
+used fewer bits than the macro has. The size column of the SLA table is
+written by the commit walk and passed on in ``sla_entry_t``, but no unit
+uses ``ce_words`` after the commit, so synthesis of the released RTL
+removes its macros. It is protected like the other columns, because the
+wrapper decides the protection, not the use of the data.
 
 The following arrays are held in flops at the product's sizes and carry no
 code: the ONU copy of the report ingress (512 x 7 per port), the grant
@@ -4954,8 +4956,8 @@ bounds of sections 7.7 and 7.12 count from its end. The rotation of the
 solve whose walk ended early, and any rotation of p taken while the
 rebuild runs, is taken and not applied, because its kept entries describe
 the old lists. Write-back words of p are applied as usual, because they
-write no link. The new walk order is the ascending
-order of the allocations, from the ONU of the lowest linked allocation.
+write no link. The new walk order is the ascending order of the
+allocations, from the ONU of the lowest linked allocation.
 
 18.5 Bypasses
 -------------
@@ -5040,7 +5042,8 @@ windows, to a hang or an unbounded walk, or to a need for reset.
 
 A bad SLA or ONU word in an active bank stays until a commit of the port
 swaps it out and the background copy overwrites it, so its allocation or
-ONU has no grant until then. A bad word in a shadow bank rejects every
+ONU has no dynamic grant until then. Its windows are still placed, because
+the placer reads the window table and its own ONU copy. A bad word in a shadow bank rejects every
 commit that reads it until the host rewrites the entry. A bad phase entry
 costs the free capacity of the frames of its phase until the next commit
 of the port. Occupancy, credit, estimate and counter words are rewritten
@@ -5050,12 +5053,12 @@ The placer's gap rule covers the window's real span whatever its bad word
 holds, because the commit keeps the enabled windows of the port in
 ascending, non-overlapping order in every copy. A discovery window that
 lies in the gap is still written, because the commit placed it clear of
-every enabled window. The gap takes free
-capacity that the solve counted, so records that no longer fit are lost as
-a truncation of section 10.9, with its placer fault event. A window whose
-ONU entry is bad in the placer's copy is written with size 0, so that no
-fallback grants it (section 11.4). Records dropped by these rules are
-written back like placed ones (section 8.8), as after a truncation.
+every enabled window. The gap takes free capacity that the solve counted,
+so records that no longer fit are lost as a truncation of section 10.9,
+with its placer fault event. A window whose ONU entry is bad in the
+placer's copy is written with size 0, so that no fallback grants it
+(section 11.4). Records dropped by these rules are written back like
+placed ones (section 8.8), as after a truncation.
 
 A list entry that reads as uncorrectable in the burst supervisor is no
 expected burst, so a burst that its ONU sends in that span is counted as
