@@ -4796,7 +4796,8 @@ The following arrays are held in flops at the product's sizes and carry no
 code: the ONU copy of the report ingress (512 x 7 per port), the grant
 output's view of each list (512 x 1 per port), every FIFO of the block, the
 ONU live state, the settings, profiles and per-allocation bits of both
-banks, and the list, ring and poll flops of the ingress.
+banks, the histogram buckets of the solver, and the list, ring and poll
+flops of the ingress.
 
 18.2 Code
 ---------
@@ -5042,8 +5043,9 @@ windows, to a hang or an unbounded walk, or to a need for reset.
 
 A bad SLA or ONU word in an active bank stays until a commit of the port
 swaps it out and the background copy overwrites it, so its allocation or
-ONU has no dynamic grant until then. Its windows are still placed, because
-the placer reads the window table and its own ONU copy. A bad word in a shadow bank rejects every
+ONU has no dynamic grant until then. Its windows are still granted unless
+the bad word is in the placer's own ONU copy, because the placer reads only
+the window table and that copy. A bad word in a shadow bank rejects every
 commit that reads it until the host rewrites the entry. A bad phase entry
 costs the free capacity of the frames of its phase until the next commit
 of the port. Occupancy, credit, estimate and counter words are rewritten
