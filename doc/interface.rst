@@ -482,9 +482,10 @@ no strobe set is a completed write that changes nothing. Table and
 live-state words must be written whole.
 
 A transfer ends with ``PSLVERR`` high, and then has no effect and reads 0,
-in the cases of the following table. Reads of write-only registers and of
-reserved bits return 0 without an error, and writes to reserved bits are
-ignored.
+in the cases of the following table. The one exception is a supervisor
+counter read that ends with an uncorrectable read, which still clears the
+counter word (section 15.5). Reads of write-only registers and of reserved
+bits return 0 without an error, and writes to reserved bits are ignored.
 
 .. table:: Error responses
 
@@ -511,11 +512,13 @@ ignored.
    Uncorrectable read    A read of a table word or live RAM window word      None, counted as an
                          that uses a lane read as uncorrectable              error (section 18.9)
                          (section 18.6)
-   Injection busy        A write to ``ECC_TARGET`` or ``ECC_INJECT``         None
-                         while a command is pending (section 18.8)
+   Injection busy        A write to ``ECC_TARGET``, or to ``ECC_INJECT``     None
+                         with bit 30 clear, while a command is pending
+                         (section 18.8)
    Injection refused     A write of 1 to ``ECC_INJECT`` bit 31 that names    None
                          a RAM, word, lane or bit the build does not have,
-                         two equal bits, or a RAM held in flops
+                         two equal bits with bit 16 set, or a RAM held in
+                         flops
    ====================  ==================================================  ====================
 
 5.2 Address map
@@ -586,8 +589,9 @@ taken at reset and again at no other time.
    0x050    ``ECC_TARGET``        RW      0             [11:0] word address, [13:12] lane, [22:16] RAM
                                                         instance (section 18.8)
    0x054    ``ECC_INJECT``        RW      0             [6:0] first bit, [14:8] second bit, [16] flip the
-                                                        second bit too, [31] write 1 to start, reads 1
-                                                        while the command is pending
+                                                        second bit too, [30] write 1 to cancel, reads 0,
+                                                        [31] write 1 to start, reads 1 while the command
+                                                        is pending
    0x060    ``ECC_COUNT[g]``      RO      0             [15:0] corrected, [31:16] uncorrectable, at
                                                         0x060 + 4g for g = 0 to 6 (section 18.9)
    =======  ====================  ======  ============  =========================================================
@@ -595,8 +599,9 @@ taken at reset and again at no other time.
 A write of 1 to ``ACTIVITY_CLEAR`` bit 0 clears all activity counters in
 one cycle, so they always cover the same cycles. The reset value of
 ``SCRUB_INTERVAL`` is 75,937 cycles, and that of ``GLOBAL_IRQ_MASK``
-enables the uncorrectable error interrupt alone. ``ECC_TARGET`` and the
-bit fields of ``ECC_INJECT`` read back as written. The activity window
+enables the uncorrectable error interrupt alone. ``ECC_TARGET`` and bits
+16:0 of ``ECC_INJECT`` read back as written, except that a cancel stores
+nothing. The activity window
 holds the counters in the order of the table of section 14.5, from the
 cycles counter at 0x00100 to the supervisor group at 0x00144.
 
@@ -810,6 +815,8 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
    ``i_power_read_port``        in     2                Port of the read
    ``i_power_read_onu``         in     7                ONU of the read
    ``o_power_read_entry``       out    ``onu_entry_t``  Active ONU entry, from the cycle after the read
+   ``o_power_read_bad``         out    1                The entry reads as uncorrectable (section 18.6),
+                                                        with the entry
    ``o_power_read_live``        out    ``onu_live_t``   Live state, from the cycle after the read
    ``o_commit_active``          out    1                A commit of some port is at step walk, swap wait or
                                                         copy
@@ -817,7 +824,15 @@ unit that serve it are given in the following table. P is ``NUM_PORTS``.
                                                         shadow table word is in its access phase
    ``i_active_tables_sleep``    in     1                Sleep of the active table banks
    ``i_shadow_tables_sleep``    in     1                Sleep of the shadow table banks
+   ``o_scrub_interval``         out    32               ``SCRUB_INTERVAL`` as it reads (section 18.7)
+   ``o_scrub_interval_write``   out    1                High in the cycle in which a host write of
+                                                        ``SCRUB_INTERVAL`` takes effect
+   ``i_scrub_slot``             in     1                ``o_scrub_slot``, high in the four cycles of each
+                                                        scrub slot
    ===========================  =====  ===============  ====================================================
+
+The register unit also meets the other owners of protected RAMs through
+the ports of section 18.11.
 
 The wake sweep reads the active bank in the shared ONU copy, which serves
 the commit walk, the background copy and host reads as well, and has a
@@ -913,11 +928,11 @@ section 5.2.
 Bits 31:16 of word 4 hold the circuit-emulation size that the commit
 computes (section 6.2). They read as 0 from the host, and the datapath sees
 them in the ``ce_words`` field of ``sla_entry_t``. The walk writes them for
-every allocation that owns an enabled window, as 0 unless the window is
-fixed and ``ce_circuits`` is above 0. For an allocation without a window
-they are undefined. The shadow bank holds the value of the last walk even
-when that walk rejected the commit, which changes nothing the host can
-read.
+every allocation, as 0 unless the allocation owns an enabled fixed window
+and its ``ce_circuits`` is above 0, so the walk of every commit rewrites
+the whole size column of the shadow bank (section 18.6). The shadow bank
+holds the values of the last walk even when that walk rejected the commit,
+which changes nothing the host can read.
 
 The ONU entry, the profile entry and the two words of a window entry are
 given in the following table.
@@ -1147,7 +1162,10 @@ The walk also makes check 24 at each later read of a window, for the
 placement and for each frame phase, and rejects the commit at the first
 such read that fails, with the window as entry. Check 23 covers the five
 SLA words that the walk reads. The size column is written by the walk and
-not read by it.
+not read by it. The walk writes the size word of allocation a as 0 in the
+cycle after it reads a's entry, and writes ``ce_words`` over it when it
+reaches a's fixed window, so a walk that runs to its end writes every size
+word of the bank.
 
 The payload of check 18 is ``ce_words`` for a fixed window whose
 allocation has ``ce_circuits`` above 0, and ``fixed_words`` otherwise. A
@@ -1240,7 +1258,9 @@ the new active bank:
 - the SLA stream carries one word for every SLA entry of the port, in
   allocation order from 0 to 511. A disabled entry is sent too, with
   ``enable`` 0, so a receiver also learns of an allocation that the commit
-  disabled.
+  disabled. An entry whose word 0 reads as uncorrectable is sent with
+  ``enable``, ``onu`` and ``reporting`` at 0, so that no receiver takes a
+  field of a bad word (section 18.6).
 - the latency-critical stream carries one word for every enabled window of
   kind latency-critical, in window order.
 
@@ -1331,9 +1351,20 @@ returns a whole ``sla_entry_t``. The phase read port is given in section
    ``i_fallback_read_valid``    in     [P-1:0]                       ONU read of the port's fallback
    ``i_fallback_read_onu``      in     [P-1:0][6:0]                  ONU of the read
    ``o_fallback_read_entry``    out    [P-1:0] ``onu_entry_t``       Entry of the read
+   ``o_fallback_read_bad``      out    [P-1:0]                       The entry reads as uncorrectable, with the
+                                                                     entry (section 18.6)
    ===========================  =====  ============================  ===========================================
 
 The data of a read is valid after the latency of its port and is held
+until the next read of the same RAM. A read in the swap cycle of its port
+returns the old bank (section 6.4). Every reader takes its data at the fixed latency and none of them
+waits, except the wake sweep, which waits for its ready (section 5.8).
+Every read port also returns an uncorrectable flag with the same latency,
+``o_sla_read_bad``, ``o_onu_read_bad``, ``o_fallback_read_bad``,
+``o_power_read_bad``, ``o_window_read_bad`` and ``o_phase_read_bad``. It is
+set when a lane that the read returns is uncorrectable, for the SLA port a
+lane of columns 0 to 4 only (section 18.1). The reader then acts as
+section 18.6 gives, and the data are not used.
 
 6.10 Phase table
 ----------------
@@ -1388,14 +1419,8 @@ port returns the old bank, like the other datapath reads.
    ``i_phase_read_frame``      in     7       Frame phase, ``n mod 128``
    ``o_phase_read_free``       out    16      ``F0`` of phase ``n mod 2^L``, the cycle after
    ``o_phase_read_slots``      out    8       ``WS`` of the same entry
+   ``o_phase_read_bad``        out    1       The entry reads as uncorrectable, with the entry
    ==========================  =====  ======  ==============================================
-
-until the next read of the same RAM. A read in the swap cycle of its port
-returns the old bank (section 6.4). Every reader takes its data at the fixed latency and none of them
-waits, except the wake sweep, which waits for its ready (section 5.8).
-Every read port also returns an uncorrectable flag with the same latency,
-set when a lane that the read returns is uncorrectable. The reader then
-acts as section 18.6 gives, and the data are not used.
 
 6.11 Table RAMs
 ---------------
@@ -1458,15 +1483,16 @@ The write port of a table serves, in this order:
 2. a host write of an ONU entry or a window word of port p, which is
    refused while p's commit is busy (section 6.4),
 3. a write of the background copy,
-4. a scrub or injection write, which is dropped when one of the writes
-   above takes the port (section 18.7).
+4. a scrub, repair or injection write, which is dropped when one of the
+   writes above takes the port (section 18.7).
 
 The background copy reads a whole word of the new active bank, four ONU
 entries or one window, and writes it whole to the same address in the new
 shadow bank of every copy in the next cycle. It writes the corrected data
 of each lane, encoded again, and the stored bits of a lane that reads as
-uncorrectable, unchanged, so that the shadow bank keeps the error
-(section 18.6). It reads the shared ONU copy
+uncorrectable, unchanged, so that the shadow bank keeps the error, and
+requests a repair of the word it read (sections 18.6 and 18.7). It reads
+the shared ONU copy
 in the cycles in which the commit walk of another port does not, so the
 ONU table of a port copies in 32 reads and waits for at most 704 walk
 reads. It reads window copy 0 in the cycles in which the placer does not.
@@ -4734,9 +4760,10 @@ a single flipped bit in a codeword is corrected on every read and two
 flipped bits are reported as uncorrectable. The owner of each RAM decides
 what its readers do with an uncorrectable word (section 18.6). The power
 coordinator grants scrub slots in which every protected RAM reads one word
-and writes it back corrected (section 18.7), and the host can count
-errors, find the first uncorrectable one and inject errors of its own
-(sections 18.8 and 18.9).
+and writes it back corrected, and in which a word of the ONU or window
+table that is bad in one copy is repaired from another (section 18.7).
+The host can count errors, find the first uncorrectable one and inject
+errors of its own (sections 18.8 and 18.9).
 
 The code belongs to the wrapper. An array that a build holds in flops, as
 the reduced builds of the formal proofs do, has no check bits, no scrub and
@@ -4759,7 +4786,7 @@ selection rule give them.
    ====================  ========  =====  ===========  ================================  =====================================  ==============================  ==============================
    SLA column 0 to 4     Register  40     512 x 32     Credit engine, commit walk,       Host, background copy                  2 x ``fakeram7_256x32``         5 x ``fakeram_512x8``
                                                        background copy, host
-   SLA size column       Register  8      512 x 16     Credit engine, background copy    Commit walk, background copy           2 x ``fakeram_512x8``           3 x ``fakeram_512x8``
+   SLA size column       Register  8      512 x 16     Background copy                   Commit walk, background copy           2 x ``fakeram_512x8``           3 x ``fakeram_512x8``
    ONU copy 0, copy 1,   Register  3      256 x 64     Section 6.11                      Host, background copy                  2 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
    shared ONU copy
    Fallback copy         Register  4      64 x 64      Fallback of the port              Host, background copy                  1 x ``fakeregfile_64x64``       2 x ``fakeregfile_64x64``
@@ -4786,11 +4813,15 @@ ONU, fallback and window copies need more macros, because their codewords
 no longer fit the macro width they used. The grant list buffers need
 fewer, because one ``fakeram_256x128`` is the smallest choice for the
 wider word. The other RAMs keep their macros, because their words already
-used fewer bits than the macro has. The size column of the SLA table is
-written by the commit walk and passed on in ``sla_entry_t``, but no unit
-uses ``ce_words`` after the commit, so synthesis of the released RTL
-removes its macros. It is protected like the other columns, because the
-wrapper decides the protection, not the use of the data.
+used fewer bits than the macro has.
+
+The size column of the SLA table holds ``ce_words``, which the commit walk
+writes and no unit uses after the commit. The credit engine's SLA read
+returns it with the other columns, but the engine neither judges nor
+counts its flags. Synthesis of the released RTL removes its 16 macros, so
+the released netlist has 266 of the 282. With the code the background copy
+and the scrub read the column and act on its flags, so its 24 macros stay,
+and all 412 are in the netlist of the SECDED build.
 
 The following arrays are held in flops at the product's sizes and carry no
 code: the ONU copy of the report ingress (512 x 7 per port), the grant
@@ -4805,8 +4836,9 @@ flops of the ingress.
 Each word of a protected RAM is split into lanes, and each lane is one
 codeword of a Hsiao code. A lane holds at most 64 data bits. A masked RAM
 has one lane per write-mask lane, and each SLA column is one lane, so no
-write ever needs a read. A lane of k data bits has r check bits, the
-smallest r with ``2^(r-1) >= k + r``. The lanes of each RAM are given in
+write ever needs a read. A lane of k data bits has r check bits, the least
+r with ``2^(r-1) - r >= k``, which is the number of odd-weight columns of r
+bits that have a weight of 3 or more. The lanes of each RAM are given in
 the following table. Lane 0 holds the lowest data bits of the word.
 
 .. table:: Lanes
@@ -4839,14 +4871,32 @@ the following table. Lane 0 holds the lowest data bits of the word.
 
 Bit i of a lane's codeword is data bit i for i below k and check bit
 ``i - k`` above. The lanes sit side by side in the stored word, lane 0 at
-bit 0. Check bit j is the even parity of the data bits whose column has bit
-j set. The data columns are the r-bit vectors of weight 3 in ascending
-numeric order, then those of weight 5, then weight 7, taken until there
-are k of them, so every column has odd weight and all-zero data encodes to
-all-zero check bits. The syndrome is the parity check of the read
-codeword. A zero syndrome is a clean read. A syndrome equal to a data
-column or to a single check bit is corrected by flipping that bit. Any
-other non-zero syndrome is uncorrectable, which covers every double flip.
+bit 0. Each data bit has a column of r bits, and check bit j is the even
+parity of the data bits whose column has bit j set. The columns have the
+following properties:
+
+- every column has odd weight, at least 3,
+- no two columns of a lane are equal,
+- every weight below the largest one used gives all of its columns, and
+  the columns of the largest weight are picked so that the check bits
+  cover numbers of data bits that differ by at most one where that weight
+  allows it.
+
+The specification gives these properties and leaves the choice of columns
+to the encoder, because no port shows it. A host read returns corrected
+data, an injection names stored bit positions (section 18.8), and every
+column set with these properties corrects every single flip and flags
+every double flip of a lane. All-zero data encode to all-zero check bits
+with any such set.
+
+The syndrome is the parity check of the stored codeword. A zero syndrome
+is a clean read. A syndrome equal to a data column, or of weight 1, is
+corrected by flipping that data or check bit. Any other non-zero syndrome
+is uncorrectable, which covers every double flip, because two flips leave
+a syndrome of even weight. Three or more flips in one lane, which only
+several injections into one word can make, are flagged or miscorrected
+depending on the columns, so their outcome is not specified and no test
+makes them.
 
 The encoder sits in the wrapper's write path, after the registered write
 stage where the wrapper has one. The decoder sits on the read data after
@@ -4878,37 +4928,41 @@ sections give it.
 
 .. table:: Decode placement
 
-   ====================  ===========  ==========  ==========  ==========  ============  =========
-   RAM                   Widest lane  Read slack  Decoder     Remaining   Decode        Latency
-                         (data bits)  (ps)        (ps)        (ps)
-   ====================  ===========  ==========  ==========  ==========  ============  =========
-   SLA columns           32           2,129       370         1,759       Read cycle    2
-   SLA size column       16           none        341         none        Read cycle    2
-   ONU copies            16           1,272       341         931         Read cycle    1
-   Fallback copies       16           1,504       341         1,163       Read cycle    1
-   Window copies         32           1,771       370         1,401       Read cycle    1
-   Phase table           24           1,508       359         1,149       Read cycle    1
-   Demand                40           1,310       425         885         Read cycle    1
-   Flight                20           1,091       354         737         Read cycle    1
-   Link                  9            2,207       305         1,902       Read cycle    1
-   Kept entry            17           1,337       358         979         Read cycle    1
-   Hint                  16           2,598       341         2,257       Read cycle    1
-   Credit                57           1,614       457         1,157       Read cycle    1
-   Estimate              24           2,227       359         1,868       Read cycle    1
-   Work                  48           872         401         471         One stage     2
-   Grant list buffer     49           1,897       426         1,471       Read cycle    1
-   Burst counters        48           2,065       401         1,664       Read cycle    1
-   ====================  ===========  ==========  ==========  ==========  ============  =========
+   ====================  ===========  ============  ==========  ==========  ============  =========
+   RAM                   Widest lane  Read slack    Decoder     Remaining   Decode        Latency
+                         (data bits)  (ps)          (ps)        (ps)
+   ====================  ===========  ============  ==========  ==========  ============  =========
+   SLA columns           32           2,129         370         1,759       Read cycle    2
+   SLA size column       16           Not measured  341         Not known   Read cycle    2
+   ONU copies            16           1,272         341         931         Read cycle    1
+   Fallback copies       16           1,504         341         1,163       Read cycle    1
+   Window copies         32           1,771         370         1,401       Read cycle    1
+   Phase table           24           1,508         359         1,149       Read cycle    1
+   Demand                40           1,310         425         885         Read cycle    1
+   Flight                20           1,091         354         737         Read cycle    1
+   Link                  9            2,207         305         1,902       Read cycle    1
+   Kept entry            17           1,337         358         979         Read cycle    1
+   Hint                  16           2,598         341         2,257       Read cycle    1
+   Credit                57           1,614         457         1,157       Read cycle    1
+   Estimate              24           2,227         359         1,868       Read cycle    1
+   Work                  48           872           401         471         One stage     2
+   Grant list buffer     49           1,897         426         1,471       Read cycle    1
+   Burst counters        48           2,065         401         1,664       Read cycle    1
+   ====================  ===========  ============  ==========  ==========  ============  =========
 
 The decoder figures come from a scratch synthesis that no make target
 repeats, so the build of the block confirms them with ``make synth``. The
-SLA size column has no figure of its own, because synthesis removes its
-macros (section 18.1). Its word is read with the other columns of the
-entry and decoded in the same cycle. The SLA read port keeps its latency of
-2 (section 6.9). The flight RAM is the closest, 37 ps above the rule, and
-the layout must confirm it. The macro choices of section 18.1 change the
-clock-to-output time of the SLA, ONU, window and grant list macros, which
-these figures do not include.
+SLA size column has no read slack, because the released netlist has no
+path from its macros (section 18.1). Its word is read with the other
+columns of the entry and decoded in the same cycle, and its readers, the
+background copy and the scrub, take it at the latency of 2 of the SLA read
+port (section 6.9). Its read path is timed first by the synthesis of the
+SECDED build, and should it miss the rule of this section the column takes
+a stage of decode that only those two readers see. The flight RAM is the
+closest of the measured RAMs, 37 ps above the rule, and the layout must
+confirm it. The macro choices of section 18.1 change the clock-to-output
+time of the SLA, ONU, window and grant list macros, which these figures do
+not include.
 
 The work RAM takes one stage of decode, so a work entry read by the Count,
 Grant or Write-back pass is used one cycle later than before. Each of those
@@ -4920,7 +4974,7 @@ write-data path. Every write path has room for it except that of the demand
 RAM, whose write data keep 753 ps of slack with ideal wires and 40 ps in
 the layout estimate. The demand RAM therefore takes a registered write
 stage with the encoder after it, as the masked table RAMs have, and its
-writes reach the array one cycle after the write port takes them
+writes reach the array one cycle after the write port takes it
 (section 18.5).
 
 18.4 Link walk
@@ -4931,14 +4985,16 @@ the address of the next. The link decoder fits that loop (section 18.3),
 so the corrected link is the next address, and the walk keeps one entry
 per cycle with no cancelled or repeated read. The flags of a link read
 are known in the cycle after the read, which is the cycle in which the
-entry's walk entry leaves, so the entry's ``last`` field can take them.
+entry's walk entry leaves, so the entry's ``last`` and ``onu_last`` fields
+can take them.
 
 When the link read of an entry that is not the last of its ONU is
 uncorrectable, the walk ends at that entry. The entry is sent with
-``last`` set, no further read is issued, and the walk's decisions are
-applied as usual up to that entry. The port's lists are then rebuilt as
-given below. The link of the last entry of an ONU is not used
-(section 7.8), so an error in it is neither counted nor acted on.
+``last`` and ``onu_last`` set, so the solver closes the ONU's group there,
+no further read is issued, and the walk's decisions are applied as usual
+up to that entry. The port's lists are then rebuilt as given below. The
+link of the last entry of an ONU is not used (section 7.8), so an error in
+it is neither counted nor acted on.
 
 A rotation reads the kept entry of its allocation. When that read is
 uncorrectable, the rotation is taken and not applied, and the port's lists
@@ -4950,15 +5006,21 @@ it empties p's ring and every ONU list, and keeps the ``linked`` flags and
 poll marks as they are. It then links every allocation whose ``linked``
 flag is set, in ascending index order, one per cycle, at the tail of its
 ONU's list under the ONU of the ingress copy (section 7.12), with the find
-of the poll sweep (section 7.7). It ends at most
-``ALLOCS_PER_PORT + ALLOCS_PER_PORT / 32 + 1`` (529) cycles after it
-starts. While it runs, p's FIFO, poll sweep and walk start wait, and the
-bounds of sections 7.7 and 7.12 count from its end. The rotation of the
-solve whose walk ended early, and any rotation of p taken while the
-rebuild runs, is taken and not applied, because its kept entries describe
-the old lists. Write-back words of p are applied as usual, because they
-write no link. The new walk order is the ascending order of the
-allocations, from the ONU of the lowest linked allocation.
+of the poll sweep (section 7.7). Like the sweep it can spend a cycle
+without a link, which the ports do not show, at most one for each group of
+32 allocations. With m allocations linked and n such cycles, its last link
+is made in cycle ``m + n`` of the rebuild, counting its first cycle as 0,
+so it ends at most ``ALLOCS_PER_PORT + ALLOCS_PER_PORT / 32 + 1`` (529)
+cycles after it starts.
+
+While the rebuild runs, p's FIFO is not emptied (section 7.1), its poll
+sweep does not start and its walk start waits, and the bounds of sections
+7.7 and 7.12 count from its end. The rotation of the solve whose walk ended
+early, and any rotation of p taken while the rebuild runs, is taken and not
+applied, because its kept entries describe the old lists. Write-back words
+of p are applied as usual, because they write no link. The new walk order
+is the ascending order of the allocations, from the ONU of the lowest
+linked allocation.
 
 18.5 Bypasses
 -------------
@@ -4971,9 +5033,14 @@ and forwards the corrected data that its stage holds, never a raw
 codeword, and its own flags go with it. A word that the bypass serves
 counts no error, because the RAM read it replaces is not used.
 
-The demand RAM's write stage adds one cycle in which a written word has
-not reached the array. The ingress bypass covers that cycle as well, so a
-word of the same allocation read in it takes the staged data.
+The demand RAM's write stage (section 18.3) adds one cycle, the landing
+cycle, in which a written word is on its way to the array. Every read of
+that word in its landing cycle takes the staged data through the bypass,
+whether the reader is a report or activation, a walk step or a host read,
+so no reader meets the write in the macro. A scrub or injection read does
+not read a word in its landing cycle (section 18.7). ``o_ram_active`` is
+high in the landing cycle (section 7.15), so the occupancy group is awake
+when the word reaches the array.
 
 18.6 Uncorrectable words
 ------------------------
@@ -4993,31 +5060,38 @@ windows, to a hang or an unbounded walk, or to a need for reset.
    ====================  ======================  ================================================================
    RAM                   Reader                  Action
    ====================  ======================  ================================================================
-   SLA column or size    Credit engine lookup    The entitlement is marked bad. The solver treats the entry as
-   column                                        disabled (decision ``unlink`` and ``clear``, no grant), and the
+   SLA column 0 to 4     Credit engine lookup    The entitlement is marked bad. The solver treats the entry as
+                                                 disabled (decision ``unlink`` and ``clear``, no grant), and the
                                                  engine writes no credit entry for the lookup
-   SLA column            Commit walk             Commit rejected, code 23, entry the allocation
-   SLA column or size    Background copy         The raw codeword is written to the new shadow bank unchanged,
-   column                                        so the shadow reads uncorrectable too
+   SLA size column       Credit engine lookup    Not judged and not counted (section 18.1)
+   SLA column 0 to 4     Commit walk             Commit rejected, code 23, entry the allocation
+   SLA column 0          Background copy         The allocation's SLA copy word is sent with ``enable``, ``onu``
+                                                 and ``reporting`` at 0 (section 6.8). The raw codeword is
+                                                 written to the new shadow bank
+   SLA column 1 to 4,    Background copy         The raw codeword is written to the new shadow bank unchanged, so
+   size column                                   the shadow reads uncorrectable too
    ONU copy 0            Solver                  The ONU is not eligible in that solve, so its entries get no
                                                  grant and no poll, and keep their demand
    ONU copy 1            Placer                  The ONU's records are not placed, and its windows are written
-                                                 as placeholders of size 0 with their spans reserved
+                                                 as placeholders of size 0 with their spans reserved. Its
+                                                 ranging entry is written with ``placeholder`` set, so it is not
+                                                 streamed and its span stays reserved, and the ranging ends
+                                                 with a time-out (section 13.4)
    Shared ONU copy       Commit walk             Commit rejected, code 22, entry the ONU
    Shared ONU copy       Wake sweep              The ONU is marked for the awake clear as if frame n were one of
                                                  its wake windows (section 14.2)
    Shared ONU copy       Background copy         The raw lane is written to every copy's new shadow bank
                                                  unchanged
    Fallback copy         Fallback                The entries of that ONU are not streamed
-   Window copy 0         Placer                  The window gives no entry. The placer reserves the whole gap from
-                                                 the end of the readable enabled window before it to the start of
-                                                 the readable enabled window after it (0 and ``FRAME_WORDS`` at
-                                                 the ends)
+   Window copy 0         Placer                  The window gives no entry, and the gap around it is reserved as
+                                                 given below the table
    Window copy 0         Background copy         The raw lane is written unchanged, and no latency-critical copy
                                                  word is sent for the window (section 6.8)
    Window copy 1         Commit walk             Commit rejected, code 24, entry the window
-   Phase table           Solver                  The solve takes ``F0 = 0`` and ``WS = GRANTS_PER_LIST``, so it
-                                                 has no free capacity and gives no dynamic grant and no poll
+   Phase table           Solver                  The solve takes ``F0 = 0`` and ``WS = GRANTS_PER_LIST``, so F is
+                                                 negative and X is 0 (section 8.3.1). It gives no catch-up,
+                                                 share, fill or extra-only grant, and gives the assured and poll
+                                                 grants of section 8.3 as usual
    Demand or flight      Report, write-back      The word reads as zero, and the result is written whole
    Demand or flight      Walk                    The entry's ``demand`` is 0
    Link                  Walk                    The walk ends at the entry, and the lists are rebuilt
@@ -5034,44 +5108,88 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                          Write-back              of the solve, because the Grant pass never writes back an entry
                                                  that it read as uncorrectable. It gives no record, no
                                                  write-back word and no debit
-   Grant list buffer     Stream, fallback        The entry is not streamed, and the rest of the list is
-   Grant list buffer     Burst supervisor        The entry is taken as a placeholder, so it is no expected burst
+   Grant list buffer     Stream                  The entry is not streamed, nor is any entry after it up to the
+                                                 next entry that reads clean or corrected with
+                                                 ``first_of_burst`` set. The entry streamed before it ends its
+                                                 burst (section 11.2). The rest of the list is streamed
+   Grant list buffer     Fallback                The entry is not streamed, and the rest of the list is
+   Grant list buffer     Burst supervisor        The entry is taken as a placeholder, which ends the burst being
+                                                 grouped (section 15.2)
    Burst counters        Counter update          The word reads as zero, so its counters restart at zero
    Any live window RAM   Host read               The read ends with ``PSLVERR`` and reads 0 (section 5.1). A
    or table RAM                                  supervisor read still clears its word
    ====================  ======================  ================================================================
 
-A bad SLA or ONU word in an active bank stays until a commit of the port
-swaps it out and the background copy overwrites it, so its allocation or
-ONU has no dynamic grant until then. Its windows are still granted unless
-the bad word is in the placer's own ONU copy, because the placer reads only
-the window table and that copy. A bad word in a shadow bank rejects every
+The placer's gap rule for a window whose word is uncorrectable in window
+copy 0 covers the window's real span whatever its bad word holds, because
+the commit keeps the enabled windows of the port in ascending,
+non-overlapping order in every copy. The gap runs from the end of the
+readable enabled window before the bad one to the start of the readable
+enabled window after it, with 0 and ``FRAME_WORDS`` at the ends of the
+list. The open discovery windows that start inside the gap are placed
+clear of every enabled window by the commit, so they keep their entries,
+and the gap is split around them into reserved items without an entry:
+from the gap's start to the first discovery window, between the two
+discovery windows, and from the last discovery window to the gap's end.
+An item of size 0 is left out. All items thus stay ascending and disjoint,
+as section 10.5 takes them, and no serial-number or other grant is placed
+over the bad window. As an example, with enabled windows at 1,000 to 1,199,
+at 5,000 to 5,399 (bad) and at 9,000 to 9,099, and the serial-number
+window open at 3,000 to 3,499, the placer reserves 1,200 to 2,999, places
+the serial-number window, and reserves 3,500 to 8,999.
+
+The gap items take free capacity that the solve counted, so records that
+no longer fit are lost as a truncation of section 10.9, with its placer
+fault event. A window whose ONU entry is bad in the placer's copy is
+written with size 0, so that no fallback grants it (section 11.4). Records
+dropped by these rules are written back like placed ones (section 8.8), as
+after a truncation.
+
+A bad SLA word in an active bank stays until a commit of the port swaps
+it out and the background copy overwrites it, so its allocation has no
+dynamic grant until then. Its windows are still granted, because the
+placer reads only the window table and the ONU copy. A bad size word is
+rewritten by the walk of every commit of the port, and the background copy
+of a passing commit rewrites the other bank, so a bad size word never
+outlasts one passing commit. A bad word in a shadow bank rejects every
 commit that reads it until the host rewrites the entry. A bad phase entry
-costs the free capacity of the frames of its phase until the next commit
-of the port. Occupancy, credit, estimate and counter words are rewritten
-by the next normal write of the word.
+costs the shares and the fill of the frames of its phase until a commit of
+the port swaps it out. Occupancy, credit, estimate and counter words are
+rewritten by the next normal write of the word.
 
-The placer's gap rule covers the window's real span whatever its bad word
-holds, because the commit keeps the enabled windows of the port in
-ascending, non-overlapping order in every copy. A discovery window that
-lies in the gap is still written, because the commit placed it clear of
-every enabled window. The gap takes free capacity that the solve counted,
-so records that no longer fit are lost as a truncation of section 10.9,
-with its placer fault event. A window whose ONU entry is bad in the
-placer's copy is written with size 0, so that no fallback grants it
-(section 11.4). Records dropped by these rules are written back like
-placed ones (section 8.8), as after a truncation.
-
-A list entry that reads as uncorrectable in the burst supervisor is no
-expected burst, so a burst that its ONU sends in that span is counted as
-rogue. That is the only count that such an entry can make wrong.
+A lane of the ONU or window table that is uncorrectable in one copy and
+readable in another is repaired from that copy in the next scrub slot in
+which the table reads (section 18.7), so its readers lose it for a bounded
+time. As an example, with window w bad in window copy 0 of the active bank
+and clean in copy 1, the placer reserves w's gap in every frame until the
+repair, about two frames at the reset value of ``SCRUB_INTERVAL`` when the
+table reads in the first slot after the placer's read. A commit that
+passes its walk meanwhile copies the raw lane of w into both copies of the
+new shadow bank, so the commit after it is rejected with code 24 and entry
+w until the host rewrites w. A lane that is uncorrectable in every copy
+stays until the host rewrites its entry, or, in the active bank, until a
+commit swaps it out.
 
 A double error in one copy of the ONU or window table with the other
-copies clean is handled by each reader on its own copy. In the case of a
-bad window in the commit walk's copy only, the commit is rejected and
-nothing reaches the active bank. In the case of a bad window in the
-placer's copy only, the commit passes, and the placer reserves the gap, so
-no serial-number or other grant is placed over the window.
+copies clean is otherwise handled by each reader on its own copy. In the
+case of a bad window in the commit walk's copy only, the commit is
+rejected, nothing reaches the active bank, and the repair lets the host's
+next commit pass. In the case of a bad window in the placer's copy only,
+the commit passes, and the placer reserves the gap, so no serial-number or
+other grant is placed over the window.
+
+An uncorrectable list entry ends the burst of the entries streamed before
+it and drops the rest of that burst, so every streamed burst begins with
+the entry that opened it in the placed list, with the overhead, management
+slot and start of that entry, and ends no later than the placed burst.
+Window, placeholder and discovery entries have both marks set
+(section 10.7), so a bad one of them costs its own entry only. The burst
+supervisor groups the entries it reads by the same rule, so it expects
+exactly the streamed bursts when it reads the same flags as the stream. A
+lane that gains its second flip between the stream's read and the
+supervisor's read makes the supervisor expect less of that burst than was
+streamed, so its lost, late and rogue counts can be wrong for that burst.
+That case changes counts and no grant.
 
 18.7 Scrubbing
 --------------
@@ -5085,11 +5203,16 @@ No unit keeps a timer of its own, so no unit is enabled between slots.
 
 Let e be the first cycle after the initialization sweep, or the cycle
 after a write of ``SCRUB_INTERVAL``, and N the register's value. Slots
-start in cycles ``e + N``, ``e + 2N`` and onward. N = 0 grants no slot,
-and values 1 to 3 act as 4, the slot length ``SCRUB_SLOT_CYCLES``. The
-reset value scrubs every protected word about once a second: the hint RAM,
-the deepest, takes 4,096 slots for one pass, which is 311,037,952 cycles at
-the reset value of 75,937 when no slot is skipped.
+start in cycles ``e + N``, ``e + 2N`` and onward. N = 0 grants no slot, so
+no scrub, repair or injection is made until the register is written again.
+Values 1 to 3 act as 4, the slot length ``SCRUB_SLOT_CYCLES``. The reset
+value scrubs every protected word about once a second: the hint RAM, the
+deepest, takes 4,096 slots for one pass, which is 311,037,952 cycles at
+the reset value of 75,937 when no slot is skipped. A RAM whose read port
+is busy in the first cycle of every slot is never scrubbed. This can
+happen when N is a multiple of ``FRAME_WORDS`` and every slot meets a read
+that comes at the same word of every frame, so N should not be a multiple
+of 38,880. The reset value is not.
 
 A slot that starts in cycle s lasts from s to ``s + 3``. In those cycles the
 solver, the credit engine, the traffic monitor, the grant output and the
@@ -5099,25 +5222,49 @@ like any other (section 14.5). At the reset value a slot comes about once
 in two frames, so the slots add 4 cycles in 75,937 to each counter.
 
 Each protected RAM keeps a scrub address, which is 0 after the
-initialization sweep. The slot uses the RAM as follows:
+initialization sweep, except that the copies of a table share one. The ONU
+table keeps one address ``{port, bank, onu[6:2]}`` for ONU copies 0 and 1,
+the shared ONU copy and the fallback copies, and reads in a slot that word
+of the three ONU copies and word ``{bank, onu[6:2]}`` of the fallback copy
+of that port. The window table keeps one address ``{port, bank, window}``
+for window copies 0 and 1. A table is scrubbed as one RAM, so its copies
+read, skip and advance together. The slot uses each RAM as follows:
 
 1. In cycle s the RAM reads the word at its scrub address, unless its read
-   port takes another read in s, or, for a single-port RAM, its port takes
-   any other access. Every other reader comes first, so a scrub never delays
-   a datapath or host access. A RAM that does not read in s skips the slot
-   and keeps its scrub address.
+   port takes another read in s, for a single-port RAM its port takes any
+   other access in s, or a write of that word reaches the array in s. A
+   table reads only when every one of its copies can. Every other reader
+   comes first, so a scrub never delays a datapath or host access. A RAM
+   that does not read in s skips the slot and keeps its scrub address.
 2. The word is decoded as every read is. Every lane with an error is
-   counted (section 18.9).
-3. When at least one lane is correctable, the RAM writes the word back in
-   cycle ``s + 2`` (``s + 3`` for the work RAM, after its decode stage),
-   with the correctable lanes corrected and every other lane as it was
-   stored. A clean word, or one whose only errors are uncorrectable, is not
-   written.
+   counted, in every copy that reads it (section 18.9).
+3. The RAM writes the word back in cycle ``s + L + 1``, where L is its read
+   latency of section 18.3, which is cycle ``s + 3`` for the SLA columns,
+   the size column included, and the work RAM, and ``s + 2`` for every
+   other RAM. It writes when at
+   least one lane is correctable, or, in a table, when a lane is
+   uncorrectable in one copy and reads clean or corrected in another. The
+   written word holds the corrected lanes, every such lane taken from the
+   corrected data of a copy in which it reads clean or corrected, and every
+   other lane as it was stored. A copy is written only when one of its
+   lanes changes. A clean word, or one whose only errors are uncorrectable
+   in every copy, is not written.
 4. The scrub address advances to the next word, wrapping at the RAM's
    depth, whether or not the write was made.
 
-A scrub write is dropped in any of the following cases, and its word is
-corrected on the next pass:
+A read of a table copy by the solver, the placer, a fallback, the wake
+sweep, the commit walk, the background copy or the host that finds a lane
+uncorrectable requests a repair of its word, unless the table already has
+one pending. The address of a fallback copy's word of port p is taken as
+the ONU table address ``{p, bank, onu[6:2]}``. In the next slot in which
+the table reads, it reads the word to repair instead of its scrub word,
+with steps 1 to 3, and the scrub address does not advance. The request is
+no longer pending from the cycle after that read. A request that finds
+another pending is dropped, and the next read of the word, or the scrub
+pass, finds the lane again.
+
+A scrub or repair write is dropped in any of the following cases, and its
+word is corrected on the next pass or the next request:
 
 - the RAM's write port takes another write in the scrub write's cycle, or,
   for a single-port RAM, its port takes any other access in that cycle,
@@ -5129,11 +5276,15 @@ corrected on the next pass:
 A scrub write therefore never blocks a datapath read and never undoes a
 newer value. A write reaches the array in the cycle in which the write port
 takes it, or one cycle later for the masked table RAMs and the demand RAM,
-which register their writes. Each copy of a table is scrubbed as a RAM of
-its own, so a scrub write goes to the copy that it read. The scrub ignores
-banks and reads active and shadow words alike.
+which register their writes, so every scrub write reaches the array by
+cycle ``s + 3``. A scrub write goes to the copy, bank and port that it
+read, and the scrub reads active and shadow words alike.
 
-Each completed scrub write adds one to ``SCRUB_WRITES`` (section 5.3).
+``SCRUB_WRITES`` (section 5.3) adds one for every RAM instance that a scrub
+or repair write reaches, so a repair of two copies adds two. Injection
+writes add nothing. The register unit adds a write at the end of the cycle
+after the one in which it reaches the array, as it adds errors
+(section 18.9).
 
 18.8 Error injection
 --------------------
@@ -5146,17 +5297,29 @@ write. In the next slot in which the named RAM makes its read (step 1 of
 section 18.7), it reads the named word instead of its scrub word, flips the
 named bits of the stored codeword and writes the word back without
 encoding it again, in the cycle in which a scrub write would be made. The
-other lanes and bits are written as they were stored. The injection read
-counts no error and corrects nothing, and the scrub address does not
-advance. The command stays pending until its write reaches the array, and
-``ECC_INJECT`` bit 31 reads 1 until then. A write that is dropped by the
-rules of section 18.7 is made again in the next slot.
+other lanes and bits are written as they were stored. An injection into
+one copy of a table reads and writes that copy only, and the other copies
+of the table skip the slot. The injection read counts no error and
+corrects nothing, and no scrub address advances. The command stays pending
+until its write reaches the array, and ``ECC_INJECT`` bit 31 reads 1 until
+then. A write that is dropped by the rules of section 18.7 is made again
+in the next slot.
+
+A write of ``ECC_INJECT`` with bit 30 set cancels a pending command and
+stores nothing else. ``ECC_INJECT`` bit 31 reads 0 from the next cycle. An
+injection write that reaches the array in the cycle of the cancel or before
+it is made, and no later one is. With no command pending, bit 30 does
+nothing. A command that cannot complete, because N is 0 or because its
+RAM skips every slot, is ended this way.
 
 The RAM instances are numbered as given in the following table, where p is
-the port and b the bank or buffer. A command that names an instance, word,
-lane or bit that the build does not have, two equal bit positions, or a RAM
-held in flops, is refused (section 5.1) and does nothing. Bit positions
-follow section 18.2, so a position of k or more flips a check bit.
+the port and b the bank or buffer. The bank is the RAM's own bank 0 or 1,
+of which the port's bank bit names the active one (section 6.11). A start
+is refused (section 5.1) and does nothing when it names an instance, word,
+lane or bit that the build does not have, or a RAM held in flops, or, with
+bit 16 set, two equal bit positions. The second bit position is not used
+when bit 16 is clear. Bit positions follow section 18.2, so a position of k
+or more flips a check bit.
 
 .. table:: RAM instances
 
@@ -5186,30 +5349,56 @@ follow section 18.2, so a position of k or more flips a check bit.
    92 to 95       Burst counter RAM of port ``p - 92``  128      1
    =============  ====================================  =======  ==========
 
-The word address is the address of the RAM's wrapper, as the owning unit's
-section gives it (``{port, bank, onu[6:2]}`` for the ONU copies, for
-example). An injection flips stored bits only, so a test can build a
-latent error with one command, let a scrub pass correct it, and flip
-another bit of the same word. One flip, a scrub of the word and a second
-flip leave a correctable word. Two flips with no scrub write of the word
-between them, or one command with two bits, leave an uncorrectable one.
+The word address of each RAM is given in the following table, most
+significant field first. It is the address that ``ECC_TARGET`` names and
+``ECC_FIRST`` reports.
+
+.. table:: Word addresses
+
+   ===========================  ============================  ====  ====================================================
+   RAM                          Address                       Bits  Fields
+   ===========================  ============================  ====  ====================================================
+   SLA columns                  ``alloc``                     9     Allocation index of the port
+   ONU copies 0, 1 and shared   ``{port, bank, onu[6:2]}``    8     Entry of ONU o in lane ``o[1:0]``
+   Fallback copy                ``{bank, onu[6:2]}``          6     Entry of ONU o in lane ``o[1:0]``
+   Window copies                ``{port, bank, window}``      9     Host word w of the window in lane w
+   Phase table                  ``{port, bank, phase}``       10    Frame phase 0 to 127 (section 6.10)
+   Demand, flight, link, kept   ``alloc``                     9     Allocation index of the port
+   entry, credit, estimate
+   Hint                         ``{port, slot, alloc}``       12    The hints of the cutoff of frame c are in slot
+                                                                    ``c mod 2``, where c is the superframe count of
+                                                                    the frame in which that cutoff falls
+   Work                         ``index``                     8     Work entry in walk order, 0 for the first
+                                                                    (section 8.3.5)
+   Grant list buffer            ``index``                     8     List entry index (section 10.7)
+   Burst counters               ``onu``                       7     ONU of the port (section 15.5)
+   ===========================  ============================  ====  ====================================================
+
+An injection flips stored bits only, so a test can build a latent error
+with one command, let a scrub pass correct it, and flip another bit of the
+same word. One flip, a scrub of the word and a second flip leave a
+correctable word. Two flips with no write of the word between them, or one
+command with two bits, leave an uncorrectable one. Any write of the word
+in between, by the host, the datapath or a scrub, encodes it again.
 
 18.9 Error reporting
 --------------------
 
 Every lane that reads with an error on a read whose data is used, or on a
-scrub read, counts once. A read whose data is used is one that section
-18.6 judges, so a link of the last entry of an ONU, a hint word of an
-allocation without a hint for the cutoff, and a lane that the reader does
-not use, count nothing. Injection reads and the initialization sweep count
-nothing.
+scrub or repair read, counts once. A read whose data is used is one that
+section 18.6 judges, so a link of the last entry of an ONU, a hint word of
+an allocation without a hint for the cutoff, the size column on a credit
+engine lookup, and a lane that the reader does not use, count nothing.
+Injection reads and the initialization sweep count nothing. A lane is
+counted in the cycle in which its corrected data leave the wrapper, and
+the register unit adds it at the end of the next cycle.
 
 The register unit keeps a corrected and an uncorrectable counter for each
 of the counting groups of the following table, in ``ECC_COUNT[g]``
 (section 5.3). Each is 16 bits and saturates at 65,535, and every lane of a
-cycle is added. A counter is cleared only by ``ECC_CLEAR`` and by reset. The table RAMs
-hold both banks, so the active and shadow table groups of section 14.4 count
-together.
+cycle is added. A counter is cleared only by ``ECC_CLEAR`` and by reset.
+The table RAMs hold both banks, so the active and shadow table groups of
+section 14.4 count together.
 
 .. table:: Counting groups
 
@@ -5237,26 +5426,29 @@ whether or not the counter has saturated. Bit 1 is masked at reset and bit
 2 is not (section 5.3).
 
 ``ECC_CLEAR`` clears every ``ECC_COUNT``, ``SCRUB_WRITES`` and
-``ECC_FIRST`` at the end of its cycle. Errors of the clear cycle itself are
-counted after the clear, so no error is lost.
+``ECC_FIRST`` at the end of its cycle. Errors and scrub writes added at the
+end of the clear cycle itself are counted after the clear, so none is
+lost.
 
 18.10 Meetings
 --------------
 
-The cases in which a scrub, an injection, a host access and a datapath
-access meet on one word or RAM are given in the following table. The order
-of any pair not listed is free, because they touch different words, or
-different lanes of one masked word whose writes do not meet.
+The cases in which a scrub, a repair, an injection, a host access and a
+datapath access meet on one word or RAM are given in the following table.
+The order of any pair not listed is free, because they touch different
+words, or different lanes of one masked word whose writes do not meet.
 
 .. table:: Scrub, injection and access meetings
 
    ===================================================  ================================================================
    Meeting                                              Outcome
    ===================================================  ================================================================
-   Scrub or injection read and another read of the RAM  The other read is served. The RAM skips the slot, and an
-   in cycle s                                           injection stays pending
-   Scrub or injection read and any access of a          The access is served. The RAM skips the slot
+   Scrub, repair or injection read and another read of  The other read is served. The RAM skips the slot, and an
+   the RAM in cycle s                                   injection or repair stays pending
+   Scrub, repair or injection read and any access of a  The access is served. The RAM skips the slot
    single-port RAM in cycle s
+   Scrub, repair or injection read and a write of the   The write is made. The RAM skips the slot, so no word is read
+   same word that reaches the array in cycle s          in the cycle in which it is written
    Scrub or injection write and another write taken by  The other write is served. The scrub write is dropped, and the
    the write port in the same cycle                     injection is made again in the next slot
    Scrub or injection write and any access of a         The access is served, with the same outcome
@@ -5268,14 +5460,68 @@ different lanes of one masked word whose writes do not meet.
    Read of the word after an injection write            The read decodes the flipped word: one flip corrects, two
                                                         report uncorrectable
    Injection and the scrub of the same RAM in one slot  The injection takes the slot. The scrub address stays
-   ``ECC_INJECT`` or ``ECC_TARGET`` written             Refused with ``PSLVERR`` (section 5.1), the command unchanged
-   while a command is pending
+   Injection into a table copy and a pending repair     The injection takes the slot, and the repair stays pending
+   of that table
+   Repair request while a repair of the table is        The new request is dropped (section 18.7)
+   pending
+   ``ECC_INJECT`` or ``ECC_TARGET`` written while a     Refused with ``PSLVERR`` (section 5.1), the command unchanged,
+   command is pending                                   unless the write to ``ECC_INJECT`` has bit 30 set, which
+                                                        cancels the command (section 18.8)
    Bank swap or background copy during a slot           No effect on the slot. The copy's writes are newer writes of the
                                                         words they write
    Commit walk of a port during a slot                  The walk's reads come first. A shadow word is scrubbed only in a
                                                         slot in which its RAM has no walk read
-   ``ECC_CLEAR`` and an error in one cycle              The error is counted after the clear
+   ``ECC_CLEAR`` and an error or scrub write in one     The error or write is counted after the clear
+   cycle
    ``SCRUB_INTERVAL`` written during a slot             The slot runs to its end. The next slot is timed from the
                                                         cycle after the write
-   Reset during a slot or a pending injection           The slot and the command are lost, the sweep clears every word
+   Reset during a slot or a pending injection           The slot, the command and any repair request are lost, and the
+                                                        sweep clears every word
    ===================================================  ================================================================
+
+18.11 Unit ports
+----------------
+
+Every unit that owns a protected RAM other than the register unit has the
+ports of the following table: the report ingress, the credit engine, the
+traffic monitor, the solver, the grant output and the burst supervisor.
+They carry the scrub slot from the power coordinator, the injection
+command from the register unit and the unit's counted errors back to it.
+
+.. table:: Scrub, injection and error ports of a unit
+
+   ==========================  =====  =====  ==================================================================
+   Port                        Dir    Width  Meaning
+   ==========================  =====  =====  ==================================================================
+   ``i_scrub_slot``            in     1      ``o_scrub_slot`` of the power coordinator, high in the four
+                                             cycles of each slot
+   ``i_inject_valid``          in     1      A command is pending, from the cycle after its start until the
+                                             cycle of its done pulse or of its cancel. No injection write is
+                                             made in a cycle in which it is low
+   ``i_inject_instance``       in     7      RAM instance (section 18.8), held while valid
+   ``i_inject_word``           in     12     Word address, held while valid
+   ``i_inject_lane``           in     2      Lane, held while valid
+   ``i_inject_first``          in     7      First bit position, held while valid
+   ``i_inject_second``         in     7      Second bit position, held while valid
+   ``i_inject_two``            in     1      Flip the second bit too, held while valid
+   ``o_inject_done``           out    1      One-cycle pulse in the cycle in which the injection write
+                                             reaches the array. Only the owner of the instance pulses
+   ``o_ecc_corrected``         out    5      Lanes counted as corrected in this cycle (section 18.9)
+   ``o_ecc_uncorrectable``     out    5      Lanes counted as uncorrectable in this cycle
+   ``o_ecc_first_valid``       out    1      At least one lane is counted as uncorrectable in this cycle
+   ``o_ecc_first_instance``    out    7      Lowest instance of those lanes
+   ``o_ecc_first_word``        out    12     Word address of that instance's read
+   ``o_ecc_first_lane``        out    2      Lowest uncorrectable lane of that read
+   ``o_scrub_writes``          out    5      RAM instances that a scrub write reaches in this cycle
+   ==========================  =====  =====  ==================================================================
+
+The outputs describe the cycle in which the lanes are counted, the cycle
+in which their corrected data leave the wrappers, and are 0 in every cycle
+in which the unit has no such read. The most lanes that one unit can count
+in a cycle are 17, in the scrub read cycle of the report ingress. The
+register unit has one input for each of these outputs of each unit, named
+``i_<unit>_ecc_corrected`` and so on with the unit names of section 14.6,
+and drives the injection inputs of every unit from one set of outputs,
+``o_inject_valid`` to ``o_inject_two``. It counts the errors of its own
+table RAMs in the same way, and takes its own scrub slot on
+``i_scrub_slot`` (section 5.8).
