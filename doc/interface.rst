@@ -877,6 +877,7 @@ that keeps the group awake.
    Fallback ONU read         Active           The read cycle                    The grant output's enable
    Phase table read          Active           The read cycle                    The solver's enable
    Wake sweep read           Active           The read cycle                    The power coordinator's sweep
+   Scrub, repair, injection  Active, shadow   The four cycles of a slot         The power coordinator's slot
    ========================  ===============  ================================  ==============================
 
 The phase table of section 6.10 holds both banks of every port in one
@@ -1593,8 +1594,9 @@ Every accepted word enters the port's ingress FIFO, which holds
 has room and falls when it is full. It is a registered output and never
 depends on ``i_report_valid``. The FIFO is emptied at one word per cycle
 except while the port is frozen (section 7.5), while its poll sweep runs
-(section 7.7), and from the port's bank swap pulse until its SLA copy ends
-(section 7.12), so at full report load the ready falls only in those times.
+(section 7.7), from the port's bank swap pulse until its SLA copy ends
+(section 7.12), and while a rebuild of its lists runs (section 18.4), so at
+full report load the ready falls only in those times.
 
 The traffic monitor's activations (section 12.4) enter the same FIFO. When
 a report and an activation of one port arrive in the same cycle, the report
@@ -1902,9 +1904,9 @@ afterwards. The entries that the walk still has to send are never touched
 by a decision, so the walk is not disturbed by its own unlinks.
 
 An uncorrectable link ends the walk early, at the entry whose link it is,
-which is sent with ``last`` set (section 18.4). The port's lists are then
-rebuilt before the next walk of the port, and the entries after it are
-walked again from the next solve on.
+which is sent with ``last`` and ``onu_last`` set (section 18.4). The port's
+lists are then rebuilt before the next walk of the port, and the entries
+after it are walked again from the next solve on.
 
 7.9 Write-back and rotation
 ---------------------------
@@ -2135,6 +2137,9 @@ streams are given in the following table. P is ``NUM_PORTS``.
    ``i_host_read_word``         in     1                      Word of the entry
    ``o_host_read_done``         out    1                      Answer pulse
    ``o_host_read_data``         out    32                     Window word (section 7.13)
+   ``o_host_read_error``        out    1                      With the answer pulse: the word read as uncorrectable, so
+                                                              the data are 0 and the transfer ends with ``PSLVERR``
+                                                              (section 18.6)
    ``o_written_valid``          out    [P-1:0]                A report of a reporting allocation was written
    ``o_written_onu``            out    [P-1:0][6:0]           Its ONU
    ``o_written_occupancy``      out    [P-1:0][23:0]          Its occupancy
@@ -2145,6 +2150,8 @@ streams are given in the following table. P is ``NUM_PORTS``.
    ``o_active``                 out    1                      The unit has work in this cycle (section 7.15)
    ``o_ram_active``             out    1                      The unit accesses a RAM in this cycle (section 7.15)
    ``o_init_done``              out    1                      The initialization sweep has ended
+   Scrub and error ports                                      Scrub slot, injection and error report ports
+                                                              (section 18.11)
    ===========================  =====  =====================  ============================================================
 
 7.15 Activity and RAM sleep
@@ -2175,6 +2182,7 @@ unit's flops and on its inputs in the same cycle.
    A bank swap, an SLA copy word or a window copy word              Copied bits, ONU copy RAM write
    A FIFO word that neither the freeze nor a copy holds             Report or activation applied
    A word in its write stage                                        Occupancy and link RAM writes
+   A demand word in its landing cycle (section 18.5)                Demand RAM write reaching the array
    A poll sweep that is free to start, or runs                      Poll links
    The solver's ``busy`` changes during a freeze                    End of the freeze
    A walk start, or the cycle in which a requested walk begins      Walk request flop, first read or empty pulse
@@ -2210,9 +2218,11 @@ sweep, freeze, walk request or hint slot flops accesses no RAM.
    An SLA copy word of any port                                     ONU copy RAM write
    A report, activation, poll link or write-back word is applied    Demand, flight and ONU copy RAM reads
    A word in its write stage                                        Demand, flight and link RAM writes
+   A demand word in its landing cycle (section 18.5)                Demand RAM write reaching the array
    A walk step                                                      Link, demand and flight RAM reads
-   A decision                                                       Demand, flight and link RAM writes
-   A rotation taken from its register or being applied              Link RAM read and write
+   A decision                                                       Demand, flight, link and kept entry RAM
+                                                                    writes
+   A rotation taken from its register or being applied              Kept entry RAM read, link RAM read and write
    A host read is taken                                             Demand and flight RAM read
    A hint is stored                                                 Hint RAM write
    A placer hint read                                               Hint RAM read
@@ -2724,8 +2734,8 @@ request, without a handshake.
    Write-back words        Report ingress       Valid and ready, in walk order
    Rotation                Report ingress       Valid and ready, once after the last write-back word: left-out
                                                 flag, ONU and allocation of the new start
-   Entitlement             Credit engine        Request with port and allocation, answer after 3 cycles, with a
-                                                bad flag for an uncorrectable SLA entry
+   Entitlement             Credit engine        Request with port and allocation, answer after 3 cycles, with
+                                                ``o_entitle_bad`` for an uncorrectable SLA entry
    Debits                  Credit engine        Valid and ready, in walk order
    Estimate                Traffic monitor      Request with port and allocation, answer E (section 12.2) after
                                                 1 cycle
@@ -2737,6 +2747,8 @@ request, without a handshake.
    Discovery windows       Discovery unit       Serial-number and ranging open flags per port, valid from the
                                                 cycle after the cutoff until the deadline
    Unit enable             Power coordinator    Enable in, activity out (section 14.3)
+   Scrub and errors        Power coordinator,   The scrub slot, injection and error report ports of section 18.11,
+                           register unit        for the work RAM
    Grant records           Placer               Valid and ready with the port. Ends with ``last``
    List complete           Placer               One-cycle pulse with the port
    Abandon                 Grant output         One-cycle pulse per port
@@ -3010,6 +3022,8 @@ The ports of ``gdb_credit_engine`` are given in the following table. P is
    ``o_entitle_port``        out    2                      Port of the answer
    ``o_entitle_alloc``       out    9                      Allocation of the answer
    ``o_entitle``             out    ``entitlement_t``      SLA entry and refilled tokens
+   ``o_entitle_bad``         out    1                      The SLA entry read as uncorrectable, with the answer
+                                                           (section 18.6)
    ``i_debit_valid``         in     1                      Debit valid
    ``o_debit_ready``         out    1                      Debit taken
    ``i_debit_port``          in     2                      Its port
@@ -3018,14 +3032,20 @@ The ports of ``gdb_credit_engine`` are given in the following table. P is
    ``o_sla_read_port``       out    2                      Its port
    ``o_sla_read_alloc``      out    9                      Its allocation
    ``i_sla_read_entry``      in     ``sla_entry_t``        SLA entry, 2 cycles after the read
+   ``i_sla_read_bad``        in     1                      Columns 0 to 4 of the entry hold an uncorrectable lane,
+                                                           with the entry (section 6.9)
    ``i_host_read_valid``     in     1                      Credit window read, held until answered
    ``i_host_read_port``      in     2                      Its port
    ``i_host_read_alloc``     in     9                      Its allocation
    ``i_host_read_word``      in     1                      Word of the entry
    ``o_host_read_done``      out    1                      Answer pulse
    ``o_host_read_data``      out    32                     Window word (section 9.6)
+   ``o_host_read_error``     out    1                      With the answer pulse: the entry read as uncorrectable,
+                                                           so the data are 0 (section 18.6)
    ``o_active``              out    1                      The engine has work in this cycle (section 9.8)
    ``o_init_done``           out    1                      The initialization sweep has ended
+   Scrub and error ports                                   Scrub slot, injection and error report ports
+                                                           (section 18.11)
    ========================  =====  =====================  ==================================================
 
 9.8 Enable and RAM sleep
@@ -3149,9 +3169,9 @@ which is ascending start, and merges the open discovery windows into it by
 start. A discovery window is taken before a window with a larger start,
 and the serial-number window before the ranging window when it starts
 first. This walk order is the order of the window and discovery entries in
-the list. A window whose word reads as uncorrectable gives no entry and
-turns the gap between its enabled neighbours into one reserved item
-(section 18.6).
+the list. A window whose word reads as uncorrectable gives no entry, and
+the gap between its readable enabled neighbours becomes reserved items
+around the open discovery windows in it (section 18.6).
 
 10.4 Window entries
 -------------------
@@ -3281,7 +3301,8 @@ entries the placer writes.
    ``profile``       ONU entry            ONU entry              0                     ONU entry
    ``report``        Section 10.5         0                      0                     0
    ``mgmt``          Section 10.2         0                      0                     0
-   ``placeholder``   0                    Not granted            0                     0
+   ``placeholder``   0                    Not granted            0                     ONU entry bad
+                                                                                       (section 18.6)
    ``window``        0                    Window index           0                     0
    ``period_log2``   0                    Window entry           0                     0
    ``phase``         0                    Window entry           0                     0
@@ -3353,6 +3374,9 @@ A build is complete when the placer reports its list complete, with its
 number of entries, no later than the deadline cycle. A completion in the
 deadline cycle counts.
 
+The list buffers are protected RAMs (section 18), so the grant output has
+the scrub slot, injection and error report ports of section 18.11.
+
 11.2 Publish and stream
 -----------------------
 
@@ -3363,9 +3387,14 @@ the new last good list, which is published as it was built. Otherwise the
 list is a fallback (section 11.3).
 
 A published list is streamed on ``o_grant_data[p]`` in index order, one
-entry per cycle under valid and ready. Placeholders are not streamed, nor
-is an entry that reads as uncorrectable (section 18.6), and a fallback
-streams only the entries that section 11.4 grants.
+entry per cycle under valid and ready. Placeholders are not streamed, and
+a fallback streams only the entries that section 11.4 grants. An entry
+that reads as uncorrectable is not streamed, nor is any later entry up to
+the next entry that reads clean or corrected with ``first_of_burst`` set.
+The streamed entry before a bad entry is streamed with ``last_of_burst``
+set, so its burst ends there. An entry is therefore offered only after the
+read of the next entry of the list has returned, or when it is the final
+entry (section 18.6).
 ``o_grant_last[p]`` is high with the final streamed entry, and
 ``o_grant_fallback[p]`` equals the ``fallback`` bit of the entry, which is
 set in all entries of a fallback list. A list with no entry to stream gives
@@ -3475,7 +3504,8 @@ previous frame by index, one entry per cycle, with the read data valid in
 the next cycle. An entry of a frame governed by a fallback list reads with
 ``fallback`` set, and with ``placeholder`` set unless it was streamed. An
 entry that reads as uncorrectable is given to the supervisor with
-``placeholder`` set. Its
+``placeholder`` set, and the supervisor groups the entries after it as
+section 15.2 gives. Its
 other fields read as stored in the last good list. A supervisor read of a
 buffer is served first. A placer write or a stream read of the same buffer
 in that cycle waits one cycle.
@@ -3766,6 +3796,10 @@ The ports of ``gdb_traffic_monitor`` are given in the following table. P is
    ``i_host_read_alloc``        in     9                   Its allocation
    ``o_host_read_done``         out    1                   Answer pulse
    ``o_host_read_data``         out    64                  Window entry, word 1 in bits 63:32
+   ``o_host_read_error``        out    1                   With the answer pulse: the estimate read as
+                                                           uncorrectable, so the data are 0 (section 18.6)
+   Scrub and error ports                                   Scrub slot, injection and error report ports
+                                                           (section 18.11)
    ===========================  =====  ==================  =================================================
 
 12.8 Reset
@@ -4125,6 +4159,12 @@ shift. A host that needs to know the
 outcome reads ``awake`` after cycle ``w + 16``, or writes the power state
 outside the window.
 
+A report that also waited behind a list rebuild of its port (section 18.4)
+takes the rebuild's pauses as well, up to 16 more cycles, so for it the
+window is 33 cycles, w counts neither kind of pause, and every ``w + 16``
+above reads ``w + 32``. The shift is then the sum of the pauses of the
+sweep and of the rebuild.
+
 14.3 Unit enables
 -----------------
 
@@ -4155,8 +4195,8 @@ conditions are given in the following table.
    Report ingress       A report, activation or hint is taken or checked, the placer reads a
                         hint, a frame strobe, bank swap or copy word arrives, a FIFO word not
                         held by the freeze waits, a write, link, walk, write-back or rotation
-                        is in progress, the poll sweep runs, or a host read waits
-                        (section 7.15)
+                        is in progress, the poll sweep or a list rebuild runs, a scrub slot
+                        runs, or a host read waits (section 7.15)
    Traffic monitor      A usage event is taken, a usage FIFO that is not held holds an event,
                         an event is being applied, an activation waits, a solver lookup or
                         a copy word arrives, a host read waits, or a cutoff, a deadline or a
@@ -4290,6 +4330,8 @@ The ports of ``gdb_power`` are given in the following table. P is
    ``o_onu_read_onu``           out    7                   Its ONU
    ``i_onu_read_entry``         in     ``onu_entry_t``     Active ONU entry, the cycle after the read
    ``i_onu_read_live``          in     ``onu_live_t``      Live state, the cycle after the read
+   ``i_onu_read_bad``           in     1                   The entry read as uncorrectable, with the entry
+                                                           (section 18.6)
    ``i_<unit>_active``          in     1 each              Solver, credit, ingress, monitor, placer,
                                                            grant, supervisor (section 14.3)
    ``i_ingress_ram_active``     in     1                   An ingress RAM access in this cycle (section 7.15)
@@ -4298,8 +4340,10 @@ The ports of ``gdb_power`` are given in the following table. P is
    ``o_<unit>_enable``          out    1 each              Unit enables, same seven units
    ``o_sleep_<group>``          out    1 each              Sleep of the eight groups of section 14.4
    ``i_scrub_interval``         in     32                  ``SCRUB_INTERVAL`` (section 18.7)
-   ``i_scrub_interval_write``   in     1                   A host write of ``SCRUB_INTERVAL`` in this cycle
-   ``o_scrub_slot``             out    1                   High in the four cycles of each scrub slot
+   ``i_scrub_interval_write``   in     1                   A host write of ``SCRUB_INTERVAL`` takes effect in
+                                                           this cycle
+   ``o_scrub_slot``             out    1                   High in the four cycles of each scrub slot, to the
+                                                           register unit and every unit of section 18.11
    ``i_activity_clear``         in     1                   ``ACTIVITY_CLEAR`` pulse
    ``i_host_read_valid``        in     1                   Activity window read, held until answered
    ``i_host_read_index``        in     5                   Counter word
@@ -4362,8 +4406,13 @@ initialization sweep (section 17).
 The bursts of the governing list are its non-placeholder entries of kind
 dynamic or window, grouped from a ``first_of_burst`` entry to the next
 ``last_of_burst`` entry, in list order, which is ascending receive position
-(section 10). Serial-number and ranging entries are not bursts of the
-check. Burst i has the ONU ``o_i`` of its entries and the expected start
+(section 10). A burst also ends before an entry with ``placeholder`` set.
+That changes the grouping only at an entry read as uncorrectable
+(section 11.5), because every other placeholder follows an entry with
+``last_of_burst`` set. An entry that follows such an end without a
+``first_of_burst`` of its own belongs to no burst. The expected
+bursts are thus the bursts that the stream sent (section 11.2).
+Serial-number and ranging entries are not bursts of the check. Burst i has the ONU ``o_i`` of its entries and the expected start
 
 ``E_i = rx_position - w - preamble - delimiter``
 
@@ -4574,9 +4623,12 @@ table. All of them are per port except the host read and the unit enable.
    Errors of other units   Traffic monitor,     One-cycle pulse per burst-event error found there
                            discovery unit
    Host read               Register unit        Valid with port, ONU and word, held until a one-cycle done with
-                                                the data
+                                                the data and an error flag, ``o_host_read_error``, set when the
+                                                counter word read as uncorrectable (section 18.6)
    Port events             Register unit        One-cycle lost, late, rogue and burst-event error pulses
    Unit enable             Power coordinator    Activity out, enable and counter RAM sleep in (section 14.3)
+   Scrub and errors        Power coordinator,   The scrub slot, injection and error report ports of section 18.11,
+                           register unit        for the counter RAMs
    ======================  ===================  ==================================================================
 
 16. Malformed and out-of-range input
