@@ -81,6 +81,7 @@
 /* ECC_INJECT */
 #define GDB_ECC_INJECT_START          (1u << 31)
 #define GDB_ECC_INJECT_PENDING        (1u << 31)
+#define GDB_ECC_INJECT_CANCEL         (1u << 30)
 #define GDB_ECC_INJECT_ONE(bit) \
     (GDB_FIELD(bit, 0, 7) | GDB_ECC_INJECT_START)
 #define GDB_ECC_INJECT_TWO(bit, second_bit) \
@@ -147,6 +148,22 @@ enum gdb_ecc_group {
 #define GDB_RAM_WORK                 83u
 #define GDB_RAM_LIST(p, buffer)      (84u + 2u * (uint32_t)(p) + (uint32_t)(buffer))
 #define GDB_RAM_COUNTERS(p)          (92u + (uint32_t)(p))
+
+/* Word addresses of the protected RAMs. The SLA, demand, flight, link,
+ * kept entry, credit and estimate RAMs take the allocation index, the work
+ * RAM and the list buffers the entry index, the counter RAMs the ONU. An
+ * ONU entry is lane onu & 3 of its word, a window host word w lane w. */
+#define GDB_ECC_ADDR_ONU(p, bank, onu) \
+    (GDB_FIELD(p, 6, 2) | GDB_FIELD(bank, 5, 1) | GDB_FIELD((uint32_t)(onu) >> 2, 0, 5))
+#define GDB_ECC_ADDR_FALLBACK(bank, onu) \
+    (GDB_FIELD(bank, 5, 1) | GDB_FIELD((uint32_t)(onu) >> 2, 0, 5))
+#define GDB_ECC_ADDR_WINDOW(p, bank, window) \
+    (GDB_FIELD(p, 7, 2) | GDB_FIELD(bank, 6, 1) | GDB_FIELD(window, 0, 6))
+#define GDB_ECC_ADDR_PHASE(p, bank, phase) \
+    (GDB_FIELD(p, 8, 2) | GDB_FIELD(bank, 7, 1) | GDB_FIELD(phase, 0, 7))
+/* Hint slot: superframe count of the frame of the cutoff, modulo 2 */
+#define GDB_ECC_ADDR_HINT(p, slot, alloc) \
+    (GDB_FIELD(p, 10, 2) | GDB_FIELD(slot, 9, 1) | GDB_FIELD(alloc, 0, 9))
 
 /* =============================================================================
  * Port blocks
