@@ -3391,10 +3391,10 @@ entry per cycle under valid and ready. Placeholders are not streamed, and
 a fallback streams only the entries that section 11.4 grants. An entry
 that reads as uncorrectable is not streamed, nor is any later entry up to
 the next entry that reads clean or corrected with ``first_of_burst`` set.
-The streamed entry before a bad entry is streamed with ``last_of_burst``
-set, so its burst ends there. An entry is therefore offered only after the
-read of the next entry of the list has returned, or when it is the final
-entry (section 18.6).
+When the entry just before a bad entry is streamed, it is streamed with
+``last_of_burst`` set, so its burst ends there. An entry is therefore
+offered only after the read of the next entry of the list has returned,
+or when it is the final entry (section 18.6).
 ``o_grant_last[p]`` is high with the final streamed entry, and
 ``o_grant_fallback[p]`` equals the ``fallback`` bit of the entry, which is
 set in all entries of a fallback list. A list with no entry to stream gives
@@ -4930,9 +4930,8 @@ following properties:
 - every column has odd weight, at least 3,
 - no two columns of a lane are equal,
 - every weight below the largest one used gives all of its columns, and
-  the columns of the largest weight are picked so that the check bits
-  cover numbers of data bits that differ by at most one where that weight
-  allows it.
+  the columns of the largest weight are picked to balance the numbers of
+  data bits that the check bits cover.
 
 The specification gives these properties and leaves the choice of columns
 to the encoder, because no port shows it. A host read returns corrected
@@ -5141,7 +5140,7 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                                                  word is sent for the window (section 6.8)
    Window copy 1         Commit walk             Commit rejected, code 24, entry the window
    Phase table           Solver                  The solve takes ``F0 = 0`` and ``WS = GRANTS_PER_LIST``, so F is
-                                                 negative and X is 0 (section 8.3.1). It gives no catch-up,
+                                                 0 or less and X is 0 (section 8.3.1). It gives no catch-up,
                                                  share, fill or extra-only grant, and gives the assured and poll
                                                  grants of section 8.3 as usual
    Demand or flight      Report, write-back      The word reads as zero, and the result is written whole
@@ -5164,7 +5163,8 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                                                  next entry that reads clean or corrected with
                                                  ``first_of_burst`` set. The entry streamed before it ends its
                                                  burst (section 11.2). The rest of the list is streamed
-   Grant list buffer     Fallback                The entry is not streamed, and the rest of the list is
+   Grant list buffer     Fallback                The entry is not streamed. The other entries are evaluated as
+                                                 section 11.4 gives
    Grant list buffer     Burst supervisor        The entry is taken as a placeholder, which ends the burst being
                                                  grouped (section 15.2)
    Burst counters        Counter update          The word reads as zero, so its counters restart at zero
@@ -5285,22 +5285,21 @@ read, skip and advance together. The slot uses each RAM as follows:
 1. In cycle s the RAM reads the word at its scrub address, unless its read
    port takes another read in s, for a single-port RAM its port takes any
    other access in s, or a write of that word reaches the array in s. A
-   table reads only when every one of its copies can. Every other reader
+   table reads only when every copy that it reads can. Every other reader
    comes first, so a scrub never delays a datapath or host access. A RAM
    that does not read in s skips the slot and keeps its scrub address.
 2. The word is decoded as every read is. Every lane with an error is
    counted, in every copy that reads it (section 18.9).
 3. The RAM writes the word back in cycle ``s + L + 1``, where L is its read
-   latency of section 18.3, which is cycle ``s + 3`` for the SLA columns,
-   the size column included, and the work RAM, and ``s + 2`` for every
-   other RAM. It writes when at
-   least one lane is correctable, or, in a table, when a lane is
-   uncorrectable in one copy and reads clean or corrected in another. The
-   written word holds the corrected lanes, every such lane taken from the
-   corrected data of a copy in which it reads clean or corrected, and every
-   other lane as it was stored. A copy is written only when one of its
-   lanes changes. A clean word, or one whose only errors are uncorrectable
-   in every copy, is not written.
+   latency of section 18.3: ``s + 3`` for the SLA columns, the size column
+   included, and the work RAM, and ``s + 2`` for every other RAM. A lane is
+   rewritten when it is correctable, with its corrected data. In a table a
+   lane that is uncorrectable in one copy and reads clean or corrected in
+   another is rewritten too, with the corrected data of that other copy.
+   Every other lane is written as it was stored. A copy is written only
+   when at least one of its lanes is rewritten, so a clean word, or one
+   whose only errors are uncorrectable in every copy that reads it, is not
+   written.
 4. The scrub address advances to the next word, wrapping at the RAM's
    depth, whether or not the write was made.
 
@@ -5359,8 +5358,8 @@ in the next slot.
 
 A write of ``ECC_INJECT`` with bit 30 set cancels a pending command and
 stores nothing else. ``ECC_INJECT`` bit 31 reads 0 from the next cycle. An
-injection write that reaches the array in the cycle of the cancel or before
-it is made, and no later one is. With no command pending, bit 30 does
+injection write that the RAM's write port takes in the cycle of the cancel
+or before it is made, and no later one is. With no command pending, bit 30 does
 nothing. A command that cannot complete, because N is 0 or because its
 RAM skips every slot, is ended this way.
 
@@ -5441,7 +5440,8 @@ scrub or repair read, counts once. A read whose data is used is one that
 section 18.6 judges, so a link of the last entry of an ONU, a hint word of
 an allocation without a hint for the cutoff, the size column on a credit
 engine lookup, and a lane that the reader does not use, count nothing.
-Injection reads and the initialization sweep count nothing. A lane is
+Injection reads and the initialization sweep count nothing. A lane that a
+reader finds and its repair read finds again counts twice. A lane is
 counted in the cycle in which its corrected data leave the wrapper, and
 the register unit adds it at the end of the next cycle.
 
@@ -5547,9 +5547,9 @@ command from the register unit and the unit's counted errors back to it.
    ==========================  =====  =====  ==================================================================
    ``i_scrub_slot``            in     1      ``o_scrub_slot`` of the power coordinator, high in the four
                                              cycles of each slot
-   ``i_inject_valid``          in     1      A command is pending, from the cycle after its start until the
-                                             cycle of its done pulse or of its cancel. No injection write is
-                                             made in a cycle in which it is low
+   ``i_inject_valid``          in     1      A command is pending, from the cycle after its start to the cycle
+                                             of its done pulse or of its cancel, both included. No write port
+                                             takes an injection write in a cycle in which it is low
    ``i_inject_instance``       in     7      RAM instance (section 18.8), held while valid
    ``i_inject_word``           in     12     Word address, held while valid
    ``i_inject_lane``           in     2      Lane, held while valid
