@@ -177,11 +177,11 @@ yet.
    Row   Severity  Failing case                                                  Fix or reason                                                 Covered by (planned)
    ====  ========  ============================================================  ============================================================  ======================================
    E1    High      The list walk feeds the link read back as its next address.   Decode placement is measured RAM by RAM (section 18.3). The   ``test_ecc_link_rebuild``,
-                   A decode in that loop might not fit the cycle, and one more   link decoder leaves 1,902 ps of read slack, so the corrected  ``tb_ingress`` (link errors),
-                   cycle of latency would halve the walk rate and take the       link is the next address and the walk keeps one entry per     ``test_target_activity`` and
-                   tenth-active activity to about 5.9 percent against 6          cycle without the planned cancel and reissue. An              ``test_target_latency`` on the SECDED
-                                                                                 uncorrectable link ends the walk and rebuilds the lists       build, ``make synth`` for the decoder
-                                                                                 (section 18.4)                                                paths
+                   A decode in that loop might not fit the cycle, and one more   link decoder fits the walk loop with the most room of any     ``tb_ingress`` (link errors),
+                   cycle of latency would halve the walk rate and take the       RAM but the hint RAM, so the corrected link is the next       ``test_target_activity`` and
+                   tenth-active activity to about 5.9 percent against 6          address and the walk keeps one entry per cycle without the    ``test_target_latency`` on the SECDED
+                                                                                 planned cancel and reissue. An uncorrectable link ends the    build, ``make synth`` for the decoder
+                                                                                 walk and rebuilds the lists (section 18.4)                    paths
    E2    High      A double error in window copy 1 only makes the commit walk    Checks 22 to 24 reject a commit at any unreadable entry,      ``test_ecc_table_copy_repair``,
                    skip a fixed window and place the serial-number window on     enabled or not, and at any later window read. A bad phase     ``test_ecc_window_gap``, ``tb_regs``
                    its span, while the placer reads the window cleanly from      entry gives no free capacity, and the placer reserves the     (checks 22 to 24)
@@ -274,7 +274,7 @@ section 5.
                    but the scrub and the copy read them, and their read path     measured, because the released netlist has no such path, and
                    has no timing figure                                          the synthesis of the SECDED build must time it (section
                                                                                  18.3)
-   C13   Low       A table cell of section 18.6 ended in the middle of a         The stream and fallback rows are rewritten in full            None needed
+   C13   Low       A table cell of section 18.6 ended in the middle of a         The stream and fallback rows are rewritten in full            ``test_ecc_list_burst_marks``
                    sentence
    C14   Low       Section 5.1 said that a transfer with ``PSLVERR`` has no      Section 5.1 states the exception                              ``test_ecc_error_reporting``,
                    effect, while an uncorrectable supervisor read still clears                                                                 ``tb_burst_supervisor``
