@@ -4839,8 +4839,7 @@ selection rule give them.
    SLA column 0 to 4     Register  40     512 x 32     Credit engine, commit walk,       Host, background copy                  2 x ``fakeram7_256x32``         5 x ``fakeram_512x8``
                                                        background copy, host
    SLA size column       Register  8      512 x 16     Background copy                   Commit walk, background copy           2 x ``fakeram_512x8``           3 x ``fakeram_512x8``
-   ONU copy 0, copy 1,   Register  3      256 x 64     Section 6.11                      Host, background copy                  2 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
-   shared ONU copy
+   ONU copies            Register  3      256 x 64     Section 6.11                      Host, background copy                  2 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
    Fallback copy         Register  4      64 x 64      Fallback of the port              Host, background copy                  1 x ``fakeregfile_64x64``       2 x ``fakeregfile_64x64``
    Window copy 0, 1      Register  2      512 x 64     Section 6.11                      Host, background copy                  4 x ``fakeregfile_128x64``      8 x ``fakeregfile_128x64``
    Phase table           Register  1      1,024 x 24   Solver                            Commit walk                            8 x ``fakeregfile_128x64``      8 x ``fakeregfile_128x64``
@@ -4902,8 +4901,8 @@ the following table. Lane 0 holds the lowest data bits of the word.
    ====================  =========================  ==========  ============  ============
    SLA column            1 x 32                     7           39            39
    SLA size column       1 x 16                     6           22            22
-   ONU and fallback      4 x 16, one ONU entry      6           22            88
-   copies                each
+   ONU, fallback copies  4 x 16, one ONU entry      6           22            88
+                         each
    Window copies         2 x 32, one host word      7           39            78
                          each
    Phase table           1 x 24                     6           30            30
@@ -5119,8 +5118,10 @@ windows, to a hang or an unbounded walk, or to a need for reset.
    SLA column 0          Background copy         The allocation's SLA copy word is sent with ``enable``, ``onu``
                                                  and ``reporting`` at 0 (section 6.8). The raw codeword is
                                                  written to the new shadow bank
-   SLA column 1 to 4,    Background copy         The raw codeword is written to the new shadow bank unchanged, so
-   size column                                   the shadow reads uncorrectable too
+   SLA column 1 to 4     Background copy         The raw codeword is written to the new shadow bank unchanged, so
+                                                 the shadow reads uncorrectable too
+   SLA size column       Background copy         The raw codeword is written to the new shadow bank unchanged,
+                                                 and the walk of the next commit rewrites it
    ONU copy 0            Solver                  The ONU is not eligible in that solve, so its entries get no
                                                  grant and no poll, and keep their demand
    ONU copy 1            Placer                  The ONU's records are not placed, and its windows are written
@@ -5168,8 +5169,8 @@ windows, to a hang or an unbounded walk, or to a need for reset.
    Grant list buffer     Burst supervisor        The entry is taken as a placeholder, which ends the burst being
                                                  grouped (section 15.2)
    Burst counters        Counter update          The word reads as zero, so its counters restart at zero
-   Any live window RAM   Host read               The read ends with ``PSLVERR`` and reads 0 (section 5.1). A
-   or table RAM                                  supervisor read still clears its word
+   Table or live RAM     Host read               The read ends with ``PSLVERR`` and reads 0 (section 5.1). A
+                                                 supervisor read still clears its word
    ====================  ======================  ================================================================
 
 The placer's gap rule for a window whose word is uncorrectable in window
@@ -5414,8 +5415,9 @@ significant field first. It is the address that ``ECC_TARGET`` names and
    Fallback copy                ``{bank, onu[6:2]}``          6     Entry of ONU o in lane ``o[1:0]``
    Window copies                ``{port, bank, window}``      9     Host word w of the window in lane w
    Phase table                  ``{port, bank, phase}``       10    Frame phase 0 to 127 (section 6.10)
-   Demand, flight, link, kept   ``alloc``                     9     Allocation index of the port
-   entry, credit, estimate
+   Demand, flight, link         ``alloc``                     9     Allocation index of the port
+   Kept entry, credit           ``alloc``                     9     Allocation index of the port
+   Estimate                     ``alloc``                     9     Allocation index of the port
    Hint                         ``{port, slot, alloc}``       12    The hints of the cutoff of frame c are in slot
                                                                     ``c mod 2``, where c is the superframe count of
                                                                     the frame in which that cutoff falls
@@ -5487,49 +5489,47 @@ lost.
 
 The cases in which a scrub, a repair, an injection, a host access and a
 datapath access meet on one word or RAM are given in the following table.
-The order of any pair not listed is free, because they touch different
-words, or different lanes of one masked word whose writes do not meet.
+A scrub read or write in the table stands for a repair or injection read
+or write as well, unless the row names one. The order of any pair not
+listed is free, because they touch different words, or different lanes of
+one masked word whose writes do not meet.
 
 .. table:: Scrub, injection and access meetings
 
-   ===================================================  ================================================================
-   Meeting                                              Outcome
-   ===================================================  ================================================================
-   Scrub, repair or injection read and another read of  The other read is served. The RAM skips the slot, and an
-   the RAM in cycle s                                   injection or repair stays pending
-   Scrub, repair or injection read and any access of a  The access is served. The RAM skips the slot
-   single-port RAM in cycle s
-   Scrub, repair or injection read and a write of the   The write is made. The RAM skips the slot, so no word is read
-   same word that reaches the array in cycle s          in the cycle in which it is written
-   Scrub or injection write and another write taken by  The other write is served. The scrub write is dropped, and the
-   the write port in the same cycle                     injection is made again in the next slot
-   Scrub or injection write and any access of a         The access is served, with the same outcome
-   single-port RAM in the same cycle
-   Host or datapath write of the word between the       The newer write stays. The scrub write is dropped, and the
-   scrub or injection read and its write                injection is made again in the next slot
-   Read of the word in the cycle the scrub or           The read returns the stored word before the scrub. The scrub
-   injection write would reach the array                write is dropped, and the injection is made again
-   Read of the word after an injection write            The read decodes the flipped word: one flip corrects, two
-                                                        report uncorrectable
-   Injection and the scrub of the same RAM in one slot  The injection takes the slot. The scrub address stays
-   Injection into a table copy and a pending repair     The injection takes the slot, and the repair stays pending
-   of that table
-   Repair request while a repair of the table is        The new request is dropped (section 18.7)
-   pending
-   ``ECC_INJECT`` or ``ECC_TARGET`` written while a     Refused with ``PSLVERR`` (section 5.1), the command unchanged,
-   command is pending                                   unless the write to ``ECC_INJECT`` has bit 30 set, which
-                                                        cancels the command (section 18.8)
-   Bank swap or background copy during a slot           No effect on the slot. The copy's writes are newer writes of the
-                                                        words they write
-   Commit walk of a port during a slot                  The walk's reads come first. A shadow word is scrubbed only in a
-                                                        slot in which its RAM has no walk read
-   ``ECC_CLEAR`` and an error or scrub write in one     The error or write is counted after the clear
-   cycle
-   ``SCRUB_INTERVAL`` written during a slot             The slot runs to its end. The next slot is timed from the
-                                                        cycle after the write
-   Reset during a slot or a pending injection           The slot, the command and any repair request are lost, and the
-                                                        sweep clears every word
-   ===================================================  ================================================================
+   ========================================================  ================================================================
+   Meeting                                                   Outcome
+   ========================================================  ================================================================
+   Scrub read and another read of the RAM in cycle s         The other read is served. The RAM skips the slot, and an
+                                                             injection or repair stays pending
+   Scrub read and any access of a single-port RAM in s       The access is served. The RAM skips the slot
+   Scrub read and a write of its word landing in s           The write is made. The RAM skips the slot, so no word is read in
+                                                             the cycle in which it is written
+   Scrub write and another write taken in its cycle          The other write is served. The scrub write is dropped, and an
+                                                             injection is made again in the next slot
+   Scrub write and a single-port access in its cycle         The access is served, with the same outcome
+   Host or datapath write of the word after the scrub read   When it reaches the array before the scrub write or with it, the
+                                                             newer write stays. The scrub write is dropped, and an injection
+                                                             is made again in the next slot
+   Read of the word in the cycle the scrub write lands       The read returns the stored word before the scrub. The scrub
+                                                             write is dropped, and an injection is made again
+   Read of the word after an injection write                 The read decodes the flipped word: one flip corrects, two report
+                                                             uncorrectable
+   Injection and the scrub of the same RAM in one slot       The injection takes the slot. The scrub address stays
+   Injection into a table copy and a pending repair          The injection takes the slot, and the repair stays pending
+   Repair request while a repair of the table is pending     The new request is dropped (section 18.7)
+   ``ECC_INJECT`` or ``ECC_TARGET`` written while pending    Refused with ``PSLVERR`` (section 5.1), the command unchanged,
+                                                             unless the write to ``ECC_INJECT`` has bit 30 set, which cancels
+                                                             the command (section 18.8)
+   Bank swap or background copy during a slot                No effect on the slot. The copy's writes are newer writes of the
+                                                             words they write
+   Commit walk of a port during a slot                       The walk's reads come first. A shadow word is scrubbed only in a
+                                                             slot in which its RAM has no walk read
+   ``ECC_CLEAR`` and an error or scrub write in one cycle    The error or write is counted after the clear
+   ``SCRUB_INTERVAL`` written during a slot                  The slot runs to its end. The next slot is timed from the cycle
+                                                             after the write
+   Reset during a slot or a pending injection                The slot, the command and any repair request are lost, and the
+                                                             sweep clears every word
+   ========================================================  ================================================================
 
 18.11 Unit ports
 ----------------
