@@ -5213,15 +5213,17 @@ rewritten by the next normal write of the word.
 A lane of the ONU or window table that is uncorrectable in one copy and
 readable in another is repaired from that copy in the next scrub slot in
 which the table reads (section 18.7), so its readers lose it for a bounded
-time. As an example, with window w bad in window copy 0 of the active bank
-and clean in copy 1, the placer reserves w's gap in every frame until the
-repair, about two frames at the reset value of ``SCRUB_INTERVAL`` when the
-table reads in the first slot after the placer's read. A commit that
-passes its walk meanwhile copies the raw lane of w into both copies of the
-new shadow bank, so the commit after it is rejected with code 24 and entry
-w until the host rewrites w. A lane that is uncorrectable in every copy
-stays until the host rewrites its entry, or, in the active bank, until a
-commit swaps it out.
+time. As an example, let window w be bad in window copy 0 of the shadow
+bank and clean in copy 1. A commit of the port passes, because its walk
+reads copy 1, and the bank becomes active. The placer then reserves w's
+gap in every frame until the repair, about two frames at the reset value
+of ``SCRUB_INTERVAL`` when the table reads in the first slot after the
+placer's read. The background copy of that commit has meanwhile written
+the raw lane of w into both copies of the new shadow bank, so the next
+commit is rejected with code 24 and entry w until the host rewrites w. A
+lane that is uncorrectable in every copy stays until the host rewrites its
+entry, or, in the active bank, until a commit swaps it out and the
+background copy overwrites it.
 
 A double error in one copy of the ONU or window table with the other
 copies clean is otherwise handled by each reader on its own copy. In the
