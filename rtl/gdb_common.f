@@ -4,3 +4,6 @@ rtl/gdb_ram_1r1w.sv
 rtl/gdb_ram_1r1w_mask.sv
 rtl/gdb_fifo.sv
 rtl/gdb_divider.sv
+rtl/gdb_secded_pkg.sv
+rtl/gdb_secded_encode.sv
+rtl/gdb_secded_decode.sv
