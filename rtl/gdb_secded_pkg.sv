@@ -143,7 +143,7 @@ package gdb_secded_pkg;
     index = 0;
     for (int unsigned class_weight = MIN_WEIGHT; class_weight <= check_w; class_weight += 2) begin
       for (int unsigned value = 1; value < 2 ** check_w; value++) begin
-        if ((weight[value] == class_weight) && (index < data_w) &&
+        if ((weight[value] == class_weight) && (index < data_w) && (index < MAX_DATA_W) &&
             ((class_weight < last_weight) || (picked[value] == choose_taken))) begin
           columns[index] = column_t'(value);
           index++;
