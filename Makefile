@@ -35,7 +35,8 @@ BUILD_TOPS   := $(notdir $(basename $(BUILD_LISTS)))
 # Parameter sets of the building blocks checked besides the defaults
 VARIANTS := gdb_ram_sp.flops gdb_ram_sp.rows gdb_ram_1r1w.flops gdb_ram_1r1w.rows \
             gdb_ram_1r1w_mask.flops gdb_ram_1r1w_mask.rows \
-            gdb_fifo.odd gdb_divider.narrow
+            gdb_fifo.odd gdb_divider.narrow gdb_secded_encode.single \
+            gdb_secded_decode.single gdb_secded_decode.odd
 PARAMS_gdb_ram_sp.flops        := DEPTH=16 WIDTH=8
 PARAMS_gdb_ram_sp.rows         := DEPTH=600 WIDTH=48
 PARAMS_gdb_ram_1r1w.flops      := DEPTH=32 WIDTH=16
@@ -44,6 +45,9 @@ PARAMS_gdb_ram_1r1w_mask.flops := DEPTH=32 WIDTH=16
 PARAMS_gdb_ram_1r1w_mask.rows  := DEPTH=512 WIDTH=64
 PARAMS_gdb_fifo.odd            := WIDTH=8 DEPTH=5
 PARAMS_gdb_divider.narrow      := NUM_W=8 DEN_W=12 QUO_W=4
+PARAMS_gdb_secded_encode.single := DATA_W=1
+PARAMS_gdb_secded_decode.single := DATA_W=1
+PARAMS_gdb_secded_decode.odd    := DATA_W=39
 
 CHECKS := $(BUILD_TOPS) $(LIBRARY_TOPS) $(VARIANTS)
 
@@ -105,12 +109,16 @@ FORMAL_PROOFS  := $(foreach file,$(FORMAL_FILES),$(addprefix $(notdir $(basename
 FORMAL_RESULTS := $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS)))
 FORMAL_TIMEOUT ?= 900
 
+# The SECDED proofs, two tasks for every data width, are among them and can
+# also be run alone.
+SECDED_RESULTS := $(filter $(BUILD)/formal/fv_secded.%,$(FORMAL_RESULTS))
+
 # -----------------------------------------------------------------------------
 # Entry points
 # -----------------------------------------------------------------------------
 
-.PHONY: all lint test elab formal clean force lint-results test-results elab-results \
-        formal-results
+.PHONY: all lint test elab formal formal-secded clean force lint-results test-results \
+        elab-results formal-results secded-results
 
 all: lint test elab
 
@@ -134,10 +142,16 @@ formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) -k formal-results
 	@$(call summarize,formal,$(FORMAL_RESULTS))
 
+formal-secded:
+	@rm -rf $(BUILD)/formal/fv_secded.*
+	@$(MAKE) --no-print-directory -j$(JOBS) -k secded-results
+	@$(call summarize,formal,$(SECDED_RESULTS))
+
 lint-results: $(LINT_RESULTS)
 test-results: $(TEST_RESULTS)
 elab-results: $(ELAB_RESULTS)
 formal-results: $(FORMAL_RESULTS)
+secded-results: $(SECDED_RESULTS)
 
 clean:
 	rm -rf $(BUILD)
