@@ -14,12 +14,6 @@ module gdb_secded_encode
 
   localparam columns_t COLUMNS = data_columns(DATA_W);
 
-  if ((DATA_W < 1) || (DATA_W > MAX_DATA_W)) begin : g_width_check
-    $error("gdb_secded_encode: DATA_W %0d is outside 1 to %0d", DATA_W, MAX_DATA_W);
-  end else if (!columns_valid(DATA_W)) begin : g_column_check
-    $error("gdb_secded_encode: the columns for DATA_W %0d are not distinct odd weights", DATA_W);
-  end
-
   // ===========================================================================
   // Check bits
   // ===========================================================================
@@ -33,6 +27,16 @@ module gdb_secded_encode
     end
 
     assign o_check[row] = ^(i_data & row_mask);
+  end
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if ((DATA_W < 1) || (DATA_W > MAX_DATA_W)) begin : g_width_check
+    $error("gdb_secded_encode: DATA_W %0d is outside 1 to %0d", DATA_W, MAX_DATA_W);
+  end else if (!columns_valid(DATA_W)) begin : g_column_check
+    $error("gdb_secded_encode: the columns for DATA_W %0d are not distinct odd weights", DATA_W);
   end
 
 endmodule
