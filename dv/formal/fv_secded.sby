@@ -133,8 +133,8 @@ mode prove
 
 [engines]
 # The harness holds no state, so PDR closes each property at its first frame.
-# The bit-vector solvers took up to a minute for one flip task, where the
-# structural hashing ahead of PDR leaves it a second.
+# The bit-vector solvers took up to a minute for one flip task, and PDR about
+# a second.
 abc pdr
 
 [script]

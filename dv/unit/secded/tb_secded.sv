@@ -4,7 +4,7 @@
 
 module tb_secded;
 
-  // Widths of the brief set and of the RAM wrappers' instances in the block
+  // Common word widths and the widths of the RAM wrapper instances in the block
   localparam int unsigned LANES = 16;
   localparam int unsigned LANE_DATA_W[LANES] = '{
       1,
