@@ -1,5 +1,5 @@
 // =============================================================================
-// gdb_power.sv : power coordinator, ONU wake and unit enables
+// gdb_power.sv : power coordinator, ONU wake, enables and scrub slots
 // =============================================================================
 
 module gdb_power
@@ -41,6 +41,7 @@ module gdb_power
     /* verilator lint_off UNUSEDSIGNAL */
     input  onu_live_t                                       i_onu_read_live,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                            i_onu_read_bad,
     // Unit activity
     input  logic                                            i_solver_active,
     input  logic                                            i_credit_active,
@@ -69,6 +70,10 @@ module gdb_power
     output logic                                            o_sleep_shadow_tables,
     output logic                                            o_sleep_lists,
     output logic                                            o_sleep_supervisor,
+    // Scrub slots
+    input  logic          [SCRUB_INTERVAL_W-1:0]            i_scrub_interval,
+    input  logic                                            i_scrub_interval_write,
+    output logic                                            o_scrub_slot,
     // Activity counters
     input  logic                                            i_activity_clear,
     input  logic                                            i_host_read_valid,
@@ -268,7 +273,10 @@ module gdb_power
   assign o_onu_read_port  = engine_port_r;
   assign o_onu_read_onu   = engine_onu_r;
   assign read_accept      = o_onu_read_valid && i_onu_read_ready;
-  assign response_match   = wake_window(i_onu_read_entry, frame_r[engine_port_r]);
+
+  // An entry that reads uncorrectable is marked as if the frame were one of
+  // its wake windows, so an awake flag is never left set by a bad read.
+  assign response_match   = i_onu_read_bad || wake_window(i_onu_read_entry, frame_r[engine_port_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,6 +313,57 @@ module gdb_power
   end
 
   // ===========================================================================
+  // Scrub slots
+  // ===========================================================================
+
+  localparam logic [SCRUB_CYCLE_W-1:0] LAST_SLOT_CYCLE = SCRUB_CYCLE_W'(SCRUB_SLOT_CYCLES - 1);
+
+  logic [SCRUB_INTERVAL_W-1:0] scrub_period;
+  logic                        scrub_off;
+  logic                        scrub_due;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_timer_r;
+  logic                        scrub_slot_r;
+  logic [   SCRUB_CYCLE_W-1:0] scrub_cycle_r;
+
+  // Intervals shorter than a slot act as one slot length
+  assign scrub_off = (i_scrub_interval == '0);
+  assign scrub_period = (i_scrub_interval < SCRUB_INTERVAL_W'(SCRUB_SLOT_CYCLES)) ?
+      SCRUB_INTERVAL_W'(SCRUB_SLOT_CYCLES) : i_scrub_interval;
+
+  // The timer holds the cycles since the reference cycle plus one, so a slot
+  // is decided one cycle ahead and leaves a flop. The interval is not read in
+  // the cycle of its write, which may still show the old value, and the write
+  // cancels a slot that the old timing would start in the next cycle.
+  assign scrub_due = !sweep_running && !scrub_off && !i_scrub_interval_write
+                     && (scrub_timer_r == scrub_period);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_timer_r <= SCRUB_INTERVAL_W'(1);
+    end else if (sweep_running || i_scrub_interval_write || scrub_due) begin
+      scrub_timer_r <= SCRUB_INTERVAL_W'(1);
+    end else if (!scrub_off) begin
+      scrub_timer_r <= scrub_timer_r + 1'b1;
+    end
+  end
+
+  // Slot of four cycles, restarted by a slot that follows at once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_slot_r  <= 1'b0;
+      scrub_cycle_r <= '0;
+    end else if (scrub_due) begin
+      scrub_slot_r  <= 1'b1;
+      scrub_cycle_r <= '0;
+    end else if (scrub_slot_r) begin
+      scrub_slot_r  <= (scrub_cycle_r != LAST_SLOT_CYCLE);
+      scrub_cycle_r <= scrub_cycle_r + 1'b1;
+    end
+  end
+
+  assign o_scrub_slot = scrub_slot_r;
+
+  // ===========================================================================
   // Unit enables and RAM sleep
   // ===========================================================================
 
@@ -318,24 +377,30 @@ module gdb_power
   logic awake_supervisor;
   logic state_rams;
   logic solve_activity;
+  logic all_on;
 
-  assign o_solver_enable = sweeping || i_solver_active;
-  assign o_credit_enable = sweeping || i_credit_active || o_solver_enable;
-  assign o_placer_enable = sweeping || i_placer_active || o_solver_enable;
-  assign o_ingress_enable = sweeping || i_ingress_active;
-  assign o_monitor_enable = sweeping || i_monitor_active;
-  assign o_grant_enable = sweeping || i_grant_active;
-  assign o_supervisor_enable = sweeping || i_supervisor_active;
+  // Sweep and scrub slot keep every unit enabled and every group awake. The
+  // slot is applied here as well as through the units' own active outputs,
+  // so no enable depends on a unit seeing the slot.
+  assign all_on = sweeping || scrub_slot_r;
+
+  assign o_solver_enable = all_on || i_solver_active;
+  assign o_credit_enable = all_on || i_credit_active || o_solver_enable;
+  assign o_placer_enable = all_on || i_placer_active || o_solver_enable;
+  assign o_ingress_enable = all_on || i_ingress_active;
+  assign o_monitor_enable = all_on || i_monitor_active;
+  assign o_grant_enable = all_on || i_grant_active;
+  assign o_supervisor_enable = all_on || i_supervisor_active;
 
   // The ingress wakes the occupancy group only for its RAM accesses
-  assign awake_occupancy = sweeping || i_ingress_ram_active || o_solver_enable;
+  assign awake_occupancy = all_on || i_ingress_ram_active || o_solver_enable;
   assign awake_credit = o_credit_enable;
   assign awake_estimate = o_monitor_enable || o_solver_enable;
   assign awake_work = o_solver_enable;
 
-  assign awake_active_tables = sweeping || o_solver_enable || o_credit_enable || o_placer_enable
+  assign awake_active_tables = all_on || o_solver_enable || o_credit_enable || o_placer_enable
                                || o_grant_enable || i_commit_active || engine_busy_r;
-  assign awake_shadow_tables = sweeping || i_shadow_access || i_commit_active;
+  assign awake_shadow_tables = all_on || i_shadow_access || i_commit_active;
   assign awake_lists = o_placer_enable || o_grant_enable || o_supervisor_enable;
   assign awake_supervisor = o_supervisor_enable;
 
@@ -483,6 +548,47 @@ module gdb_power
                    && (!i_placer_active || o_placer_enable) && (!i_grant_active || o_grant_enable)
                    && (!i_supervisor_active || o_supervisor_enable))
   else $error("gdb_power: an active unit is not enabled");
+
+  a_slot_enables :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_scrub_slot |-> o_solver_enable && o_credit_enable && o_ingress_enable
+                   && o_monitor_enable && o_placer_enable && o_grant_enable && o_supervisor_enable
+                   && !o_sleep_occupancy && !o_sleep_credit && !o_sleep_estimate && !o_sleep_work
+                   && !o_sleep_active_tables && !o_sleep_shadow_tables && !o_sleep_lists
+                   && !o_sleep_supervisor)
+  else $error("gdb_power: a unit is disabled or a RAM group sleeps in a scrub slot");
+
+  a_slot_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_scrub_slot
+  ) |-> o_scrub_slot [* SCRUB_SLOT_CYCLES])
+  else $error("gdb_power: scrub slot shorter than its four cycles");
+
+  a_no_slot_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_running |-> !o_scrub_slot)
+  else $error("gdb_power: scrub slot during the initialization sweep");
+
+  a_no_interval_write_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sweep_running |-> !i_scrub_interval_write)
+  else $error("gdb_power: scrub interval written during the initialization sweep");
+
+  // The timer compares for equality, so the interval must change only
+  // through a write, which restarts it.
+  a_interval_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
+      i_scrub_interval
+  ) |-> i_scrub_interval_write || $past(
+      i_scrub_interval_write
+  ))
+  else $error("gdb_power: scrub interval changed without a write");
+
+  a_timer_in_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !scrub_off && !i_scrub_interval_write |-> (scrub_timer_r <= scrub_period))
+  else $error("gdb_power: scrub timer past the interval");
 
   a_cycles_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(

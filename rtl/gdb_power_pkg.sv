@@ -1,5 +1,5 @@
 // =============================================================================
-// gdb_power_pkg.sv : ONU eligibility rule and activity counter layout
+// gdb_power_pkg.sv : ONU eligibility, activity counters and scrub slots
 // =============================================================================
 
 package gdb_power_pkg;
@@ -34,6 +34,14 @@ package gdb_power_pkg;
 
   localparam int unsigned ACTIVITY_COUNTERS = 18;
   localparam int unsigned ACTIVITY_INDEX_W = 5;
+
+  // ===========================================================================
+  // Scrub slots
+  // ===========================================================================
+
+  localparam int unsigned SCRUB_INTERVAL_W = 32;
+  localparam int unsigned SCRUB_SLOT_CYCLES = 4;
+  localparam int unsigned SCRUB_CYCLE_W = $clog2(SCRUB_SLOT_CYCLES);
 
   // ===========================================================================
   // Eligibility
