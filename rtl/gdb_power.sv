@@ -331,11 +331,11 @@ module gdb_power
       SCRUB_INTERVAL_W'(SCRUB_SLOT_CYCLES) : i_scrub_interval;
 
   // The timer holds the cycles since the reference cycle plus one, so a slot
-  // is decided one cycle ahead and leaves a flop. The interval is not read in
-  // the cycle of its write, which may still show the old value, and the write
-  // cancels a slot that the old timing would start in the next cycle.
-  assign scrub_due = !sweep_running && !scrub_off && !i_scrub_interval_write
-                     && (scrub_timer_r == scrub_period);
+  // is decided one cycle ahead and leaves a flop. It stays at 1 through reset
+  // and the sweep. The interval is not read in the cycle of its write, which
+  // may still show the old value, and the write cancels a slot that the old
+  // timing would start in the next cycle.
+  assign scrub_due = !scrub_off && !i_scrub_interval_write && (scrub_timer_r == scrub_period);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
