@@ -18,6 +18,8 @@ class power_model;
   int unsigned power     [][];
   bit          awake     [][];
   bit          ranged    [][];
+  // Entries that the wake sweep of the current solve reads as uncorrectable
+  bit          bad       [][];
 
   function new(int unsigned num_ports, int unsigned onus);
     this.num_ports = num_ports;
@@ -28,6 +30,7 @@ class power_model;
     power          = new[num_ports];
     awake          = new[num_ports];
     ranged         = new[num_ports];
+    bad            = new[num_ports];
     for (int port = 0; port < num_ports; port++) begin
       onu_enable[port] = new[onus];
       wake_log2[port]  = new[onus];
@@ -35,6 +38,7 @@ class power_model;
       power[port]      = new[onus];
       awake[port]      = new[onus];
       ranged[port]     = new[onus];
+      bad[port]        = new[onus];
     end
     reset();
   endfunction
@@ -45,6 +49,7 @@ class power_model;
         power[port][onu]  = 0;
         awake[port][onu]  = 0;
         ranged[port][onu] = 0;
+        bad[port][onu]    = 0;
       end
     end
   endfunction
@@ -79,13 +84,79 @@ class power_model;
     end
   endfunction
 
-  // Section 14.2, the write-back of a completed solve of frame n
+  // Sections 14.2 and 18.6, the clear of a completed solve of frame n. An
+  // entry read as uncorrectable is cleared as if in its wake window.
+  function bit marked(int unsigned port, int unsigned onu, int unsigned frame);
+    return wake_window(port, onu, frame) || bad[port][onu];
+  endfunction
+
   function void complete(int unsigned port, int unsigned frame);
     for (int onu = 0; onu < onus; onu++) begin
-      if (wake_window(port, onu, frame)) begin
+      if (marked(port, onu, frame)) begin
         awake[port][onu] = 0;
       end
     end
+  endfunction
+
+endclass
+
+// =============================================================================
+// Scrub slot model
+// =============================================================================
+
+// Section 18.7: with e the first cycle after the sweep or the cycle after a
+// write of SCRUB_INTERVAL, slots start in e + N, e + 2N and onward, 0 gives
+// none, 1 to 3 act as 4, and a slot lasts 4 cycles. Cycles count from the
+// first cycle after reset.
+class scrub_model;
+
+  localparam int unsigned SLOT_CYCLES = 4;
+
+  longint      origin;
+  int unsigned interval;
+  longint      last_start;
+
+  function new();
+    restart(0, 0);
+  endfunction
+
+  function void restart(longint origin, int unsigned interval);
+    this.origin = origin;
+    this.interval = interval;
+    this.last_start = -1;
+  endfunction
+
+  function longint period();
+    return (interval < SLOT_CYCLES) ? SLOT_CYCLES : interval;
+  endfunction
+
+  function bit starts(longint cycle);
+    return (interval != 0) && (cycle > origin) && (((cycle - origin) % period()) == 0);
+  endfunction
+
+  // Slot cycle 0 to 3 of a cycle, or -1 outside slots
+  function int offset(longint cycle);
+    if (starts(cycle)) begin
+      return 0;
+    end
+    if ((last_start >= 0) && (cycle - last_start < SLOT_CYCLES)) begin
+      return int'(cycle - last_start);
+    end
+    return -1;
+  endfunction
+
+  // Called once per cycle after reset, in order
+  function bit step(longint cycle);
+    if (starts(cycle)) begin
+      last_start = cycle;
+    end
+    return (last_start >= 0) && (cycle - last_start < SLOT_CYCLES);
+  endfunction
+
+  // A write in cycle w lets a running slot end and times the next from w + 1
+  function void write(longint cycle, int unsigned value);
+    origin   = cycle + 1;
+    interval = value;
   endfunction
 
 endclass
@@ -104,7 +175,8 @@ module tb_power;
   localparam int unsigned COUNTERS = 18;
   localparam int unsigned HOLD_LIMIT = P * (2 * O + 4) + O + 8;
   localparam int unsigned HOLD_BOUND = P * (O + 2) + O + 2;
-  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned WATCHDOG_CYCLES = 600_000;
+  localparam int unsigned SCRUB_RESET = 32'h0001_28A1;
 
   logic                                    clk;
   logic                                    rst_n;
@@ -126,6 +198,10 @@ module tb_power;
   logic            [ ONU_W-1:0]            read_onu;
   onu_entry_t                              read_entry;
   onu_live_t                               read_live;
+  logic                                    read_bad;
+  logic            [      31:0]            scrub_interval;
+  logic                                    scrub_interval_write;
+  logic                                    scrub_slot;
   logic            [       8:0]            activity_in;
   logic                                    ingress_ram_active;
   logic            [       6:0]            enable_out;
@@ -137,25 +213,38 @@ module tb_power;
   logic            [      31:0]            host_data;
 
   power_model                              model;
+  scrub_model                              slots;
+  bit                                      slot_expected;
+  bit                                      activity_quiet;
+  int unsigned                             bad_rate;
+  int unsigned                             interval_next;
+  int unsigned                             slots_seen;
+  int unsigned                             slots_at_reset_value;
+  int unsigned                             slot_cycles_seen;
+  int unsigned                             writes_in_slot       [       4];
+  int unsigned                             resets_in_slot       [       4];
+  int unsigned                             bad_reads;
+  bit                                      ever_released;
+  logic            [      31:0]            read_result;
   int unsigned                             passed;
   int unsigned                             failed;
   int unsigned                             cycle;
   int unsigned                             cycles_since_reset;
-  longint unsigned                         expected_count     [COUNTERS];
+  longint unsigned                         expected_count       [COUNTERS];
   longint unsigned                         count_at_request;
   int unsigned                             host_request_index;
   bit                                      host_pending;
   int unsigned                             activity_rate;
 
   // Live state seen through the awake writes of the unit
-  bit                                      live_awake         [       P] [O];
+  bit                                      live_awake           [       P] [O];
   logic            [     P-1:0]            in_sync;
   logic            [     P-1:0]            cutoff;
   logic            [     P-1:0]            solve_busy;
   logic            [     P-1:0]            ingress_frozen;
-  int unsigned                             frame_count        [       P];
-  int unsigned                             solve_frame        [       P];
-  int unsigned                             hold_cycles        [       P];
+  int unsigned                             frame_count          [       P];
+  int unsigned                             solve_frame          [       P];
+  int unsigned                             hold_cycles          [       P];
   int unsigned                             report_rate;
   int unsigned                             completions;
   int unsigned                             clears_seen;
@@ -170,7 +259,7 @@ module tb_power;
   int unsigned                             read_age;
   int unsigned                             read_ready_rate;
   int unsigned                             hold_most;
-  int unsigned                             last_cutoff        [       P];
+  int unsigned                             last_cutoff          [       P];
   int unsigned                             reset_cycles;
   int unsigned                             reset_cycles_in_row;
 
@@ -190,56 +279,60 @@ module tb_power;
   assign wake_ready = '1;
 
   gdb_power u_dut (
-      .i_clk                (clk),
-      .i_rst_n              (rst_n),
-      .i_frame_status       (frame_status),
-      .i_port_cfg           (port_cfg),
-      .i_written_valid      (written_valid),
-      .i_written_onu        (written_onu),
-      .i_written_occupancy  (written_occupancy),
-      .i_list_complete      (list_complete),
-      .i_abandon            (abandon),
-      .o_wake_write_valid   (wake_valid),
-      .i_wake_write_ready   (wake_ready),
-      .o_wake_write_onu     (wake_onu),
-      .o_wake_write_awake   (wake_awake),
-      .o_live_hold          (live_hold),
-      .o_onu_read_valid     (read_valid),
-      .i_onu_read_ready     (read_ready),
-      .o_onu_read_port      (read_port),
-      .o_onu_read_onu       (read_onu),
-      .i_onu_read_entry     (read_entry),
-      .i_onu_read_live      (read_live),
-      .i_solver_active      (activity_in[0]),
-      .i_credit_active      (activity_in[1]),
-      .i_ingress_active     (activity_in[2]),
-      .i_ingress_ram_active (ingress_ram_active),
-      .i_monitor_active     (activity_in[3]),
-      .i_placer_active      (activity_in[4]),
-      .i_grant_active       (activity_in[5]),
-      .i_supervisor_active  (activity_in[6]),
-      .i_commit_active      (activity_in[7]),
-      .i_shadow_access      (activity_in[8]),
-      .o_solver_enable      (enable_out[0]),
-      .o_credit_enable      (enable_out[1]),
-      .o_ingress_enable     (enable_out[2]),
-      .o_monitor_enable     (enable_out[3]),
-      .o_placer_enable      (enable_out[4]),
-      .o_grant_enable       (enable_out[5]),
-      .o_supervisor_enable  (enable_out[6]),
-      .o_sleep_occupancy    (sleep_out[0]),
-      .o_sleep_credit       (sleep_out[1]),
-      .o_sleep_estimate     (sleep_out[2]),
-      .o_sleep_work         (sleep_out[3]),
-      .o_sleep_active_tables(sleep_out[4]),
-      .o_sleep_shadow_tables(sleep_out[5]),
-      .o_sleep_lists        (sleep_out[6]),
-      .o_sleep_supervisor   (sleep_out[7]),
-      .i_activity_clear     (activity_clear),
-      .i_host_read_valid    (host_valid),
-      .i_host_read_index    (host_index),
-      .o_host_read_done     (host_done),
-      .o_host_read_data     (host_data)
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_frame_status        (frame_status),
+      .i_port_cfg            (port_cfg),
+      .i_written_valid       (written_valid),
+      .i_written_onu         (written_onu),
+      .i_written_occupancy   (written_occupancy),
+      .i_list_complete       (list_complete),
+      .i_abandon             (abandon),
+      .o_wake_write_valid    (wake_valid),
+      .i_wake_write_ready    (wake_ready),
+      .o_wake_write_onu      (wake_onu),
+      .o_wake_write_awake    (wake_awake),
+      .o_live_hold           (live_hold),
+      .o_onu_read_valid      (read_valid),
+      .i_onu_read_ready      (read_ready),
+      .o_onu_read_port       (read_port),
+      .o_onu_read_onu        (read_onu),
+      .i_onu_read_entry      (read_entry),
+      .i_onu_read_live       (read_live),
+      .i_onu_read_bad        (read_bad),
+      .i_solver_active       (activity_in[0]),
+      .i_credit_active       (activity_in[1]),
+      .i_ingress_active      (activity_in[2]),
+      .i_ingress_ram_active  (ingress_ram_active),
+      .i_monitor_active      (activity_in[3]),
+      .i_placer_active       (activity_in[4]),
+      .i_grant_active        (activity_in[5]),
+      .i_supervisor_active   (activity_in[6]),
+      .i_commit_active       (activity_in[7]),
+      .i_shadow_access       (activity_in[8]),
+      .o_solver_enable       (enable_out[0]),
+      .o_credit_enable       (enable_out[1]),
+      .o_ingress_enable      (enable_out[2]),
+      .o_monitor_enable      (enable_out[3]),
+      .o_placer_enable       (enable_out[4]),
+      .o_grant_enable        (enable_out[5]),
+      .o_supervisor_enable   (enable_out[6]),
+      .o_sleep_occupancy     (sleep_out[0]),
+      .o_sleep_credit        (sleep_out[1]),
+      .o_sleep_estimate      (sleep_out[2]),
+      .o_sleep_work          (sleep_out[3]),
+      .o_sleep_active_tables (sleep_out[4]),
+      .o_sleep_shadow_tables (sleep_out[5]),
+      .o_sleep_lists         (sleep_out[6]),
+      .o_sleep_supervisor    (sleep_out[7]),
+      .i_scrub_interval      (scrub_interval),
+      .i_scrub_interval_write(scrub_interval_write),
+      .o_scrub_slot          (scrub_slot),
+      .i_activity_clear      (activity_clear),
+      .i_host_read_valid     (host_valid),
+      .i_host_read_index     (host_index),
+      .o_host_read_done      (host_done),
+      .o_host_read_data      (host_data)
   );
 
   // ===========================================================================
@@ -272,8 +365,13 @@ module tb_power;
   // Enables, sleep and counters (sections 14.3 to 14.5)
   // ===========================================================================
 
-  function automatic logic [6:0] expected_enables(logic [8:0] activity, bit sweep);
+  // Every unit is enabled in the sweep and in a scrub slot (sections 14.3,
+  // 17.2 and 18.7)
+  function automatic logic [6:0] expected_enables(logic [8:0] activity, bit sweep, bit slot);
     logic [6:0] enables;
+    if (slot) begin
+      return '1;
+    end
     enables[0] = sweep || activity[0];
     enables[1] = sweep || activity[1] || enables[0];
     enables[2] = sweep || activity[2];
@@ -286,8 +384,11 @@ module tb_power;
 
   // The occupancy group wakes for the RAM accesses of the ingress only
   function automatic logic [7:0] expected_awake(logic [6:0] enables, logic [8:0] activity, bit ram,
-                                                bit sweep, bit reading);
+                                                bit sweep, bit reading, bit slot);
     logic [7:0] awake;
+    if (slot) begin
+      return '1;
+    end
     awake[0] = sweep || ram || enables[0];
     awake[1] = enables[1];
     awake[2] = enables[3] || enables[0];
@@ -311,7 +412,19 @@ module tb_power;
       if (reset_cycles_in_row > 0) begin
         check(enable_out == '1, $sformatf("enables %b during reset", enable_out));
         check(sleep_out == '0, $sformatf("sleep %b during reset", sleep_out));
+        check(!scrub_slot, "scrub slot during reset");
         reset_cycles++;
+      end else if (ever_released) begin
+        // Reset is synchronous, so its first cycle still shows the slot flop
+        // as the timing left it. Reset then ends the slot (section 14.7).
+        if (slots.offset(cycles_since_reset) >= 0) begin
+          resets_in_slot[slots.offset(cycles_since_reset)]++;
+        end
+        check(scrub_slot == (slots.offset(cycles_since_reset) >= 0), $sformatf(
+              "scrub slot %0d in the first reset cycle", scrub_slot));
+      end
+      if (slots != null) begin
+        slots.restart(SWEEP_CYCLES, SCRUB_RESET);
       end
       reset_cycles_in_row++;
       cycles_since_reset = 0;
@@ -322,9 +435,36 @@ module tb_power;
       host_pending = 0;
     end else begin
       reset_cycles_in_row = 0;
+      ever_released = 1;
       sweep = cycles_since_reset < SWEEP_CYCLES;
-      enables = expected_enables(activity_in, sweep);
-      awake = expected_awake(enables, activity_in, ingress_ram_active, sweep, read_valid);
+
+      // Scrub slots of section 18.7
+      if (slots.offset(cycles_since_reset) == 0) begin
+        slots_seen++;
+        slots_at_reset_value += (slots.interval == SCRUB_RESET);
+      end
+      if (slots.offset(cycles_since_reset) >= 0) begin
+        slot_cycles_seen++;
+      end
+      slot_expected = slots.step(cycles_since_reset);
+      check(scrub_slot == slot_expected, $sformatf(
+            "scrub slot %0d, model %0d (interval %0d from cycle %0d)",
+            scrub_slot,
+            slot_expected,
+            slots.interval,
+            slots.origin
+            ));
+      if (scrub_interval_write) begin
+        check(!sweep, "interval written in the sweep");
+        if (slots.offset(cycles_since_reset) >= 0) begin
+          writes_in_slot[slots.offset(cycles_since_reset)]++;
+        end
+        slots.write(cycles_since_reset, interval_next);
+      end
+
+      enables = expected_enables(activity_in, sweep, slot_expected);
+      awake = expected_awake(enables, activity_in, ingress_ram_active, sweep, read_valid,
+                             slot_expected);
       check(enable_out == enables, $sformatf("enables %b, model %b", enable_out, enables));
       check({sleep_out[7:5], sleep_out[3:0]} == ~{awake[7:5], awake[3:0]}, $sformatf(
             "sleep %b, model %b", sleep_out, ~awake));
@@ -389,10 +529,13 @@ module tb_power;
     forever begin
       @(negedge clk);
       for (int unit = 0; unit < 9; unit++) begin
-        activity_in[unit] = ($urandom_range(0, 99) < activity_rate);
+        activity_in[unit] = !activity_quiet && ($urandom_range(0, 99) < activity_rate);
       end
       ingress_ram_active = activity_in[2] && ($urandom_range(0, 1) == 0);
-      activity_clear     = ($urandom_range(0, 999) == 0);
+      // A quiet phase drives the clear from its own sequence
+      if (!activity_quiet) begin
+        activity_clear = ($urandom_range(0, 999) == 0);
+      end
     end
   end
 
@@ -402,8 +545,56 @@ module tb_power;
     host_index = 5'(index);
     @(posedge clk);
     while (!host_done) @(posedge clk);
+    read_result = host_data;
     @(negedge clk);
     host_valid = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Register unit stand-in: SCRUB_INTERVAL
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_interval <= SCRUB_RESET;
+    end
+  end
+
+  // Host write of SCRUB_INTERVAL in the cycle that starts at this falling
+  // edge. The register shows the new value from the next cycle, or from the
+  // write cycle itself when early is set, so both readings of section 5.8
+  // are driven.
+  task automatic write_interval(int unsigned value, bit early);
+    scrub_interval_write = 1'b1;
+    interval_next        = value;
+    if (early) begin
+      scrub_interval = value;
+    end
+    @(negedge clk);
+    scrub_interval_write = 1'b0;
+    scrub_interval       = value;
+  endtask
+
+  function automatic int unsigned random_interval();
+    int unsigned draw;
+    draw = $urandom_range(0, 99);
+    if (draw < 10) begin
+      return 0;
+    end else if (draw < 25) begin
+      return $urandom_range(1, 3);
+    end else if (draw < 75) begin
+      return $urandom_range(4, 12);
+    end
+    return $urandom_range(13, 300);
+  endfunction
+
+  // Returns at the falling edge before cycle `offset` of a slot
+  task automatic wait_slot_cycle(int offset);
+    do begin
+      @(negedge clk);
+    end while (slots.offset(
+        cycles_since_reset
+    ) != offset);
   endtask
 
   // ===========================================================================
@@ -414,6 +605,7 @@ module tb_power;
   always @(posedge clk) begin
     if (!rst_n) begin
       read_ready <= 1'b0;
+      read_bad   <= 1'b0;
     end else begin
       if (read_valid && read_ready) begin
         read_entry            <= '0;
@@ -421,10 +613,16 @@ module tb_power;
         read_entry.wake_log2  <= 4'(model.wake_log2[read_port][read_onu]);
         read_entry.wake_phase <= 8'(model.wake_phase[read_port][read_onu]);
         read_entry.profile    <= 2'($urandom_range(0, 3));
-        read_live             <= '0;
-        read_live.awake       <= live_awake[read_port][read_onu];
-        read_live.power       <= 2'(model.power[read_port][read_onu]);
-        read_live.eqd         <= EQD_W'($urandom);
+        read_bad              <= model.bad[read_port][read_onu];
+        // An uncorrectable entry comes with its stored bits, which mean nothing
+        if (model.bad[read_port][read_onu]) begin
+          read_entry <= onu_entry_t'($urandom);
+          bad_reads++;
+        end
+        read_live       <= '0;
+        read_live.awake <= live_awake[read_port][read_onu];
+        read_live.power <= 2'(model.power[read_port][read_onu]);
+        read_live.eqd   <= EQD_W'($urandom);
       end
       read_ready <= ($urandom_range(0, 99) < read_ready_rate);
     end
@@ -465,7 +663,7 @@ module tb_power;
             end
           end else begin
             clears_seen++;
-            check(model.wake_window(port, wake_onu[port], solve_frame[port]), $sformatf(
+            check(model.marked(port, wake_onu[port], solve_frame[port]), $sformatf(
                   "clear of %0d.%0d outside its wake window", port, wake_onu[port]));
             live_awake[port][wake_onu[port]] = 0;
           end
@@ -525,6 +723,9 @@ module tb_power;
     last_cutoff[port]    = cycle;
     solve_frame[port]    = (frame_count[port] + 1) % 65536;
     solve_open[port]     = 1;
+    for (int onu = 0; onu < O; onu++) begin
+      model.bad[port][onu] = ($urandom_range(0, 99) < bad_rate);
+    end
     @(negedge clk);
     cutoff[port] = 1'b0;
     repeat (3) @(negedge clk);
@@ -644,6 +845,74 @@ module tb_power;
     end
   endtask
 
+  // ===========================================================================
+  // Scrub slot sequences (section 18.7)
+  // ===========================================================================
+
+  task automatic scrub_timing();
+    @(negedge clk);
+
+    // No slot at 0, then 1 to 3 acting as 4 with the slots back to back
+    write_interval(0, 0);
+    repeat (3000) @(negedge clk);
+    for (int value = 1; value <= 5; value++) begin
+      write_interval(value, value % 2);
+      repeat (200) @(negedge clk);
+    end
+
+    // A write in each cycle of a slot
+    for (int round = 0; round < 48; round++) begin
+      write_interval($urandom_range(4, 40), $urandom_range(0, 1));
+      wait_slot_cycle(round % 4);
+      write_interval(random_interval(), $urandom_range(0, 1));
+      repeat ($urandom_range(20, 200)) @(negedge clk);
+    end
+
+    // Writes at random times, some in consecutive cycles
+    for (int round = 0; round < 300; round++) begin
+      write_interval(random_interval(), $urandom_range(0, 1));
+      repeat ($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 150)) @(negedge clk);
+    end
+  endtask
+
+  // Slot cycles counted with every unit idle. With N written in cycle w, a
+  // clear in w + 1 and the slots stopped by a write of 0 in the last cycle
+  // of slot k, every counter but the cycles counter reads 4k.
+  task automatic count_slot_cycles(int unsigned value, int unsigned count);
+    int unsigned period;
+    period = (value < 4) ? 4 : value;
+    activity_quiet = 1;
+    @(negedge clk);
+    activity_clear = 1'b0;
+    write_interval(0, 0);
+    repeat (10) @(negedge clk);
+    write_interval(value, $urandom_range(0, 1));
+    activity_clear = 1'b1;
+    @(negedge clk);
+    activity_clear = 1'b0;
+    repeat (period * count + 2) @(negedge clk);
+    write_interval(0, 0);
+    repeat (10) @(negedge clk);
+    for (int index = 1; index < COUNTERS; index++) begin
+      read_counter(index);
+      check(
+          read_result == 4 * count, $sformatf(
+          "counter %0d reads %0d after %0d slots of interval %0d", index, read_result, count, value
+          ));
+    end
+    activity_quiet = 0;
+  endtask
+
+  // Reset that starts in cycle `offset` of a slot, then the reset value
+  task automatic reset_in_slot(int offset);
+    write_interval($urandom_range(4, 9), 0);
+    wait_slot_cycle(offset);
+    rst_n = 1'b0;
+    repeat ($urandom_range(1, 3)) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (SWEEP_CYCLES + 200) @(negedge clk);
+  endtask
+
   // Cutoffs of several ports at once, so the sweeps queue
   task automatic parallel_solves(int unsigned length);
     fork
@@ -655,32 +924,46 @@ module tb_power;
   endtask
 
   initial begin
-    model            = new(P, O);
-    passed           = 0;
-    failed           = 0;
-    cycle            = 0;
-    rst_n            = 1'b0;
-    host_valid       = 1'b0;
-    host_index       = '0;
-    host_pending     = 0;
-    activity_rate    = 30;
-    report_rate      = 0;
-    list_complete    = '0;
-    abandon          = '0;
-    cutoff           = '0;
-    in_sync          = '1;
-    solve_busy       = '0;
-    ingress_frozen   = '0;
-    cutoff_window    = '0;
-    solve_open       = '0;
-    host_write_valid = 0;
-    read_ready_rate  = 80;
-    hold_most        = 0;
-    completions      = 0;
-    reset_cycles     = 0;
+    model                = new(P, O);
+    slots                = new();
+    ever_released        = 0;
+    activity_quiet       = 0;
+    bad_rate             = 5;
+    bad_reads            = 0;
+    slots_seen           = 0;
+    slots_at_reset_value = 0;
+    slot_cycles_seen     = 0;
+    interval_next        = SCRUB_RESET;
+    scrub_interval_write = 1'b0;
+    for (int offset = 0; offset < 4; offset++) begin
+      writes_in_slot[offset] = 0;
+      resets_in_slot[offset] = 0;
+    end
+    passed              = 0;
+    failed              = 0;
+    cycle               = 0;
+    rst_n               = 1'b0;
+    host_valid          = 1'b0;
+    host_index          = '0;
+    host_pending        = 0;
+    activity_rate       = 30;
+    report_rate         = 0;
+    list_complete       = '0;
+    abandon             = '0;
+    cutoff              = '0;
+    in_sync             = '1;
+    solve_busy          = '0;
+    ingress_frozen      = '0;
+    cutoff_window       = '0;
+    solve_open          = '0;
+    host_write_valid    = 0;
+    read_ready_rate     = 80;
+    hold_most           = 0;
+    completions         = 0;
+    reset_cycles        = 0;
     reset_cycles_in_row = 0;
-    clears_seen      = 0;
-    exempt_wakes     = 0;
+    clears_seen         = 0;
+    exempt_wakes        = 0;
     for (int port = 0; port < P; port++) begin
       frame_count[port] = $urandom_range(0, 65535);
       last_cutoff[port] = 0;
@@ -767,14 +1050,41 @@ module tb_power;
     wake_many(80);
     solves(20, 300);
 
+    // Scrub slots, their enables and counts, and reset in a slot
+    scrub_timing();
+    count_slot_cycles(10, 7);
+    count_slot_cycles(2, 9);
+    count_slot_cycles(4, 5);
+    count_slot_cycles(37, 3);
+    for (int offset = 0; offset < 4; offset++) begin
+      reset_in_slot(offset);
+    end
+
+    // Two slots at the reset value after the last reset, under solves
+    random_table();
+    solves(20, 300);
+    while (cycles_since_reset < SWEEP_CYCLES + 2 * SCRUB_RESET + 10) begin
+      @(negedge clk);
+    end
+
     check(completions > 20, "completed solves were run");
     check(clears_seen > 20, "awake clears were made");
     check(exempt_wakes > 0, "wakes met a pending clear");
     check(reset_cycles > 3, "reset cycles were checked");
+    check(bad_reads > 20, "sweep reads were uncorrectable");
+    check(slots_at_reset_value >= 2, "slots came at the reset value");
+    check(slots_seen > 1000, "slots were checked");
+    for (int offset = 0; offset < 4; offset++) begin
+      check(writes_in_slot[offset] > 0, $sformatf("interval written in slot cycle %0d", offset));
+      check(resets_in_slot[offset] > 0, $sformatf("reset in slot cycle %0d", offset));
+    end
     $display("tb_power: %0d completed solves, %0d awake clears, %0d wakes during a hold",
              completions, clears_seen, exempt_wakes);
     $display("tb_power: longest live hold %0d cycles", hold_most);
     $display("tb_power: %0d reset cycles", reset_cycles);
+    $display("tb_power: %0d slots, %0d at the reset value, %0d slot cycles, %0d bad sweep reads",
+             slots_seen, slots_at_reset_value, slot_cycles_seen, bad_reads);
+    $display("tb_power: %0d cycles", cycle);
 
     $display("tb_power: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
