@@ -2,19 +2,35 @@
 // gdb_ram_1r1w.sv : one-read one-write RAM wrapper
 // =============================================================================
 
-module gdb_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+module gdb_ram_1r1w
+  import gdb_ram_code_pkg::*;
+#(
+    parameter  int unsigned DEPTH        = 256,
+    parameter  int unsigned WIDTH        = 64,
+    parameter  bit          SECDED       = 1'b0,
+    parameter  int unsigned LANE_W       = 64,
+    parameter  bit          DECODE_STAGE = 1'b0,
+    parameter  bit          WRITE_STAGE  = 1'b0,
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LANES        = lane_count(WIDTH, LANE_W),
+    localparam int unsigned CODE_W       = code_width(SECDED, WIDTH, LANE_W)
 ) (
     input  logic              i_clk,
+    // Resets the write and decode stages, and is needed only with one of them
+    input  logic              i_rst_n              = 1'b1,
     input  logic              i_sleep,
     input  logic              i_read,
     input  logic [ADDR_W-1:0] i_read_addr,
     output logic [ WIDTH-1:0] o_read_data,
+    output logic [ LANES-1:0] o_read_corrected,
+    output logic [ LANES-1:0] o_read_uncorrectable,
+    output logic [CODE_W-1:0] o_read_code,
     input  logic              i_write,
     input  logic [ADDR_W-1:0] i_write_addr,
-    input  logic [ WIDTH-1:0] i_write_data
+    input  logic [ WIDTH-1:0] i_write_data,
+    // Lanes taken from i_write_code as they are, without encoding
+    input  logic [ LANES-1:0] i_write_raw          = '0,
+    input  logic [CODE_W-1:0] i_write_code         = '0
 );
 
   // ===========================================================================
@@ -57,7 +73,7 @@ module gdb_ram_1r1w #(
     int unsigned rows;
     int unsigned columns;
     rows    = (DEPTH + macro_depth(macro) - 1) / macro_depth(macro);
-    columns = (WIDTH + macro_width(macro) - 1) / macro_width(macro);
+    columns = (CODE_W + macro_width(macro) - 1) / macro_width(macro);
     return rows * columns;
   endfunction
 
@@ -80,35 +96,126 @@ module gdb_ram_1r1w #(
     return best;
   endfunction
 
+  if (!lane_width_valid(LANE_W)) begin : g_lane_check
+    $error("gdb_ram_1r1w: LANE_W %0d is outside 1 to 64", LANE_W);
+  end
+
   // ===========================================================================
-  // Array
+  // Write path
   // ===========================================================================
 
   // The ASAP7 macros have no power-down pin, so sleep only holds their port
   // enables low.
-  logic read_access;
-  logic write_access;
+  logic              read_access;
+  logic              write_access;
+  logic [CODE_W-1:0] write_word;
+  logic              array_write;
+  logic [ADDR_W-1:0] array_write_addr;
+  logic [CODE_W-1:0] array_write_word;
+  logic [ LANES-1:0] array_write_raw;
 
   assign read_access  = i_read && !i_sleep;
   assign write_access = i_write && !i_sleep;
 
+  gdb_ram_code_merge #(
+      .SECDED(SECDED),
+      .WIDTH (WIDTH),
+      .LANE_W(LANE_W)
+  ) u_merge (
+      .i_data(i_write_data),
+      .i_raw (i_write_raw),
+      .i_code(i_write_code),
+      .o_word(write_word)
+  );
+
+  // A staged write reaches the array one cycle after the port takes it, and
+  // a write taken while awake completes whatever the sleep input does next.
+  if (WRITE_STAGE) begin : g_write_stage
+    logic              write_r;
+    logic [ADDR_W-1:0] write_addr_r;
+    logic [CODE_W-1:0] write_word_r;
+    logic [ LANES-1:0] write_raw_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= write_access;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      write_addr_r <= i_write_addr;
+      write_word_r <= write_word;
+      write_raw_r  <= i_write_raw;
+    end
+
+    assign array_write      = write_r;
+    assign array_write_addr = write_addr_r;
+    assign array_write_word = write_word_r;
+    assign array_write_raw  = write_raw_r;
+  end else begin : g_write_direct
+    assign array_write      = write_access;
+    assign array_write_addr = i_write_addr;
+    assign array_write_word = write_word;
+    assign array_write_raw  = i_write_raw;
+  end
+
+  // ===========================================================================
+  // Array
+  // ===========================================================================
+
+  logic [CODE_W-1:0] read_code;
+  logic [ WIDTH-1:0] decoded_data;
+  logic [ LANES-1:0] decoded_corrected;
+  logic [ LANES-1:0] decoded_uncorrectable;
+
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
-    logic [WIDTH-1:0] memory[DEPTH];
+    // Flops hold the data bits alone, so a raw lane keeps only its data bits
+    // and every read is clean.
+    logic [WIDTH-1:0] memory         [DEPTH];
+    logic [WIDTH-1:0] array_write_data;
+    logic [WIDTH-1:0] read_data_r;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int unsigned DATA_OFFSET = lane_data_offset(LANE_W, lane);
+      localparam int unsigned CODE_OFFSET = lane_code_offset(SECDED, WIDTH, LANE_W, lane);
+      localparam int unsigned DATA_W = lane_data_width(WIDTH, LANE_W, lane);
+      localparam int unsigned CHECK_W = lane_check_width(SECDED, WIDTH, LANE_W, lane);
+
+      assign array_write_data[DATA_OFFSET+:DATA_W] = array_write_word[CODE_OFFSET+:DATA_W];
+      assign read_code[CODE_OFFSET+:DATA_W]        = read_data_r[DATA_OFFSET+:DATA_W];
+
+      if (CHECK_W > 0) begin : g_check
+        assign read_code[CODE_OFFSET+DATA_W+:CHECK_W] = '0;
+      end
+    end
 
     // Write port
     always_ff @(posedge i_clk) begin
-      if (write_access) begin
-        memory[i_write_addr] <= i_write_data;
+      if (array_write) begin
+        memory[array_write_addr] <= array_write_data;
       end
     end
 
     // Read port
     always_ff @(posedge i_clk) begin
       if (read_access) begin
-        o_read_data <= memory[i_read_addr];
+        read_data_r <= memory[i_read_addr];
       end
     end
+
+    assign decoded_data          = read_data_r;
+    assign decoded_corrected     = '0;
+    assign decoded_uncorrectable = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Check bits and raw lanes have no use without stored check bits.
+    logic unused_write;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_write = ^{array_write_word, array_write_raw};
 
   end else begin : g_macros
 
@@ -117,7 +224,7 @@ module gdb_ram_1r1w #(
     localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned COLUMNS = (CODE_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
@@ -126,23 +233,35 @@ module gdb_ram_1r1w #(
     logic [       ROW_W-1:0] write_row;
     logic [MACRO_ADDR_W-1:0] macro_read_addr;
     logic [MACRO_ADDR_W-1:0] macro_write_addr;
+    logic [      CODE_W-1:0] array_write_code;
     logic [    PADDED_W-1:0] padded_write_data;
     logic [    PADDED_W-1:0] row_read_data     [2**ROW_W];
 
     // Address split
     if (ROWS > 1) begin : g_rows
       assign read_row         = i_read_addr[ADDR_W-1:MACRO_ADDR_W];
-      assign write_row        = i_write_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign write_row        = array_write_addr[ADDR_W-1:MACRO_ADDR_W];
       assign macro_read_addr  = i_read_addr[MACRO_ADDR_W-1:0];
-      assign macro_write_addr = i_write_addr[MACRO_ADDR_W-1:0];
+      assign macro_write_addr = array_write_addr[MACRO_ADDR_W-1:0];
     end else begin : g_one
       assign read_row         = '0;
       assign write_row        = '0;
       assign macro_read_addr  = MACRO_ADDR_W'(i_read_addr);
-      assign macro_write_addr = MACRO_ADDR_W'(i_write_addr);
+      assign macro_write_addr = MACRO_ADDR_W'(array_write_addr);
     end
 
-    assign padded_write_data = PADDED_W'(i_write_data);
+    // Encoder
+    gdb_ram_code_encode #(
+        .SECDED(SECDED),
+        .WIDTH (WIDTH),
+        .LANE_W(LANE_W)
+    ) u_encode (
+        .i_word(array_write_word),
+        .i_raw (array_write_raw),
+        .o_code(array_write_code)
+    );
+
+    assign padded_write_data = PADDED_W'(array_write_code);
 
     // Read row select
     always_ff @(posedge i_clk) begin
@@ -152,12 +271,24 @@ module gdb_ram_1r1w #(
     end
 
     /* verilator lint_off UNUSED */
-    // The pad bits above WIDTH in the last column are never read.
+    // The pad bits above the codeword in the last column are never read.
     logic [PADDED_W-1:0] read_word;
     /* verilator lint_on UNUSED */
 
-    assign read_word   = row_read_data[read_row_r];
-    assign o_read_data = read_word[WIDTH-1:0];
+    assign read_word = row_read_data[read_row_r];
+    assign read_code = read_word[CODE_W-1:0];
+
+    // Decoder
+    gdb_ram_code_decode #(
+        .SECDED(SECDED),
+        .WIDTH (WIDTH),
+        .LANE_W(LANE_W)
+    ) u_decode (
+        .i_code         (read_code),
+        .o_data         (decoded_data),
+        .o_corrected    (decoded_corrected),
+        .o_uncorrectable(decoded_uncorrectable)
+    );
 
     // Rows past the last tile read as zero, so the read mux has no index
     // past the end of the array.
@@ -171,7 +302,7 @@ module gdb_ram_1r1w #(
       logic write_enable;
 
       assign read_enable  = read_access && (read_row == ROW_W'(tile_row));
-      assign write_enable = write_access && (write_row == ROW_W'(tile_row));
+      assign write_enable = array_write && (write_row == ROW_W'(tile_row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic [MACRO_WIDTH-1:0] write_data;
@@ -227,6 +358,46 @@ module gdb_ram_1r1w #(
   end
 
   // ===========================================================================
+  // Decode stage
+  // ===========================================================================
+
+  // The stage loads only in the cycle after a read, so the outputs hold until
+  // the next read as the array's outputs do.
+  if (DECODE_STAGE) begin : g_decode_stage
+    logic read_taken_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_taken_r <= 1'b0;
+      end else begin
+        read_taken_r <= read_access;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (read_taken_r) begin
+        o_read_data          <= decoded_data;
+        o_read_corrected     <= decoded_corrected;
+        o_read_uncorrectable <= decoded_uncorrectable;
+        o_read_code          <= read_code;
+      end
+    end
+  end else begin : g_decode_direct
+    assign o_read_data          = decoded_data;
+    assign o_read_corrected     = decoded_corrected;
+    assign o_read_uncorrectable = decoded_uncorrectable;
+    assign o_read_code          = read_code;
+  end
+
+  if (!WRITE_STAGE && !DECODE_STAGE) begin : g_no_reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_reset;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_reset = i_rst_n;
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -252,8 +423,27 @@ module gdb_ram_1r1w #(
   else $error("gdb_ram_1r1w: read address unknown");
 
   a_write_known :
-  assert property (@(posedge i_clk) i_write |-> !$isunknown(i_write_addr))
-  else $error("gdb_ram_1r1w: write address unknown");
+  assert property (@(posedge i_clk) i_write |-> !$isunknown({i_write_addr, i_write_raw}))
+  else $error("gdb_ram_1r1w: write address or raw lanes unknown");
+
+  // Unknown flags of a word never written are left to the reader.
+  a_flags_exclusive :
+  assert property (@(posedge i_clk) $countones(o_read_corrected & o_read_uncorrectable) == 0)
+  else $error("gdb_ram_1r1w: a lane reads corrected and uncorrectable");
+
+  if (!SECDED || (DEPTH * WIDTH <= FLOP_MAX_BITS)) begin : g_clean_reads
+    a_flags_zero :
+    assert property (@(posedge i_clk) $countones({o_read_corrected, o_read_uncorrectable}) == 0)
+    else $error("gdb_ram_1r1w: error flag without stored check bits");
+  end
+
+  if (WRITE_STAGE) begin : g_staged_reads
+    a_no_read_of_staged_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     read_access && g_write_stage.write_r |->
+                     (i_read_addr != g_write_stage.write_addr_r))
+    else $error("gdb_ram_1r1w: read of word %0d in the cycle it is written", i_read_addr);
+  end
 `endif
 
 endmodule

@@ -2,11 +2,18 @@
 // gdb_ram_1r1w_mask.sv : one-read one-write RAM wrapper with write mask
 // =============================================================================
 
-module gdb_ram_1r1w_mask #(
+module gdb_ram_1r1w_mask
+  import gdb_ram_code_pkg::*;
+#(
     parameter  int unsigned DEPTH         = 256,
     parameter  int unsigned WIDTH         = 64,
     parameter  int unsigned FLOP_MAX_BITS = 4096,
-    localparam int unsigned ADDR_W        = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  bit          SECDED        = 1'b0,
+    parameter  int unsigned LANE_W        = 64,
+    parameter  bit          DECODE_STAGE  = 1'b0,
+    localparam int unsigned ADDR_W        = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LANES         = lane_count(WIDTH, LANE_W),
+    localparam int unsigned CODE_W        = code_width(SECDED, WIDTH, LANE_W)
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -14,10 +21,17 @@ module gdb_ram_1r1w_mask #(
     input  logic              i_read,
     input  logic [ADDR_W-1:0] i_read_addr,
     output logic [ WIDTH-1:0] o_read_data,
+    output logic [ LANES-1:0] o_read_corrected,
+    output logic [ LANES-1:0] o_read_uncorrectable,
+    output logic [CODE_W-1:0] o_read_code,
     input  logic              i_write,
     input  logic [ADDR_W-1:0] i_write_addr,
     input  logic [ WIDTH-1:0] i_write_data,
-    input  logic [ WIDTH-1:0] i_write_mask
+    // With the code every lane is written whole, so its mask bits are equal
+    input  logic [ WIDTH-1:0] i_write_mask,
+    // Lanes taken from i_write_code as they are, without encoding
+    input  logic [ LANES-1:0] i_write_raw          = '0,
+    input  logic [CODE_W-1:0] i_write_code         = '0
 );
 
   // ===========================================================================
@@ -60,7 +74,7 @@ module gdb_ram_1r1w_mask #(
     int unsigned rows;
     int unsigned columns;
     rows    = (DEPTH + macro_depth(macro) - 1) / macro_depth(macro);
-    columns = (WIDTH + macro_width(macro) - 1) / macro_width(macro);
+    columns = (CODE_W + macro_width(macro) - 1) / macro_width(macro);
     return rows * columns;
   endfunction
 
@@ -83,17 +97,51 @@ module gdb_ram_1r1w_mask #(
     return best;
   endfunction
 
+  if (!lane_width_valid(LANE_W)) begin : g_lane_check
+    $error("gdb_ram_1r1w_mask: LANE_W %0d is outside 1 to 64", LANE_W);
+  end
+
   // ===========================================================================
-  // Array
+  // Write path
   // ===========================================================================
 
   // The ASAP7 macros have no power-down pin, so sleep only holds their port
   // enables low.
-  logic read_access;
-  logic write_access;
+  logic              read_access;
+  logic              write_access;
+  logic [CODE_W-1:0] write_word;
+  logic [CODE_W-1:0] write_code_mask;
 
   assign read_access  = i_read && !i_sleep;
   assign write_access = i_write && !i_sleep;
+
+  gdb_ram_code_merge #(
+      .SECDED(SECDED),
+      .WIDTH (WIDTH),
+      .LANE_W(LANE_W)
+  ) u_merge (
+      .i_data(i_write_data),
+      .i_raw (i_write_raw),
+      .i_code(i_write_code),
+      .o_word(write_word)
+  );
+
+  // Mask in codeword layout, one bit per data bit without the code and the
+  // lowest mask bit of the lane over the whole lane with it
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_mask
+    localparam int unsigned DATA_OFFSET = lane_data_offset(LANE_W, lane);
+    localparam int unsigned CODE_OFFSET = lane_code_offset(SECDED, WIDTH, LANE_W, lane);
+    localparam int unsigned DATA_W = lane_data_width(WIDTH, LANE_W, lane);
+    localparam int unsigned CHECK_W = lane_check_width(SECDED, WIDTH, LANE_W, lane);
+
+    if (CHECK_W > 0) begin : g_lane
+      assign write_code_mask[CODE_OFFSET+:DATA_W+CHECK_W] = {
+        (DATA_W + CHECK_W) {i_write_mask[DATA_OFFSET]}
+      };
+    end else begin : g_bits
+      assign write_code_mask[CODE_OFFSET+:DATA_W] = i_write_mask[DATA_OFFSET+:DATA_W];
+    end
+  end
 
   // ===========================================================================
   // Write stage
@@ -103,11 +151,12 @@ module gdb_ram_1r1w_mask #(
   // copy of a table drives only the pins of its own tiles. The stage is kept
   // so that synthesis merges neither the stages of several copies nor the
   // equal bits of a mask. A write taken while awake completes whatever the
-  // sleep input does in the next cycle.
+  // sleep input does in the next cycle. The encoder sits after the stage.
   (* keep *)logic              write_r;
   (* keep *)logic [ADDR_W-1:0] write_addr_r;
-  (* keep *)logic [ WIDTH-1:0] write_data_r;
-  (* keep *)logic [ WIDTH-1:0] write_mask_r;
+  (* keep *)logic [CODE_W-1:0] write_word_r;
+  (* keep *)logic [CODE_W-1:0] write_mask_r;
+  (* keep *)logic [ LANES-1:0] write_raw_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -119,19 +168,49 @@ module gdb_ram_1r1w_mask #(
 
   always_ff @(posedge i_clk) begin
     write_addr_r <= i_write_addr;
-    write_data_r <= i_write_data;
-    write_mask_r <= i_write_mask;
+    write_word_r <= write_word;
+    write_mask_r <= write_code_mask;
+    write_raw_r  <= i_write_raw;
   end
+
+  // ===========================================================================
+  // Array
+  // ===========================================================================
+
+  logic [CODE_W-1:0] read_code;
+  logic [ WIDTH-1:0] decoded_data;
+  logic [ LANES-1:0] decoded_corrected;
+  logic [ LANES-1:0] decoded_uncorrectable;
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
-    logic [WIDTH-1:0] memory[DEPTH];
+    // Flops hold the data bits alone, so a raw lane keeps only its data bits
+    // and every read is clean.
+    logic [WIDTH-1:0] memory     [DEPTH];
+    logic [WIDTH-1:0] write_data;
+    logic [WIDTH-1:0] write_mask;
+    logic [WIDTH-1:0] read_data_r;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int unsigned DATA_OFFSET = lane_data_offset(LANE_W, lane);
+      localparam int unsigned CODE_OFFSET = lane_code_offset(SECDED, WIDTH, LANE_W, lane);
+      localparam int unsigned DATA_W = lane_data_width(WIDTH, LANE_W, lane);
+      localparam int unsigned CHECK_W = lane_check_width(SECDED, WIDTH, LANE_W, lane);
+
+      assign write_data[DATA_OFFSET+:DATA_W] = write_word_r[CODE_OFFSET+:DATA_W];
+      assign write_mask[DATA_OFFSET+:DATA_W] = write_mask_r[CODE_OFFSET+:DATA_W];
+      assign read_code[CODE_OFFSET+:DATA_W]  = read_data_r[DATA_OFFSET+:DATA_W];
+
+      if (CHECK_W > 0) begin : g_check
+        assign read_code[CODE_OFFSET+DATA_W+:CHECK_W] = '0;
+      end
+    end
 
     // Write port
     always_ff @(posedge i_clk) begin
       for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-        if (write_r && write_mask_r[bit_index]) begin
-          memory[write_addr_r][bit_index] <= write_data_r[bit_index];
+        if (write_r && write_mask[bit_index]) begin
+          memory[write_addr_r][bit_index] <= write_data[bit_index];
         end
       end
     end
@@ -139,9 +218,20 @@ module gdb_ram_1r1w_mask #(
     // Read port
     always_ff @(posedge i_clk) begin
       if (read_access) begin
-        o_read_data <= memory[i_read_addr];
+        read_data_r <= memory[i_read_addr];
       end
     end
+
+    assign decoded_data          = read_data_r;
+    assign decoded_corrected     = '0;
+    assign decoded_uncorrectable = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Check bits and raw lanes have no use without stored check bits.
+    logic unused_write;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_write = ^{write_word_r, write_mask_r, write_raw_r};
 
   end else begin : g_macros
 
@@ -150,7 +240,7 @@ module gdb_ram_1r1w_mask #(
     localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned COLUMNS = (CODE_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
@@ -159,6 +249,7 @@ module gdb_ram_1r1w_mask #(
     logic [       ROW_W-1:0] write_row;
     logic [MACRO_ADDR_W-1:0] macro_read_addr;
     logic [MACRO_ADDR_W-1:0] macro_write_addr;
+    logic [      CODE_W-1:0] write_code;
     logic [    PADDED_W-1:0] padded_write_data;
     logic [    PADDED_W-1:0] padded_write_mask;
     logic [    PADDED_W-1:0] row_read_data     [2**ROW_W];
@@ -176,7 +267,18 @@ module gdb_ram_1r1w_mask #(
       assign macro_write_addr = MACRO_ADDR_W'(write_addr_r);
     end
 
-    assign padded_write_data = PADDED_W'(write_data_r);
+    // Encoder
+    gdb_ram_code_encode #(
+        .SECDED(SECDED),
+        .WIDTH (WIDTH),
+        .LANE_W(LANE_W)
+    ) u_encode (
+        .i_word(write_word_r),
+        .i_raw (write_raw_r),
+        .o_code(write_code)
+    );
+
+    assign padded_write_data = PADDED_W'(write_code);
     assign padded_write_mask = PADDED_W'(write_mask_r);
 
     // Read row select
@@ -187,12 +289,24 @@ module gdb_ram_1r1w_mask #(
     end
 
     /* verilator lint_off UNUSED */
-    // The pad bits above WIDTH in the last column are never read.
+    // The pad bits above the codeword in the last column are never read.
     logic [PADDED_W-1:0] read_word;
     /* verilator lint_on UNUSED */
 
-    assign read_word   = row_read_data[read_row_r];
-    assign o_read_data = read_word[WIDTH-1:0];
+    assign read_word = row_read_data[read_row_r];
+    assign read_code = read_word[CODE_W-1:0];
+
+    // Decoder
+    gdb_ram_code_decode #(
+        .SECDED(SECDED),
+        .WIDTH (WIDTH),
+        .LANE_W(LANE_W)
+    ) u_decode (
+        .i_code         (read_code),
+        .o_data         (decoded_data),
+        .o_corrected    (decoded_corrected),
+        .o_uncorrectable(decoded_uncorrectable)
+    );
 
     // Rows past the last tile read as zero, so the read mux has no index
     // past the end of the array.
@@ -264,6 +378,38 @@ module gdb_ram_1r1w_mask #(
   end
 
   // ===========================================================================
+  // Decode stage
+  // ===========================================================================
+
+  // The stage loads only in the cycle after a read, so the outputs hold until
+  // the next read as the array's outputs do.
+  if (DECODE_STAGE) begin : g_decode_stage
+    logic read_taken_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_taken_r <= 1'b0;
+      end else begin
+        read_taken_r <= read_access;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (read_taken_r) begin
+        o_read_data          <= decoded_data;
+        o_read_corrected     <= decoded_corrected;
+        o_read_uncorrectable <= decoded_uncorrectable;
+        o_read_code          <= read_code;
+      end
+    end
+  end else begin : g_decode_direct
+    assign o_read_data          = decoded_data;
+    assign o_read_corrected     = decoded_corrected;
+    assign o_read_uncorrectable = decoded_uncorrectable;
+    assign o_read_code          = read_code;
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -289,8 +435,32 @@ module gdb_ram_1r1w_mask #(
   else $error("gdb_ram_1r1w_mask: read address unknown");
 
   a_write_known :
-  assert property (@(posedge i_clk) i_write |-> !$isunknown(i_write_addr))
-  else $error("gdb_ram_1r1w_mask: write address unknown");
+  assert property (@(posedge i_clk) i_write |-> !$isunknown({i_write_addr, i_write_raw}))
+  else $error("gdb_ram_1r1w_mask: write address or raw lanes unknown");
+
+  // Unknown flags of a word never written are left to the reader.
+  a_flags_exclusive :
+  assert property (@(posedge i_clk) $countones(o_read_corrected & o_read_uncorrectable) == 0)
+  else $error("gdb_ram_1r1w_mask: a lane reads corrected and uncorrectable");
+
+  if (!SECDED || (DEPTH * WIDTH <= FLOP_MAX_BITS)) begin : g_clean_reads
+    a_flags_zero :
+    assert property (@(posedge i_clk) $countones({o_read_corrected, o_read_uncorrectable}) == 0)
+    else $error("gdb_ram_1r1w_mask: error flag without stored check bits");
+  end
+
+  // A lane written in part would need the rest of its data to encode.
+  if (SECDED) begin : g_whole_lanes
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int unsigned DATA_OFFSET = lane_data_offset(LANE_W, lane);
+      localparam int unsigned DATA_W = lane_data_width(WIDTH, LANE_W, lane);
+
+      a_lane_written_whole :
+      assert property (@(posedge i_clk) i_write |->
+                       (i_write_mask[DATA_OFFSET+:DATA_W] inside {'0, '1}))
+      else $error("gdb_ram_1r1w_mask: lane %0d written in part", lane);
+    end
+  end
 
   a_no_read_of_staged_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

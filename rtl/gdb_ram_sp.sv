@@ -2,18 +2,33 @@
 // gdb_ram_sp.sv : single-port RAM wrapper over ASAP7 macros or flops
 // =============================================================================
 
-module gdb_ram_sp #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+module gdb_ram_sp
+  import gdb_ram_code_pkg::*;
+#(
+    parameter  int unsigned DEPTH        = 256,
+    parameter  int unsigned WIDTH        = 32,
+    parameter  bit          SECDED       = 1'b0,
+    parameter  int unsigned LANE_W       = 64,
+    parameter  bit          DECODE_STAGE = 1'b0,
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LANES        = lane_count(WIDTH, LANE_W),
+    localparam int unsigned CODE_W       = code_width(SECDED, WIDTH, LANE_W)
 ) (
     input  logic              i_clk,
+    // Resets the decode stage, and is needed only with it
+    input  logic              i_rst_n              = 1'b1,
     input  logic              i_sleep,
     input  logic              i_enable,
     input  logic              i_write,
     input  logic [ADDR_W-1:0] i_addr,
     input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata
+    // Lanes taken from i_write_code as they are, without encoding
+    input  logic [ LANES-1:0] i_write_raw          = '0,
+    input  logic [CODE_W-1:0] i_write_code         = '0,
+    output logic [ WIDTH-1:0] o_rdata,
+    output logic [ LANES-1:0] o_read_corrected,
+    output logic [ LANES-1:0] o_read_uncorrectable,
+    output logic [CODE_W-1:0] o_read_code
 );
 
   // ===========================================================================
@@ -107,7 +122,7 @@ module gdb_ram_sp #(
     int unsigned rows;
     int unsigned columns;
     rows    = (DEPTH + macro_depth(macro) - 1) / macro_depth(macro);
-    columns = (WIDTH + macro_width(macro) - 1) / macro_width(macro);
+    columns = (CODE_W + macro_width(macro) - 1) / macro_width(macro);
     return rows * columns;
   endfunction
 
@@ -130,28 +145,84 @@ module gdb_ram_sp #(
     return best;
   endfunction
 
+  if (!lane_width_valid(LANE_W)) begin : g_lane_check
+    $error("gdb_ram_sp: LANE_W %0d is outside 1 to 64", LANE_W);
+  end
+
   // ===========================================================================
-  // Array
+  // Write path
   // ===========================================================================
 
   // The ASAP7 macros have no power-down pin, so sleep only holds their chip
   // enables low.
-  logic access;
+  logic              access;
+  logic              read_access;
+  logic [CODE_W-1:0] write_word;
 
-  assign access = i_enable && !i_sleep;
+  assign access      = i_enable && !i_sleep;
+  assign read_access = access && !i_write;
+
+  gdb_ram_code_merge #(
+      .SECDED(SECDED),
+      .WIDTH (WIDTH),
+      .LANE_W(LANE_W)
+  ) u_merge (
+      .i_data(i_wdata),
+      .i_raw (i_write_raw),
+      .i_code(i_write_code),
+      .o_word(write_word)
+  );
+
+  // ===========================================================================
+  // Array
+  // ===========================================================================
+
+  logic [CODE_W-1:0] read_code;
+  logic [ WIDTH-1:0] decoded_data;
+  logic [ LANES-1:0] decoded_corrected;
+  logic [ LANES-1:0] decoded_uncorrectable;
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
-    logic [WIDTH-1:0] memory[DEPTH];
+    // Flops hold the data bits alone, so a raw lane keeps only its data bits
+    // and every read is clean.
+    logic [WIDTH-1:0] memory     [DEPTH];
+    logic [WIDTH-1:0] write_data;
+    logic [WIDTH-1:0] read_data_r;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int unsigned DATA_OFFSET = lane_data_offset(LANE_W, lane);
+      localparam int unsigned CODE_OFFSET = lane_code_offset(SECDED, WIDTH, LANE_W, lane);
+      localparam int unsigned DATA_W = lane_data_width(WIDTH, LANE_W, lane);
+      localparam int unsigned CHECK_W = lane_check_width(SECDED, WIDTH, LANE_W, lane);
+
+      assign write_data[DATA_OFFSET+:DATA_W] = write_word[CODE_OFFSET+:DATA_W];
+      assign read_code[CODE_OFFSET+:DATA_W]  = read_data_r[DATA_OFFSET+:DATA_W];
+
+      if (CHECK_W > 0) begin : g_check
+        assign read_code[CODE_OFFSET+DATA_W+:CHECK_W] = '0;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (access && i_write) begin
-        memory[i_addr] <= i_wdata;
+        memory[i_addr] <= write_data;
       end
-      if (access && !i_write) begin
-        o_rdata <= memory[i_addr];
+      if (read_access) begin
+        read_data_r <= memory[i_addr];
       end
     end
+
+    assign decoded_data          = read_data_r;
+    assign decoded_corrected     = '0;
+    assign decoded_uncorrectable = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Check bits have no use without stored check bits.
+    logic unused_write;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_write = ^write_word;
 
   end else begin : g_macros
 
@@ -160,13 +231,14 @@ module gdb_ram_sp #(
     localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned COLUMNS = (CODE_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
     logic [       ROW_W-1:0] row;
     logic [       ROW_W-1:0] read_row_r;
     logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [      CODE_W-1:0] write_code;
     logic [    PADDED_W-1:0] padded_wdata;
     logic [    PADDED_W-1:0] row_rdata    [2**ROW_W];
 
@@ -179,22 +251,45 @@ module gdb_ram_sp #(
       assign macro_addr = MACRO_ADDR_W'(i_addr);
     end
 
-    assign padded_wdata = PADDED_W'(i_wdata);
+    // Encoder
+    gdb_ram_code_encode #(
+        .SECDED(SECDED),
+        .WIDTH (WIDTH),
+        .LANE_W(LANE_W)
+    ) u_encode (
+        .i_word(write_word),
+        .i_raw (i_write_raw),
+        .o_code(write_code)
+    );
+
+    assign padded_wdata = PADDED_W'(write_code);
 
     // Read row select
     always_ff @(posedge i_clk) begin
-      if (access && !i_write) begin
+      if (read_access) begin
         read_row_r <= row;
       end
     end
 
     /* verilator lint_off UNUSED */
-    // The pad bits above WIDTH in the last column are never read.
+    // The pad bits above the codeword in the last column are never read.
     logic [PADDED_W-1:0] read_word;
     /* verilator lint_on UNUSED */
 
     assign read_word = row_rdata[read_row_r];
-    assign o_rdata   = read_word[WIDTH-1:0];
+    assign read_code = read_word[CODE_W-1:0];
+
+    // Decoder
+    gdb_ram_code_decode #(
+        .SECDED(SECDED),
+        .WIDTH (WIDTH),
+        .LANE_W(LANE_W)
+    ) u_decode (
+        .i_code         (read_code),
+        .o_data         (decoded_data),
+        .o_corrected    (decoded_corrected),
+        .o_uncorrectable(decoded_uncorrectable)
+    );
 
     // Rows past the last tile read as zero, so the read mux has no index
     // past the end of the array.
@@ -373,6 +468,43 @@ module gdb_ram_sp #(
   end
 
   // ===========================================================================
+  // Decode stage
+  // ===========================================================================
+
+  // The stage loads only in the cycle after a read, so the outputs hold until
+  // the next read as the array's outputs do.
+  if (DECODE_STAGE) begin : g_decode_stage
+    logic read_taken_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_taken_r <= 1'b0;
+      end else begin
+        read_taken_r <= read_access;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (read_taken_r) begin
+        o_rdata              <= decoded_data;
+        o_read_corrected     <= decoded_corrected;
+        o_read_uncorrectable <= decoded_uncorrectable;
+        o_read_code          <= read_code;
+      end
+    end
+  end else begin : g_decode_direct
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_reset;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_reset         = i_rst_n;
+    assign o_rdata              = decoded_data;
+    assign o_read_corrected     = decoded_corrected;
+    assign o_read_uncorrectable = decoded_uncorrectable;
+    assign o_read_code          = read_code;
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -388,6 +520,21 @@ module gdb_ram_sp #(
   a_access_known :
   assert property (@(posedge i_clk) i_enable |-> !$isunknown({i_write, i_addr}))
   else $error("gdb_ram_sp: write or address unknown");
+
+  a_raw_known :
+  assert property (@(posedge i_clk) i_enable && i_write |-> !$isunknown(i_write_raw))
+  else $error("gdb_ram_sp: raw lanes unknown");
+
+  // Unknown flags of a word never written are left to the reader.
+  a_flags_exclusive :
+  assert property (@(posedge i_clk) $countones(o_read_corrected & o_read_uncorrectable) == 0)
+  else $error("gdb_ram_sp: a lane reads corrected and uncorrectable");
+
+  if (!SECDED || (DEPTH * WIDTH <= FLOP_MAX_BITS)) begin : g_clean_reads
+    a_flags_zero :
+    assert property (@(posedge i_clk) $countones({o_read_corrected, o_read_uncorrectable}) == 0)
+    else $error("gdb_ram_sp: error flag without stored check bits");
+  end
 `endif
 
 endmodule
