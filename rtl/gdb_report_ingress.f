@@ -1,5 +1,12 @@
 rtl/gdb_pkg.sv
 rtl/gdb_ingress_pkg.sv
+rtl/gdb_secded_pkg.sv
+rtl/gdb_ram_code_pkg.sv
+rtl/gdb_secded_encode.sv
+rtl/gdb_secded_decode.sv
+rtl/gdb_ram_code_merge.sv
+rtl/gdb_ram_code_encode.sv
+rtl/gdb_ram_code_decode.sv
 rtl/gdb_ram_1r1w.sv
 rtl/gdb_fifo.sv
 rtl/gdb_ingress_lists.sv
