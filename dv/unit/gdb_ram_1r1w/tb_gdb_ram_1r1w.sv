@@ -1,8 +1,10 @@
 // =============================================================================
-// tb_gdb_ram_1r1w.sv : random reads and writes with address collisions
+// tb_gdb_ram_1r1w.sv : random traffic, and code flips on the product shapes
 // =============================================================================
 
 module tb_gdb_ram_1r1w;
+
+  import gdb_ram_code_tb_pkg::*;
 
   // Shapes: flops, one macro, rows and columns, and a partial last row
   localparam int unsigned LANES = 4;
@@ -12,7 +14,33 @@ module tb_gdb_ram_1r1w;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RANDOM_W = 128;
 
+  // Code shapes: the protected RAMs of the specification on this wrapper,
+  // one for each lane width and the work and counter RAMs besides, and two
+  // flop arrays. Each runs with the decoder in the read cycle and after a
+  // stage. The macro counts are those the specification gives.
+  localparam int unsigned CODE_SHAPES = 11;
+  localparam int unsigned CODE_RUNS = 2 * CODE_SHAPES;
+  localparam string CODE_NAME[CODE_SHAPES] = '{
+      "phase",
+      "demand",
+      "flight",
+      "link",
+      "kept entry",
+      "hint",
+      "credit",
+      "work",
+      "burst counters",
+      "flops",
+      "flops with write stage"
+  };
+  localparam int unsigned CODE_DEPTH[CODE_SHAPES] = '{1024, 512, 512, 512, 512, 4096, 512, 256, 128, 32, 32};
+  localparam int unsigned CODE_WIDTH[CODE_SHAPES] = '{24, 40, 20, 9, 17, 16, 57, 96, 48, 16, 40};
+  localparam int unsigned CODE_LANE_W[CODE_SHAPES] = '{24, 40, 20, 9, 17, 16, 57, 48, 48, 16, 40};
+  localparam bit CODE_WRITE_STAGE[CODE_SHAPES] = '{0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1};
+  localparam int unsigned CODE_MACROS[CODE_SHAPES] = '{8, 4, 4, 4, 4, 32, 4, 4, 1, 0, 0};
+
   logic               clk;
+  logic               rst_n;
   int unsigned        cycles;
   int unsigned        cycle;
   wire         [31:0] lane_passed    [LANES];
@@ -23,6 +51,12 @@ module tb_gdb_ram_1r1w;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
   end
 
   always @(posedge clk) begin
@@ -177,6 +211,121 @@ module tb_gdb_ram_1r1w;
   end
 
   // ===========================================================================
+  // Code shapes
+  // ===========================================================================
+
+  wire [31:0] code_passed[CODE_RUNS];
+  wire [31:0] code_failed[CODE_RUNS];
+  wire        code_done  [CODE_RUNS];
+
+  for (genvar run = 0; run < CODE_RUNS; run++) begin : g_code
+    localparam int unsigned SHAPE = run / 2;
+    localparam bit DECODE_STAGE = (run % 2) == 1;
+    localparam int unsigned DEPTH = CODE_DEPTH[SHAPE];
+    localparam int unsigned WIDTH = CODE_WIDTH[SHAPE];
+    localparam int unsigned LANE_W = CODE_LANE_W[SHAPE];
+    localparam bit WRITE_STAGE = CODE_WRITE_STAGE[SHAPE];
+    localparam bit FLOPS = CODE_MACROS[SHAPE] == 0;
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam int unsigned LANES = tb_lane_count(WIDTH, LANE_W);
+    localparam int unsigned CODE_W = tb_code_width(WIDTH, LANE_W);
+
+    logic              read;
+    logic [ADDR_W-1:0] read_addr;
+    logic [ WIDTH-1:0] read_data;
+    logic [ LANES-1:0] read_corrected;
+    logic [ LANES-1:0] read_uncorrectable;
+    logic [CODE_W-1:0] read_code;
+    logic              write;
+    logic [ADDR_W-1:0] write_addr;
+    logic [ WIDTH-1:0] write_data;
+    logic [ WIDTH-1:0] write_mask;
+    logic [ LANES-1:0] write_raw;
+    logic [CODE_W-1:0] write_code;
+    logic [      31:0] tester_passed;
+    logic [      31:0] tester_failed;
+    logic              tester_done;
+    int unsigned       macro_passed;
+    int unsigned       macro_failed;
+
+    gdb_ram_1r1w #(
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .SECDED      (1'b1),
+        .LANE_W      (LANE_W),
+        .DECODE_STAGE(DECODE_STAGE),
+        .WRITE_STAGE (WRITE_STAGE)
+    ) u_dut (
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .i_sleep             (1'b0),
+        .i_read              (read),
+        .i_read_addr         (read_addr),
+        .o_read_data         (read_data),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         (read_code),
+        .i_write             (write),
+        .i_write_addr        (write_addr),
+        .i_write_data        (write_data),
+        .i_write_raw         (write_raw),
+        .i_write_code        (write_code)
+    );
+
+    gdb_ram_code_tester #(
+        .NAME        (CODE_NAME[SHAPE]),
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .LANE_W      (LANE_W),
+        .LATENCY     (1 + DECODE_STAGE),
+        .WRITE_DELAY (WRITE_STAGE),
+        .STORES_CHECK(!FLOPS)
+    ) u_tester (
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .o_read              (read),
+        .o_read_addr         (read_addr),
+        .o_write             (write),
+        .o_write_addr        (write_addr),
+        .o_write_data        (write_data),
+        .o_write_mask        (write_mask),
+        .o_write_raw         (write_raw),
+        .o_write_code        (write_code),
+        .i_read_data         (read_data),
+        .i_read_corrected    (read_corrected),
+        .i_read_uncorrectable(read_uncorrectable),
+        .i_read_code         (read_code),
+        .o_passed            (tester_passed),
+        .o_failed            (tester_failed),
+        .o_done              (tester_done)
+    );
+
+    // Macro choice of the codeword
+    initial begin
+      macro_passed = 0;
+      macro_failed = 0;
+    end
+
+    if (!FLOPS) begin : g_macro_check
+      initial begin
+        int unsigned tiles;
+        tiles = u_dut.g_macros.ROWS * u_dut.g_macros.COLUMNS;
+        if (tiles == CODE_MACROS[SHAPE]) begin
+          macro_passed = 1;
+        end else begin
+          macro_failed = 1;
+          $display("ERROR %s: %0d macros, expected %0d", CODE_NAME[SHAPE], tiles,
+                   CODE_MACROS[SHAPE]);
+        end
+      end
+    end
+
+    assign code_passed[run] = tester_passed + macro_passed;
+    assign code_failed[run] = tester_failed + macro_failed;
+    assign code_done[run]   = tester_done;
+  end
+
+  // ===========================================================================
   // End of test
   // ===========================================================================
 
@@ -186,7 +335,20 @@ module tb_gdb_ram_1r1w;
     for (int lane = 0; lane < LANES; lane++) begin
       sum += of_failed ? lane_failed[lane] : lane_passed[lane];
     end
+    for (int run = 0; run < CODE_RUNS; run++) begin
+      sum += of_failed ? code_failed[run] : code_passed[run];
+    end
     return sum;
+  endfunction
+
+  // Each tester ends at its own cycle watchdog at the latest
+  function automatic bit all_code_done();
+    for (int run = 0; run < CODE_RUNS; run++) begin
+      if (!code_done[run]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit all_done();
@@ -217,6 +379,7 @@ module tb_gdb_ram_1r1w;
       end
     join_any
     finished = all_done();
+    wait (all_code_done());
     repeat (2) @(posedge clk);
     passed = total(1'b0);
     failed = total(1'b1);

@@ -1,8 +1,10 @@
 // =============================================================================
-// tb_gdb_ram_sp.sv : random access to flop and macro RAM shapes
+// tb_gdb_ram_sp.sv : random access, and code flips on the product shapes
 // =============================================================================
 
 module tb_gdb_ram_sp;
+
+  import gdb_ram_code_tb_pkg::*;
 
   // Shapes: flops, one macro, a column of rows, rows and columns with a
   // partial last row, and a single wide row
@@ -13,7 +15,24 @@ module tb_gdb_ram_sp;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RANDOM_W = 128;
 
+  // Code shapes: the protected RAMs of the specification on this wrapper and
+  // a flop array, each with the decoder in the read cycle and after a stage.
+  // The macro counts are those the specification gives.
+  localparam int unsigned CODE_SHAPES = 4;
+  localparam int unsigned CODE_RUNS = 2 * CODE_SHAPES;
+  localparam string CODE_NAME[CODE_SHAPES] = '{
+      "SLA column",
+      "SLA size column",
+      "grant list buffer",
+      "flops"
+  };
+  localparam int unsigned CODE_DEPTH[CODE_SHAPES] = '{512, 512, 256, 16};
+  localparam int unsigned CODE_WIDTH[CODE_SHAPES] = '{32, 16, 97, 32};
+  localparam int unsigned CODE_LANE_W[CODE_SHAPES] = '{32, 16, 49, 32};
+  localparam int unsigned CODE_MACROS[CODE_SHAPES] = '{5, 3, 1, 0};
+
   logic               clk;
+  logic               rst_n;
   int unsigned        cycles;
   int unsigned        cycle;
   wire         [31:0] lane_passed[LANES];
@@ -23,6 +42,12 @@ module tb_gdb_ram_sp;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
   end
 
   always @(posedge clk) begin
@@ -162,6 +187,120 @@ module tb_gdb_ram_sp;
   end
 
   // ===========================================================================
+  // Code shapes
+  // ===========================================================================
+
+  wire [31:0] code_passed[CODE_RUNS];
+  wire [31:0] code_failed[CODE_RUNS];
+  wire        code_done  [CODE_RUNS];
+
+  for (genvar run = 0; run < CODE_RUNS; run++) begin : g_code
+    localparam int unsigned SHAPE = run / 2;
+    localparam bit DECODE_STAGE = (run % 2) == 1;
+    localparam int unsigned DEPTH = CODE_DEPTH[SHAPE];
+    localparam int unsigned WIDTH = CODE_WIDTH[SHAPE];
+    localparam int unsigned LANE_W = CODE_LANE_W[SHAPE];
+    localparam bit FLOPS = CODE_MACROS[SHAPE] == 0;
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam int unsigned LANES = tb_lane_count(WIDTH, LANE_W);
+    localparam int unsigned CODE_W = tb_code_width(WIDTH, LANE_W);
+
+    logic              read;
+    logic [ADDR_W-1:0] read_addr;
+    logic [ WIDTH-1:0] read_data;
+    logic [ LANES-1:0] read_corrected;
+    logic [ LANES-1:0] read_uncorrectable;
+    logic [CODE_W-1:0] read_code;
+    logic              write;
+    logic [ADDR_W-1:0] write_addr;
+    logic [ WIDTH-1:0] write_data;
+    logic [ WIDTH-1:0] write_mask;
+    logic [ LANES-1:0] write_raw;
+    logic [CODE_W-1:0] write_code;
+    logic [      31:0] tester_passed;
+    logic [      31:0] tester_failed;
+    logic              tester_done;
+    int unsigned       macro_passed;
+    int unsigned       macro_failed;
+
+    // The tester never reads and writes in one cycle
+    gdb_ram_sp #(
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .SECDED      (1'b1),
+        .LANE_W      (LANE_W),
+        .DECODE_STAGE(DECODE_STAGE)
+    ) u_dut (
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .i_sleep             (1'b0),
+        .i_enable            (read || write),
+        .i_write             (write),
+        .i_addr              (write ? write_addr : read_addr),
+        .i_wdata             (write_data),
+        .i_write_raw         (write_raw),
+        .i_write_code        (write_code),
+        .o_rdata             (read_data),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         (read_code)
+    );
+
+    gdb_ram_code_tester #(
+        .NAME        (CODE_NAME[SHAPE]),
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .LANE_W      (LANE_W),
+        .LATENCY     (1 + DECODE_STAGE),
+        .WRITE_DELAY (0),
+        .STORES_CHECK(!FLOPS),
+        .MASKED      (1'b0)
+    ) u_tester (
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .o_read              (read),
+        .o_read_addr         (read_addr),
+        .o_write             (write),
+        .o_write_addr        (write_addr),
+        .o_write_data        (write_data),
+        .o_write_mask        (write_mask),
+        .o_write_raw         (write_raw),
+        .o_write_code        (write_code),
+        .i_read_data         (read_data),
+        .i_read_corrected    (read_corrected),
+        .i_read_uncorrectable(read_uncorrectable),
+        .i_read_code         (read_code),
+        .o_passed            (tester_passed),
+        .o_failed            (tester_failed),
+        .o_done              (tester_done)
+    );
+
+    // Macro choice of the codeword
+    initial begin
+      macro_passed = 0;
+      macro_failed = 0;
+    end
+
+    if (!FLOPS) begin : g_macro_check
+      initial begin
+        int unsigned tiles;
+        tiles = u_dut.g_macros.ROWS * u_dut.g_macros.COLUMNS;
+        if (tiles == CODE_MACROS[SHAPE]) begin
+          macro_passed = 1;
+        end else begin
+          macro_failed = 1;
+          $display("ERROR %s: %0d macros, expected %0d", CODE_NAME[SHAPE], tiles,
+                   CODE_MACROS[SHAPE]);
+        end
+      end
+    end
+
+    assign code_passed[run] = tester_passed + macro_passed;
+    assign code_failed[run] = tester_failed + macro_failed;
+    assign code_done[run]   = tester_done;
+  end
+
+  // ===========================================================================
   // End of test
   // ===========================================================================
 
@@ -171,7 +310,20 @@ module tb_gdb_ram_sp;
     for (int lane = 0; lane < LANES; lane++) begin
       sum += of_failed ? lane_failed[lane] : lane_passed[lane];
     end
+    for (int run = 0; run < CODE_RUNS; run++) begin
+      sum += of_failed ? code_failed[run] : code_passed[run];
+    end
     return sum;
+  endfunction
+
+  // Each tester ends at its own cycle watchdog at the latest
+  function automatic bit all_code_done();
+    for (int run = 0; run < CODE_RUNS; run++) begin
+      if (!code_done[run]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit all_done();
@@ -202,6 +354,7 @@ module tb_gdb_ram_sp;
       end
     join_any
     finished = all_done();
+    wait (all_code_done());
     repeat (2) @(posedge clk);
     passed = total(1'b0);
     failed = total(1'b1);
