@@ -17,7 +17,7 @@ module gdb_ram_code_tester
     // read is clean
     parameter  bit          STORES_CHECK = 1'b1,
     parameter  bit          MASKED       = 1'b0,
-    parameter  int unsigned SWEEP_WORDS  = 2,
+    parameter  int unsigned SWEEP_WORDS  = 4,
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned LANES        = tb_lane_count(WIDTH, LANE_W),
     localparam int unsigned CODE_W       = tb_code_width(WIDTH, LANE_W)
