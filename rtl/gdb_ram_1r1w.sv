@@ -17,7 +17,7 @@ module gdb_ram_1r1w
 ) (
     input  logic              i_clk,
     // Resets the write and decode stages, and is needed only with one of them
-    input  logic              i_rst_n              = 1'b1,
+    input  logic              i_rst_n = 1'b1,
     input  logic              i_sleep,
     input  logic              i_read,
     input  logic [ADDR_W-1:0] i_read_addr,
@@ -29,8 +29,8 @@ module gdb_ram_1r1w
     input  logic [ADDR_W-1:0] i_write_addr,
     input  logic [ WIDTH-1:0] i_write_data,
     // Lanes taken from i_write_code as they are, without encoding
-    input  logic [ LANES-1:0] i_write_raw          = '0,
-    input  logic [CODE_W-1:0] i_write_code         = '0
+    input  logic [ LANES-1:0] i_write_raw = '0,
+    input  logic [CODE_W-1:0] i_write_code = '0
 );
 
   // ===========================================================================
@@ -174,7 +174,7 @@ module gdb_ram_1r1w
 
     // Flops hold the data bits alone, so a raw lane keeps only its data bits
     // and every read is clean.
-    logic [WIDTH-1:0] memory         [DEPTH];
+    logic [WIDTH-1:0] memory           [DEPTH];
     logic [WIDTH-1:0] array_write_data;
     logic [WIDTH-1:0] read_data_r;
 

@@ -30,8 +30,8 @@ module gdb_ram_1r1w_mask
     // With the code every lane is written whole, so its mask bits are equal
     input  logic [ WIDTH-1:0] i_write_mask,
     // Lanes taken from i_write_code as they are, without encoding
-    input  logic [ LANES-1:0] i_write_raw          = '0,
-    input  logic [CODE_W-1:0] i_write_code         = '0
+    input  logic [ LANES-1:0] i_write_raw = '0,
+    input  logic [CODE_W-1:0] i_write_code = '0
 );
 
   // ===========================================================================
@@ -152,11 +152,13 @@ module gdb_ram_1r1w_mask
   // so that synthesis merges neither the stages of several copies nor the
   // equal bits of a mask. A write taken while awake completes whatever the
   // sleep input does in the next cycle. The encoder sits after the stage.
+  // The raw lane selects are not kept, so that synthesis removes them from a
+  // RAM that never writes raw.
   (* keep *)logic              write_r;
   (* keep *)logic [ADDR_W-1:0] write_addr_r;
   (* keep *)logic [CODE_W-1:0] write_word_r;
   (* keep *)logic [CODE_W-1:0] write_mask_r;
-  (* keep *)logic [ LANES-1:0] write_raw_r;
+  logic [ LANES-1:0] write_raw_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,7 +188,7 @@ module gdb_ram_1r1w_mask
 
     // Flops hold the data bits alone, so a raw lane keeps only its data bits
     // and every read is clean.
-    logic [WIDTH-1:0] memory     [DEPTH];
+    logic [WIDTH-1:0] memory      [DEPTH];
     logic [WIDTH-1:0] write_data;
     logic [WIDTH-1:0] write_mask;
     logic [WIDTH-1:0] read_data_r;

@@ -43,8 +43,8 @@ package gdb_ram_code_pkg;
     int unsigned offset;
     offset = 0;
     for (int unsigned previous = 0; previous < lane; previous++) begin
-      offset += lane_data_width(width, lane_w, previous)
-                + lane_check_width(secded, width, lane_w, previous);
+      offset += lane_data_width(width, lane_w, previous) +
+          lane_check_width(secded, width, lane_w, previous);
     end
     return offset;
   endfunction

@@ -16,15 +16,15 @@ module gdb_ram_sp
 ) (
     input  logic              i_clk,
     // Resets the decode stage, and is needed only with it
-    input  logic              i_rst_n              = 1'b1,
+    input  logic              i_rst_n = 1'b1,
     input  logic              i_sleep,
     input  logic              i_enable,
     input  logic              i_write,
     input  logic [ADDR_W-1:0] i_addr,
     input  logic [ WIDTH-1:0] i_wdata,
     // Lanes taken from i_write_code as they are, without encoding
-    input  logic [ LANES-1:0] i_write_raw          = '0,
-    input  logic [CODE_W-1:0] i_write_code         = '0,
+    input  logic [ LANES-1:0] i_write_raw = '0,
+    input  logic [CODE_W-1:0] i_write_code = '0,
     output logic [ WIDTH-1:0] o_rdata,
     output logic [ LANES-1:0] o_read_corrected,
     output logic [ LANES-1:0] o_read_uncorrectable,
@@ -186,7 +186,7 @@ module gdb_ram_sp
 
     // Flops hold the data bits alone, so a raw lane keeps only its data bits
     // and every read is clean.
-    logic [WIDTH-1:0] memory     [DEPTH];
+    logic [WIDTH-1:0] memory      [DEPTH];
     logic [WIDTH-1:0] write_data;
     logic [WIDTH-1:0] read_data_r;
 
