@@ -30,8 +30,8 @@ package gdb_ram_code_tb_pkg;
     int unsigned offset;
     offset = 0;
     for (int unsigned previous = 0; previous < lane; previous++) begin
-      offset += tb_lane_width(width, lane_w, previous)
-                + tb_check_width(tb_lane_width(width, lane_w, previous));
+      offset += tb_lane_width(width, lane_w, previous) +
+          tb_check_width(tb_lane_width(width, lane_w, previous));
     end
     return offset;
   endfunction

@@ -50,8 +50,8 @@ module gdb_ram_code_tester
     longint unsigned lane_code_w;
     cycles = longint'(DEPTH) * (2 + LATENCY);
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_code_w = tb_lane_width(WIDTH, LANE_W, lane)
-                    + tb_check_width(tb_lane_width(WIDTH, LANE_W, lane));
+      lane_code_w = tb_lane_width(WIDTH, LANE_W, lane) +
+          tb_check_width(tb_lane_width(WIDTH, LANE_W, lane));
       cycles += SWEEP_WORDS * (lane_code_w + lane_code_w * (lane_code_w - 1) / 2) * ACCESS_CYCLES;
     end
     return cycles + 64 * SWEEP_WORDS * ACCESS_CYCLES;
@@ -59,11 +59,11 @@ module gdb_ram_code_tester
 
   localparam longint unsigned CYCLE_LIMIT = 2 * planned_cycles() + 1000;
 
-  logic        [WIDTH-1:0] model        [DEPTH];
-  int unsigned             passed;
-  int unsigned             failed;
-  longint unsigned         cycle;
-  bit                      done;
+  logic            [WIDTH-1:0] model  [DEPTH];
+  int unsigned                 passed;
+  int unsigned                 failed;
+  longint unsigned             cycle;
+  bit                          done;
 
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
@@ -83,11 +83,13 @@ module gdb_ram_code_tester
 
   // Data bits of a codeword
   function automatic logic [WIDTH-1:0] data_of(input logic [CODE_W-1:0] code);
-    logic [WIDTH-1:0] data;
-    int unsigned      offset;
+    logic        [WIDTH-1:0] data;
+    int unsigned             offset;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       offset = tb_code_offset(WIDTH, LANE_W, lane);
-      for (int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++) begin
+      for (
+          int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++
+      ) begin
         data[lane*LANE_W+bit_index] = code[offset+bit_index];
       end
     end
@@ -96,12 +98,14 @@ module gdb_ram_code_tester
 
   // Codeword bits of data with zero check bits, as flops read back
   function automatic logic [CODE_W-1:0] plain_code(input logic [WIDTH-1:0] data);
-    logic [CODE_W-1:0] code;
-    int unsigned       offset;
+    logic        [CODE_W-1:0] code;
+    int unsigned              offset;
     code = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       offset = tb_code_offset(WIDTH, LANE_W, lane);
-      for (int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++) begin
+      for (
+          int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++
+      ) begin
         code[offset+bit_index] = data[lane*LANE_W+bit_index];
       end
     end
@@ -112,7 +116,9 @@ module gdb_ram_code_tester
     logic [WIDTH-1:0] mask;
     mask = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++) begin
+      for (
+          int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++
+      ) begin
         mask[lane*LANE_W+bit_index] = lanes[lane];
       end
     end
@@ -148,8 +154,7 @@ module gdb_ram_code_tester
 
   task automatic read_word(input logic [ADDR_W-1:0] addr, output logic [WIDTH-1:0] data,
                            output logic [LANES-1:0] corrected,
-                           output logic [LANES-1:0] uncorrectable,
-                           output logic [CODE_W-1:0] code);
+                           output logic [LANES-1:0] uncorrectable, output logic [CODE_W-1:0] code);
     o_read      <= 1'b1;
     o_read_addr <= addr;
     @(negedge i_clk);
@@ -176,35 +181,35 @@ module gdb_ram_code_tester
   // Reads a word and checks its data, flags and codeword
   task automatic expect_word(input logic [ADDR_W-1:0] addr, input logic [WIDTH-1:0] data,
                              input logic [LANES-1:0] corrected,
-                             input logic [LANES-1:0] uncorrectable,
-                             input logic [CODE_W-1:0] code, input bit code_known,
-                             input string what);
+                             input logic [LANES-1:0] uncorrectable, input logic [CODE_W-1:0] code,
+                             input bit code_known, input string what);
     logic [ WIDTH-1:0] read_data;
     logic [ LANES-1:0] read_corrected;
     logic [ LANES-1:0] read_uncorrectable;
     logic [CODE_W-1:0] read_code;
     read_word(addr, read_data, read_corrected, read_uncorrectable, read_code);
-    check_that(read_data === data, $sformatf("%s: word %0d data %h, expected %h", what, addr,
-                                             read_data, data));
+    check_that(read_data === data, $sformatf(
+               "%s: word %0d data %h, expected %h", what, addr, read_data, data));
     check_that(read_corrected === corrected, $sformatf(
                "%s: word %0d corrected %b, expected %b", what, addr, read_corrected, corrected));
-    check_that(read_uncorrectable === uncorrectable, $sformatf(
-               "%s: word %0d uncorrectable %b, expected %b",
-               what,
-               addr,
-               read_uncorrectable,
-               uncorrectable
-               ));
+    check_that(
+        read_uncorrectable === uncorrectable, $sformatf(
+        "%s: word %0d uncorrectable %b, expected %b", what, addr, read_uncorrectable, uncorrectable
+        ));
     check_that(data_of(read_code) === data_of(code), $sformatf(
                "%s: word %0d stored data bits %h, expected %h",
                what,
                addr,
-               data_of(read_code),
-               data_of(code)
+               data_of(
+                   read_code
+               ),
+               data_of(
+                   code
+               )
                ));
     if (code_known) begin
-      check_that(read_code === code, $sformatf("%s: word %0d codeword %h, expected %h", what,
-                                               addr, read_code, code));
+      check_that(read_code === code, $sformatf(
+                 "%s: word %0d codeword %h, expected %h", what, addr, read_code, code));
     end
   endtask
 
@@ -214,8 +219,9 @@ module gdb_ram_code_tester
     logic [LANES-1:0] read_corrected;
     logic [LANES-1:0] read_uncorrectable;
     read_word(addr, read_data, read_corrected, read_uncorrectable, code);
-    check_that((read_data === model[addr]) && (data_of(code) === model[addr]) &&
-               (read_corrected === '0) && (read_uncorrectable === '0), $sformatf(
+    check_that((read_data === model[addr]) && (data_of(code
+               ) === model[addr]) && (read_corrected === '0) && (read_uncorrectable === '0),
+               $sformatf(
                "word %0d before the flips: data %h code %h flags %b %b, expected data %h",
                addr,
                read_data,
@@ -241,13 +247,13 @@ module gdb_ram_code_tester
                            input int unsigned lane, input logic [CODE_W-1:0] flips,
                            input int unsigned flip_count);
     logic [CODE_W-1:0] written;
-    logic [LANES-1:0] lane_bit;
+    logic [ LANES-1:0] lane_bit;
     written  = base ^ flips;
     lane_bit = LANES'(1) << lane;
     write_word(addr, random_data(), '1, '1, written, 1'b1);
     if (!STORES_CHECK) begin
-      expect_word(addr, data_of(written), '0, '0, plain_code(data_of(written)), 1'b1,
-                  $sformatf("%0d flips in lane %0d", flip_count, lane));
+      expect_word(addr, data_of(written), '0, '0, plain_code(data_of(written)), 1'b1, $sformatf(
+                  "%0d flips in lane %0d", flip_count, lane));
     end else if (flip_count == 1) begin
       expect_word(addr, model[addr], lane_bit, '0, written, 1'b1, $sformatf(
                   "single flip in lane %0d at %h", lane, flips));
@@ -259,9 +265,9 @@ module gdb_ram_code_tester
 
   // Every single and every double flip of every lane of one word
   task automatic sweep_word(input logic [ADDR_W-1:0] addr);
-    logic [CODE_W-1:0] base;
-    int unsigned       offset;
-    int unsigned       lane_code_w;
+    logic        [CODE_W-1:0] base;
+    int unsigned              offset;
+    int unsigned              lane_code_w;
     stored_code(addr, base);
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       offset      = tb_code_offset(WIDTH, LANE_W, lane);
@@ -271,8 +277,8 @@ module gdb_ram_code_tester
       end
       for (int unsigned first = 0; first < lane_code_w; first++) begin
         for (int unsigned second = first + 1; second < lane_code_w; second++) begin
-          flip_word(addr, base, lane, (CODE_W'(1) << (offset + first)) |
-                    (CODE_W'(1) << (offset + second)), 2);
+          flip_word(addr, base, lane,
+                    (CODE_W'(1) << (offset + first)) | (CODE_W'(1) << (offset + second)), 2);
         end
       end
     end
@@ -289,15 +295,15 @@ module gdb_ram_code_tester
   // Some lanes raw with one flip each and the others encoded from new data,
   // under a lane mask on the masked wrapper, as a scrub or copy writes
   task automatic mixed_write(input logic [ADDR_W-1:0] addr);
-    logic [CODE_W-1:0] base;
-    logic [CODE_W-1:0] code;
-    logic [ WIDTH-1:0] data;
-    logic [ WIDTH-1:0] expected;
-    logic [ LANES-1:0] raw;
-    logic [ LANES-1:0] written_lanes;
-    logic [ LANES-1:0] corrected;
-    logic [ WIDTH-1:0] raw_data;
-    int unsigned       flip;
+    logic        [CODE_W-1:0] base;
+    logic        [CODE_W-1:0] code;
+    logic        [ WIDTH-1:0] data;
+    logic        [ WIDTH-1:0] expected;
+    logic        [ LANES-1:0] raw;
+    logic        [ LANES-1:0] written_lanes;
+    logic        [ LANES-1:0] corrected;
+    logic        [ WIDTH-1:0] raw_data;
+    int unsigned              flip;
     stored_code(addr, base);
     raw           = LANES'({$urandom, $urandom});
     written_lanes = MASKED ? LANES'({$urandom, $urandom}) : '1;
@@ -314,7 +320,9 @@ module gdb_ram_code_tester
     expected  = model[addr];
     corrected = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++) begin
+      for (
+          int unsigned bit_index = 0; bit_index < tb_lane_width(WIDTH, LANE_W, lane); bit_index++
+      ) begin
         if (written_lanes[lane] && !raw[lane]) begin
           expected[lane*LANE_W+bit_index] = data[lane*LANE_W+bit_index];
         end else if (written_lanes[lane] && !STORES_CHECK) begin
@@ -341,8 +349,8 @@ module gdb_ram_code_tester
     logic [ LANES-1:0] read_uncorrectable;
     logic [CODE_W-1:0] read_code;
     read_word(addr, read_data, read_corrected, read_uncorrectable, read_code);
-    check_that(read_data === expected, $sformatf("%s: word %0d data %h, expected %h", what, addr,
-                                                 read_data, expected));
+    check_that(read_data === expected, $sformatf(
+               "%s: word %0d data %h, expected %h", what, addr, read_data, expected));
     check_that((read_corrected === corrected) && (read_uncorrectable === '0), $sformatf(
                "%s: word %0d flags %b %b, expected %b 0",
                what,
@@ -389,8 +397,8 @@ module gdb_ram_code_tester
 
     // Flips of the first, the last and random words
     for (int unsigned sweep = 0; sweep < SWEEP_WORDS; sweep++) begin
-      addr = (sweep == 0) ? '0 : (sweep == 1) ? ADDR_W'(DEPTH - 1) :
-          ADDR_W'($urandom_range(0, DEPTH - 1));
+      addr = (sweep == 0) ?
+          '0 : (sweep == 1) ? ADDR_W'(DEPTH - 1) : ADDR_W'($urandom_range(0, DEPTH - 1));
       sweep_word(addr);
     end
 

@@ -6,10 +6,12 @@ module tb_gdb_ram_1r1w;
 
   import gdb_ram_code_tb_pkg::*;
 
-  // Shapes: flops, one macro, rows and columns, and a partial last row
-  localparam int unsigned LANES = 4;
-  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80};
-  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46};
+  // Shapes: flops, one macro, rows and columns, a partial last row, and the
+  // demand RAM with the code, whose flags must stay clear (0 is no code)
+  localparam int unsigned LANES = 5;
+  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80, 512};
+  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46, 40};
+  localparam int unsigned LANE_CODE_W[LANES] = '{0, 0, 0, 0, 40};
   localparam int unsigned DEFAULT_CYCLES = 20000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RANDOM_W = 128;
@@ -33,7 +35,19 @@ module tb_gdb_ram_1r1w;
       "flops",
       "flops with write stage"
   };
-  localparam int unsigned CODE_DEPTH[CODE_SHAPES] = '{1024, 512, 512, 512, 512, 4096, 512, 256, 128, 32, 32};
+  localparam int unsigned CODE_DEPTH[CODE_SHAPES] = '{
+      1024,
+      512,
+      512,
+      512,
+      512,
+      4096,
+      512,
+      256,
+      128,
+      32,
+      32
+  };
   localparam int unsigned CODE_WIDTH[CODE_SHAPES] = '{24, 40, 20, 9, 17, 16, 57, 96, 48, 16, 40};
   localparam int unsigned CODE_LANE_W[CODE_SHAPES] = '{24, 40, 20, 9, 17, 16, 57, 48, 48, 16, 40};
   localparam bit CODE_WRITE_STAGE[CODE_SHAPES] = '{0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1};
@@ -74,6 +88,9 @@ module tb_gdb_ram_1r1w;
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned DEPTH = LANE_DEPTH[lane];
     localparam int unsigned WIDTH = LANE_WIDTH[lane];
+    localparam bit SECDED = LANE_CODE_W[lane] != 0;
+    localparam int unsigned LANE_W = SECDED ? LANE_CODE_W[lane] : 64;
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     typedef enum logic [1:0] {
@@ -82,36 +99,43 @@ module tb_gdb_ram_1r1w;
       DONE
     } phase_e;
 
-    logic                     sleep;
-    logic                     read;
-    logic        [ADDR_W-1:0] read_addr;
-    logic        [ WIDTH-1:0] read_data;
-    logic                     write;
-    logic        [ADDR_W-1:0] write_addr;
-    logic        [ WIDTH-1:0] write_data;
+    logic                         sleep;
+    logic                         read;
+    logic        [    ADDR_W-1:0] read_addr;
+    logic        [     WIDTH-1:0] read_data;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
+    logic                         write;
+    logic        [    ADDR_W-1:0] write_addr;
+    logic        [     WIDTH-1:0] write_data;
 
-    logic        [ WIDTH-1:0] model          [DEPTH];
-    logic        [ WIDTH-1:0] expected;
-    bit                       expected_valid;
-    phase_e                   phase;
-    int unsigned              fill_index;
-    int unsigned              sleep_left;
-    int unsigned              passed;
-    int unsigned              failed;
-    int unsigned              collisions;
+    logic        [     WIDTH-1:0] model              [DEPTH];
+    logic        [     WIDTH-1:0] expected;
+    bit                           expected_valid;
+    phase_e                       phase;
+    int unsigned                  fill_index;
+    int unsigned                  sleep_left;
+    int unsigned                  passed;
+    int unsigned                  failed;
+    int unsigned                  collisions;
 
     gdb_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .SECDED(SECDED),
+        .LANE_W(LANE_W)
     ) u_dut (
-        .i_clk       (clk),
-        .i_sleep     (sleep),
-        .i_read      (read),
-        .i_read_addr (read_addr),
-        .o_read_data (read_data),
-        .i_write     (write),
-        .i_write_addr(write_addr),
-        .i_write_data(write_data)
+        .i_clk               (clk),
+        .i_sleep             (sleep),
+        .i_read              (read),
+        .i_read_addr         (read_addr),
+        .o_read_data         (read_data),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         (),
+        .i_write             (write),
+        .i_write_addr        (write_addr),
+        .i_write_data        (write_data)
     );
 
     function automatic void check(input bit ok, input string what);
@@ -147,6 +171,8 @@ module tb_gdb_ram_1r1w;
     always @(posedge clk) begin
       if (expected_valid) begin
         check(read_data === expected, $sformatf("read data %h, expected %h", read_data, expected));
+        check((read_corrected === '0) && (read_uncorrectable === '0), $sformatf(
+              "flags %b %b on a clean word", read_corrected, read_uncorrectable));
       end
       if (read) begin
         expected       <= model[read_addr];
@@ -227,26 +253,26 @@ module tb_gdb_ram_1r1w;
     localparam bit WRITE_STAGE = CODE_WRITE_STAGE[SHAPE];
     localparam bit FLOPS = CODE_MACROS[SHAPE] == 0;
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-    localparam int unsigned LANES = tb_lane_count(WIDTH, LANE_W);
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
     localparam int unsigned CODE_W = tb_code_width(WIDTH, LANE_W);
 
-    logic              read;
-    logic [ADDR_W-1:0] read_addr;
-    logic [ WIDTH-1:0] read_data;
-    logic [ LANES-1:0] read_corrected;
-    logic [ LANES-1:0] read_uncorrectable;
-    logic [CODE_W-1:0] read_code;
-    logic              write;
-    logic [ADDR_W-1:0] write_addr;
-    logic [ WIDTH-1:0] write_data;
-    logic [ WIDTH-1:0] write_mask;
-    logic [ LANES-1:0] write_raw;
-    logic [CODE_W-1:0] write_code;
-    logic [      31:0] tester_passed;
-    logic [      31:0] tester_failed;
-    logic              tester_done;
-    int unsigned       macro_passed;
-    int unsigned       macro_failed;
+    logic                         read;
+    logic        [    ADDR_W-1:0] read_addr;
+    logic        [     WIDTH-1:0] read_data;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
+    logic        [    CODE_W-1:0] read_code;
+    logic                         write;
+    logic        [    ADDR_W-1:0] write_addr;
+    logic        [     WIDTH-1:0] write_data;
+    logic        [     WIDTH-1:0] write_mask;
+    logic        [WORD_LANES-1:0] write_raw;
+    logic        [    CODE_W-1:0] write_code;
+    logic        [          31:0] tester_passed;
+    logic        [          31:0] tester_failed;
+    logic                         tester_done;
+    int unsigned                  macro_passed;
+    int unsigned                  macro_failed;
 
     gdb_ram_1r1w #(
         .DEPTH       (DEPTH),

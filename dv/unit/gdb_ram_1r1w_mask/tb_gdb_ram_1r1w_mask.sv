@@ -6,10 +6,13 @@ module tb_gdb_ram_1r1w_mask;
 
   import gdb_ram_code_tb_pkg::*;
 
-  // Shapes: flops, one macro, rows and columns, and a partial last row
-  localparam int unsigned LANES = 4;
-  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80};
-  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46};
+  // Shapes: flops, one macro, rows and columns, a partial last row, and an
+  // ONU copy with the code, written in whole lanes, whose flags must stay
+  // clear (0 is no code)
+  localparam int unsigned LANES = 5;
+  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80, 256};
+  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46, 64};
+  localparam int unsigned LANE_CODE_W[LANES] = '{0, 0, 0, 0, 16};
   localparam int unsigned DEFAULT_CYCLES = 20000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RANDOM_W = 128;
@@ -62,6 +65,9 @@ module tb_gdb_ram_1r1w_mask;
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned DEPTH = LANE_DEPTH[lane];
     localparam int unsigned WIDTH = LANE_WIDTH[lane];
+    localparam bit SECDED = LANE_CODE_W[lane] != 0;
+    localparam int unsigned LANE_W = SECDED ? LANE_CODE_W[lane] : 64;
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     typedef enum logic [1:0] {
@@ -70,40 +76,59 @@ module tb_gdb_ram_1r1w_mask;
       DONE
     } phase_e;
 
-    logic                     sleep;
-    logic                     read;
-    logic        [ADDR_W-1:0] read_addr;
-    logic        [ WIDTH-1:0] read_data;
-    logic                     write;
-    logic        [ADDR_W-1:0] write_addr;
-    logic        [ WIDTH-1:0] write_data;
-    logic        [ WIDTH-1:0] write_mask;
+    logic                         sleep;
+    logic                         read;
+    logic        [    ADDR_W-1:0] read_addr;
+    logic        [     WIDTH-1:0] read_data;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
+    logic                         write;
+    logic        [    ADDR_W-1:0] write_addr;
+    logic        [     WIDTH-1:0] write_data;
+    logic        [     WIDTH-1:0] write_mask;
 
-    logic        [ WIDTH-1:0] model          [DEPTH];
-    logic        [ WIDTH-1:0] expected;
-    bit                       expected_valid;
-    phase_e                   phase;
-    int unsigned              fill_index;
-    int unsigned              sleep_left;
-    int unsigned              passed;
-    int unsigned              failed;
-    int unsigned              collisions;
+    logic        [     WIDTH-1:0] model              [DEPTH];
+    logic        [     WIDTH-1:0] expected;
+    bit                           expected_valid;
+    phase_e                       phase;
+    int unsigned                  fill_index;
+    int unsigned                  sleep_left;
+    int unsigned                  passed;
+    int unsigned                  failed;
+    int unsigned                  collisions;
 
     gdb_ram_1r1w_mask #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .SECDED(SECDED),
+        .LANE_W(LANE_W)
     ) u_dut (
-        .i_clk       (clk),
-        .i_rst_n     (rst_n),
-        .i_sleep     (sleep),
-        .i_read      (read),
-        .i_read_addr (read_addr),
-        .o_read_data (read_data),
-        .i_write     (write),
-        .i_write_addr(write_addr),
-        .i_write_data(write_data),
-        .i_write_mask(write_mask)
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .i_sleep             (sleep),
+        .i_read              (read),
+        .i_read_addr         (read_addr),
+        .o_read_data         (read_data),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         (),
+        .i_write             (write),
+        .i_write_addr        (write_addr),
+        .i_write_data        (write_data),
+        .i_write_mask        (write_mask)
     );
+
+    // With the code a lane is written whole
+    function automatic logic [WIDTH-1:0] random_mask();
+      logic [WIDTH-1:0] mask;
+      mask = WIDTH'(random_word());
+      if (SECDED) begin
+        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+          mask[bit_index] = mask[(bit_index/LANE_W)*LANE_W];
+        end
+      end
+      return mask;
+    endfunction
 
     function automatic void check(input bit ok, input string what);
       if (ok) begin
@@ -141,6 +166,8 @@ module tb_gdb_ram_1r1w_mask;
     always @(posedge clk) begin
       if (expected_valid) begin
         check(read_data === expected, $sformatf("read data %h, expected %h", read_data, expected));
+        check((read_corrected === '0) && (read_uncorrectable === '0), $sformatf(
+              "flags %b %b on a clean word", read_corrected, read_uncorrectable));
       end
       if (read) begin
         expected       <= model[read_addr];
@@ -185,7 +212,7 @@ module tb_gdb_ram_1r1w_mask;
               write <= ($urandom_range(0, 99) < 50);
               write_addr <= next_write_addr;
               write_data <= WIDTH'(random_word());
-              write_mask <= ($urandom_range(0, 3) == 0) ? '1 : WIDTH'(random_word());
+              write_mask <= ($urandom_range(0, 3) == 0) ? '1 : random_mask();
               next_read_addr = ($urandom_range(0, 7) == 0) ? next_write_addr :
                   ADDR_W'($urandom_range(0, DEPTH - 1));
               read <= ($urandom_range(0, 99) < 60) && !(write && (next_read_addr == write_addr));
@@ -223,26 +250,26 @@ module tb_gdb_ram_1r1w_mask;
     localparam int unsigned LANE_W = CODE_LANE_W[SHAPE];
     localparam bit FLOPS = CODE_MACROS[SHAPE] == 0;
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-    localparam int unsigned LANES = tb_lane_count(WIDTH, LANE_W);
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
     localparam int unsigned CODE_W = tb_code_width(WIDTH, LANE_W);
 
-    logic              read;
-    logic [ADDR_W-1:0] read_addr;
-    logic [ WIDTH-1:0] read_data;
-    logic [ LANES-1:0] read_corrected;
-    logic [ LANES-1:0] read_uncorrectable;
-    logic [CODE_W-1:0] read_code;
-    logic              write;
-    logic [ADDR_W-1:0] write_addr;
-    logic [ WIDTH-1:0] write_data;
-    logic [ WIDTH-1:0] write_mask;
-    logic [ LANES-1:0] write_raw;
-    logic [CODE_W-1:0] write_code;
-    logic [      31:0] tester_passed;
-    logic [      31:0] tester_failed;
-    logic              tester_done;
-    int unsigned       macro_passed;
-    int unsigned       macro_failed;
+    logic                         read;
+    logic        [    ADDR_W-1:0] read_addr;
+    logic        [     WIDTH-1:0] read_data;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
+    logic        [    CODE_W-1:0] read_code;
+    logic                         write;
+    logic        [    ADDR_W-1:0] write_addr;
+    logic        [     WIDTH-1:0] write_data;
+    logic        [     WIDTH-1:0] write_mask;
+    logic        [WORD_LANES-1:0] write_raw;
+    logic        [    CODE_W-1:0] write_code;
+    logic        [          31:0] tester_passed;
+    logic        [          31:0] tester_failed;
+    logic                         tester_done;
+    int unsigned                  macro_passed;
+    int unsigned                  macro_failed;
 
     gdb_ram_1r1w_mask #(
         .DEPTH        (DEPTH),

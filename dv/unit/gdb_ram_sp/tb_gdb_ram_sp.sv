@@ -7,10 +7,12 @@ module tb_gdb_ram_sp;
   import gdb_ram_code_tb_pkg::*;
 
   // Shapes: flops, one macro, a column of rows, rows and columns with a
-  // partial last row, and a single wide row
-  localparam int unsigned LANES = 5;
-  localparam int unsigned LANE_DEPTH[LANES] = '{16, 256, 1024, 600, 64};
-  localparam int unsigned LANE_WIDTH[LANES] = '{8, 32, 39, 48, 100};
+  // partial last row, a single wide row, and an SLA column with the code,
+  // whose flags must stay clear (0 is no code)
+  localparam int unsigned LANES = 6;
+  localparam int unsigned LANE_DEPTH[LANES] = '{16, 256, 1024, 600, 64, 512};
+  localparam int unsigned LANE_WIDTH[LANES] = '{8, 32, 39, 48, 100, 32};
+  localparam int unsigned LANE_CODE_W[LANES] = '{0, 0, 0, 0, 0, 32};
   localparam int unsigned DEFAULT_CYCLES = 20000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RANDOM_W = 128;
@@ -65,6 +67,9 @@ module tb_gdb_ram_sp;
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned DEPTH = LANE_DEPTH[lane];
     localparam int unsigned WIDTH = LANE_WIDTH[lane];
+    localparam bit SECDED = LANE_CODE_W[lane] != 0;
+    localparam int unsigned LANE_W = SECDED ? LANE_CODE_W[lane] : 64;
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     typedef enum logic [1:0] {
@@ -73,33 +78,40 @@ module tb_gdb_ram_sp;
       DONE
     } phase_e;
 
-    logic                     sleep;
-    logic                     enable;
-    logic                     write;
-    logic        [ADDR_W-1:0] addr;
-    logic        [ WIDTH-1:0] wdata;
-    logic        [ WIDTH-1:0] rdata;
+    logic                         sleep;
+    logic                         enable;
+    logic                         write;
+    logic        [    ADDR_W-1:0] addr;
+    logic        [     WIDTH-1:0] wdata;
+    logic        [     WIDTH-1:0] rdata;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
 
-    logic        [ WIDTH-1:0] model          [DEPTH];
-    logic        [ WIDTH-1:0] expected;
-    bit                       expected_valid;
-    phase_e                   phase;
-    int unsigned              fill_index;
-    int unsigned              sleep_left;
-    int unsigned              passed;
-    int unsigned              failed;
+    logic        [     WIDTH-1:0] model              [DEPTH];
+    logic        [     WIDTH-1:0] expected;
+    bit                           expected_valid;
+    phase_e                       phase;
+    int unsigned                  fill_index;
+    int unsigned                  sleep_left;
+    int unsigned                  passed;
+    int unsigned                  failed;
 
     gdb_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .SECDED(SECDED),
+        .LANE_W(LANE_W)
     ) u_dut (
-        .i_clk   (clk),
-        .i_sleep (sleep),
-        .i_enable(enable),
-        .i_write (write),
-        .i_addr  (addr),
-        .i_wdata (wdata),
-        .o_rdata (rdata)
+        .i_clk               (clk),
+        .i_sleep             (sleep),
+        .i_enable            (enable),
+        .i_write             (write),
+        .i_addr              (addr),
+        .i_wdata             (wdata),
+        .o_rdata             (rdata),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         ()
     );
 
     function automatic void check(input bit ok, input string what);
@@ -133,6 +145,8 @@ module tb_gdb_ram_sp;
     always @(posedge clk) begin
       if (expected_valid) begin
         check(rdata === expected, $sformatf("read data %h, expected %h", rdata, expected));
+        check((read_corrected === '0) && (read_uncorrectable === '0), $sformatf(
+              "flags %b %b on a clean word", read_corrected, read_uncorrectable));
       end
       if (enable && write) begin
         model[addr] = wdata;
@@ -202,26 +216,26 @@ module tb_gdb_ram_sp;
     localparam int unsigned LANE_W = CODE_LANE_W[SHAPE];
     localparam bit FLOPS = CODE_MACROS[SHAPE] == 0;
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-    localparam int unsigned LANES = tb_lane_count(WIDTH, LANE_W);
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
     localparam int unsigned CODE_W = tb_code_width(WIDTH, LANE_W);
 
-    logic              read;
-    logic [ADDR_W-1:0] read_addr;
-    logic [ WIDTH-1:0] read_data;
-    logic [ LANES-1:0] read_corrected;
-    logic [ LANES-1:0] read_uncorrectable;
-    logic [CODE_W-1:0] read_code;
-    logic              write;
-    logic [ADDR_W-1:0] write_addr;
-    logic [ WIDTH-1:0] write_data;
-    logic [ WIDTH-1:0] write_mask;
-    logic [ LANES-1:0] write_raw;
-    logic [CODE_W-1:0] write_code;
-    logic [      31:0] tester_passed;
-    logic [      31:0] tester_failed;
-    logic              tester_done;
-    int unsigned       macro_passed;
-    int unsigned       macro_failed;
+    logic                         read;
+    logic        [    ADDR_W-1:0] read_addr;
+    logic        [     WIDTH-1:0] read_data;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
+    logic        [    CODE_W-1:0] read_code;
+    logic                         write;
+    logic        [    ADDR_W-1:0] write_addr;
+    logic        [     WIDTH-1:0] write_data;
+    logic        [     WIDTH-1:0] write_mask;
+    logic        [WORD_LANES-1:0] write_raw;
+    logic        [    CODE_W-1:0] write_code;
+    logic        [          31:0] tester_passed;
+    logic        [          31:0] tester_failed;
+    logic                         tester_done;
+    int unsigned                  macro_passed;
+    int unsigned                  macro_failed;
 
     // The tester never reads and writes in one cycle
     gdb_ram_sp #(
