@@ -96,10 +96,6 @@ module gdb_ram_1r1w
     return best;
   endfunction
 
-  if (!lane_width_valid(LANE_W)) begin : g_lane_check
-    $error("gdb_ram_1r1w: LANE_W %0d is outside 1 to 64", LANE_W);
-  end
-
   // ===========================================================================
   // Write path
   // ===========================================================================
@@ -395,6 +391,14 @@ module gdb_ram_1r1w
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign unused_reset = i_rst_n;
+  end
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (!lane_width_valid(LANE_W)) begin : g_lane_check
+    $error("gdb_ram_1r1w: LANE_W %0d is outside 1 to 64", LANE_W);
   end
 
   // ===========================================================================

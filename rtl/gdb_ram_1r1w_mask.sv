@@ -97,10 +97,6 @@ module gdb_ram_1r1w_mask
     return best;
   endfunction
 
-  if (!lane_width_valid(LANE_W)) begin : g_lane_check
-    $error("gdb_ram_1r1w_mask: LANE_W %0d is outside 1 to 64", LANE_W);
-  end
-
   // ===========================================================================
   // Write path
   // ===========================================================================
@@ -409,6 +405,14 @@ module gdb_ram_1r1w_mask
     assign o_read_corrected     = decoded_corrected;
     assign o_read_uncorrectable = decoded_uncorrectable;
     assign o_read_code          = read_code;
+  end
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (!lane_width_valid(LANE_W)) begin : g_lane_check
+    $error("gdb_ram_1r1w_mask: LANE_W %0d is outside 1 to 64", LANE_W);
   end
 
   // ===========================================================================

@@ -145,10 +145,6 @@ module gdb_ram_sp
     return best;
   endfunction
 
-  if (!lane_width_valid(LANE_W)) begin : g_lane_check
-    $error("gdb_ram_sp: LANE_W %0d is outside 1 to 64", LANE_W);
-  end
-
   // ===========================================================================
   // Write path
   // ===========================================================================
@@ -502,6 +498,14 @@ module gdb_ram_sp
     assign o_read_corrected     = decoded_corrected;
     assign o_read_uncorrectable = decoded_uncorrectable;
     assign o_read_code          = read_code;
+  end
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (!lane_width_valid(LANE_W)) begin : g_lane_check
+    $error("gdb_ram_sp: LANE_W %0d is outside 1 to 64", LANE_W);
   end
 
   // ===========================================================================
