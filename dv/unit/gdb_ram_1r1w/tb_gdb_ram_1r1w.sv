@@ -7,11 +7,13 @@ module tb_gdb_ram_1r1w;
   import gdb_ram_code_tb_pkg::*;
 
   // Shapes: flops, one macro, rows and columns, a partial last row, and the
-  // demand RAM with the code, whose flags must stay clear (0 is no code)
-  localparam int unsigned LANES = 5;
-  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80, 512};
-  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46, 40};
-  localparam int unsigned LANE_CODE_W[LANES] = '{0, 0, 0, 0, 40};
+  // demand and work RAMs with the code, the work RAM with its decode stage.
+  // Their flags must stay clear (0 is no code).
+  localparam int unsigned LANES = 6;
+  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80, 512, 256};
+  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46, 40, 96};
+  localparam int unsigned LANE_CODE_W[LANES] = '{0, 0, 0, 0, 40, 48};
+  localparam bit LANE_DECODE_STAGE[LANES] = '{0, 0, 0, 0, 0, 1};
   localparam int unsigned DEFAULT_CYCLES = 20000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RANDOM_W = 128;
@@ -91,6 +93,7 @@ module tb_gdb_ram_1r1w;
     localparam bit SECDED = LANE_CODE_W[lane] != 0;
     localparam int unsigned LANE_W = SECDED ? LANE_CODE_W[lane] : 64;
     localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
+    localparam bit DECODE_STAGE = LANE_DECODE_STAGE[lane];
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     typedef enum logic [1:0] {
@@ -112,6 +115,8 @@ module tb_gdb_ram_1r1w;
     logic        [     WIDTH-1:0] model              [DEPTH];
     logic        [     WIDTH-1:0] expected;
     bit                           expected_valid;
+    logic        [     WIDTH-1:0] staged;
+    bit                           staged_valid;
     phase_e                       phase;
     int unsigned                  fill_index;
     int unsigned                  sleep_left;
@@ -120,12 +125,14 @@ module tb_gdb_ram_1r1w;
     int unsigned                  collisions;
 
     gdb_ram_1r1w #(
-        .DEPTH (DEPTH),
-        .WIDTH (WIDTH),
-        .SECDED(SECDED),
-        .LANE_W(LANE_W)
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .SECDED      (SECDED),
+        .LANE_W      (LANE_W),
+        .DECODE_STAGE(DECODE_STAGE)
     ) u_dut (
         .i_clk               (clk),
+        .i_rst_n             (rst_n),
         .i_sleep             (sleep),
         .i_read              (read),
         .i_read_addr         (read_addr),
@@ -158,6 +165,8 @@ module tb_gdb_ram_1r1w;
       write_data     = '0;
       expected       = '0;
       expected_valid = 1'b0;
+      staged         = '0;
+      staged_valid   = 1'b0;
       phase          = FILL;
       fill_index     = 0;
       sleep_left     = 0;
@@ -167,16 +176,25 @@ module tb_gdb_ram_1r1w;
     end
 
     // Model: a read takes the word before a write to the same address in
-    // the same cycle, and its data holds until the next read
+    // the same cycle, and its data holds until the next read. The decode
+    // stage gives it one cycle later.
     always @(posedge clk) begin
       if (expected_valid) begin
         check(read_data === expected, $sformatf("read data %h, expected %h", read_data, expected));
         check((read_corrected === '0) && (read_uncorrectable === '0), $sformatf(
               "flags %b %b on a clean word", read_corrected, read_uncorrectable));
       end
-      if (read) begin
+      if (read && !DECODE_STAGE) begin
         expected       <= model[read_addr];
         expected_valid <= 1'b1;
+      end
+      if (staged_valid) begin
+        expected       <= staged;
+        expected_valid <= 1'b1;
+      end
+      staged_valid <= read && DECODE_STAGE;
+      if (read) begin
+        staged <= model[read_addr];
       end
       if (read && write && (read_addr == write_addr)) begin
         collisions++;
