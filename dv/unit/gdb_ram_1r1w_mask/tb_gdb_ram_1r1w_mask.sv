@@ -1,16 +1,34 @@
 // =============================================================================
-// tb_gdb_ram_1r1w_mask.sv : random masked writes and reads with collisions
+// tb_gdb_ram_1r1w_mask.sv : masked traffic, and code flips on table shapes
 // =============================================================================
 
 module tb_gdb_ram_1r1w_mask;
 
-  // Shapes: flops, one macro, rows and columns, and a partial last row
-  localparam int unsigned LANES = 4;
-  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80};
-  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46};
+  import gdb_ram_code_tb_pkg::*;
+
+  // Shapes: flops, one macro, rows and columns, a partial last row, and an
+  // ONU copy with the code, written in whole lanes, whose flags must stay
+  // clear (0 is no code)
+  localparam int unsigned LANES = 5;
+  localparam int unsigned LANE_DEPTH[LANES] = '{32, 128, 256, 80, 256};
+  localparam int unsigned LANE_WIDTH[LANES] = '{16, 64, 72, 46, 64};
+  localparam int unsigned LANE_CODE_W[LANES] = '{0, 0, 0, 0, 16};
   localparam int unsigned DEFAULT_CYCLES = 20000;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RANDOM_W = 128;
+
+  // Code shapes: the table RAMs of the specification and a flop array, each
+  // with the decoder in the read cycle and after a stage. The fallback copy
+  // is placed in macros below the flop limit. The macro counts are those the
+  // specification gives.
+  localparam int unsigned CODE_SHAPES = 4;
+  localparam int unsigned CODE_RUNS = 2 * CODE_SHAPES;
+  localparam string CODE_NAME[CODE_SHAPES] = '{"ONU copy", "fallback copy", "window copy", "flops"};
+  localparam int unsigned CODE_DEPTH[CODE_SHAPES] = '{256, 64, 512, 32};
+  localparam int unsigned CODE_WIDTH[CODE_SHAPES] = '{64, 64, 64, 64};
+  localparam int unsigned CODE_LANE_W[CODE_SHAPES] = '{16, 16, 32, 32};
+  localparam int unsigned CODE_FLOP_MAX_BITS[CODE_SHAPES] = '{4096, 0, 4096, 4096};
+  localparam int unsigned CODE_MACROS[CODE_SHAPES] = '{4, 2, 8, 0};
 
   logic               clk;
   logic               rst_n;
@@ -47,6 +65,9 @@ module tb_gdb_ram_1r1w_mask;
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned DEPTH = LANE_DEPTH[lane];
     localparam int unsigned WIDTH = LANE_WIDTH[lane];
+    localparam bit SECDED = LANE_CODE_W[lane] != 0;
+    localparam int unsigned LANE_W = SECDED ? LANE_CODE_W[lane] : 64;
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     typedef enum logic [1:0] {
@@ -55,40 +76,59 @@ module tb_gdb_ram_1r1w_mask;
       DONE
     } phase_e;
 
-    logic                     sleep;
-    logic                     read;
-    logic        [ADDR_W-1:0] read_addr;
-    logic        [ WIDTH-1:0] read_data;
-    logic                     write;
-    logic        [ADDR_W-1:0] write_addr;
-    logic        [ WIDTH-1:0] write_data;
-    logic        [ WIDTH-1:0] write_mask;
+    logic                         sleep;
+    logic                         read;
+    logic        [    ADDR_W-1:0] read_addr;
+    logic        [     WIDTH-1:0] read_data;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
+    logic                         write;
+    logic        [    ADDR_W-1:0] write_addr;
+    logic        [     WIDTH-1:0] write_data;
+    logic        [     WIDTH-1:0] write_mask;
 
-    logic        [ WIDTH-1:0] model          [DEPTH];
-    logic        [ WIDTH-1:0] expected;
-    bit                       expected_valid;
-    phase_e                   phase;
-    int unsigned              fill_index;
-    int unsigned              sleep_left;
-    int unsigned              passed;
-    int unsigned              failed;
-    int unsigned              collisions;
+    logic        [     WIDTH-1:0] model              [DEPTH];
+    logic        [     WIDTH-1:0] expected;
+    bit                           expected_valid;
+    phase_e                       phase;
+    int unsigned                  fill_index;
+    int unsigned                  sleep_left;
+    int unsigned                  passed;
+    int unsigned                  failed;
+    int unsigned                  collisions;
 
     gdb_ram_1r1w_mask #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .SECDED(SECDED),
+        .LANE_W(LANE_W)
     ) u_dut (
-        .i_clk       (clk),
-        .i_rst_n     (rst_n),
-        .i_sleep     (sleep),
-        .i_read      (read),
-        .i_read_addr (read_addr),
-        .o_read_data (read_data),
-        .i_write     (write),
-        .i_write_addr(write_addr),
-        .i_write_data(write_data),
-        .i_write_mask(write_mask)
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .i_sleep             (sleep),
+        .i_read              (read),
+        .i_read_addr         (read_addr),
+        .o_read_data         (read_data),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         (),
+        .i_write             (write),
+        .i_write_addr        (write_addr),
+        .i_write_data        (write_data),
+        .i_write_mask        (write_mask)
     );
+
+    // With the code a lane is written whole
+    function automatic logic [WIDTH-1:0] random_mask();
+      logic [WIDTH-1:0] mask;
+      mask = WIDTH'(random_word());
+      if (SECDED) begin
+        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+          mask[bit_index] = mask[(bit_index/LANE_W)*LANE_W];
+        end
+      end
+      return mask;
+    endfunction
 
     function automatic void check(input bit ok, input string what);
       if (ok) begin
@@ -126,6 +166,8 @@ module tb_gdb_ram_1r1w_mask;
     always @(posedge clk) begin
       if (expected_valid) begin
         check(read_data === expected, $sformatf("read data %h, expected %h", read_data, expected));
+        check((read_corrected === '0) && (read_uncorrectable === '0), $sformatf(
+              "flags %b %b on a clean word", read_corrected, read_uncorrectable));
       end
       if (read) begin
         expected       <= model[read_addr];
@@ -170,7 +212,7 @@ module tb_gdb_ram_1r1w_mask;
               write <= ($urandom_range(0, 99) < 50);
               write_addr <= next_write_addr;
               write_data <= WIDTH'(random_word());
-              write_mask <= ($urandom_range(0, 3) == 0) ? '1 : WIDTH'(random_word());
+              write_mask <= ($urandom_range(0, 3) == 0) ? '1 : random_mask();
               next_read_addr = ($urandom_range(0, 7) == 0) ? next_write_addr :
                   ADDR_W'($urandom_range(0, DEPTH - 1));
               read <= ($urandom_range(0, 99) < 60) && !(write && (next_read_addr == write_addr));
@@ -193,6 +235,122 @@ module tb_gdb_ram_1r1w_mask;
   end
 
   // ===========================================================================
+  // Code shapes
+  // ===========================================================================
+
+  wire [31:0] code_passed[CODE_RUNS];
+  wire [31:0] code_failed[CODE_RUNS];
+  wire        code_done  [CODE_RUNS];
+
+  for (genvar run = 0; run < CODE_RUNS; run++) begin : g_code
+    localparam int unsigned SHAPE = run / 2;
+    localparam bit DECODE_STAGE = (run % 2) == 1;
+    localparam int unsigned DEPTH = CODE_DEPTH[SHAPE];
+    localparam int unsigned WIDTH = CODE_WIDTH[SHAPE];
+    localparam int unsigned LANE_W = CODE_LANE_W[SHAPE];
+    localparam bit FLOPS = CODE_MACROS[SHAPE] == 0;
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam int unsigned WORD_LANES = tb_lane_count(WIDTH, LANE_W);
+    localparam int unsigned CODE_W = tb_code_width(WIDTH, LANE_W);
+
+    logic                         read;
+    logic        [    ADDR_W-1:0] read_addr;
+    logic        [     WIDTH-1:0] read_data;
+    logic        [WORD_LANES-1:0] read_corrected;
+    logic        [WORD_LANES-1:0] read_uncorrectable;
+    logic        [    CODE_W-1:0] read_code;
+    logic                         write;
+    logic        [    ADDR_W-1:0] write_addr;
+    logic        [     WIDTH-1:0] write_data;
+    logic        [     WIDTH-1:0] write_mask;
+    logic        [WORD_LANES-1:0] write_raw;
+    logic        [    CODE_W-1:0] write_code;
+    logic        [          31:0] tester_passed;
+    logic        [          31:0] tester_failed;
+    logic                         tester_done;
+    int unsigned                  macro_passed;
+    int unsigned                  macro_failed;
+
+    gdb_ram_1r1w_mask #(
+        .DEPTH        (DEPTH),
+        .WIDTH        (WIDTH),
+        .FLOP_MAX_BITS(CODE_FLOP_MAX_BITS[SHAPE]),
+        .SECDED       (1'b1),
+        .LANE_W       (LANE_W),
+        .DECODE_STAGE (DECODE_STAGE)
+    ) u_dut (
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .i_sleep             (1'b0),
+        .i_read              (read),
+        .i_read_addr         (read_addr),
+        .o_read_data         (read_data),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         (read_code),
+        .i_write             (write),
+        .i_write_addr        (write_addr),
+        .i_write_data        (write_data),
+        .i_write_mask        (write_mask),
+        .i_write_raw         (write_raw),
+        .i_write_code        (write_code)
+    );
+
+    gdb_ram_code_tester #(
+        .NAME        (CODE_NAME[SHAPE]),
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .LANE_W      (LANE_W),
+        .LATENCY     (1 + DECODE_STAGE),
+        .WRITE_DELAY (1),
+        .STORES_CHECK(!FLOPS),
+        .MASKED      (1'b1)
+    ) u_tester (
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .o_read              (read),
+        .o_read_addr         (read_addr),
+        .o_write             (write),
+        .o_write_addr        (write_addr),
+        .o_write_data        (write_data),
+        .o_write_mask        (write_mask),
+        .o_write_raw         (write_raw),
+        .o_write_code        (write_code),
+        .i_read_data         (read_data),
+        .i_read_corrected    (read_corrected),
+        .i_read_uncorrectable(read_uncorrectable),
+        .i_read_code         (read_code),
+        .o_passed            (tester_passed),
+        .o_failed            (tester_failed),
+        .o_done              (tester_done)
+    );
+
+    // Macro choice of the codeword
+    initial begin
+      macro_passed = 0;
+      macro_failed = 0;
+    end
+
+    if (!FLOPS) begin : g_macro_check
+      initial begin
+        int unsigned tiles;
+        tiles = u_dut.g_macros.ROWS * u_dut.g_macros.COLUMNS;
+        if (tiles == CODE_MACROS[SHAPE]) begin
+          macro_passed = 1;
+        end else begin
+          macro_failed = 1;
+          $display("ERROR %s: %0d macros, expected %0d", CODE_NAME[SHAPE], tiles,
+                   CODE_MACROS[SHAPE]);
+        end
+      end
+    end
+
+    assign code_passed[run] = tester_passed + macro_passed;
+    assign code_failed[run] = tester_failed + macro_failed;
+    assign code_done[run]   = tester_done;
+  end
+
+  // ===========================================================================
   // End of test
   // ===========================================================================
 
@@ -202,7 +360,20 @@ module tb_gdb_ram_1r1w_mask;
     for (int lane = 0; lane < LANES; lane++) begin
       sum += of_failed ? lane_failed[lane] : lane_passed[lane];
     end
+    for (int run = 0; run < CODE_RUNS; run++) begin
+      sum += of_failed ? code_failed[run] : code_passed[run];
+    end
     return sum;
+  endfunction
+
+  // Each tester ends at its own cycle watchdog at the latest
+  function automatic bit all_code_done();
+    for (int run = 0; run < CODE_RUNS; run++) begin
+      if (!code_done[run]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit all_done();
@@ -233,6 +404,7 @@ module tb_gdb_ram_1r1w_mask;
       end
     join_any
     finished = all_done();
+    wait (all_code_done());
     repeat (2) @(posedge clk);
     passed = total(1'b0);
     failed = total(1'b1);
