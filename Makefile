@@ -104,9 +104,7 @@ TEST_ARGS_test_burst_event_onu_out_of_range := -G DUT_ONUS_PER_PORT=16
 
 # Tests that fail on a listed known issue (README, Known issues). They still
 # run, and each failure is printed, but it does not fail the target.
-# The RAM wrapper tests end with an error of the SECDED decoder's own
-# assertions, which fire on the unknown read data of the macros at time 0.
-KNOWN_FAILING := gdb_ram_sp gdb_ram_1r1w gdb_ram_1r1w_mask
+KNOWN_FAILING :=
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))

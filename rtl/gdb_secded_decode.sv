@@ -71,11 +71,11 @@ module gdb_secded_decode
 
 `ifndef SYNTHESIS
   a_flags_exclusive :
-  assert final (!(o_corrected && o_uncorrectable))
+  assert final ($isunknown({i_data, i_check}) || !(o_corrected && o_uncorrectable))
   else $error("gdb_secded_decode: corrected and uncorrectable both set");
 
   a_one_column :
-  assert final ($onehot0({data_match, check_match}))
+  assert final ($isunknown({i_data, i_check}) || $onehot0({data_match, check_match}))
   else $error("gdb_secded_decode: syndrome %0h matches two columns", syndrome);
 
   a_outputs_known :
