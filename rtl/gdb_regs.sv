@@ -148,7 +148,71 @@ module gdb_regs
     output logic                                o_host_read_word,
     input  logic [HOST_TARGETS-1:0]             i_host_read_done,
     input  logic [HOST_TARGETS-1:0][DATA_W-1:0] i_host_read_data,
-    output logic                                o_activity_clear
+    output logic                                o_activity_clear,
+
+    // Scrub interval and slot
+    output logic [DATA_W-1:0] o_scrub_interval,
+    output logic              o_scrub_interval_write,
+    input  logic              i_scrub_slot,
+
+    // Injection command to the owners of protected RAMs
+    output logic                  o_inject_valid,
+    output logic [INSTANCE_W-1:0] o_inject_instance,
+    output logic [ECC_WORD_W-1:0] o_inject_word,
+    output logic [ECC_LANE_W-1:0] o_inject_lane,
+    output logic [ ECC_BIT_W-1:0] o_inject_first,
+    output logic [ ECC_BIT_W-1:0] o_inject_second,
+    output logic                  o_inject_two,
+
+    // Errors, scrub writes and injections reported by the owners
+    input  logic                  i_solver_inject_done,
+    input  logic [ECC_LANES_W-1:0] i_solver_ecc_corrected,
+    input  logic [ECC_LANES_W-1:0] i_solver_ecc_uncorrectable,
+    input  logic                  i_solver_ecc_first_valid,
+    input  logic [ INSTANCE_W-1:0] i_solver_ecc_first_instance,
+    input  logic [ ECC_WORD_W-1:0] i_solver_ecc_first_word,
+    input  logic [ ECC_LANE_W-1:0] i_solver_ecc_first_lane,
+    input  logic [ECC_LANES_W-1:0] i_solver_scrub_writes,
+    input  logic                  i_credit_inject_done,
+    input  logic [ECC_LANES_W-1:0] i_credit_ecc_corrected,
+    input  logic [ECC_LANES_W-1:0] i_credit_ecc_uncorrectable,
+    input  logic                  i_credit_ecc_first_valid,
+    input  logic [ INSTANCE_W-1:0] i_credit_ecc_first_instance,
+    input  logic [ ECC_WORD_W-1:0] i_credit_ecc_first_word,
+    input  logic [ ECC_LANE_W-1:0] i_credit_ecc_first_lane,
+    input  logic [ECC_LANES_W-1:0] i_credit_scrub_writes,
+    input  logic                  i_ingress_inject_done,
+    input  logic [ECC_LANES_W-1:0] i_ingress_ecc_corrected,
+    input  logic [ECC_LANES_W-1:0] i_ingress_ecc_uncorrectable,
+    input  logic                  i_ingress_ecc_first_valid,
+    input  logic [ INSTANCE_W-1:0] i_ingress_ecc_first_instance,
+    input  logic [ ECC_WORD_W-1:0] i_ingress_ecc_first_word,
+    input  logic [ ECC_LANE_W-1:0] i_ingress_ecc_first_lane,
+    input  logic [ECC_LANES_W-1:0] i_ingress_scrub_writes,
+    input  logic                  i_monitor_inject_done,
+    input  logic [ECC_LANES_W-1:0] i_monitor_ecc_corrected,
+    input  logic [ECC_LANES_W-1:0] i_monitor_ecc_uncorrectable,
+    input  logic                  i_monitor_ecc_first_valid,
+    input  logic [ INSTANCE_W-1:0] i_monitor_ecc_first_instance,
+    input  logic [ ECC_WORD_W-1:0] i_monitor_ecc_first_word,
+    input  logic [ ECC_LANE_W-1:0] i_monitor_ecc_first_lane,
+    input  logic [ECC_LANES_W-1:0] i_monitor_scrub_writes,
+    input  logic                  i_grant_inject_done,
+    input  logic [ECC_LANES_W-1:0] i_grant_ecc_corrected,
+    input  logic [ECC_LANES_W-1:0] i_grant_ecc_uncorrectable,
+    input  logic                  i_grant_ecc_first_valid,
+    input  logic [ INSTANCE_W-1:0] i_grant_ecc_first_instance,
+    input  logic [ ECC_WORD_W-1:0] i_grant_ecc_first_word,
+    input  logic [ ECC_LANE_W-1:0] i_grant_ecc_first_lane,
+    input  logic [ECC_LANES_W-1:0] i_grant_scrub_writes,
+    input  logic                  i_supervisor_inject_done,
+    input  logic [ECC_LANES_W-1:0] i_supervisor_ecc_corrected,
+    input  logic [ECC_LANES_W-1:0] i_supervisor_ecc_uncorrectable,
+    input  logic                  i_supervisor_ecc_first_valid,
+    input  logic [ INSTANCE_W-1:0] i_supervisor_ecc_first_instance,
+    input  logic [ ECC_WORD_W-1:0] i_supervisor_ecc_first_word,
+    input  logic [ ECC_LANE_W-1:0] i_supervisor_ecc_first_lane,
+    input  logic [ECC_LANES_W-1:0] i_supervisor_scrub_writes
 );
 
   localparam int unsigned T_ALLOC_W = $clog2(ALLOCS_PER_PORT);
@@ -251,6 +315,19 @@ module gdb_regs
   logic global_pending;
   logic [NUM_PORTS-1:0] refused_event;
   logic [NUM_PORTS-1:0] timeout_event;
+
+  // Error correction
+  host_response_t ecc_response;
+  logic ecc_corrected_added;
+  logic ecc_uncorrectable_added;
+  logic [ECC_GROUPS-1:0][ECC_LANES_W-1:0] ecc_corrected;
+  logic [ECC_GROUPS-1:0][ECC_LANES_W-1:0] ecc_uncorrectable;
+  logic [ECC_GROUPS-1:0] ecc_first_valid;
+  logic [ECC_GROUPS-1:0][INSTANCE_W-1:0] ecc_first_instance;
+  logic [ECC_GROUPS-1:0][ECC_WORD_W-1:0] ecc_first_word;
+  logic [ECC_GROUPS-1:0][ECC_LANE_W-1:0] ecc_first_lane;
+  logic [ECC_GROUPS-1:0][ECC_LANES_W-1:0] ecc_scrub_writes;
+  logic [ECC_GROUPS-1:0] ecc_inject_done;
 
   // Configuration copy
   logic [NUM_PORTS-1:0] port_sla_copy_valid;
@@ -666,12 +743,113 @@ module gdb_regs
       .i_rst_n         (i_rst_n),
       .i_event         (events),
       .i_malformed_hint(i_malformed_hint),
+      .i_ecc_corrected (ecc_corrected_added),
+      .i_ecc_uncorrectable(ecc_uncorrectable_added),
       .i_request_valid (request_valid),
       .i_request       (request),
       .o_response      (events_response),
       .o_port_pending  (port_pending),
       .o_global_pending(global_pending),
       .o_irq           (o_irq)
+  );
+
+  // ===========================================================================
+  // Error correction
+  // ===========================================================================
+
+  // Each counting group has one owner. The table RAMs of this unit report no
+  // lane, scrub write or injection until their wrappers carry the code.
+  always_comb begin
+    ecc_corrected[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_corrected;
+    ecc_corrected[ECC_GROUP_CREDIT] = i_credit_ecc_corrected;
+    ecc_corrected[ECC_GROUP_ESTIMATE] = i_monitor_ecc_corrected;
+    ecc_corrected[ECC_GROUP_WORK] = i_solver_ecc_corrected;
+    ecc_corrected[ECC_GROUP_LISTS] = i_grant_ecc_corrected;
+    ecc_corrected[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_corrected;
+    ecc_corrected[ECC_GROUP_TABLES] = '0;
+    ecc_uncorrectable[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_CREDIT] = i_credit_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_ESTIMATE] = i_monitor_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_WORK] = i_solver_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_LISTS] = i_grant_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_TABLES] = '0;
+    ecc_first_valid[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_CREDIT] = i_credit_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_WORK] = i_solver_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_LISTS] = i_grant_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_TABLES] = 1'b0;
+    ecc_first_instance[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_CREDIT] = i_credit_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_WORK] = i_solver_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_LISTS] = i_grant_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_TABLES] = '0;
+    ecc_first_word[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_word;
+    ecc_first_word[ECC_GROUP_CREDIT] = i_credit_ecc_first_word;
+    ecc_first_word[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_word;
+    ecc_first_word[ECC_GROUP_WORK] = i_solver_ecc_first_word;
+    ecc_first_word[ECC_GROUP_LISTS] = i_grant_ecc_first_word;
+    ecc_first_word[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_word;
+    ecc_first_word[ECC_GROUP_TABLES] = '0;
+    ecc_first_lane[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_CREDIT] = i_credit_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_WORK] = i_solver_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_LISTS] = i_grant_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_TABLES] = '0;
+    ecc_scrub_writes[ECC_GROUP_OCCUPANCY] = i_ingress_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_CREDIT] = i_credit_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_ESTIMATE] = i_monitor_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_WORK] = i_solver_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_LISTS] = i_grant_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_SUPERVISOR] = i_supervisor_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_TABLES] = '0;
+    ecc_inject_done[ECC_GROUP_OCCUPANCY] = i_ingress_inject_done;
+    ecc_inject_done[ECC_GROUP_CREDIT] = i_credit_inject_done;
+    ecc_inject_done[ECC_GROUP_ESTIMATE] = i_monitor_inject_done;
+    ecc_inject_done[ECC_GROUP_WORK] = i_solver_inject_done;
+    ecc_inject_done[ECC_GROUP_LISTS] = i_grant_inject_done;
+    ecc_inject_done[ECC_GROUP_SUPERVISOR] = i_supervisor_inject_done;
+    ecc_inject_done[ECC_GROUP_TABLES] = 1'b0;
+  end
+
+  gdb_regs_ecc #(
+      .NUM_PORTS       (NUM_PORTS),
+      .ALLOCS_PER_PORT (ALLOCS_PER_PORT),
+      .ONUS_PER_PORT   (ONUS_PER_PORT),
+      .GRANTS_PER_LIST (GRANTS_PER_LIST),
+      .WINDOWS_PER_PORT(WINDOWS_PER_PORT)
+  ) u_ecc (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_request_valid       (request_valid),
+      .i_request             (request),
+      .o_response            (ecc_response),
+      .i_corrected           (ecc_corrected),
+      .i_uncorrectable       (ecc_uncorrectable),
+      .i_first_valid         (ecc_first_valid),
+      .i_first_instance      (ecc_first_instance),
+      .i_first_word          (ecc_first_word),
+      .i_first_lane          (ecc_first_lane),
+      .i_scrub_writes        (ecc_scrub_writes),
+      .i_inject_done         (ecc_inject_done),
+      .i_scrub_slot          (i_scrub_slot),
+      .o_corrected_added     (ecc_corrected_added),
+      .o_uncorrectable_added (ecc_uncorrectable_added),
+      .o_inject_valid        (o_inject_valid),
+      .o_inject_instance     (o_inject_instance),
+      .o_inject_word         (o_inject_word),
+      .o_inject_lane         (o_inject_lane),
+      .o_inject_first        (o_inject_first),
+      .o_inject_second       (o_inject_second),
+      .o_inject_two          (o_inject_two),
+      .o_scrub_interval      (o_scrub_interval),
+      .o_scrub_interval_write(o_scrub_interval_write)
   );
 
   // ===========================================================================
@@ -734,6 +912,7 @@ module gdb_regs
         REGION_LIVE:                              response = live_response;
         REGION_COMMIT:                            response = commit_response;
         REGION_GLOBAL_EVENTS, REGION_PORT_EVENTS: response = events_response;
+        REGION_ECC:                               response = ecc_response;
         default:                                  response = local_response;
       endcase
     end

@@ -107,7 +107,26 @@ module gdb_regs_apb
             request.region = REGION_GLOBAL_EVENTS;
             access         = ACCESS_RO;
           end
-          default: mapped = 1'b0;
+          GLOBAL_SCRUB_INTERVAL, GLOBAL_ECC_TARGET, GLOBAL_ECC_INJECT: begin
+            request.region = REGION_ECC;
+          end
+          GLOBAL_ECC_CLEAR: begin
+            request.region = REGION_ECC;
+            access         = ACCESS_WO;
+          end
+          GLOBAL_ECC_FIRST, GLOBAL_SCRUB_WRITES: begin
+            request.region = REGION_ECC;
+            access         = ACCESS_RO;
+          end
+          default: begin
+            if ((word_index[5:3] == GLOBAL_ECC_COUNT[5:3]) &&
+                (32'(word_index[2:0]) < ECC_GROUPS)) begin
+              request.region = REGION_ECC;
+              access         = ACCESS_RO;
+            end else begin
+              mapped = 1'b0;
+            end
+          end
         endcase
       end else if ((offset[15:8] == 8'h01) && (32'(word_index) < ACTIVITY_COUNTERS)) begin
         request.region = REGION_HOST_READ;

@@ -11,6 +11,8 @@ module gdb_regs_events
     input  logic                                       i_rst_n,
     input  logic           [NUM_PORTS-1:0][EVENTS-1:0] i_event,
     input  logic                                       i_malformed_hint,
+    input  logic                                       i_ecc_corrected,
+    input  logic                                       i_ecc_uncorrectable,
     input  logic                                       i_request_valid,
     // Each target decodes only the request fields of its own region.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -24,20 +26,22 @@ module gdb_regs_events
 
   localparam logic [COUNTER_W-1:0] COUNTER_MAX = '1;
 
-  logic [COUNTER_W-1:0] count_r         [NUM_PORTS] [EVENTS];
-  logic [   EVENTS-1:0] status_r        [NUM_PORTS];
-  logic [   EVENTS-1:0] mask_r          [NUM_PORTS];
-  logic [COUNTER_W-1:0] hint_count_r;
-  logic                 global_status_r;
-  logic                 global_mask_r;
-  logic                 irq_r;
+  logic [    COUNTER_W-1:0] count_r         [NUM_PORTS] [EVENTS];
+  logic [       EVENTS-1:0] status_r        [NUM_PORTS];
+  logic [       EVENTS-1:0] mask_r          [NUM_PORTS];
+  logic [    COUNTER_W-1:0] hint_count_r;
+  logic [GLOBAL_CAUSES-1:0] global_status_r;
+  logic [GLOBAL_CAUSES-1:0] global_mask_r;
+  logic [GLOBAL_CAUSES-1:0] global_cause;
+  logic [GLOBAL_CAUSES-1:0] global_clear;
+  logic                     irq_r;
 
-  logic                 port_access;
-  logic                 global_access;
-  logic [   EVENTS-1:0] byte_mask;
-  logic [   EVENTS-1:0] write_bits;
-  logic [         31:0] rdata;
-  logic [   EVENTS-1:0] pending         [NUM_PORTS];
+  logic                     port_access;
+  logic                     global_access;
+  logic [       EVENTS-1:0] byte_mask;
+  logic [       EVENTS-1:0] write_bits;
+  logic [             31:0] rdata;
+  logic [       EVENTS-1:0] pending         [NUM_PORTS];
 
   assign port_access   = i_request_valid && (region_e'(i_request.region) == REGION_PORT_EVENTS);
   assign global_access = i_request_valid && (region_e'(i_request.region) == REGION_GLOBAL_EVENTS);
@@ -122,6 +126,16 @@ module gdb_regs_events
   // Interrupts
   // ===========================================================================
 
+  always_comb begin
+    global_cause                        = '0;
+    global_cause[GLOBAL_MALFORMED_HINT] = i_malformed_hint;
+    global_cause[GLOBAL_CORRECTED]      = i_ecc_corrected;
+    global_cause[GLOBAL_UNCORRECTABLE]  = i_ecc_uncorrectable;
+  end
+
+  assign global_clear = (global_access && i_request.write && (i_request.index[5:0] == GLOBAL_IRQ)) ?
+      write_bits[GLOBAL_CAUSES-1:0] : '0;
+
   // A pulse wins over a write-one-to-clear of the same bit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -129,8 +143,8 @@ module gdb_regs_events
         status_r[port] <= '0;
         mask_r[port]   <= '0;
       end
-      global_status_r <= 1'b0;
-      global_mask_r   <= 1'b0;
+      global_status_r <= '0;
+      global_mask_r   <= GLOBAL_MASK_RESET;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         logic [EVENTS-1:0] clear;
@@ -146,12 +160,10 @@ module gdb_regs_events
         status_r[port] <= (status_r[port] & ~clear) | i_event[port];
       end
       if (global_access && i_request.write && (i_request.index[5:0] == GLOBAL_IRQ_MASK)) begin
-        global_mask_r <= write_bits[0] || (global_mask_r && !byte_mask[0]);
+        global_mask_r <= (global_mask_r & ~byte_mask[GLOBAL_CAUSES-1:0]) |
+                         write_bits[GLOBAL_CAUSES-1:0];
       end
-      global_status_r <= (global_status_r &&
-                          !(global_access && i_request.write &&
-                            (i_request.index[5:0] == GLOBAL_IRQ) && write_bits[0])) ||
-                         i_malformed_hint;
+      global_status_r <= (global_status_r & ~global_clear) | global_cause;
     end
   end
 
@@ -162,7 +174,7 @@ module gdb_regs_events
     end
   end
 
-  assign o_global_pending = global_status_r && global_mask_r;
+  assign o_global_pending = |(global_status_r & global_mask_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,9 +192,14 @@ module gdb_regs_events
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_hint_sets_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_malformed_hint |=> global_status_r)
-  else $error("gdb_regs_events: malformed hint lost");
+  a_global_cause_sets_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|global_cause) |=> ((global_status_r & $past(
+      global_cause
+  )) == $past(
+      global_cause
+  )))
+  else $error("gdb_regs_events: global interrupt cause lost");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
     a_event_sets_status :

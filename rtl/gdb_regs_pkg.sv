@@ -9,7 +9,7 @@ package gdb_regs_pkg;
   // ===========================================================================
 
   localparam logic [31:0] BLOCK_ID = 32'h4744_4241;
-  localparam logic [31:0] VERSION = 32'h0001_0000;
+  localparam logic [31:0] VERSION = 32'h0001_0001;
 
   localparam int unsigned SOLVE_BUDGET = 6000;
   localparam int unsigned HOST_READ_TIMEOUT = 8192;
@@ -37,7 +37,8 @@ package gdb_regs_pkg;
     REGION_ONU           = 4'd9,
     REGION_WINDOW        = 4'd10,
     REGION_LIVE          = 4'd11,
-    REGION_HOST_READ     = 4'd12
+    REGION_HOST_READ     = 4'd12,
+    REGION_ECC           = 4'd13
   } region_e;
 
   // Owners of the read-only live windows
@@ -85,6 +86,13 @@ package gdb_regs_pkg;
   localparam logic [5:0] GLOBAL_IRQ_MASK = 6'h09;
   localparam logic [5:0] GLOBAL_MALFORMED_HINTS = 6'h0A;
   localparam logic [5:0] GLOBAL_ACTIVITY_CLEAR = 6'h0C;
+  localparam logic [5:0] GLOBAL_SCRUB_INTERVAL = 6'h10;
+  localparam logic [5:0] GLOBAL_ECC_CLEAR = 6'h11;
+  localparam logic [5:0] GLOBAL_ECC_FIRST = 6'h12;
+  localparam logic [5:0] GLOBAL_SCRUB_WRITES = 6'h13;
+  localparam logic [5:0] GLOBAL_ECC_TARGET = 6'h14;
+  localparam logic [5:0] GLOBAL_ECC_INJECT = 6'h15;
+  localparam logic [5:0] GLOBAL_ECC_COUNT = 6'h18;  // to 6'h1E
 
   // Port block, word index
   localparam logic [5:0] PORT_ENABLE = 6'h00;
@@ -187,5 +195,120 @@ package gdb_regs_pkg;
   localparam int unsigned EVENT_COMMIT_REJECTED = 1;
   localparam int unsigned EVENT_REFUSED_WRITE = 2;
   localparam int unsigned EVENT_HOST_READ_TIMEOUT = 3;
+
+  // Causes of GLOBAL_IRQ
+  localparam int unsigned GLOBAL_CAUSES = 3;
+  localparam int unsigned GLOBAL_MALFORMED_HINT = 0;
+  localparam int unsigned GLOBAL_CORRECTED = 1;
+  localparam int unsigned GLOBAL_UNCORRECTABLE = 2;
+  localparam logic [GLOBAL_CAUSES-1:0] GLOBAL_MASK_RESET = 3'b100;
+
+  // ===========================================================================
+  // Error correction
+  // ===========================================================================
+
+  localparam logic [31:0] SCRUB_INTERVAL_RESET = 32'd75_937;
+  localparam int unsigned ECC_GROUPS = 7;
+  localparam int unsigned ECC_COUNT_W = 16;
+  localparam int unsigned ECC_LANES_W = 5;  // lanes or scrub writes of one unit in one cycle
+  localparam int unsigned RAM_INSTANCES = 96;
+  localparam int unsigned INSTANCE_W = 7;
+  localparam int unsigned ECC_WORD_W = 12;
+  localparam int unsigned ECC_LANE_W = 2;
+  localparam int unsigned ECC_BIT_W = 7;
+
+  // Counting groups, index of ECC_COUNT
+  localparam int unsigned ECC_GROUP_OCCUPANCY = 0;
+  localparam int unsigned ECC_GROUP_CREDIT = 1;
+  localparam int unsigned ECC_GROUP_ESTIMATE = 2;
+  localparam int unsigned ECC_GROUP_WORK = 3;
+  localparam int unsigned ECC_GROUP_TABLES = 4;
+  localparam int unsigned ECC_GROUP_LISTS = 5;
+  localparam int unsigned ECC_GROUP_SUPERVISOR = 6;
+
+  // First RAM instance of each kind
+  localparam int unsigned RAM_SLA = 0;
+  localparam int unsigned RAM_ONU_COPY0 = 48;
+  localparam int unsigned RAM_ONU_SHARED = 50;
+  localparam int unsigned RAM_FALLBACK = 51;
+  localparam int unsigned RAM_WINDOW_COPY0 = 55;
+  localparam int unsigned RAM_WINDOW_COPY1 = 56;
+  localparam int unsigned RAM_PHASE = 57;
+  localparam int unsigned RAM_DEMAND = 58;
+  localparam int unsigned RAM_FLIGHT = 62;
+  localparam int unsigned RAM_LINK = 66;
+  localparam int unsigned RAM_KEPT = 70;
+  localparam int unsigned RAM_HINT = 74;
+  localparam int unsigned RAM_CREDIT = 75;
+  localparam int unsigned RAM_ESTIMATE = 79;
+  localparam int unsigned RAM_WORK = 83;
+  localparam int unsigned RAM_LIST = 84;
+  localparam int unsigned RAM_COUNTERS = 92;
+
+  // SLA column c of bank b of port p is instance 12p + 6b + c.
+  localparam int unsigned SLA_PORT_INSTANCES = 12;
+  localparam int unsigned SLA_BANK_INSTANCES = 6;
+  localparam int unsigned SLA_SIZE_COLUMN = 5;
+
+  // Instances of each counting group
+  localparam int unsigned GROUP_FIRST_INSTANCE[ECC_GROUPS] = '{
+      RAM_DEMAND,
+      RAM_CREDIT,
+      RAM_ESTIMATE,
+      RAM_WORK,
+      RAM_SLA,
+      RAM_LIST,
+      RAM_COUNTERS
+  };
+  localparam int unsigned GROUP_LAST_INSTANCE[ECC_GROUPS] = '{
+      RAM_CREDIT - 1,
+      RAM_ESTIMATE - 1,
+      RAM_WORK - 1,
+      RAM_LIST - 1,
+      RAM_DEMAND - 1,
+      RAM_COUNTERS - 1,
+      RAM_INSTANCES - 1
+  };
+
+  // Data bits of one lane
+  localparam int unsigned SLA_LANE_W = 32;
+  localparam int unsigned SIZE_LANE_W = 16;
+  localparam int unsigned ONU_LANE_W = 16;
+  localparam int unsigned WINDOW_LANE_W = 32;
+  localparam int unsigned PHASE_LANE_W = 24;
+  localparam int unsigned DEMAND_LANE_W = 40;
+  localparam int unsigned FLIGHT_LANE_W = 20;
+  localparam int unsigned LINK_LANE_W = 9;
+  localparam int unsigned KEPT_LANE_W = 17;
+  localparam int unsigned HINT_LANE_W = 16;
+  localparam int unsigned CREDIT_LANE_W = 57;
+  localparam int unsigned ESTIMATE_LANE_W = 24;
+  localparam int unsigned WORK_LANE_W = 48;
+  localparam int unsigned LIST_FIRST_LANE_W = 49;
+  localparam int unsigned LIST_SECOND_LANE_W = 48;
+  localparam int unsigned COUNTERS_LANE_W = 48;
+
+  // The RAM wrappers hold an array of this many data bits or fewer in flops.
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+
+  typedef enum logic [4:0] {
+    KIND_NONE     = 5'd0,
+    KIND_SLA      = 5'd1,
+    KIND_SIZE     = 5'd2,
+    KIND_ONU      = 5'd3,
+    KIND_FALLBACK = 5'd4,
+    KIND_WINDOW   = 5'd5,
+    KIND_PHASE    = 5'd6,
+    KIND_DEMAND   = 5'd7,
+    KIND_FLIGHT   = 5'd8,
+    KIND_LINK     = 5'd9,
+    KIND_KEPT     = 5'd10,
+    KIND_HINT     = 5'd11,
+    KIND_CREDIT   = 5'd12,
+    KIND_ESTIMATE = 5'd13,
+    KIND_WORK     = 5'd14,
+    KIND_LIST     = 5'd15,
+    KIND_COUNTERS = 5'd16
+  } ram_kind_e;
 
 endpackage
