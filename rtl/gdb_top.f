@@ -1,4 +1,5 @@
 rtl/gdb_pkg.sv
+rtl/gdb_secded_pkg.sv
 rtl/gdb_regs_pkg.sv
 rtl/gdb_power_pkg.sv
 rtl/gdb_placement_pkg.sv
@@ -15,6 +16,7 @@ rtl/gdb_regs_config.sv
 rtl/gdb_regs_tables.sv
 rtl/gdb_regs_live.sv
 rtl/gdb_regs_events.sv
+rtl/gdb_regs_ecc.sv
 rtl/gdb_regs_capacity.sv
 rtl/gdb_regs_place.sv
 rtl/gdb_regs_walk_window.sv
