@@ -60,7 +60,7 @@ class gdb_reg_model;
   localparam int unsigned ACTIVITY_COUNTERS = 18;
 
   localparam logic [31:0] BLOCK_ID_VALUE = 32'h4744_4241;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // Port block
   localparam logic [APB_ADDR_W-1:0] PORT_FIRST = 20'h4_0000;

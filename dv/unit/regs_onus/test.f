@@ -1,5 +1,6 @@
 -f dv/models/gdb_macros.f
 rtl/gdb_pkg.sv
+rtl/gdb_secded_pkg.sv
 rtl/gdb_regs_pkg.sv
 rtl/gdb_ram_sp.sv
 rtl/gdb_ram_1r1w.sv
@@ -9,6 +10,7 @@ rtl/gdb_regs_config.sv
 rtl/gdb_regs_tables.sv
 rtl/gdb_regs_live.sv
 rtl/gdb_regs_events.sv
+rtl/gdb_regs_ecc.sv
 rtl/gdb_regs_capacity.sv
 rtl/gdb_regs_place.sv
 rtl/gdb_regs_walk_window.sv
