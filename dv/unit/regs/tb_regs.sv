@@ -316,6 +316,25 @@ module tb_regs;
   localparam int ADDR_MALFORMED_HINTS = 'h00028;
   localparam int ADDR_ACTIVITY_CLEAR = 'h00030;
   localparam int ADDR_ACTIVITY = 'h00100;
+  localparam int ADDR_SCRUB_INTERVAL = 'h00040;
+  localparam int ADDR_ECC_CLEAR = 'h00044;
+  localparam int ADDR_ECC_FIRST = 'h00048;
+  localparam int ADDR_SCRUB_WRITES = 'h0004C;
+  localparam int ADDR_ECC_TARGET = 'h00050;
+  localparam int ADDR_ECC_INJECT = 'h00054;
+  localparam int ADDR_ECC_COUNT = 'h00060;
+
+  // Counting groups and the owner that reports each (section 18.9)
+  localparam int GROUPS = 7;
+  localparam int GROUP_OCCUPANCY = 0;
+  localparam int GROUP_CREDIT = 1;
+  localparam int GROUP_ESTIMATE = 2;
+  localparam int GROUP_WORK = 3;
+  localparam int GROUP_TABLES = 4;
+  localparam int GROUP_LISTS = 5;
+  localparam int GROUP_SUPERVISOR = 6;
+  localparam int INSTANCES = 96;
+  localparam int SCRUB_RESET = 75937;
 
   localparam int OFF_ENABLE = 'h000;
   localparam int OFF_PLACED = 'h030;
@@ -423,6 +442,27 @@ module tb_regs;
   logic [4:0][31:0] host_read_data;
   logic activity_clear;
 
+  logic [31:0] scrub_interval;
+  logic scrub_interval_write;
+  logic scrub_slot;
+  logic inject_valid;
+  logic [6:0] inject_instance;
+  logic [11:0] inject_word;
+  logic [1:0] inject_lane;
+  logic [6:0] inject_first;
+  logic [6:0] inject_second;
+  logic inject_two;
+
+  // Reports of each counting group's owner, the tables group unused
+  logic [GROUPS-1:0][4:0] ecc_corrected;
+  logic [GROUPS-1:0][4:0] ecc_uncorrectable;
+  logic [GROUPS-1:0] ecc_first_valid;
+  logic [GROUPS-1:0][6:0] ecc_first_instance;
+  logic [GROUPS-1:0][11:0] ecc_first_word;
+  logic [GROUPS-1:0][1:0] ecc_first_lane;
+  logic [GROUPS-1:0][4:0] ecc_scrub_writes;
+  logic [GROUPS-1:0] ecc_inject_done;
+
   // ===========================================================================
   // Device under test
   // ===========================================================================
@@ -520,7 +560,65 @@ module tb_regs;
       .o_host_read_word       (host_read_word),
       .i_host_read_done       (host_read_done),
       .i_host_read_data       (host_read_data),
-      .o_activity_clear       (activity_clear)
+      .o_activity_clear       (activity_clear),
+      .o_scrub_interval       (scrub_interval),
+      .o_scrub_interval_write (scrub_interval_write),
+      .i_scrub_slot           (scrub_slot),
+      .o_inject_valid         (inject_valid),
+      .o_inject_instance      (inject_instance),
+      .o_inject_word          (inject_word),
+      .o_inject_lane          (inject_lane),
+      .o_inject_first         (inject_first),
+      .o_inject_second        (inject_second),
+      .o_inject_two           (inject_two),
+      .i_ingress_inject_done          (ecc_inject_done[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_corrected        (ecc_corrected[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_uncorrectable    (ecc_uncorrectable[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_valid      (ecc_first_valid[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_instance   (ecc_first_instance[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_word       (ecc_first_word[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_lane       (ecc_first_lane[GROUP_OCCUPANCY]),
+      .i_ingress_scrub_writes         (ecc_scrub_writes[GROUP_OCCUPANCY]),
+      .i_credit_inject_done           (ecc_inject_done[GROUP_CREDIT]),
+      .i_credit_ecc_corrected         (ecc_corrected[GROUP_CREDIT]),
+      .i_credit_ecc_uncorrectable     (ecc_uncorrectable[GROUP_CREDIT]),
+      .i_credit_ecc_first_valid       (ecc_first_valid[GROUP_CREDIT]),
+      .i_credit_ecc_first_instance    (ecc_first_instance[GROUP_CREDIT]),
+      .i_credit_ecc_first_word        (ecc_first_word[GROUP_CREDIT]),
+      .i_credit_ecc_first_lane        (ecc_first_lane[GROUP_CREDIT]),
+      .i_credit_scrub_writes          (ecc_scrub_writes[GROUP_CREDIT]),
+      .i_monitor_inject_done          (ecc_inject_done[GROUP_ESTIMATE]),
+      .i_monitor_ecc_corrected        (ecc_corrected[GROUP_ESTIMATE]),
+      .i_monitor_ecc_uncorrectable    (ecc_uncorrectable[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_valid      (ecc_first_valid[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_instance   (ecc_first_instance[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_word       (ecc_first_word[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_lane       (ecc_first_lane[GROUP_ESTIMATE]),
+      .i_monitor_scrub_writes         (ecc_scrub_writes[GROUP_ESTIMATE]),
+      .i_solver_inject_done           (ecc_inject_done[GROUP_WORK]),
+      .i_solver_ecc_corrected         (ecc_corrected[GROUP_WORK]),
+      .i_solver_ecc_uncorrectable     (ecc_uncorrectable[GROUP_WORK]),
+      .i_solver_ecc_first_valid       (ecc_first_valid[GROUP_WORK]),
+      .i_solver_ecc_first_instance    (ecc_first_instance[GROUP_WORK]),
+      .i_solver_ecc_first_word        (ecc_first_word[GROUP_WORK]),
+      .i_solver_ecc_first_lane        (ecc_first_lane[GROUP_WORK]),
+      .i_solver_scrub_writes          (ecc_scrub_writes[GROUP_WORK]),
+      .i_grant_inject_done            (ecc_inject_done[GROUP_LISTS]),
+      .i_grant_ecc_corrected          (ecc_corrected[GROUP_LISTS]),
+      .i_grant_ecc_uncorrectable      (ecc_uncorrectable[GROUP_LISTS]),
+      .i_grant_ecc_first_valid        (ecc_first_valid[GROUP_LISTS]),
+      .i_grant_ecc_first_instance     (ecc_first_instance[GROUP_LISTS]),
+      .i_grant_ecc_first_word         (ecc_first_word[GROUP_LISTS]),
+      .i_grant_ecc_first_lane         (ecc_first_lane[GROUP_LISTS]),
+      .i_grant_scrub_writes           (ecc_scrub_writes[GROUP_LISTS]),
+      .i_supervisor_inject_done       (ecc_inject_done[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_corrected     (ecc_corrected[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_uncorrectable (ecc_uncorrectable[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_valid   (ecc_first_valid[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_instance(ecc_first_instance[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_word    (ecc_first_word[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_lane    (ecc_first_lane[GROUP_SUPERVISOR]),
+      .i_supervisor_scrub_writes      (ecc_scrub_writes[GROUP_SUPERVISOR])
   );
 
   // ===========================================================================
@@ -1139,6 +1237,15 @@ module tb_regs;
     ranging_result        = '0;
     event_in              = '0;
     malformed_hint        = 1'b0;
+    scrub_slot            = 1'b0;
+    ecc_corrected         = '0;
+    ecc_uncorrectable     = '0;
+    ecc_first_valid       = '0;
+    ecc_first_instance    = '0;
+    ecc_first_word        = '0;
+    ecc_first_lane        = '0;
+    ecc_scrub_writes      = '0;
+    ecc_inject_done       = '0;
   endtask
 
   task automatic do_reset(int cycles, bit wait_sweep = 1);
@@ -1205,7 +1312,19 @@ module tb_regs;
     expect_true(power_read_ready, "power coordinator read taken after the sweep");
 
     read_expect(ADDR_ID, 32'h4744_4241, "block id");
-    read_expect(ADDR_VERSION, 32'h0001_0000, "version");
+    read_expect(ADDR_VERSION, 32'h0001_0001, "version");
+    read_expect(ADDR_GLOBAL_IRQ, 0, "global interrupt status reset");
+    read_expect(ADDR_GLOBAL_IRQ_MASK, 32'h0000_0004, "global mask reset");
+    read_expect(ADDR_SCRUB_INTERVAL, 32'h0001_28A1, "scrub interval reset");
+    expect_equal(scrub_interval, SCRUB_RESET, "scrub interval output after reset");
+    read_expect(ADDR_ECC_FIRST, 0, "first error reset");
+    read_expect(ADDR_SCRUB_WRITES, 0, "scrub writes reset");
+    read_expect(ADDR_ECC_TARGET, 0, "injection target reset");
+    read_expect(ADDR_ECC_INJECT, 0, "injection command reset");
+    for (int group = 0; group < GROUPS; group++) begin
+      read_expect(ADDR_ECC_COUNT + 4 * group, 0, $sformatf("error count %0d reset", group));
+    end
+    expect_true(!inject_valid, "no injection pending after reset");
     read_expect(ADDR_SIZES0, {8'd0, 8'd64, 8'd4, 8'd4}, "sizes 0");
     read_expect(ADDR_SIZES1, {16'd128, 16'd512}, "sizes 1");
     read_expect(ADDR_SIZES2, {16'd256, 16'd38880}, "sizes 2");
@@ -2305,6 +2424,447 @@ module tb_regs;
   endtask
 
   // Reads passed to other units, with the time-out
+  // ===========================================================================
+  // Error correction registers
+  // ===========================================================================
+
+  // Sampled at the rising edge, so each value is the one of the cycle that
+  // the edge ends.
+  longint interval_write_cycle;
+  longint interval_change_cycle;
+  int interval_writes;
+  logic [31:0] interval_last;
+  longint ready_cycle;
+  longint inject_rise_cycle;
+  longint inject_fall_cycle;
+  bit inject_valid_last;
+  logic [35:0] command_last;
+  int command_changes;
+
+  always @(posedge clk) begin
+    logic [35:0] command;
+    command = {inject_instance, inject_word, inject_lane, inject_first, inject_second, inject_two};
+    if (scrub_interval_write === 1'b1) begin
+      interval_writes++;
+      interval_write_cycle = longint'(cycle);
+    end
+    if (scrub_interval !== interval_last) interval_change_cycle = longint'(cycle);
+    interval_last = scrub_interval;
+    if (pready) ready_cycle = longint'(cycle);
+    if (inject_valid && !inject_valid_last) inject_rise_cycle = longint'(cycle);
+    if (!inject_valid && inject_valid_last) inject_fall_cycle = longint'(cycle);
+    if (rst_n && inject_valid && inject_valid_last && (command !== command_last)) begin
+      command_changes++;
+    end
+    inject_valid_last = inject_valid;
+    command_last      = command;
+  end
+
+  function automatic logic [31:0] ecc_word(int ram, int lane, int word);
+    return 32'((ram << 16) | (lane << 12) | word);
+  endfunction
+
+  function automatic logic [31:0] inject_one(int position);
+    return 32'h8000_0000 | 32'(position);
+  endfunction
+
+  function automatic logic [31:0] inject_two_bits(int first, int second);
+    return 32'h8001_0000 | 32'(second << 8) | 32'(first);
+  endfunction
+
+  // Report of one group's owner for the cycle that starts at this edge
+  task automatic report_group(int group, int corrected, int uncorrectable, int ram = 0,
+                              int word = 0, int lane = 0);
+    ecc_corrected[group]      = 5'(corrected);
+    ecc_uncorrectable[group]  = 5'(uncorrectable);
+    ecc_first_valid[group]    = (uncorrectable != 0);
+    ecc_first_instance[group] = 7'(ram);
+    ecc_first_word[group]     = 12'(word);
+    ecc_first_lane[group]     = 2'(lane);
+  endtask
+
+  task automatic clear_reports();
+    ecc_corrected      = '0;
+    ecc_uncorrectable  = '0;
+    ecc_first_valid    = '0;
+    ecc_first_instance = '0;
+    ecc_first_word     = '0;
+    ecc_first_lane     = '0;
+    ecc_scrub_writes   = '0;
+    ecc_inject_done    = '0;
+    scrub_slot         = 1'b0;
+  endtask
+
+  task automatic read_count(int group, int corrected, int uncorrectable, string what);
+    read_expect(ADDR_ECC_COUNT + 4 * group, 32'((uncorrectable << 16) | corrected), what);
+  endtask
+
+  // Access, byte strobes and the scrub interval path
+  task automatic test_ecc_registers();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int writes;
+
+    apb(0, ADDR_ECC_CLEAR, 0, 0, data, error, waits);
+    expect_true(!error && (data == 0), "ECC_CLEAR reads 0");
+    apb(0, ADDR_ECC_COUNT + 4 * GROUPS, 0, 0, data, error, waits);
+    expect_true(error, "word after the last error count unmapped");
+    apb(0, 'h0005C, 0, 0, data, error, waits);
+    expect_true(error, "word between the injection and the counts unmapped");
+    write_word(ADDR_ECC_FIRST, 32'hFFFF_FFFF, 1);
+    write_word(ADDR_SCRUB_WRITES, 1, 1);
+    write_word(ADDR_ECC_COUNT, 1, 1);
+    write_word(ADDR_ECC_COUNT + 4 * (GROUPS - 1), 1, 1);
+    read_expect(ADDR_ECC_COUNT, 0, "read-only count unchanged");
+
+    // Global interrupt bits and mask
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'hFFFF_FFFF);
+    read_expect(ADDR_GLOBAL_IRQ_MASK, 32'h0000_0007, "global mask bits");
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'h0000_0004);
+
+    // SCRUB_INTERVAL with byte strobes. The power coordinator sees the write
+    // in the access cycle and the new value from the next cycle.
+    writes = interval_writes;
+    apb(1, ADDR_SCRUB_INTERVAL, 32'h1234_5678, 4'h5, data, error, waits);
+    expect_true(!error && (waits == 1), "scrub interval write, one wait state");
+    expect_equal(interval_writes, writes + 1, "one interval write pulse");
+    expect_equal(interval_write_cycle, ready_cycle - 1, "pulse in the access cycle");
+    expect_equal(interval_change_cycle, ready_cycle, "new interval from the next cycle");
+    expect_equal(scrub_interval, 32'h0034_2878, "strobed interval output");
+    read_expect(ADDR_SCRUB_INTERVAL, 32'h0034_2878, "strobed interval read");
+    apb(1, ADDR_SCRUB_INTERVAL, 32'h0000_0009, 4'h0, data, error, waits);
+    expect_true(!error, "interval write without strobes");
+    expect_equal(interval_writes, writes + 1, "no pulse for a write that changes nothing");
+    read_expect(ADDR_SCRUB_INTERVAL, 32'h0034_2878, "no strobe changes nothing");
+    write_word(ADDR_SCRUB_INTERVAL, 0);
+    expect_equal(scrub_interval, 0, "interval 0");
+    expect_equal(interval_writes, writes + 2, "pulse for a write of 0");
+    write_word(ADDR_SCRUB_INTERVAL, SCRUB_RESET);
+    expect_equal(scrub_interval, SCRUB_RESET, "interval restored");
+
+    // Target and command fields read back as written
+    write_word(ADDR_ECC_TARGET, 32'hFFFF_FFFF);
+    read_expect(ADDR_ECC_TARGET, 32'h007F_3FFF, "target fields");
+    apb(1, ADDR_ECC_TARGET, 32'h0, 4'h2, data, error, waits);
+    read_expect(ADDR_ECC_TARGET, 32'h007F_00FF, "target byte 1 written alone");
+    write_word(ADDR_ECC_INJECT, 32'h7FFF_FFFF);
+    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "command fields, cancel without a command");
+    expect_true(!inject_valid, "bit 30 alone starts nothing");
+    write_word(ADDR_ECC_TARGET, 0);
+    write_word(ADDR_ECC_INJECT, 0);
+  endtask
+
+  // Counters, interrupt causes, first error and clear
+  task automatic test_ecc_counts();
+    logic [31:0] data;
+    int sum;
+
+    write_word(ADDR_ECC_CLEAR, 1);
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'h2);
+    step(2);
+    expect_equal(irq, 0, "interrupt low before any error");
+
+    // A lane counted in one cycle is added at the end of the next, and the
+    // corrected cause raises the interrupt in the cycle after that.
+    report_group(GROUP_CREDIT, 3, 0);
+    step();
+    clear_reports();
+    step();
+    expect_equal(irq, 0, "no interrupt in the cycle of the add");
+    step();
+    expect_equal(irq, 1, "corrected error interrupt three cycles after the report");
+    read_count(GROUP_CREDIT, 3, 0, "corrected lanes of one cycle added");
+    read_expect(ADDR_GLOBAL_IRQ, 32'h2, "corrected cause");
+    write_word(ADDR_GLOBAL_IRQ, 32'h2);
+    step(2);
+    expect_equal(irq, 0, "interrupt low after the clear");
+
+    // The reset mask enables the uncorrectable cause alone
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'h4);
+    report_group(GROUP_WORK, 2, 0);
+    step();
+    clear_reports();
+    step(3);
+    expect_equal(irq, 0, "corrected error masked");
+    report_group(GROUP_WORK, 0, 2, 83, 200, 1);
+    step();
+    clear_reports();
+    step(2);
+    expect_equal(irq, 1, "uncorrectable error interrupt");
+    read_count(GROUP_WORK, 2, 2, "work group counts");
+    read_expect(ADDR_GLOBAL_IRQ, 32'h6, "both causes set");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(83, 1, 200), "first error of the work RAM");
+    read_word(ADDR_STATUS, data);
+    expect_equal(data[20], 1, "global interrupt pending");
+    write_word(ADDR_GLOBAL_IRQ, 32'h6);
+    step(2);
+    expect_equal(irq, 0, "interrupt low after both causes clear");
+
+    // Every group counts on its own, the tables group has no reporter here
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group == GROUP_TABLES) continue;
+      report_group(group, group + 1, 0);
+    end
+    step();
+    clear_reports();
+    step(2);
+    read_count(GROUP_OCCUPANCY, 1, 0, "occupancy group");
+    read_count(GROUP_CREDIT, 5, 0, "credit group");
+    read_count(GROUP_ESTIMATE, 3, 0, "estimate group");
+    read_count(GROUP_WORK, 6, 2, "work group");
+    read_count(GROUP_TABLES, 0, 0, "tables group");
+    read_count(GROUP_LISTS, 6, 0, "lists group");
+    read_count(GROUP_SUPERVISOR, 7, 0, "supervisor group");
+
+    // A later error leaves the first one in place
+    report_group(GROUP_ESTIMATE, 0, 1, 79, 3, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(83, 1, 200), "first error held");
+    read_count(GROUP_ESTIMATE, 3, 1, "estimate group after a second error");
+
+    // Tie rule: the lowest instance of the cycle that sets the first error
+    write_word(ADDR_ECC_CLEAR, 1);
+    read_expect(ADDR_ECC_FIRST, 0, "first error cleared");
+    read_count(GROUP_CREDIT, 0, 0, "counts cleared");
+    report_group(GROUP_SUPERVISOR, 0, 1, 92, 5, 0);
+    report_group(GROUP_LISTS, 0, 2, 84, 17, 1);
+    report_group(GROUP_WORK, 0, 1, 83, 255, 1);
+    report_group(GROUP_CREDIT, 0, 1, 76, 511, 0);
+    report_group(GROUP_ESTIMATE, 0, 1, 80, 0, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(76, 0, 511), "lowest instance taken");
+    write_word(ADDR_ECC_CLEAR, 1);
+    report_group(GROUP_LISTS, 0, 1, 91, 255, 1);
+    report_group(GROUP_SUPERVISOR, 0, 1, 95, 127, 0);
+    report_group(GROUP_OCCUPANCY, 0, 1, 74, 'hABC, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(74, 0, 'hABC), "hint word first");
+
+    // Scrub writes of several owners in one cycle add together
+    write_word(ADDR_ECC_CLEAR, 1);
+    scrub_slot = 1'b1;
+    sum        = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group == GROUP_TABLES) continue;
+      ecc_scrub_writes[group] = 5'(group + 1);
+      sum += group + 1;
+    end
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_SCRUB_WRITES, sum, "scrub writes of one cycle");
+
+    // Saturation, and the causes still set at a saturated counter
+    scrub_slot = 1'b1;
+    report_group(GROUP_OCCUPANCY, 31, 31, 61, 7, 0);
+    ecc_scrub_writes[GROUP_SUPERVISOR] = 5'd31;
+    step(2200);
+    clear_reports();
+    step(2);
+    read_count(GROUP_OCCUPANCY, 65535, 65535, "counters saturate");
+    read_expect(ADDR_SCRUB_WRITES, 65535, "scrub writes saturate");
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+    report_group(GROUP_OCCUPANCY, 1, 1, 60, 7, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_count(GROUP_OCCUPANCY, 65535, 65535, "saturated counters stay");
+    read_expect(ADDR_GLOBAL_IRQ, 32'h6, "causes set at a saturated counter");
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+
+    // ECC_CLEAR in one cycle with errors and scrub writes. What is added at
+    // the end of the clear cycle or later is counted, what was added before
+    // is not.
+    report_group(GROUP_ESTIMATE, 7, 0);
+    step();
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 20'(ADDR_ECC_CLEAR);
+    pwdata = 32'h1;
+    pstrb  = 4'hF;
+    clear_reports();
+    report_group(GROUP_ESTIMATE, 3, 0);
+    report_group(GROUP_SUPERVISOR, 0, 1, 93, 100, 0);
+    scrub_slot                     = 1'b1;
+    ecc_scrub_writes[GROUP_LISTS]  = 5'd2;
+    step();
+    penable = 1'b1;
+    clear_reports();
+    report_group(GROUP_ESTIMATE, 5, 0);
+    scrub_slot                    = 1'b1;
+    ecc_scrub_writes[GROUP_LISTS] = 5'd4;
+    step();
+    clear_reports();
+    expect_true(pready && !pslverr, "clear written in one access cycle");
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    step(2);
+    read_count(GROUP_ESTIMATE, 8, 0, "errors of the clear cycle counted after it");
+    read_count(GROUP_OCCUPANCY, 0, 0, "saturated counter cleared");
+    read_count(GROUP_SUPERVISOR, 0, 1, "uncorrectable of the clear cycle");
+    read_expect(ADDR_SCRUB_WRITES, 6, "scrub writes of the clear cycle counted after it");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(93, 0, 100),
+                "first error of the clear cycle");
+    write_word(ADDR_ECC_CLEAR, 1);
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+  endtask
+
+  // Start, acceptance, refusals, busy, done and cancel
+  task automatic try_command(int ram, int lane, int word, logic [31:0] command, bit accept,
+                             string what);
+    logic [31:0] data;
+    bit error;
+    int waits;
+    write_word(ADDR_ECC_TARGET, ecc_word(ram, lane, word));
+    write_word(ADDR_ECC_INJECT, 32'h0000_0102);
+    apb(1, ADDR_ECC_INJECT, command, 4'hF, data, error, waits);
+    expect_equal(error, !accept, {what, ": refusal"});
+    expect_equal(inject_valid, accept, {what, ": pending"});
+    if (accept) begin
+      expect_true((inject_instance == ram) && (inject_word == word) &&
+                  (inject_lane == lane) && (inject_first == command[6:0]) &&
+                  (inject_two == command[16]) &&
+                  (!command[16] || (inject_second == command[14:8])),
+                  {what, ": command outputs"});
+      write_word(ADDR_ECC_INJECT, 32'h4000_0000);
+      expect_true(!inject_valid, {what, ": cancelled"});
+    end else begin
+      read_expect(ADDR_ECC_INJECT, 32'h0000_0102, {what, ": refused command stores nothing"});
+    end
+  endtask
+
+  task automatic test_ecc_injection();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int changes;
+
+    // Accepted commands, one per kind of RAM, at the last word, lane and
+    // bit of each
+    try_command(0, 0, 511, inject_one(38), 1, "SLA column, bit 38");
+    try_command(5, 0, 0, inject_one(21), 1, "size column, bit 21");
+    try_command(47, 0, 511, inject_one(21), 1, "size column of port 3, bank 1");
+    try_command(48, 3, 'hFF, inject_one(21), 1, "ONU copy 0, port 3, bank 1");
+    try_command(50, 0, 0, inject_two_bits(0, 21), 1, "shared ONU copy, two bits");
+    try_command(54, 3, 'h3F, inject_one(21), 1, "fallback copy of port 3");
+    try_command(56, 1, 'h1FF, inject_one(38), 1, "window copy 1, lane 1");
+    try_command(57, 0, 'h3FF, inject_one(29), 1, "phase table");
+    try_command(61, 0, 511, inject_one(46), 1, "demand RAM");
+    try_command(65, 0, 511, inject_one(25), 1, "flight RAM");
+    try_command(66, 0, 0, inject_one(13), 1, "link RAM");
+    try_command(73, 0, 511, inject_one(22), 1, "kept entry RAM");
+    try_command(74, 0, 'hFFF, inject_one(21), 1, "hint RAM, port 3, slot 1");
+    try_command(78, 0, 511, inject_one(63), 1, "credit RAM, bit 63");
+    try_command(82, 0, 511, inject_one(29), 1, "estimate RAM");
+    try_command(83, 1, 255, inject_one(54), 1, "work RAM, lane 1");
+    try_command(84, 0, 255, inject_one(55), 1, "list buffer lane 0, bit 55");
+    try_command(91, 1, 0, inject_one(54), 1, "list buffer lane 1, bit 54");
+    try_command(95, 0, 127, inject_one(54), 1, "supervisor counters");
+    try_command(75, 0, 0, inject_one(0), 1, "first bit 0 with one flip");
+    try_command(75, 0, 0, 32'h8000_7F05, 1, "second bit unused with one flip");
+
+    // Refused commands
+    try_command(96, 0, 0, inject_one(0), 0, "instance 96");
+    try_command(127, 0, 0, inject_one(0), 0, "instance 127");
+    try_command(0, 0, 512, inject_one(0), 0, "SLA word 512");
+    try_command(0, 1, 0, inject_one(0), 0, "SLA lane 1");
+    try_command(0, 0, 0, inject_one(39), 0, "SLA bit 39");
+    try_command(11, 0, 0, inject_one(22), 0, "size column bit 22");
+    try_command(49, 0, 'h100, inject_one(0), 0, "ONU word past the port field");
+    try_command(51, 0, 'h40, inject_one(0), 0, "fallback word past the bank");
+    try_command(51, 0, 0, inject_one(22), 0, "fallback bit 22");
+    try_command(55, 2, 0, inject_one(0), 0, "window lane 2");
+    try_command(55, 0, 'h200, inject_one(0), 0, "window word past the port field");
+    try_command(57, 0, 'h400, inject_one(0), 0, "phase word past the port field");
+    try_command(57, 0, 0, inject_one(30), 0, "phase bit 30");
+    try_command(58, 0, 0, inject_one(47), 0, "demand bit 47");
+    try_command(62, 0, 0, inject_one(26), 0, "flight bit 26");
+    try_command(66, 0, 0, inject_one(14), 0, "link bit 14");
+    try_command(70, 0, 0, inject_one(23), 0, "kept entry bit 23");
+    try_command(74, 1, 0, inject_one(0), 0, "hint lane 1");
+    try_command(75, 0, 0, inject_one(64), 0, "credit bit 64");
+    try_command(79, 0, 0, inject_one(30), 0, "estimate bit 30");
+    try_command(83, 2, 0, inject_one(0), 0, "work lane 2");
+    try_command(83, 0, 256, inject_one(0), 0, "work word 256");
+    try_command(85, 1, 0, inject_one(55), 0, "list buffer lane 1, bit 55");
+    try_command(85, 0, 256, inject_one(0), 0, "list buffer word 256");
+    try_command(92, 0, 128, inject_one(0), 0, "supervisor counter word 128");
+    try_command(92, 0, 0, inject_one(55), 0, "supervisor counter bit 55");
+    try_command(75, 0, 0, inject_two_bits(10, 10), 0, "two equal bits");
+    try_command(75, 0, 0, inject_two_bits(10, 64), 0, "second bit past the codeword");
+
+    // A command is pending from the cycle after its start, and its fields
+    // are held. Every other write of the target or command is refused.
+    write_word(ADDR_ECC_TARGET, ecc_word(77, 0, 300));
+    apb(1, ADDR_ECC_INJECT, inject_one(63), 4'hF, data, error, waits);
+    expect_true(!error, "command started");
+    expect_equal(inject_rise_cycle, ready_cycle, "pending from the cycle after the start");
+    read_expect(ADDR_ECC_INJECT, 32'h8000_003F, "bit 31 reads 1 while pending");
+    changes = command_changes;
+    write_word(ADDR_ECC_TARGET, ecc_word(78, 0, 1), 1);
+    write_word(ADDR_ECC_INJECT, inject_one(1), 1);
+    write_word(ADDR_ECC_INJECT, 32'h0000_0005, 1);
+    read_expect(ADDR_ECC_TARGET, ecc_word(77, 0, 300), "target unchanged while pending");
+    read_expect(ADDR_ECC_INJECT, 32'h8000_003F, "command unchanged while pending");
+    expect_true(inject_valid && (inject_instance == 77) && (inject_word == 300) &&
+                (inject_first == 63) && !inject_two, "command outputs held");
+    expect_equal(command_changes, changes, "no output change while pending");
+
+    // The owner's done pulse ends the command
+    step(20);
+    scrub_slot                     = 1'b1;
+    ecc_inject_done[GROUP_CREDIT] = 1'b1;
+    expect_true(inject_valid, "pending in the cycle of the done pulse");
+    step();
+    clear_reports();
+    expect_true(!inject_valid, "done the cycle after the pulse");
+    read_expect(ADDR_ECC_INJECT, 32'h0000_003F, "bit 31 reads 0 after the write");
+
+    // Cancel: pending through the cancel cycle, and a write taken in that
+    // cycle may still reach its array in the next one
+    apb(1, ADDR_ECC_INJECT, inject_two_bits(1, 2), 4'hF, data, error, waits);
+    expect_true(!error && inject_valid, "second command started");
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 20'(ADDR_ECC_INJECT);
+    pwdata = 32'h4000_1234;
+    pstrb  = 4'hF;
+    step();
+    penable = 1'b1;
+    step();
+    expect_true(pready && !pslverr, "cancel accepted");
+    scrub_slot                    = 1'b1;
+    ecc_inject_done[GROUP_CREDIT] = 1'b1;
+    step();
+    clear_reports();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    expect_equal(inject_fall_cycle, ready_cycle, "not pending from the cycle after the cancel");
+    expect_true(!inject_valid, "late done pulse starts nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "a cancel stores nothing else");
+    write_word(ADDR_ECC_INJECT, 32'h4000_0000);
+    expect_true(!inject_valid, "cancel without a command does nothing");
+
+    // Reset ends a pending command
+    write_word(ADDR_ECC_INJECT, inject_one(5));
+    expect_true(inject_valid, "command pending before reset");
+    do_reset(3);
+    expect_true(!inject_valid, "reset ends the command");
+    read_expect(ADDR_ECC_INJECT, 0, "command cleared by reset");
+    read_expect(ADDR_ECC_TARGET, 0, "target cleared by reset");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -2619,6 +3179,9 @@ module tb_regs;
     test_port_reads();
     test_shared_storage();
     test_window_copy_last();
+    test_ecc_registers();
+    test_ecc_counts();
+    test_ecc_injection();
 
     expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
     expect_true(shadow_cycles > 1000, "shadow accesses seen");
