@@ -165,54 +165,54 @@ module gdb_regs
     output logic                  o_inject_two,
 
     // Errors, scrub writes and injections reported by the owners
-    input  logic                  i_solver_inject_done,
-    input  logic [ECC_LANES_W-1:0] i_solver_ecc_corrected,
-    input  logic [ECC_LANES_W-1:0] i_solver_ecc_uncorrectable,
-    input  logic                  i_solver_ecc_first_valid,
-    input  logic [ INSTANCE_W-1:0] i_solver_ecc_first_instance,
-    input  logic [ ECC_WORD_W-1:0] i_solver_ecc_first_word,
-    input  logic [ ECC_LANE_W-1:0] i_solver_ecc_first_lane,
-    input  logic [ECC_LANES_W-1:0] i_solver_scrub_writes,
-    input  logic                  i_credit_inject_done,
-    input  logic [ECC_LANES_W-1:0] i_credit_ecc_corrected,
-    input  logic [ECC_LANES_W-1:0] i_credit_ecc_uncorrectable,
-    input  logic                  i_credit_ecc_first_valid,
-    input  logic [ INSTANCE_W-1:0] i_credit_ecc_first_instance,
-    input  logic [ ECC_WORD_W-1:0] i_credit_ecc_first_word,
-    input  logic [ ECC_LANE_W-1:0] i_credit_ecc_first_lane,
-    input  logic [ECC_LANES_W-1:0] i_credit_scrub_writes,
-    input  logic                  i_ingress_inject_done,
-    input  logic [ECC_LANES_W-1:0] i_ingress_ecc_corrected,
-    input  logic [ECC_LANES_W-1:0] i_ingress_ecc_uncorrectable,
-    input  logic                  i_ingress_ecc_first_valid,
-    input  logic [ INSTANCE_W-1:0] i_ingress_ecc_first_instance,
-    input  logic [ ECC_WORD_W-1:0] i_ingress_ecc_first_word,
-    input  logic [ ECC_LANE_W-1:0] i_ingress_ecc_first_lane,
-    input  logic [ECC_LANES_W-1:0] i_ingress_scrub_writes,
-    input  logic                  i_monitor_inject_done,
-    input  logic [ECC_LANES_W-1:0] i_monitor_ecc_corrected,
-    input  logic [ECC_LANES_W-1:0] i_monitor_ecc_uncorrectable,
-    input  logic                  i_monitor_ecc_first_valid,
-    input  logic [ INSTANCE_W-1:0] i_monitor_ecc_first_instance,
-    input  logic [ ECC_WORD_W-1:0] i_monitor_ecc_first_word,
-    input  logic [ ECC_LANE_W-1:0] i_monitor_ecc_first_lane,
-    input  logic [ECC_LANES_W-1:0] i_monitor_scrub_writes,
-    input  logic                  i_grant_inject_done,
-    input  logic [ECC_LANES_W-1:0] i_grant_ecc_corrected,
-    input  logic [ECC_LANES_W-1:0] i_grant_ecc_uncorrectable,
-    input  logic                  i_grant_ecc_first_valid,
-    input  logic [ INSTANCE_W-1:0] i_grant_ecc_first_instance,
-    input  logic [ ECC_WORD_W-1:0] i_grant_ecc_first_word,
-    input  logic [ ECC_LANE_W-1:0] i_grant_ecc_first_lane,
-    input  logic [ECC_LANES_W-1:0] i_grant_scrub_writes,
-    input  logic                  i_supervisor_inject_done,
-    input  logic [ECC_LANES_W-1:0] i_supervisor_ecc_corrected,
-    input  logic [ECC_LANES_W-1:0] i_supervisor_ecc_uncorrectable,
-    input  logic                  i_supervisor_ecc_first_valid,
-    input  logic [ INSTANCE_W-1:0] i_supervisor_ecc_first_instance,
-    input  logic [ ECC_WORD_W-1:0] i_supervisor_ecc_first_word,
-    input  logic [ ECC_LANE_W-1:0] i_supervisor_ecc_first_lane,
-    input  logic [ECC_LANES_W-1:0] i_supervisor_scrub_writes
+    input logic                   i_solver_inject_done,
+    input logic [ECC_LANES_W-1:0] i_solver_ecc_corrected,
+    input logic [ECC_LANES_W-1:0] i_solver_ecc_uncorrectable,
+    input logic                   i_solver_ecc_first_valid,
+    input logic [ INSTANCE_W-1:0] i_solver_ecc_first_instance,
+    input logic [ ECC_WORD_W-1:0] i_solver_ecc_first_word,
+    input logic [ ECC_LANE_W-1:0] i_solver_ecc_first_lane,
+    input logic [ECC_LANES_W-1:0] i_solver_scrub_writes,
+    input logic                   i_credit_inject_done,
+    input logic [ECC_LANES_W-1:0] i_credit_ecc_corrected,
+    input logic [ECC_LANES_W-1:0] i_credit_ecc_uncorrectable,
+    input logic                   i_credit_ecc_first_valid,
+    input logic [ INSTANCE_W-1:0] i_credit_ecc_first_instance,
+    input logic [ ECC_WORD_W-1:0] i_credit_ecc_first_word,
+    input logic [ ECC_LANE_W-1:0] i_credit_ecc_first_lane,
+    input logic [ECC_LANES_W-1:0] i_credit_scrub_writes,
+    input logic                   i_ingress_inject_done,
+    input logic [ECC_LANES_W-1:0] i_ingress_ecc_corrected,
+    input logic [ECC_LANES_W-1:0] i_ingress_ecc_uncorrectable,
+    input logic                   i_ingress_ecc_first_valid,
+    input logic [ INSTANCE_W-1:0] i_ingress_ecc_first_instance,
+    input logic [ ECC_WORD_W-1:0] i_ingress_ecc_first_word,
+    input logic [ ECC_LANE_W-1:0] i_ingress_ecc_first_lane,
+    input logic [ECC_LANES_W-1:0] i_ingress_scrub_writes,
+    input logic                   i_monitor_inject_done,
+    input logic [ECC_LANES_W-1:0] i_monitor_ecc_corrected,
+    input logic [ECC_LANES_W-1:0] i_monitor_ecc_uncorrectable,
+    input logic                   i_monitor_ecc_first_valid,
+    input logic [ INSTANCE_W-1:0] i_monitor_ecc_first_instance,
+    input logic [ ECC_WORD_W-1:0] i_monitor_ecc_first_word,
+    input logic [ ECC_LANE_W-1:0] i_monitor_ecc_first_lane,
+    input logic [ECC_LANES_W-1:0] i_monitor_scrub_writes,
+    input logic                   i_grant_inject_done,
+    input logic [ECC_LANES_W-1:0] i_grant_ecc_corrected,
+    input logic [ECC_LANES_W-1:0] i_grant_ecc_uncorrectable,
+    input logic                   i_grant_ecc_first_valid,
+    input logic [ INSTANCE_W-1:0] i_grant_ecc_first_instance,
+    input logic [ ECC_WORD_W-1:0] i_grant_ecc_first_word,
+    input logic [ ECC_LANE_W-1:0] i_grant_ecc_first_lane,
+    input logic [ECC_LANES_W-1:0] i_grant_scrub_writes,
+    input logic                   i_supervisor_inject_done,
+    input logic [ECC_LANES_W-1:0] i_supervisor_ecc_corrected,
+    input logic [ECC_LANES_W-1:0] i_supervisor_ecc_uncorrectable,
+    input logic                   i_supervisor_ecc_first_valid,
+    input logic [ INSTANCE_W-1:0] i_supervisor_ecc_first_instance,
+    input logic [ ECC_WORD_W-1:0] i_supervisor_ecc_first_word,
+    input logic [ ECC_LANE_W-1:0] i_supervisor_ecc_first_lane,
+    input logic [ECC_LANES_W-1:0] i_supervisor_scrub_writes
 );
 
   localparam int unsigned T_ALLOC_W = $clog2(ALLOCS_PER_PORT);
@@ -739,18 +739,18 @@ module gdb_regs
   gdb_regs_events #(
       .NUM_PORTS(NUM_PORTS)
   ) u_events (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_event         (events),
-      .i_malformed_hint(i_malformed_hint),
-      .i_ecc_corrected (ecc_corrected_added),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_event            (events),
+      .i_malformed_hint   (i_malformed_hint),
+      .i_ecc_corrected    (ecc_corrected_added),
       .i_ecc_uncorrectable(ecc_uncorrectable_added),
-      .i_request_valid (request_valid),
-      .i_request       (request),
-      .o_response      (events_response),
-      .o_port_pending  (port_pending),
-      .o_global_pending(global_pending),
-      .o_irq           (o_irq)
+      .i_request_valid    (request_valid),
+      .i_request          (request),
+      .o_response         (events_response),
+      .o_port_pending     (port_pending),
+      .o_global_pending   (global_pending),
+      .o_irq              (o_irq)
   );
 
   // ===========================================================================
@@ -760,62 +760,69 @@ module gdb_regs
   // Each counting group has one owner. The table RAMs of this unit report no
   // lane, scrub write or injection until their wrappers carry the code.
   always_comb begin
-    ecc_corrected[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_corrected;
-    ecc_corrected[ECC_GROUP_CREDIT] = i_credit_ecc_corrected;
-    ecc_corrected[ECC_GROUP_ESTIMATE] = i_monitor_ecc_corrected;
-    ecc_corrected[ECC_GROUP_WORK] = i_solver_ecc_corrected;
-    ecc_corrected[ECC_GROUP_LISTS] = i_grant_ecc_corrected;
-    ecc_corrected[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_corrected;
-    ecc_corrected[ECC_GROUP_TABLES] = '0;
-    ecc_uncorrectable[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_CREDIT] = i_credit_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_ESTIMATE] = i_monitor_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_WORK] = i_solver_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_LISTS] = i_grant_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_TABLES] = '0;
-    ecc_first_valid[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_valid;
-    ecc_first_valid[ECC_GROUP_CREDIT] = i_credit_ecc_first_valid;
-    ecc_first_valid[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_valid;
-    ecc_first_valid[ECC_GROUP_WORK] = i_solver_ecc_first_valid;
-    ecc_first_valid[ECC_GROUP_LISTS] = i_grant_ecc_first_valid;
-    ecc_first_valid[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_valid;
-    ecc_first_valid[ECC_GROUP_TABLES] = 1'b0;
-    ecc_first_instance[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_instance;
-    ecc_first_instance[ECC_GROUP_CREDIT] = i_credit_ecc_first_instance;
-    ecc_first_instance[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_instance;
-    ecc_first_instance[ECC_GROUP_WORK] = i_solver_ecc_first_instance;
-    ecc_first_instance[ECC_GROUP_LISTS] = i_grant_ecc_first_instance;
+    ecc_corrected[ECC_GROUP_OCCUPANCY]       = i_ingress_ecc_corrected;
+    ecc_corrected[ECC_GROUP_CREDIT]          = i_credit_ecc_corrected;
+    ecc_corrected[ECC_GROUP_ESTIMATE]        = i_monitor_ecc_corrected;
+    ecc_corrected[ECC_GROUP_WORK]            = i_solver_ecc_corrected;
+    ecc_corrected[ECC_GROUP_LISTS]           = i_grant_ecc_corrected;
+    ecc_corrected[ECC_GROUP_SUPERVISOR]      = i_supervisor_ecc_corrected;
+    ecc_corrected[ECC_GROUP_TABLES]          = '0;
+
+    ecc_uncorrectable[ECC_GROUP_OCCUPANCY]   = i_ingress_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_CREDIT]      = i_credit_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_ESTIMATE]    = i_monitor_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_WORK]        = i_solver_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_LISTS]       = i_grant_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_SUPERVISOR]  = i_supervisor_ecc_uncorrectable;
+    ecc_uncorrectable[ECC_GROUP_TABLES]      = '0;
+
+    ecc_first_valid[ECC_GROUP_OCCUPANCY]     = i_ingress_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_CREDIT]        = i_credit_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_ESTIMATE]      = i_monitor_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_WORK]          = i_solver_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_LISTS]         = i_grant_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_SUPERVISOR]    = i_supervisor_ecc_first_valid;
+    ecc_first_valid[ECC_GROUP_TABLES]        = 1'b0;
+
+    ecc_first_instance[ECC_GROUP_OCCUPANCY]  = i_ingress_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_CREDIT]     = i_credit_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_ESTIMATE]   = i_monitor_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_WORK]       = i_solver_ecc_first_instance;
+    ecc_first_instance[ECC_GROUP_LISTS]      = i_grant_ecc_first_instance;
     ecc_first_instance[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_instance;
-    ecc_first_instance[ECC_GROUP_TABLES] = '0;
-    ecc_first_word[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_word;
-    ecc_first_word[ECC_GROUP_CREDIT] = i_credit_ecc_first_word;
-    ecc_first_word[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_word;
-    ecc_first_word[ECC_GROUP_WORK] = i_solver_ecc_first_word;
-    ecc_first_word[ECC_GROUP_LISTS] = i_grant_ecc_first_word;
-    ecc_first_word[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_word;
-    ecc_first_word[ECC_GROUP_TABLES] = '0;
-    ecc_first_lane[ECC_GROUP_OCCUPANCY] = i_ingress_ecc_first_lane;
-    ecc_first_lane[ECC_GROUP_CREDIT] = i_credit_ecc_first_lane;
-    ecc_first_lane[ECC_GROUP_ESTIMATE] = i_monitor_ecc_first_lane;
-    ecc_first_lane[ECC_GROUP_WORK] = i_solver_ecc_first_lane;
-    ecc_first_lane[ECC_GROUP_LISTS] = i_grant_ecc_first_lane;
-    ecc_first_lane[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_lane;
-    ecc_first_lane[ECC_GROUP_TABLES] = '0;
-    ecc_scrub_writes[ECC_GROUP_OCCUPANCY] = i_ingress_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_CREDIT] = i_credit_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_ESTIMATE] = i_monitor_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_WORK] = i_solver_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_LISTS] = i_grant_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_SUPERVISOR] = i_supervisor_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_TABLES] = '0;
-    ecc_inject_done[ECC_GROUP_OCCUPANCY] = i_ingress_inject_done;
-    ecc_inject_done[ECC_GROUP_CREDIT] = i_credit_inject_done;
-    ecc_inject_done[ECC_GROUP_ESTIMATE] = i_monitor_inject_done;
-    ecc_inject_done[ECC_GROUP_WORK] = i_solver_inject_done;
-    ecc_inject_done[ECC_GROUP_LISTS] = i_grant_inject_done;
-    ecc_inject_done[ECC_GROUP_SUPERVISOR] = i_supervisor_inject_done;
-    ecc_inject_done[ECC_GROUP_TABLES] = 1'b0;
+    ecc_first_instance[ECC_GROUP_TABLES]     = '0;
+
+    ecc_first_word[ECC_GROUP_OCCUPANCY]      = i_ingress_ecc_first_word;
+    ecc_first_word[ECC_GROUP_CREDIT]         = i_credit_ecc_first_word;
+    ecc_first_word[ECC_GROUP_ESTIMATE]       = i_monitor_ecc_first_word;
+    ecc_first_word[ECC_GROUP_WORK]           = i_solver_ecc_first_word;
+    ecc_first_word[ECC_GROUP_LISTS]          = i_grant_ecc_first_word;
+    ecc_first_word[ECC_GROUP_SUPERVISOR]     = i_supervisor_ecc_first_word;
+    ecc_first_word[ECC_GROUP_TABLES]         = '0;
+
+    ecc_first_lane[ECC_GROUP_OCCUPANCY]      = i_ingress_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_CREDIT]         = i_credit_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_ESTIMATE]       = i_monitor_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_WORK]           = i_solver_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_LISTS]          = i_grant_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_SUPERVISOR]     = i_supervisor_ecc_first_lane;
+    ecc_first_lane[ECC_GROUP_TABLES]         = '0;
+
+    ecc_scrub_writes[ECC_GROUP_OCCUPANCY]    = i_ingress_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_CREDIT]       = i_credit_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_ESTIMATE]     = i_monitor_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_WORK]         = i_solver_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_LISTS]        = i_grant_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_SUPERVISOR]   = i_supervisor_scrub_writes;
+    ecc_scrub_writes[ECC_GROUP_TABLES]       = '0;
+
+    ecc_inject_done[ECC_GROUP_OCCUPANCY]     = i_ingress_inject_done;
+    ecc_inject_done[ECC_GROUP_CREDIT]        = i_credit_inject_done;
+    ecc_inject_done[ECC_GROUP_ESTIMATE]      = i_monitor_inject_done;
+    ecc_inject_done[ECC_GROUP_WORK]          = i_solver_inject_done;
+    ecc_inject_done[ECC_GROUP_LISTS]         = i_grant_inject_done;
+    ecc_inject_done[ECC_GROUP_SUPERVISOR]    = i_supervisor_inject_done;
+    ecc_inject_done[ECC_GROUP_TABLES]        = 1'b0;
   end
 
   gdb_regs_ecc #(
@@ -960,7 +967,7 @@ module gdb_regs
       wake_onu_index[port]     = T_ONU_W'(i_wake_write_onu[port]);
     end
   end
-  assign o_live_read_data = live_read_data[LIVE_READ_PORTS-1:0];
+  assign o_live_read_data  = live_read_data[LIVE_READ_PORTS-1:0];
   assign o_power_read_live = live_read_data[LIVE_READ_PORTS];
 
   // Host access to a shadow register, profile or table
