@@ -64,6 +64,10 @@ module gdb_regs_ecc
   localparam int unsigned INJECT_CANCEL = 30;
   localparam int unsigned INJECT_START = 31;
   localparam int unsigned INJECT_TWO = 16;
+  localparam int unsigned SECOND_LSB = 8;
+  localparam int unsigned LANE_LSB = 12;
+  localparam int unsigned INSTANCE_LSB = 16;
+  localparam int unsigned FIRST_VALID = 31;
 
   // Word address fields. The hint address {port, slot, alloc} fills all
   // twelve bits.
@@ -78,38 +82,26 @@ module gdb_regs_ecc
   localparam int unsigned TABLE_PORTS = 2 ** PORT_W;
 
   // Codeword bits of one lane
-  localparam int unsigned SLA_CODE_W = SLA_LANE_W + gdb_secded_pkg::check_width(SLA_LANE_W);
-  localparam int unsigned SIZE_CODE_W = SIZE_LANE_W + gdb_secded_pkg::check_width(SIZE_LANE_W);
-  localparam int unsigned ONU_CODE_W = ONU_LANE_W + gdb_secded_pkg::check_width(ONU_LANE_W);
-  localparam int unsigned WINDOW_CODE_W = WINDOW_LANE_W + gdb_secded_pkg::check_width(
-      WINDOW_LANE_W
-  );
-  localparam int unsigned PHASE_CODE_W = PHASE_LANE_W + gdb_secded_pkg::check_width(PHASE_LANE_W);
-  localparam int unsigned DEMAND_CODE_W = DEMAND_LANE_W + gdb_secded_pkg::check_width(
-      DEMAND_LANE_W
-  );
-  localparam int unsigned FLIGHT_CODE_W = FLIGHT_LANE_W + gdb_secded_pkg::check_width(
-      FLIGHT_LANE_W
-  );
-  localparam int unsigned LINK_CODE_W = LINK_LANE_W + gdb_secded_pkg::check_width(LINK_LANE_W);
-  localparam int unsigned KEPT_CODE_W = KEPT_LANE_W + gdb_secded_pkg::check_width(KEPT_LANE_W);
-  localparam int unsigned HINT_CODE_W = HINT_LANE_W + gdb_secded_pkg::check_width(HINT_LANE_W);
-  localparam int unsigned CREDIT_CODE_W = CREDIT_LANE_W + gdb_secded_pkg::check_width(
-      CREDIT_LANE_W
-  );
-  localparam int unsigned ESTIMATE_CODE_W = ESTIMATE_LANE_W + gdb_secded_pkg::check_width(
-      ESTIMATE_LANE_W
-  );
-  localparam int unsigned WORK_CODE_W = WORK_LANE_W + gdb_secded_pkg::check_width(WORK_LANE_W);
-  localparam int unsigned LIST_FIRST_CODE_W = LIST_FIRST_LANE_W + gdb_secded_pkg::check_width(
-      LIST_FIRST_LANE_W
-  );
-  localparam int unsigned LIST_SECOND_CODE_W = LIST_SECOND_LANE_W + gdb_secded_pkg::check_width(
-      LIST_SECOND_LANE_W
-  );
-  localparam int unsigned COUNTERS_CODE_W = COUNTERS_LANE_W + gdb_secded_pkg::check_width(
-      COUNTERS_LANE_W
-  );
+  function automatic int unsigned code_width(int unsigned data_w);
+    return data_w + gdb_secded_pkg::check_width(data_w);
+  endfunction
+
+  localparam int unsigned SLA_CODE_W = code_width(SLA_LANE_W);
+  localparam int unsigned SIZE_CODE_W = code_width(SIZE_LANE_W);
+  localparam int unsigned ONU_CODE_W = code_width(ONU_LANE_W);
+  localparam int unsigned WINDOW_CODE_W = code_width(WINDOW_LANE_W);
+  localparam int unsigned PHASE_CODE_W = code_width(PHASE_LANE_W);
+  localparam int unsigned DEMAND_CODE_W = code_width(DEMAND_LANE_W);
+  localparam int unsigned FLIGHT_CODE_W = code_width(FLIGHT_LANE_W);
+  localparam int unsigned LINK_CODE_W = code_width(LINK_LANE_W);
+  localparam int unsigned KEPT_CODE_W = code_width(KEPT_LANE_W);
+  localparam int unsigned HINT_CODE_W = code_width(HINT_LANE_W);
+  localparam int unsigned CREDIT_CODE_W = code_width(CREDIT_LANE_W);
+  localparam int unsigned ESTIMATE_CODE_W = code_width(ESTIMATE_LANE_W);
+  localparam int unsigned WORK_CODE_W = code_width(WORK_LANE_W);
+  localparam int unsigned LIST_FIRST_CODE_W = code_width(LIST_FIRST_LANE_W);
+  localparam int unsigned LIST_SECOND_CODE_W = code_width(LIST_SECOND_LANE_W);
+  localparam int unsigned COUNTERS_CODE_W = code_width(COUNTERS_LANE_W);
 
   // RAMs that this build holds in flops, by the wrappers' rule on data bits.
   // The fallback copies are macros at every size.
@@ -243,10 +235,10 @@ module gdb_regs_ecc
     case (word_index)
       GLOBAL_SCRUB_INTERVAL: rdata = interval_r;
       GLOBAL_ECC_FIRST: begin
-        rdata[ECC_WORD_W-1:0] = first_word_r;
-        rdata[12+:ECC_LANE_W] = first_lane_r;
-        rdata[16+:INSTANCE_W] = first_instance_r;
-        rdata[31]             = first_valid_r;
+        rdata[ECC_WORD_W-1:0]           = first_word_r;
+        rdata[LANE_LSB+:ECC_LANE_W]     = first_lane_r;
+        rdata[INSTANCE_LSB+:INSTANCE_W] = first_instance_r;
+        rdata[FIRST_VALID]              = first_valid_r;
       end
       GLOBAL_SCRUB_WRITES:   rdata = 32'(scrub_count_r);
       GLOBAL_ECC_TARGET:     rdata = target_r;
@@ -309,7 +301,7 @@ module gdb_regs_ecc
   assign o_inject_word          = target_word;
   assign o_inject_lane          = target_lane;
   assign o_inject_first         = inject_r[ECC_BIT_W-1:0];
-  assign o_inject_second        = inject_r[8+:ECC_BIT_W];
+  assign o_inject_second        = inject_r[SECOND_LSB+:ECC_BIT_W];
   assign o_inject_two           = inject_r[INJECT_TWO];
 
   // ===========================================================================
@@ -317,10 +309,10 @@ module gdb_regs_ecc
   // ===========================================================================
 
   assign target_word            = target_r[ECC_WORD_W-1:0];
-  assign target_lane            = target_r[12+:ECC_LANE_W];
-  assign target_instance        = target_r[16+:INSTANCE_W];
+  assign target_lane            = target_r[LANE_LSB+:ECC_LANE_W];
+  assign target_instance        = target_r[INSTANCE_LSB+:INSTANCE_W];
   assign first_bit              = inject_image[ECC_BIT_W-1:0];
-  assign second_bit             = inject_image[8+:ECC_BIT_W];
+  assign second_bit             = inject_image[SECOND_LSB+:ECC_BIT_W];
   assign two_bits               = inject_image[INJECT_TWO];
 
   // RAM kind and port of the named instance
