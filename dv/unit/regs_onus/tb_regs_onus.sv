@@ -103,6 +103,7 @@ module tb_regs_onus;
   logic [4:0] host_read_done;
   logic [4:0][31:0] host_read_data;
   logic activity_clear;
+  logic inject_valid;
 
   // ===========================================================================
   // Device under test
@@ -204,6 +205,7 @@ module tb_regs_onus;
       .i_host_read_done       (host_read_done),
       .i_host_read_data       (host_read_data),
       .o_activity_clear       (activity_clear),
+      .o_inject_valid         (inject_valid),
       // No RAM of another unit reports an error here.
       .i_scrub_slot           (1'b0),
       .i_solver_inject_done('0),
@@ -322,6 +324,18 @@ module tb_regs_onus;
   function automatic int port_base(int port);
     return 'h40000 + port * 'h10000;
   endfunction
+
+  // An injection command at bit 0 of the named word, cancelled when taken
+  task automatic check_injection(int ram, int lane, int word, bit accept, string what);
+    logic [31:0] rdata;
+    bit error;
+    write_word('h00050, 32'((ram << 16) | (lane << 12) | word));
+    apb(1, 'h00054, 32'h8000_0000, rdata, error);
+    expect_equal(error, !accept, {what, ": refusal"});
+    expect_equal(inject_valid, accept, {what, ": pending"});
+    if (accept) write_word('h00054, 32'h4000_0000);
+    expect_equal(inject_valid, 0, {what, ": nothing pending at the end"});
+  endtask
 
   // ===========================================================================
   // Expected contents
@@ -526,6 +540,16 @@ module tb_regs_onus;
     live_read_valid = '0;
     power_read_valid = 1'b0;
     step(4);
+
+    // Injection targets at this size. The ONU copies (2,048 bits) and the
+    // supervisor counters (768 bits) are held in flops, and the fallback
+    // copies stay in register files.
+    check_injection(48, 0, 0, 0, "ONU copy 0 in flops");
+    check_injection(50, 3, 'hE3, 0, "shared ONU copy in flops");
+    check_injection(95, 0, 15, 0, "supervisor counters in flops");
+    check_injection(54, 3, 'h23, 1, "fallback copy of port 3, bank 1, last word");
+    check_injection(51, 0, 'h04, 0, "fallback word past the ONUs");
+    check_injection(75, 0, 511, 1, "credit RAM in a register file");
 
     $display("tb_regs_onus: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_regs_onus: %0d checks failed", failed);
