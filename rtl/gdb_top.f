@@ -5,7 +5,6 @@ rtl/gdb_power_pkg.sv
 rtl/gdb_placement_pkg.sv
 rtl/gdb_solver_pkg.sv
 rtl/gdb_ingress_pkg.sv
-rtl/gdb_secded_pkg.sv
 rtl/gdb_ram_code_pkg.sv
 rtl/gdb_secded_encode.sv
 rtl/gdb_secded_decode.sv
