@@ -85,8 +85,10 @@ SIZED_TESTS := test_burst_event_onu_out_of_range
 TEST_ARGS_test_burst_event_onu_out_of_range := -G DUT_ONUS_PER_PORT=16
 
 # Tests that fail on a listed known issue (README, Known issues). They still
-# run, and each failure is printed, but it does not fail the target.
-KNOWN_FAILING :=
+# run, and each failure is printed, but it does not fail the target. The
+# SECDED tests and the VERSION check of test_reset_mid_traffic wait for the
+# SECDED RTL, which is not built yet.
+KNOWN_FAILING := test_ecc_error_reporting test_reset_mid_traffic
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))

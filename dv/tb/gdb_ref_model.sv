@@ -45,6 +45,7 @@ class gdb_ref_model;
   bit              verbose;
   bit              trace_solves;
 
+  gdb_ref_ecc      ecc;
   gdb_ref_port     port               [];
   gdb_ref_build    build              [];
   gdb_ref_list     ready              [$ ];
@@ -130,6 +131,7 @@ class gdb_ref_model;
     held_before = new[num_ports];
     report_free = new[num_ports];
     foreach (port[p]) port[p] = new(p, allocs, onus);
+    ecc = new(num_ports);
     reset();
   endfunction
 
@@ -186,6 +188,7 @@ class gdb_ref_model;
     hint_errors = 0;
     hint_errors_total = 0;
     global_irq = 0;
+    ecc.reset();
     now = -1;
   endfunction
 
@@ -201,6 +204,7 @@ class gdb_ref_model;
   // the slot. The swap waits for the end of the slot.
   function void commit(int p, gdb_ref_tables tables, longint unsigned cycle);
     port[p].pending = (tables != null) ? tables.copy() : null;
+    if (tables != null) ecc.walk_writes(p);
     port[p].pending_cycle = SLOT_NOT_STARTED;
     if (slot_queue.size() == 0 && slot_end < longint'(cycle)) start_walk(p, longint'(cycle));
     else slot_queue.push_back(p);
@@ -232,6 +236,7 @@ class gdb_ref_model;
   function void swap(int p);
     port[p].tables  = port[p].pending;
     port[p].pending = null;
+    ecc.bank_swap(p, now);
     note($sformatf("port %0d bank swap", p));
 
     // The swap pulse clears the latency-critical bits, then the copy follows
@@ -410,6 +415,7 @@ class gdb_ref_model;
     bit             deadline   [NUM_PORTS];
     gdb_ref_event_t later      [        $];
 
+    ecc.advance(t);
     foreach (port[p]) timer_step(p, frame_start[p], cutoff[p], deadline[p]);
 
     // Ends of the usage hold and of the freeze come before the strobes and
@@ -719,6 +725,15 @@ class gdb_ref_model;
     end
     sla = state.tables.sla[alloc];
     if (!sla.enable) return;
+
+    // A bad demand or flight word reads as zero and is written whole
+    if (ecc.latent_errors() != 0) begin
+      if (ecc.occupancy_bad(event_item.port, alloc, now)) begin
+        state.inflight_tag[alloc] = 0;
+        state.inflight[alloc] = 0;
+      end
+      ecc.occupancy_written(event_item.port, alloc);
+    end
 
     // In-flight grant
     occupancy = word.occupancy;
@@ -1326,6 +1341,30 @@ class gdb_ref_model;
     end
   endfunction
 
+  // Readers of the walk entry that can meet a stored error (specification,
+  // section 18.6). A bad SLA entry is walked as disabled and writes no credit
+  // entry, a bad ONU entry in the solver's copy leaves the ONU ineligible, a
+  // bad occupancy or estimate word gives no demand, and a bad credit word is
+  // read as unused.
+  function void ecc_walk_entry(int p, int unsigned frame_count, longint t,
+                               ref gdb_ref_walk_t walk_item);
+    if (ecc.solver_onu_bad(p, walk_item.onu, t)) walk_item.eligible = 0;
+    if (walk_item.sla.reporting) begin
+      if (ecc.occupancy_bad(p, walk_item.alloc, t)) walk_item.demand = 0;
+    end else if (walk_item.sla.enable) begin
+      if (ecc.estimate_bad(p, walk_item.alloc, t)) walk_item.demand = 0;
+    end
+    if (ecc.sla_lookup_bad(p, walk_item.alloc, t)) begin
+      walk_item.sla.enable = 0;
+      walk_item.assured_tokens = 0;
+      walk_item.peak_tokens = 0;
+      return;
+    end
+    if (ecc.credit_bad(p, walk_item.alloc, t, 1)) port[p].credit_used[walk_item.alloc] = 0;
+    credit_lookup(p, walk_item.alloc, frame_count, walk_item.assured_tokens,
+                  walk_item.peak_tokens);
+  endfunction
+
   function void on_cutoff(int p, longint t);
     gdb_ref_port   state;
     gdb_ref_build  item;
@@ -1407,8 +1446,12 @@ class gdb_ref_model;
         walk_item.sla = tables.sla[alloc];
         if (walk_item.sla.reporting) walk_item.demand = walk_item.stale ? 0 : state.demand[alloc];
         else walk_item.demand = state.estimate[alloc] / 16;
-        credit_lookup(p, alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
         walk_item.eligible = state.eligible(onu, frame_count);
+        if (ecc.latent_errors() == 0) begin
+          credit_lookup(p, alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
+        end else begin
+          ecc_walk_entry(p, frame_count, t, walk_item);
+        end
         walk_item.mgmt_req = state.live[onu].mgmt_req;
         walk_item.charge = tables.overhead(onu) +
             (walk_item.mgmt_req ? longint'(tables.cfg.mgmt_words) : 0);

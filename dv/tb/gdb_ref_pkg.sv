@@ -141,6 +141,7 @@ package gdb_ref_pkg;
   `include "gdb_ref_solve.sv"
   `include "gdb_ref_place.sv"
   `include "gdb_ref_supervisor.sv"
+  `include "gdb_ref_ecc.sv"
   `include "gdb_ref_port.sv"
   `include "gdb_ref_build.sv"
   `include "gdb_ref_model.sv"

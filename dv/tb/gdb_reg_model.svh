@@ -56,11 +56,23 @@ class gdb_reg_model;
   localparam logic [APB_ADDR_W-1:0] GLOBAL_IRQ_MASK = 20'h0_0024;
   localparam logic [APB_ADDR_W-1:0] MALFORMED_HINTS = 20'h0_0028;
   localparam logic [APB_ADDR_W-1:0] ACTIVITY_CLEAR = 20'h0_0030;
+  localparam logic [APB_ADDR_W-1:0] SCRUB_INTERVAL = 20'h0_0040;
+  localparam logic [APB_ADDR_W-1:0] ECC_CLEAR = 20'h0_0044;
+  localparam logic [APB_ADDR_W-1:0] ECC_FIRST = 20'h0_0048;
+  localparam logic [APB_ADDR_W-1:0] SCRUB_WRITES = 20'h0_004C;
+  localparam logic [APB_ADDR_W-1:0] ECC_TARGET = 20'h0_0050;
+  localparam logic [APB_ADDR_W-1:0] ECC_INJECT = 20'h0_0054;
+  localparam logic [APB_ADDR_W-1:0] ECC_COUNT = 20'h0_0060;
   localparam logic [APB_ADDR_W-1:0] ACTIVITY_WINDOW = 20'h0_0100;
   localparam int unsigned ACTIVITY_COUNTERS = 18;
 
   localparam logic [31:0] BLOCK_ID_VALUE = 32'h4744_4241;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+
+  // ECC_INJECT fields
+  localparam logic [31:0] INJECT_START = 32'h8000_0000;
+  localparam logic [31:0] INJECT_CANCEL = 32'h4000_0000;
+  localparam logic [31:0] INJECT_TWO = 32'h0001_0000;
 
   // Port block
   localparam logic [APB_ADDR_W-1:0] PORT_FIRST = 20'h4_0000;
@@ -236,11 +248,13 @@ class gdb_reg_model;
     for (int unsigned w = 0; w < SLA_COLUMNS; w++) begin
       write_ok(port_base(port) + SLA_TABLE + APB_ADDR_W'(SLA_STRIDE * alloc + 4 * w),
                bits[w*32+:32]);
+      scoreboard.model.ecc.sla_written(port, alloc, w);
     end
   endtask
 
   task write_onu(int unsigned port, int unsigned onu);
     write_ok(port_base(port) + ONU_TABLE + APB_ADDR_W'(4 * onu), setups[port].shadow.onu[onu]);
+    scoreboard.model.ecc.onu_written(port, onu);
   endtask
 
   task write_profile(int unsigned port, int unsigned index);
@@ -252,7 +266,9 @@ class gdb_reg_model;
     logic [63:0] bits;
     bits = setups[port].shadow.window[index];
     write_ok(port_base(port) + WINDOW_TABLE + APB_ADDR_W'(8 * index), bits[31:0]);
+    scoreboard.model.ecc.window_written(port, index, 0);
     write_ok(port_base(port) + WINDOW_TABLE + APB_ADDR_W'(8 * index + 4), bits[63:32]);
+    scoreboard.model.ecc.window_written(port, index, 1);
   endtask
 
   // Writes the used part of a port's shadow bank
@@ -508,6 +524,91 @@ class gdb_reg_model;
 
   task clear_irq(int unsigned port, logic [15:0] bits);
     write_ok(port_base(port) + IRQ_STATUS, {16'h0, bits});
+  endtask
+
+  // ===========================================================================
+  // Error correction
+  // ===========================================================================
+
+  // A write of a global ECC register that the model takes in its completion
+  // cycle. The answer is checked against the model.
+  task ecc_write(logic [APB_ADDR_W-1:0] address, logic [31:0] data, string label);
+    bit error;
+    bit expected;
+    write(address, data, error);
+    expected = scoreboard.model.ecc.host_write(address, data, apb.last_edge);
+    if (address == GLOBAL_IRQ && data[0]) scoreboard.model.global_irq_written(1);
+    tally.check(error == expected, $sformatf(
+                "%s: write of %h = %h answered %s, model expects %s",
+                label,
+                address,
+                data,
+                error ? "PSLVERR" : "OK",
+                expected ? "PSLVERR" : "OK"
+                ));
+  endtask
+
+  // A read of a global ECC register against the model's value
+  task ecc_read(logic [APB_ADDR_W-1:0] address, string label, output logic [31:0] data);
+    bit          error;
+    bit          expected_error;
+    logic [31:0] expected;
+    read(address, data, error);
+    expected = scoreboard.model.ecc.host_read(address, expected_error);
+    if (address == GLOBAL_IRQ) expected[0] = scoreboard.model.expected_global_irq();
+    tally.check(error == expected_error && data == expected, $sformatf(
+                "%s: read of %h gives %h%s, model %h%s",
+                label,
+                address,
+                data,
+                error ? " with PSLVERR" : "",
+                expected,
+                expected_error ? " with PSLVERR" : ""
+                ));
+  endtask
+
+  // A read of a table word or live window word of a port, whose PSLVERR the
+  // model gives from the stored errors
+  task ecc_table_read(int unsigned port, logic [APB_ADDR_W-1:0] offset, string label,
+                      output logic [31:0] data, output bit error);
+    bit expected;
+    read(port_base(port) + offset, data, error);
+    expected = scoreboard.model.ecc.host_table_read(port, offset, apb.last_edge);
+    tally.check(error == expected && (!error || data == 0), $sformatf(
+                "%s: port %0d read of %h gives %h%s, model expects %s",
+                label,
+                port,
+                offset,
+                data,
+                error ? " with PSLVERR" : "",
+                expected ? "PSLVERR and 0" : "no error"
+                ));
+  endtask
+
+  // Names a word and starts an injection of one or two bits
+  task ecc_inject(int unsigned ram, int unsigned word, int unsigned lane, int unsigned first,
+                  int second, string label);
+    logic [31:0] command;
+    command = INJECT_START | 32'(first & 32'h7F);
+    if (second >= 0) command |= INJECT_TWO | (32'(second & 32'h7F) << 8);
+    ecc_write(ECC_TARGET, scoreboard.model.ecc.target_value(ram, lane, word), label);
+    ecc_write(ECC_INJECT, command, label);
+  endtask
+
+  // Polls ECC_INJECT until the command is no longer pending. Returns 0 when
+  // it was still pending after the given cycles.
+  task ecc_wait_injection(int unsigned cycles, output bit done);
+    logic [31:0] data;
+    bit          error;
+    done = 0;
+    for (int unsigned waited = 0; waited <= cycles; waited += 16) begin
+      read(ECC_INJECT, data, error);
+      if (error || !data[31]) begin
+        done = !error;
+        return;
+      end
+      repeat (16) @(posedge apb.apb.i_clk);
+    end
   endtask
 
   task clear_activity();

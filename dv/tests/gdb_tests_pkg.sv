@@ -76,6 +76,8 @@ package gdb_tests_pkg;
   `include "test_target_latency_sla_copy.svh"
   `include "test_supervisor_sync_pulse_drain.svh"
   `include "test_random.svh"
+  `include "gdb_ecc_test_base.svh"
+  `include "test_ecc_error_reporting.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -143,6 +145,7 @@ package gdb_tests_pkg;
     test_target_latency_sla_copy       target_latency_sla_copy;
     test_supervisor_sync_pulse_drain   supervisor_sync_pulse_drain;
     test_random                        random_banks;
+    test_ecc_error_reporting           ecc_error_reporting;
 
     case (name)
       "test_end_to_end": begin
@@ -400,6 +403,10 @@ package gdb_tests_pkg;
       "test_random": begin
         random_banks = new();
         return random_banks;
+      end
+      "test_ecc_error_reporting": begin
+        ecc_error_reporting = new();
+        return ecc_error_reporting;
       end
       default: return null;
     endcase
