@@ -76,62 +76,62 @@ class gdb_ref_ecc;
 
   // A change that the block makes at the end of a later cycle
   typedef struct {
-    longint         cycle;
-    action_kind_e   kind;
-    int unsigned    ram;
-    int unsigned    word;
-    int unsigned    lane;
-    bit             uncorrectable;
-    logic   [127:0] flips;
+    longint       cycle;
+    action_kind_e kind;
+    int unsigned  ram;
+    int unsigned  word;
+    int unsigned  lane;
+    bit           uncorrectable;
+    logic [127:0] flips;
   } action_t;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  int unsigned     num_ports;
-  longint          now;
+  int unsigned         num_ports;
+  longint              now;
 
   // Registers
-  longint          scrub_interval;
-  longint          timer_from;
-  logic   [  2:0]  irq;
-  logic   [  2:0]  irq_mask;
-  int unsigned     corrected     [GROUPS];
-  int unsigned     uncorrectable [GROUPS];
-  int unsigned     scrub_writes;
-  bit              first_valid;
-  int unsigned     first_instance;
-  int unsigned     first_word;
-  int unsigned     first_lane;
-  logic   [ 22:0]  target;
-  logic   [ 16:0]  inject;
-  longint          clear_cycle;
+  longint              scrub_interval;
+  longint              timer_from;
+  logic        [  2:0] irq;
+  logic        [  2:0] irq_mask;
+  int unsigned         corrected        [GROUPS];
+  int unsigned         uncorrectable    [GROUPS];
+  int unsigned         scrub_writes;
+  bit                  first_valid;
+  int unsigned         first_instance;
+  int unsigned         first_word;
+  int unsigned         first_lane;
+  logic        [ 22:0] target;
+  logic        [ 16:0] inject;
+  longint              clear_cycle;
 
   // Injection command
-  bit              pending;
-  longint          pending_from;
-  bit              inject_scheduled;
-  longint          inject_take;
-  longint          inject_done;
+  bit                  pending;
+  longint              pending_from;
+  bit                  inject_scheduled;
+  longint              inject_take;
+  longint              inject_done;
 
   // Bank bit of each port, stored flips of each lane, scrub addresses and
   // repair requests of the two tables
-  bit              bank          [];
-  logic   [127:0]  flips         [longint];
-  int unsigned     scrub_address [UNITS];
-  bit              repair_pending[2];
-  int unsigned     repair_word   [2];
-  action_t         actions       [$];
+  bit                  bank             [    ];
+  logic        [127:0] flips[longint];
+  int unsigned         scrub_address    [ UNITS];
+  bit                  repair_pending   [     2];
+  int unsigned         repair_word      [     2];
+  action_t             actions          [     $];
 
   // Totals since reset, for tests that follow the slots
-  longint          slots;
-  longint          injections_made;
-  longint          lookups_bad;
+  longint              slots;
+  longint              injections_made;
+  longint              lookups_bad;
 
   // Counts of datapath reads whose number the specification leaves to the
   // block are kept apart, as a lower bound
-  bit              count_open    [GROUPS];
+  bit                  count_open       [GROUPS];
 
   function new(int unsigned num_ports = NUM_PORTS);
     this.num_ports = num_ports;
@@ -276,7 +276,7 @@ class gdb_ref_ecc;
   endfunction
 
   static function int unsigned window_word(int unsigned p, int unsigned bank_index,
-                                          int unsigned window);
+                                           int unsigned window);
     return (p << 7) | (bank_index << 6) | window;
   endfunction
 
@@ -290,8 +290,7 @@ class gdb_ref_ecc;
   endfunction
 
   // ECC_TARGET and ECC_FIRST field layout
-  static function logic [31:0] target_value(int unsigned ram, int unsigned lane,
-                                            int unsigned word);
+  static function logic [31:0] target_value(int unsigned ram, int unsigned lane, int unsigned word);
     return {9'h0, 7'(ram), 2'h0, 2'(lane), 12'(word)};
   endfunction
 
@@ -309,8 +308,7 @@ class gdb_ref_ecc;
     return flips.exists(index) ? flips[index] : '0;
   endfunction
 
-  function void store(int unsigned ram, int unsigned word, int unsigned lane,
-                      logic [127:0] value);
+  function void store(int unsigned ram, int unsigned word, int unsigned lane, logic [127:0] value);
     longint index;
     index = key(ram, word, lane);
     if (value == '0) begin
@@ -356,8 +354,7 @@ class gdb_ref_ecc;
   // A lane read in cycle t whose data are used counts once, in the cycle in
   // which its corrected data leave the wrapper, and is added at the end of
   // the cycle after that.
-  function lane_state_e judge(int unsigned ram, int unsigned word, int unsigned lane,
-                              longint t);
+  function lane_state_e judge(int unsigned ram, int unsigned word, int unsigned lane, longint t);
     lane_state_e state;
     action_t     item;
     state = lane_state(ram, word, lane);
@@ -431,8 +428,8 @@ class gdb_ref_ecc;
   endfunction
 
   function void step(longint t);
-    action_t later[$];
-    action_t due  [$];
+    action_t later [$];
+    action_t due   [$];
     bit      found;
 
     if (t < INIT_SWEEP_CYCLES) return;
@@ -447,7 +444,7 @@ class gdb_ref_ecc;
         count_open[g] = 0;
       end
       scrub_writes = 0;
-      first_valid = 0;
+      first_valid  = 0;
     end
 
     foreach (actions[i]) begin
@@ -475,8 +472,8 @@ class gdb_ref_ecc;
         ACTION_STORE: store(due[i].ram, due[i].word, due[i].lane, due[i].flips);
         ACTION_SCRUB_WRITE: if (scrub_writes < COUNT_MOST) scrub_writes++;
         ACTION_INJECT_DONE: begin
-          store(due[i].ram, due[i].word, due[i].lane,
-                stored(due[i].ram, due[i].word, due[i].lane) ^ due[i].flips);
+          store(due[i].ram, due[i].word, due[i].lane, stored(due[i].ram, due[i].word, due[i].lane
+                ) ^ due[i].flips);
           injections_made++;
         end
         default: ;
@@ -488,8 +485,8 @@ class gdb_ref_ecc;
     end
   endfunction
 
-  function void schedule(longint cycle, action_kind_e kind, int unsigned ram,
-                         int unsigned word, int unsigned lane, logic [127:0] value = '0);
+  function void schedule(longint cycle, action_kind_e kind, int unsigned ram, int unsigned word,
+                         int unsigned lane, logic [127:0] value = '0);
     action_t item;
     item = '{default: 0};
     item.cycle = cycle;
@@ -565,17 +562,17 @@ class gdb_ref_ecc;
     ram.delete();
     word.delete();
     if (onu_table) begin
-      ram = '{ONU_COPY0, ONU_COPY1, ONU_SHARED, FALLBACK_FIRST + (address >> 6)};
+      ram  = '{ONU_COPY0, ONU_COPY1, ONU_SHARED, FALLBACK_FIRST + (address >> 6)};
       word = '{address, address, address, address & 6'h3F};
     end else begin
-      ram = '{WINDOW_COPY0, WINDOW_COPY1};
+      ram  = '{WINDOW_COPY0, WINDOW_COPY1};
       word = '{address, address};
     end
   endfunction
 
   function void scrub_table(bit onu_table, longint s, int unsigned address);
-    int unsigned ram[$];
-    int unsigned word    [$];
+    int unsigned ram        [$];
+    int unsigned word       [$];
     int unsigned lane_count;
     table_copies(onu_table, address, ram, word);
     lane_count = lanes(ram[0]);
@@ -592,8 +589,7 @@ class gdb_ref_ecc;
             readable_elsewhere = 1;
           end
         end
-        if (state == LANE_CORRECTED ||
-            (state == LANE_UNCORRECTABLE && readable_elsewhere)) begin
+        if (state == LANE_CORRECTED || (state == LANE_UNCORRECTABLE && readable_elsewhere)) begin
           schedule(s + reach(ram[c]), ACTION_STORE, ram[c], word[c], l, '0);
           write = 1;
         end
@@ -631,7 +627,7 @@ class gdb_ref_ecc;
     int unsigned index;
     int unsigned address;
     if (ram < ONU_COPY0 || ram > WINDOW_COPY1) return;
-    index = (ram >= WINDOW_COPY0) ? 1 : 0;
+    index   = (ram >= WINDOW_COPY0) ? 1 : 0;
     address = word;
     if (ram >= FALLBACK_FIRST && ram < WINDOW_COPY0) begin
       address = ((ram - FALLBACK_FIRST) << 6) | word;
@@ -678,7 +674,7 @@ class gdb_ref_ecc;
     int unsigned ram;
     int unsigned lane;
     int unsigned bits;
-    ram = target_word[22:16];
+    ram  = target_word[22:16];
     lane = target_word[13:12];
     if (ram >= INSTANCES) return 1;
     if (target_word[11:0] >= words(ram)) return 1;
@@ -752,7 +748,8 @@ class gdb_ref_ecc;
       GLOBAL_IRQ_MASK: return {29'h0, irq_mask};
       SCRUB_INTERVAL: return 32'(scrub_interval);
       ECC_CLEAR: return '0;
-      ECC_FIRST: return {first_valid, 8'h0, 7'(first_instance), 2'h0, 2'(first_lane), 12'(first_word)};
+      ECC_FIRST:
+      return {first_valid, 8'h0, 7'(first_instance), 2'h0, 2'(first_lane), 12'(first_word)};
       SCRUB_WRITES: return {16'h0, 16'(scrub_writes)};
       ECC_TARGET: return {9'h0, target};
       ECC_INJECT: return {pending, 14'h0, inject};
@@ -785,14 +782,14 @@ class gdb_ref_ecc;
     int unsigned active;
     int unsigned shadow;
     bank[p] = !bank[p];
-    active = bank[p];
-    shadow = !bank[p];
+    active  = bank[p];
+    shadow  = !bank[p];
 
     for (int unsigned c = 0; c < 6; c++) begin
       int unsigned from;
       int unsigned to;
       from = sla_instance(p, active, c);
-      to = sla_instance(p, shadow, c);
+      to   = sla_instance(p, shadow, c);
       for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) copy_lane(from, a, 0, to, a, t);
     end
 
@@ -800,7 +797,7 @@ class gdb_ref_ecc;
       int unsigned from_word;
       int unsigned to_word;
       from_word = onu_word(p, active, o);
-      to_word = onu_word(p, shadow, o);
+      to_word   = onu_word(p, shadow, o);
       for (int unsigned l = 0; l < 4; l++) begin
         lane_state_e state;
         logic [127:0] value;
@@ -819,8 +816,8 @@ class gdb_ref_ecc;
         lane_state_e state;
         logic [127:0] value;
         state = judge(WINDOW_COPY0, window_word(p, active, w), l, t);
-        value = (state == LANE_UNCORRECTABLE) ? stored(WINDOW_COPY0, window_word(p, active, w), l)
-            : '0;
+        value = (state == LANE_UNCORRECTABLE) ? stored(WINDOW_COPY0, window_word(p, active, w), l) :
+            '0;
         if (state == LANE_UNCORRECTABLE) request_repair(WINDOW_COPY0, window_word(p, active, w));
         store(WINDOW_COPY0, window_word(p, shadow, w), l, value);
         store(WINDOW_COPY1, window_word(p, shadow, w), l, value);
@@ -874,13 +871,13 @@ class gdb_ref_ecc;
     int unsigned shadow;
     int unsigned code;
     shadow = !bank[p];
-    code = 0;
-    entry = 0;
+    code   = 0;
+    entry  = 0;
     for (int unsigned o = 0; o < ONUS_PER_PORT; o++) begin
       if (judge(ONU_SHARED, onu_word(p, shadow, o), o % 4, t) == LANE_UNCORRECTABLE) begin
         request_repair(ONU_SHARED, onu_word(p, shadow, o));
         if (code == 0) begin
-          code = 22;
+          code  = 22;
           entry = o;
         end
       end
@@ -888,7 +885,7 @@ class gdb_ref_ecc;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       for (int unsigned c = 0; c < 5; c++) begin
         if (judge(sla_instance(p, shadow, c), a, 0, t) == LANE_UNCORRECTABLE && code == 0) begin
-          code = 23;
+          code  = 23;
           entry = a;
         end
       end
@@ -898,7 +895,7 @@ class gdb_ref_ecc;
         if (judge(WINDOW_COPY1, window_word(p, shadow, w), l, t) == LANE_UNCORRECTABLE) begin
           request_repair(WINDOW_COPY1, window_word(p, shadow, w));
           if (code == 0) begin
-            code = 24;
+            code  = 24;
             entry = w;
           end
         end
@@ -988,7 +985,7 @@ class gdb_ref_ecc;
       word.push_back((offset - 20'h2000) / 8);
       lane.push_back(0);
     end else if (offset >= 20'h1000) begin
-      ram = '{DEMAND_FIRST + p, FLIGHT_FIRST + p};
+      ram  = '{DEMAND_FIRST + p, FLIGHT_FIRST + p};
       word = '{(offset - 20'h1000) / 8, (offset - 20'h1000) / 8};
       lane = '{0, 0};
     end else if (offset >= 20'h0C00) begin
@@ -1016,9 +1013,9 @@ class gdb_ref_ecc;
   // A host read completed in cycle t: counts its lanes, asks for a table
   // repair and clears a supervisor word. Returns the PSLVERR due.
   function bit host_table_read(int unsigned p, logic [19:0] offset, longint t);
-    int unsigned ram[$];
-    int unsigned word    [$];
-    int unsigned lane    [$];
+    int unsigned ram [$];
+    int unsigned word[$];
+    int unsigned lane[$];
     bit          bad;
     if (!host_lanes(p, offset, ram, word, lane)) return 0;
     bad = 0;

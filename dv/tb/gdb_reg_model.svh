@@ -553,9 +553,26 @@ class gdb_reg_model;
     bit          error;
     bit          expected_error;
     logic [31:0] expected;
+    bit          open;
     read(address, data, error);
     expected = scoreboard.model.ecc.host_read(address, expected_error);
     if (address == GLOBAL_IRQ) expected[0] = scoreboard.model.expected_global_irq();
+
+    // A count that takes datapath reads of an unspecified number is a floor
+    open = address >= ECC_COUNT && address < ECC_COUNT + 4 * gdb_ref_ecc::GROUPS &&
+        scoreboard.model.ecc.count_open[(address-ECC_COUNT)/4];
+    if (open) begin
+      tally.check(!error && data[15:0] >= expected[15:0] && data[31:16] >= expected[31:16],
+                  $sformatf(
+                  "%s: read of %h gives %h%s, model at least %h",
+                  label,
+                  address,
+                  data,
+                  error ? " with PSLVERR" : "",
+                  expected
+                  ));
+      return;
+    end
     tally.check(error == expected_error && data == expected, $sformatf(
                 "%s: read of %h gives %h%s, model %h%s",
                 label,

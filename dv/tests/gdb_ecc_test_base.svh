@@ -46,8 +46,12 @@ virtual class gdb_ecc_test_base extends gdb_test_base;
     end
     present = tally.failed == failed_before;
     if (!present) begin
-      fail("the block lacks the SECDED registers of the specification (section 18), so the rest of the test is not run");
+      fail("the block lacks the SECDED registers of the specification (section 18)");
     end
+
+    // +ECC_FULL runs the other steps all the same, to see how they end
+    if (!present && $test$plusargs("ECC_FULL")) present = 1;
+    else if (!present) fail("the rest of the test is not run (+ECC_FULL runs it)");
   endtask
 
   // Counters, first error, scrub writes and interrupts against the model
@@ -67,8 +71,12 @@ virtual class gdb_ecc_test_base extends gdb_test_base;
     repeat (4) @(posedge env.sys.i_clk);
     expected = (ecc().irq_bits() & ecc().irq_mask) != 0;
     check(env.apb_bus.irq === expected, $sformatf(
-          "%s: o_irq %b, GLOBAL_IRQ bits 2:1 %b under mask %b", label, env.apb_bus.irq,
-          ecc().irq[2:1], ecc().irq_mask));
+          "%s: o_irq %b, GLOBAL_IRQ bits 2:1 %b under mask %b",
+          label,
+          env.apb_bus.irq,
+          env.model.ecc.irq[2:1],
+          ecc().irq_mask
+          ));
   endtask
 
   task clear_errors(string label);
@@ -88,13 +96,19 @@ virtual class gdb_ecc_test_base extends gdb_test_base;
   // read in the first slot, so the wait is bounded by two intervals.
   task inject(int unsigned ram, int unsigned word, int unsigned lane, int unsigned first,
               int second, string label);
-    bit  done;
+    bit done;
     longint bound;
     env.regs.ecc_inject(ram, word, lane, first, second, label);
     bound = 2 * ecc().interval() + 64;
     env.regs.ecc_wait_injection(int'(bound), done);
-    check(done, $sformatf("%s: injection into RAM %0d word %0d lane %0d still pending after %0d cycles",
-                          label, ram, word, lane, bound));
+    check(done, $sformatf(
+          "%s: injection into RAM %0d word %0d lane %0d still pending after %0d cycles",
+          label,
+          ram,
+          word,
+          lane,
+          bound
+          ));
     wait_model_settled();
   endtask
 
@@ -132,15 +146,36 @@ virtual class gdb_ecc_test_base extends gdb_test_base;
     return word;
   endfunction
 
-  // Waits until the scrub has read the word and its counts are added
+  // Waits until the scrub has read the word and its counts are added. A
+  // RAM that another reader takes in a slot's first cycle skips the slot,
+  // which the model does not see, so the block can come later: its counts
+  // are then polled until they reach the model's, for up to two passes.
   task wait_scrub(int unsigned ram, int unsigned word);
-    longint reached;
+    longint             reached;
+    longint             bound;
+    int unsigned        g;
+    logic        [31:0] data;
+    logic        [31:0] writes;
+    bit                 error;
     reached = ecc().scrub_reaches(ram, scrub_word(ram, word), env.sys.edge_now());
     if (reached < 0) begin
       fail($sformatf("no scrub slot comes for RAM %0d", ram));
       return;
     end
     wait_until(reached + 8);
+    wait_model_settled();
+    g = ecc().group(ram);
+    bound = env.sys.edge_now() + 2 * ecc().unit_words(ram) * ecc().interval() + 256;
+    while (env.sys.edge_now() < bound) begin
+      env.regs.read(env.regs.ECC_COUNT + APB_ADDR_W'(4 * g), data, error);
+      env.regs.read(env.regs.SCRUB_WRITES, writes, error);
+      if (error) break;
+      if (data == {16'(env.model.ecc.uncorrectable[g]), 16'(env.model.ecc.corrected[g])} &&
+          writes[15:0] == ecc().scrub_writes) begin
+        break;
+      end
+      env.wait_cycles(64);
+    end
     wait_model_settled();
   endtask
 

@@ -78,6 +78,7 @@ package gdb_tests_pkg;
   `include "test_random.svh"
   `include "gdb_ecc_test_base.svh"
   `include "test_ecc_error_reporting.svh"
+  `include "test_ecc_inject_scrub.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -146,6 +147,7 @@ package gdb_tests_pkg;
     test_supervisor_sync_pulse_drain   supervisor_sync_pulse_drain;
     test_random                        random_banks;
     test_ecc_error_reporting           ecc_error_reporting;
+    test_ecc_inject_scrub              ecc_inject_scrub;
 
     case (name)
       "test_end_to_end": begin
@@ -407,6 +409,10 @@ package gdb_tests_pkg;
       "test_ecc_error_reporting": begin
         ecc_error_reporting = new();
         return ecc_error_reporting;
+      end
+      "test_ecc_inject_scrub": begin
+        ecc_inject_scrub = new();
+        return ecc_inject_scrub;
       end
       default: return null;
     endcase

@@ -96,8 +96,8 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
     refuse(gdb_ref_ecc::LIST_FIRST, 0, 1, 55, -1, "list lane 1 bit 55");
 
     // The largest bit of each lane width is taken
-    env.regs.ecc_write(env.regs.ECC_TARGET,
-                       ecc().target_value(gdb_ref_ecc::LIST_FIRST, 0, 255), "list lane 0 bit 55");
+    env.regs.ecc_write(env.regs.ECC_TARGET, ecc().target_value(gdb_ref_ecc::LIST_FIRST, 0, 255),
+                       "list lane 0 bit 55");
     env.regs.ecc_write(env.regs.ECC_INJECT, env.regs.INJECT_START | 32'd55, "list lane 0 bit 55");
     env.regs.ecc_read(env.regs.ECC_INJECT, "pending with interval 0", data);
     check(data[31], "a start with SCRUB_INTERVAL at 0 does not read pending");
@@ -128,21 +128,21 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
   // repaired from a clean copy instead.
   task every_instance();
     for (int unsigned ram = 0; ram < gdb_ref_ecc::INSTANCES; ram++) begin
-      int unsigned word;
-      int unsigned lane;
-      int unsigned bits;
-      int unsigned first;
-      int unsigned second;
-      string       label;
-      logic [31:0] data;
-      logic [31:0] expected_first;
+      int unsigned        word;
+      int unsigned        lane;
+      int unsigned        bits;
+      int unsigned        first;
+      int unsigned        second;
+      string              label;
+      logic        [31:0] data;
+      logic        [31:0] expected_first;
 
-      lane = ecc().lanes(ram) - 1;
-      bits = ecc().codeword_bits(ram, lane);
-      first = bits - 1;
+      lane   = ecc().lanes(ram) - 1;
+      bits   = ecc().codeword_bits(ram, lane);
+      first  = bits - 1;
       second = ram % ecc().data_bits(ram, lane);
-      word = word_ahead(ram, ahead_slots);
-      label = $sformatf("RAM %0d word %0d lane %0d", ram, word, lane);
+      word   = word_ahead(ram, ahead_slots);
+      label  = $sformatf("RAM %0d word %0d lane %0d", ram, word, lane);
 
       inject(ram, word, lane, first, second, label);
       wait_scrub(ram, word);
@@ -151,7 +151,13 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
       expected_first = {1'b1, 8'h0, 7'(ram), 2'h0, 2'(lane), 12'(word)};
       check(data == expected_first, $sformatf(
             "%s: ECC_FIRST %h decodes to RAM %0d word %0d lane %0d, expected %h",
-            label, data, data[22:16], data[11:0], data[13:12], expected_first));
+            label,
+            data,
+            data[22:16],
+            data[11:0],
+            data[13:12],
+            expected_first
+            ));
       check_irq_output(label);
 
       if (ram < gdb_ref_ecc::ONU_COPY0 || ram > gdb_ref_ecc::WINDOW_COPY1) begin
@@ -213,15 +219,17 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
     env.regs.write(env.regs.ECC_CLEAR, 32'h0, error);
     delay = env.regs.apb.last_edge - start;
 
-    word = word_ahead(gdb_ref_ecc::CREDIT_FIRST + 2, 4 * ahead_slots);
+    word  = word_ahead(gdb_ref_ecc::CREDIT_FIRST + 2, 4 * ahead_slots);
     inject(gdb_ref_ecc::CREDIT_FIRST + 2, word, 0, 2, 40, "clear meets error");
     reached = ecc().scrub_reaches(gdb_ref_ecc::CREDIT_FIRST + 2, word, env.sys.edge_now());
-    added = reached + ecc().latency(gdb_ref_ecc::CREDIT_FIRST + 2) + 1;
+    added   = reached + ecc().latency(gdb_ref_ecc::CREDIT_FIRST + 2) + 1;
     wait_until(added - delay);
     env.regs.ecc_write(env.regs.ECC_CLEAR, 32'h1, "clear meets error");
     check(env.regs.apb.last_edge == added, $sformatf(
           "clear meets error: the clear landed in cycle %0d, the count is added in %0d",
-          env.regs.apb.last_edge, added));
+          env.regs.apb.last_edge,
+          added
+          ));
     wait_model_settled();
     check_error_registers("clear meets error");
     inject(gdb_ref_ecc::CREDIT_FIRST + 2, word, 0, 2, 40, "clear meets error, taken out");
@@ -271,19 +279,20 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
   function int unsigned word_behind(int unsigned ram, int bank_bit = -1);
     int unsigned word;
     word = word_ahead(ram, ecc().unit_words(ram) - 16);
-    while (bank_bit >= 0 && word[bank_bit] != 1'b1) word = (word + ecc().words(ram) - 1) % ecc().words(ram);
+    while (bank_bit >= 0 && word[bank_bit] != 1'b1)
+    word = (word + ecc().words(ram) - 1) % ecc().words(ram);
     return word;
   endfunction
 
   task host_reads();
-    int unsigned word;
-    int unsigned alloc;
-    int unsigned onu;
-    int unsigned window;
-    logic [31:0] data;
-    bit          error;
-    longint      left  [$];
-    gdb_ref_ecc  errors;
+    int unsigned        word;
+    int unsigned        alloc;
+    int unsigned        onu;
+    int unsigned        window;
+    logic        [31:0] data;
+    bit                 error;
+    longint             left   [$];
+    gdb_ref_ecc         errors;
 
     // Shadow SLA word, taken out by a host write of the word
     alloc = word_behind(gdb_ref_ecc::sla_instance(1, 1, 3));
@@ -297,7 +306,7 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
 
     // ONU entry in the shared copy, repaired in the next slot of the table
     word = word_behind(gdb_ref_ecc::ONU_SHARED, 5);
-    onu = ((word & 5'h1F) << 2) | 2;
+    onu  = ((word & 5'h1F) << 2) | 2;
     host_read_error(gdb_ref_ecc::ONU_SHARED, word, 2, word >> 6,
                     env.regs.ONU_TABLE + APB_ADDR_W'(4 * onu), "ONU shadow read");
     set_interval(FAST_INTERVAL, "ONU repair");
@@ -308,7 +317,7 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
                             "ONU shadow read after the repair", data, error);
 
     // Window host word 1 in window copy 0, repaired likewise
-    word = word_behind(gdb_ref_ecc::WINDOW_COPY0, 6);
+    word   = word_behind(gdb_ref_ecc::WINDOW_COPY0, 6);
     window = word & 6'h3F;
     host_read_error(gdb_ref_ecc::WINDOW_COPY0, word, 1, word >> 7,
                     env.regs.WINDOW_TABLE + APB_ADDR_W'(8 * window + 4), "window shadow read");
@@ -345,7 +354,7 @@ class test_ecc_error_reporting extends gdb_ecc_test_base;
       int unsigned ram;
       int unsigned w;
       ram = left[i] >> 16;
-      w = (left[i] >> 2) & 16'h3FFF;
+      w   = (left[i] >> 2) & 16'h3FFF;
       inject(ram, w, 0, 1, 6, $sformatf("RAM %0d word %0d taken out", ram, w));
     end
     check_error_registers("live errors taken out");
