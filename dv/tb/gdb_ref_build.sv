@@ -34,6 +34,10 @@ class gdb_ref_build;
   longint          earliest_start;
   longint          solve_cycles;
   bit              written_back;
+
+  // A bad link ended the walk early, so the lists are rebuilt and the
+  // rotation is not applied
+  bit              rebuild;
   bit              abandoned;
 
   // Candidate lists, decided by the publication

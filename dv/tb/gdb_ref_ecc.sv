@@ -865,8 +865,9 @@ class gdb_ref_ecc;
   // ===========================================================================
 
   // Checks 22 to 24 of the walk over p's shadow bank, in the walk's order of
-  // ONUs, allocations and windows, each read counted. Returns the code, or 0
-  // when every entry reads.
+  // ONUs, allocations and windows. The walk reads a window again for the
+  // placement and each frame phase, so its counts are a floor. Returns the
+  // code, or 0 when every entry reads.
   function int unsigned walk_check(int unsigned p, longint t, output int unsigned entry);
     int unsigned shadow;
     int unsigned code;
@@ -874,7 +875,7 @@ class gdb_ref_ecc;
     code   = 0;
     entry  = 0;
     for (int unsigned o = 0; o < ONUS_PER_PORT; o++) begin
-      if (judge(ONU_SHARED, onu_word(p, shadow, o), o % 4, t) == LANE_UNCORRECTABLE) begin
+      if (judge_open(ONU_SHARED, onu_word(p, shadow, o), o % 4, t) == LANE_UNCORRECTABLE) begin
         request_repair(ONU_SHARED, onu_word(p, shadow, o));
         if (code == 0) begin
           code  = 22;
@@ -884,7 +885,9 @@ class gdb_ref_ecc;
     end
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) begin
       for (int unsigned c = 0; c < 5; c++) begin
-        if (judge(sla_instance(p, shadow, c), a, 0, t) == LANE_UNCORRECTABLE && code == 0) begin
+        if (judge_open(
+                sla_instance(p, shadow, c), a, 0, t
+            ) == LANE_UNCORRECTABLE && code == 0) begin
           code  = 23;
           entry = a;
         end
@@ -892,7 +895,7 @@ class gdb_ref_ecc;
     end
     for (int unsigned w = 0; w < WINDOWS_PER_PORT; w++) begin
       for (int unsigned l = 0; l < 2; l++) begin
-        if (judge(WINDOW_COPY1, window_word(p, shadow, w), l, t) == LANE_UNCORRECTABLE) begin
+        if (judge_open(WINDOW_COPY1, window_word(p, shadow, w), l, t) == LANE_UNCORRECTABLE) begin
           request_repair(WINDOW_COPY1, window_word(p, shadow, w));
           if (code == 0) begin
             code  = 24;
@@ -948,6 +951,22 @@ class gdb_ref_ecc;
     bad = judge_open(DEMAND_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
     if (judge_open(FLIGHT_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE) bad = 1;
     return bad;
+  endfunction
+
+  // The walk's link read of an entry that is not the last of its ONU
+  function bit link_bad(int unsigned p, int unsigned alloc, longint t);
+    return judge(LINK_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
+  endfunction
+
+  // The rotation's read of the kept entry of its allocation
+  function bit kept_bad(int unsigned p, int unsigned alloc, longint t);
+    return judge(KEPT_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
+  endfunction
+
+  // A rebuild writes the link of every allocation it links, and the links of
+  // the others are not read before they are written again
+  function void links_written(int unsigned p);
+    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) written(LINK_FIRST + p, a, 0);
   endfunction
 
   // A report of the allocation writes its demand and flight words whole

@@ -103,6 +103,7 @@ class gdb_ref_model;
   longint          hold_end;
 
   // Malformed hints since the last read and since reset, global interrupt
+  longint          rebuilds;
   int unsigned     hint_errors;
   longint unsigned hint_errors_total;
   bit              global_irq;
@@ -188,6 +189,7 @@ class gdb_ref_model;
     hint_errors = 0;
     hint_errors_total = 0;
     global_irq = 0;
+    rebuilds = 0;
     ecc.reset();
     now = -1;
   endfunction
@@ -416,6 +418,11 @@ class gdb_ref_model;
     gdb_ref_event_t later      [        $];
 
     ecc.advance(t);
+    foreach (port[p]) begin
+      if (port[p].link_writes.size() == 0) continue;
+      foreach (port[p].link_writes[i]) ecc.written(gdb_ref_ecc::LINK_FIRST + p, port[p].link_writes[i], 0);
+      port[p].link_writes.delete();
+    end
     foreach (port[p]) timer_step(p, frame_start[p], cutoff[p], deadline[p]);
 
     // Ends of the usage hold and of the freeze come before the strobes and
@@ -1341,14 +1348,18 @@ class gdb_ref_model;
     end
   endfunction
 
+  // The solver judges the ONU entry once for the ONU's group of entries
+  bit ecc_onu_bad;
+
   // Readers of the walk entry that can meet a stored error (specification,
   // section 18.6). A bad SLA entry is walked as disabled and writes no credit
   // entry, a bad ONU entry in the solver's copy leaves the ONU ineligible, a
   // bad occupancy or estimate word gives no demand, and a bad credit word is
   // read as unused.
-  function void ecc_walk_entry(int p, int unsigned frame_count, longint t,
+  function void ecc_walk_entry(int p, int unsigned frame_count, longint t, bit first_of_onu,
                                ref gdb_ref_walk_t walk_item);
-    if (ecc.solver_onu_bad(p, walk_item.onu, t)) walk_item.eligible = 0;
+    if (first_of_onu) ecc_onu_bad = ecc.solver_onu_bad(p, walk_item.onu, t);
+    if (ecc_onu_bad) walk_item.eligible = 0;
     if (walk_item.sla.reporting) begin
       if (ecc.occupancy_bad(p, walk_item.alloc, t)) walk_item.demand = 0;
     end else if (walk_item.sla.enable) begin
@@ -1363,6 +1374,13 @@ class gdb_ref_model;
     if (ecc.credit_bad(p, walk_item.alloc, t, 1)) port[p].credit_used[walk_item.alloc] = 0;
     credit_lookup(p, walk_item.alloc, frame_count, walk_item.assured_tokens,
                   walk_item.peak_tokens);
+  endfunction
+
+  function void rebuild_lists(int p);
+    port[p].rebuild_lists();
+    ecc.links_written(p);
+    rebuilds++;
+    note($sformatf("port %0d lists rebuilt", p));
   endfunction
 
   function void on_cutoff(int p, longint t);
@@ -1435,10 +1453,18 @@ class gdb_ref_model;
     foreach (state.onu_ring[i]) begin
       int unsigned onu;
       onu = state.onu_ring[i];
+      if (item.rebuild) break;
       for (int j = 0; j < state.alloc_ring[onu].size(); j++) begin
         gdb_ref_walk_t walk_item;
         int unsigned   alloc;
         alloc = state.alloc_ring[onu][j];
+
+        // A bad link of an entry that is not its ONU's last ends the walk
+        // there (specification, section 18.4)
+        if (ecc.latent_errors() != 0 && j + 1 < state.alloc_ring[onu].size() &&
+            ecc.link_bad(p, alloc, t)) begin
+          item.rebuild = 1;
+        end
         walk_item.alloc = alloc;
         walk_item.onu = onu;
         walk_item.poll = state.poll_mark[alloc];
@@ -1450,12 +1476,13 @@ class gdb_ref_model;
         if (ecc.latent_errors() == 0) begin
           credit_lookup(p, alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
         end else begin
-          ecc_walk_entry(p, frame_count, t, walk_item);
+          ecc_walk_entry(p, frame_count, t, j == 0, walk_item);
         end
         walk_item.mgmt_req = state.live[onu].mgmt_req;
         walk_item.charge = tables.overhead(onu) +
             (walk_item.mgmt_req ? longint'(tables.cfg.mgmt_words) : 0);
         item.solver.walk.push_back(walk_item);
+        if (item.rebuild) break;
       end
     end
 
@@ -1486,6 +1513,7 @@ class gdb_ref_model;
       end
       if (work.stale) state.demand[work.alloc] = 0;
     end
+    if (item.rebuild) rebuild_lists(p);
 
     // Placement
     item.place = new(frame_words);
@@ -1956,8 +1984,13 @@ class gdb_ref_model;
                                  state.peak_tokens[alloc] - debits[i].peak_words : 0;
     end
 
-    // Rotation
-    if (item.solver.left_out && state.linked[item.solver.left_out_alloc] &&
+    // Rotation. After a rebuild, or with a bad kept entry, the rotation is
+    // taken and not applied (specification, section 18.4).
+    if (item.rebuild) begin
+    end else if (item.solver.left_out && ecc.latent_errors() != 0 &&
+                 ecc.kept_bad(p, item.solver.left_out_alloc, now)) begin
+      rebuild_lists(p);
+    end else if (item.solver.left_out && state.linked[item.solver.left_out_alloc] &&
         state.linked_onu[item.solver.left_out_alloc] == int'(item.solver.left_out_onu)) begin
       state.rotate_to(item.solver.left_out_onu, item.solver.left_out_alloc);
     end else begin

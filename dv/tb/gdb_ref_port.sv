@@ -34,6 +34,9 @@ class gdb_ref_port;
   int                                  linked_onu          [];
   bit                                  poll_mark           [];
   int                                  onu_ring            [$          ];
+
+  // Allocations whose link word a link or unlink wrote, for the error model
+  int unsigned                         link_writes         [$          ];
   int                                  alloc_ring          []            [$];
 
   // Credit
@@ -241,6 +244,7 @@ class gdb_ref_port;
       hint_latched[a] = 0;
     end
     onu_ring.delete();
+    link_writes.delete();
     foreach (alloc_ring[o]) alloc_ring[o].delete();
     usage_leave = 0;
     mark_count = 0;
@@ -349,6 +353,7 @@ class gdb_ref_port;
     linked_onu[alloc] = onu;
     poll_mark[alloc] = mark;
     if (alloc_ring[onu].size() == 0) onu_ring.push_back(onu);
+    else link_writes.push_back(alloc_ring[onu][alloc_ring[onu].size()-1]);
     alloc_ring[onu].push_back(alloc);
   endfunction
 
@@ -358,6 +363,7 @@ class gdb_ref_port;
     onu = linked_onu[alloc];
     for (int i = 0; i < alloc_ring[onu].size(); i++) begin
       if (alloc_ring[onu][i] == alloc) begin
+        if (i > 0) link_writes.push_back(alloc_ring[onu][i-1]);
         alloc_ring[onu].delete(i);
         break;
       end
@@ -402,6 +408,22 @@ class gdb_ref_port;
     credit_stamp   = saved_credit_stamp;
     assured_tokens = saved_assured_tokens;
     peak_tokens    = saved_peak_tokens;
+  endfunction
+
+  // A rebuild empties the ring and every ONU list and links every linked
+  // allocation again in ascending order under the ONU of the ingress copy,
+  // so the walk runs from the ONU of the lowest one
+  function void rebuild_lists();
+    onu_ring.delete();
+    foreach (alloc_ring[o]) alloc_ring[o].delete();
+    foreach (linked[a]) begin
+      int unsigned onu;
+      if (!linked[a]) continue;
+      onu = copy_onu[a];
+      linked_onu[a] = onu;
+      if (alloc_ring[onu].size() == 0) onu_ring.push_back(onu);
+      alloc_ring[onu].push_back(a);
+    end
   endfunction
 
   // The circular order never changes, only the head moves

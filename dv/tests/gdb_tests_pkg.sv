@@ -79,6 +79,8 @@ package gdb_tests_pkg;
   `include "gdb_ecc_test_base.svh"
   `include "test_ecc_error_reporting.svh"
   `include "test_ecc_inject_scrub.svh"
+  `include "test_ecc_table_copy_repair.svh"
+  `include "test_ecc_link_rebuild.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -148,6 +150,8 @@ package gdb_tests_pkg;
     test_random                        random_banks;
     test_ecc_error_reporting           ecc_error_reporting;
     test_ecc_inject_scrub              ecc_inject_scrub;
+    test_ecc_table_copy_repair         ecc_table_copy_repair;
+    test_ecc_link_rebuild              ecc_link_rebuild;
 
     case (name)
       "test_end_to_end": begin
@@ -413,6 +417,14 @@ package gdb_tests_pkg;
       "test_ecc_inject_scrub": begin
         ecc_inject_scrub = new();
         return ecc_inject_scrub;
+      end
+      "test_ecc_table_copy_repair": begin
+        ecc_table_copy_repair = new();
+        return ecc_table_copy_repair;
+      end
+      "test_ecc_link_rebuild": begin
+        ecc_link_rebuild = new();
+        return ecc_link_rebuild;
       end
       default: return null;
     endcase
