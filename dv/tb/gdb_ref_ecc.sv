@@ -953,6 +953,22 @@ class gdb_ref_ecc;
     return bad;
   endfunction
 
+  // The placer's read of a window in window copy 0. It reads both host words
+  // of the entry, in a number of reads per solve that is not given.
+  function bit placer_window_bad(int unsigned p, int unsigned window, longint t);
+    bit bad;
+    bad = 0;
+    for (int unsigned l = 0; l < 2; l++) begin
+      if (judge_open(
+              WINDOW_COPY0, window_word(p, bank[p], window), l, t
+          ) == LANE_UNCORRECTABLE) begin
+        bad = 1;
+      end
+    end
+    if (bad) request_repair(WINDOW_COPY0, window_word(p, bank[p], window));
+    return bad;
+  endfunction
+
   // The walk's link read of an entry that is not the last of its ONU
   function bit link_bad(int unsigned p, int unsigned alloc, longint t);
     return judge(LINK_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;

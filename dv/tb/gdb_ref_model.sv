@@ -420,7 +420,9 @@ class gdb_ref_model;
     ecc.advance(t);
     foreach (port[p]) begin
       if (port[p].link_writes.size() == 0) continue;
-      foreach (port[p].link_writes[i]) ecc.written(gdb_ref_ecc::LINK_FIRST + p, port[p].link_writes[i], 0);
+      foreach (port[p].link_writes[i]) begin
+        ecc.written(gdb_ref_ecc::LINK_FIRST + p, port[p].link_writes[i], 0);
+      end
       port[p].link_writes.delete();
     end
     foreach (port[p]) timer_step(p, frame_start[p], cutoff[p], deadline[p]);
@@ -1372,8 +1374,12 @@ class gdb_ref_model;
       return;
     end
     if (ecc.credit_bad(p, walk_item.alloc, t, 1)) port[p].credit_used[walk_item.alloc] = 0;
-    credit_lookup(p, walk_item.alloc, frame_count, walk_item.assured_tokens,
-                  walk_item.peak_tokens);
+    credit_lookup(p, walk_item.alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
+  endfunction
+
+  function bit kept_bad(int p, int unsigned alloc);
+    if (ecc.latent_errors() == 0) return 0;
+    return ecc.kept_bad(p, alloc, now);
   endfunction
 
   function void rebuild_lists(int p);
@@ -1458,13 +1464,6 @@ class gdb_ref_model;
         gdb_ref_walk_t walk_item;
         int unsigned   alloc;
         alloc = state.alloc_ring[onu][j];
-
-        // A bad link of an entry that is not its ONU's last ends the walk
-        // there (specification, section 18.4)
-        if (ecc.latent_errors() != 0 && j + 1 < state.alloc_ring[onu].size() &&
-            ecc.link_bad(p, alloc, t)) begin
-          item.rebuild = 1;
-        end
         walk_item.alloc = alloc;
         walk_item.onu = onu;
         walk_item.poll = state.poll_mark[alloc];
@@ -1481,6 +1480,12 @@ class gdb_ref_model;
         walk_item.mgmt_req = state.live[onu].mgmt_req;
         walk_item.charge = tables.overhead(onu) +
             (walk_item.mgmt_req ? longint'(tables.cfg.mgmt_words) : 0);
+
+        // A bad link of an entry that is not its ONU's last ends the walk
+        // there (specification, section 18.4)
+        if (ecc.latent_errors() != 0 && j + 1 < state.alloc_ring[onu].size()) begin
+          if (ecc.link_bad(p, alloc, t)) item.rebuild = 1;
+        end
         item.solver.walk.push_back(walk_item);
         if (item.rebuild) break;
       end
@@ -1526,6 +1531,10 @@ class gdb_ref_model;
       item.place.eligible[o] = state.eligible(o, frame_count);
     end
     foreach (state.hint_latched[a]) item.place.hint_words[a] = state.hint_latched[a];
+    if (ecc.latent_errors() != 0) begin
+      item.place.bad_window = new[WINDOWS_PER_PORT];
+      foreach (item.place.bad_window[w]) item.place.bad_window[w] = ecc.placer_window_bad(p, w, t);
+    end
     item.place.frame_count = frame_count;
     item.place.serial_open = item.serial_open;
     item.place.ranging_open = item.ranging_taken;
@@ -1987,8 +1996,7 @@ class gdb_ref_model;
     // Rotation. After a rebuild, or with a bad kept entry, the rotation is
     // taken and not applied (specification, section 18.4).
     if (item.rebuild) begin
-    end else if (item.solver.left_out && ecc.latent_errors() != 0 &&
-                 ecc.kept_bad(p, item.solver.left_out_alloc, now)) begin
+    end else if (item.solver.left_out && kept_bad(p, item.solver.left_out_alloc)) begin
       rebuild_lists(p);
     end else if (item.solver.left_out && state.linked[item.solver.left_out_alloc] &&
         state.linked_onu[item.solver.left_out_alloc] == int'(item.solver.left_out_onu)) begin

@@ -7,7 +7,8 @@ class gdb_ref_place;
   typedef enum int {
     ITEM_WINDOW,
     ITEM_SERIAL,
-    ITEM_RANGING
+    ITEM_RANGING,
+    ITEM_GAP
   } item_kind_e;
 
   typedef struct {
@@ -29,6 +30,9 @@ class gdb_ref_place;
   bit            ranging_open;
   int unsigned   ranging_onu;
   grant_record_t records      [$ ];
+
+  // Windows whose word reads as uncorrectable in the placer's copy
+  bit            bad_window   [];
 
   // Results
   list_entry_t   entries      [$ ];
@@ -61,6 +65,85 @@ class gdb_ref_place;
   // Reserved and placeholder items
   // ===========================================================================
 
+  function bit any_bad_window();
+    foreach (bad_window[w]) if (bad_window[w]) return 1;
+    return 0;
+  endfunction
+
+  // A bad window gives no entry. The gap from the end of the readable
+  // enabled window before it to the start of the one after it, or to the
+  // frame's ends, is reserved around the open discovery windows in it
+  // (specification, section 18.6).
+  function void build_items_with_gaps(item_t discovery[$]);
+    item_t  item;
+    item_t  ordered   [$];
+    longint gap_start;
+    longint last_end;
+    bit     in_gap;
+
+    last_end = 0;
+    in_gap = 0;
+    gap_start = 0;
+    foreach (tables.window[w]) begin
+      window_entry_t window;
+      window = tables.window[w];
+      if (w < bad_window.size() && bad_window[w]) begin
+        if (!in_gap) gap_start = last_end;
+        in_gap = 1;
+        continue;
+      end
+      if (!window.enable) continue;
+      if (in_gap) add_gap(gap_start, window.start, discovery, ordered);
+      in_gap = 0;
+      item.kind = ITEM_WINDOW;
+      item.index = w;
+      item.start = window.start;
+      item.size = window.size;
+      item.reserved = reserved_in(window, frame_count);
+      ordered.push_back(item);
+      last_end = longint'(window.start) + longint'(window.size);
+    end
+    if (in_gap) add_gap(gap_start, frame_words, discovery, ordered);
+    foreach (discovery[i]) ordered.push_back(discovery[i]);
+    ordered.sort() with (item.start);
+    items = ordered;
+  endfunction
+
+  // Splits a gap around the discovery windows that start in it, which keep
+  // their own items. Pieces of size 0 are left out.
+  function void add_gap(longint first, longint last, ref item_t discovery[$],
+                        ref item_t ordered[$]);
+    item_t  item;
+    item_t  kept [$];
+    longint from;
+    from = first;
+    foreach (discovery[i]) begin
+      if (discovery[i].start < first || discovery[i].start >= last) begin
+        kept.push_back(discovery[i]);
+        continue;
+      end
+      if (discovery[i].start > from) begin
+        item.kind = ITEM_GAP;
+        item.index = 0;
+        item.start = from;
+        item.size = discovery[i].start - from;
+        item.reserved = 1;
+        ordered.push_back(item);
+      end
+      ordered.push_back(discovery[i]);
+      from = discovery[i].start + discovery[i].size;
+    end
+    if (last > from) begin
+      item.kind = ITEM_GAP;
+      item.index = 0;
+      item.start = from;
+      item.size = last - from;
+      item.reserved = 1;
+      ordered.push_back(item);
+    end
+    discovery = kept;
+  endfunction
+
   function void build_items();
     item_t discovery[$];
     item_t item;
@@ -83,6 +166,10 @@ class gdb_ref_place;
       discovery.push_back(item);
     end
     discovery.sort() with (item.start);
+    if (any_bad_window()) begin
+      build_items_with_gaps(discovery);
+      return;
+    end
 
     foreach (tables.window[w]) begin
       window_entry_t window;
@@ -111,6 +198,7 @@ class gdb_ref_place;
 
   function void write_item(item_t item);
     list_entry_t entry;
+    if (item.kind == ITEM_GAP) return;
     entry = '0;
     entry.grant.frame_tag = TAG_W'(frame_count);
     entry.grant.first_of_burst = 1;

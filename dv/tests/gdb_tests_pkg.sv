@@ -81,6 +81,7 @@ package gdb_tests_pkg;
   `include "test_ecc_inject_scrub.svh"
   `include "test_ecc_table_copy_repair.svh"
   `include "test_ecc_link_rebuild.svh"
+  `include "test_ecc_window_gap.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -152,6 +153,7 @@ package gdb_tests_pkg;
     test_ecc_inject_scrub              ecc_inject_scrub;
     test_ecc_table_copy_repair         ecc_table_copy_repair;
     test_ecc_link_rebuild              ecc_link_rebuild;
+    test_ecc_window_gap                ecc_window_gap;
 
     case (name)
       "test_end_to_end": begin
@@ -425,6 +427,10 @@ package gdb_tests_pkg;
       "test_ecc_link_rebuild": begin
         ecc_link_rebuild = new();
         return ecc_link_rebuild;
+      end
+      "test_ecc_window_gap": begin
+        ecc_window_gap = new();
+        return ecc_window_gap;
       end
       default: return null;
     endcase
