@@ -2301,6 +2301,128 @@ module tb_ref_model;
   endfunction
 
   // Events inside an open discovery window are dropped uncounted
+  // ===========================================================================
+  // RAM error correction
+  // ===========================================================================
+
+  // Runs the error model alone to a cycle
+  function automatic void ecc_run(gdb_ref_ecc ecc, longint cycle);
+    ecc.advance(cycle);
+  endfunction
+
+  // Sizes of section 18.1, check bits of section 18.2, slot timing of
+  // section 18.7, injection of section 18.8 and counting of section 18.9
+  function automatic void test_ecc();
+    gdb_ref_ecc         ecc;
+    longint             words;
+    longint             data_bits;
+    longint             stored_bits;
+    int unsigned        widths      [10] = '{9, 16, 17, 20, 24, 32, 40, 48, 49, 57};
+    int unsigned        checks      [10] = '{5, 6, 6, 6, 6, 7, 7, 7, 7, 7};
+    logic        [31:0] value;
+    bit                 error;
+    longint             slot;
+    longint             found;
+
+    ecc = new();
+    words = 0;
+    data_bits = 0;
+    stored_bits = 0;
+    for (int unsigned ram = 0; ram < gdb_ref_ecc::INSTANCES; ram++) begin
+      words += ecc.words(ram);
+      for (int unsigned l = 0; l < ecc.lanes(ram); l++) begin
+        data_bits += longint'(ecc.words(ram)) * ecc.data_bits(ram, l);
+        stored_bits += longint'(ecc.words(ram)) * ecc.codeword_bits(ram, l);
+      end
+    end
+    check_value(words, 46848, "ecc: words of all instances");
+    check_value(data_bits, 1531904, "ecc: data bits of all instances");
+    check_value(stored_bits, 1881088, "ecc: stored bits of all instances");
+    foreach (widths[i]) begin
+      check_value(gdb_ref_ecc::check_bits(widths[i]), checks[i], $sformatf(
+                  "ecc: check bits of a %0d-bit lane", widths[i]));
+    end
+    check_value(ecc.codeword_bits(gdb_ref_ecc::LIST_FIRST, 0), 56, "ecc: list lane 0");
+    check_value(ecc.codeword_bits(gdb_ref_ecc::LIST_FIRST, 1), 55, "ecc: list lane 1");
+
+    // Reset values and slot timing
+    value = ecc.host_read(gdb_ref_ecc::SCRUB_INTERVAL, error);
+    check_value(value, 75937, "ecc: SCRUB_INTERVAL at reset");
+    value = ecc.host_read(gdb_ref_ecc::GLOBAL_IRQ_MASK, error);
+    check_value(value, 4, "ecc: GLOBAL_IRQ_MASK at reset");
+    check_value(ecc.next_slot(0), INIT_SWEEP_CYCLES + 75937, "ecc: first slot after reset");
+    check_value(ecc.interval() * 4096, 311037952, "ecc: one hint RAM pass at the reset value");
+    check(!ecc.host_write(gdb_ref_ecc::SCRUB_INTERVAL, 2, 1000), "ecc: interval write taken");
+    check_value(ecc.next_slot(1000), 1005, "ecc: interval 2 acts as 4 from the cycle after");
+    check(!ecc.host_write(gdb_ref_ecc::SCRUB_INTERVAL, 0, 1001), "ecc: interval 0 taken");
+    check_value(ecc.next_slot(1001), -1, "ecc: interval 0 grants no slot");
+
+    // Refusals and busy
+    void'(ecc.host_write(gdb_ref_ecc::ECC_TARGET, gdb_ref_ecc::target_value(66, 0, 7), 1002));
+    check(ecc.host_write(gdb_ref_ecc::ECC_INJECT, 32'h8000_000E, 1003), "ecc: link bit 14 refused");
+    check(ecc.host_write(gdb_ref_ecc::ECC_INJECT, 32'h8001_0303, 1004), "ecc: equal bits refused");
+    check(!ecc.pending, "ecc: a refused start is not pending");
+    check(!ecc.host_write(gdb_ref_ecc::ECC_INJECT, 32'h8001_0D00, 1005), "ecc: link bits 0, 13");
+    check(ecc.pending, "ecc: start pending with interval 0");
+    check(ecc.host_write(gdb_ref_ecc::ECC_TARGET, 0, 1006), "ecc: target busy");
+    check(ecc.host_write(gdb_ref_ecc::ECC_INJECT, 32'h1, 1007), "ecc: command busy");
+    check(!ecc.host_write(gdb_ref_ecc::ECC_INJECT, 32'h4000_0000, 1008), "ecc: cancel taken");
+    check(!ecc.pending, "ecc: cancel ends the command");
+    value = ecc.host_read(gdb_ref_ecc::ECC_INJECT, error);
+    check_value(value, 32'h0001_0D00, "ecc: cancel stores nothing");
+
+    // A double flip, found by the scrub, counted and kept; a single one
+    // corrected and written back
+    check(!ecc.host_write(gdb_ref_ecc::SCRUB_INTERVAL, 8, 1010), "ecc: interval 8");
+    check(!ecc.host_write(gdb_ref_ecc::ECC_TARGET, gdb_ref_ecc::target_value(66, 0, 3), 1012),
+          "ecc: target link word 3");
+    check(!ecc.host_write(gdb_ref_ecc::ECC_INJECT, 32'h8001_0D00, 1013), "ecc: start again");
+    ecc_run(ecc, 1019);
+    check(ecc.pending, "ecc: pending before the slot");
+    ecc_run(ecc, 1020);
+    check(ecc.pending, "ecc: pending until the write reaches the array in s + 2");
+    ecc_run(ecc, 1021);
+    check(!ecc.pending, "ecc: done at the end of the cycle of the write");
+    check(ecc.lane_state(66, 3, 0) == gdb_ref_ecc::LANE_UNCORRECTABLE, "ecc: two flips stored");
+    check_value(ecc.scrub_position(66), 0, "ecc: the injection slot keeps the scrub address");
+    slot = ecc.scrub_reaches(66, 3, 1022);
+    check_value(slot, 1019 + 4 * 8, "ecc: scrub reaches word 3 in the fourth slot after");
+    ecc_run(ecc, slot + 2);
+    check_value(ecc.uncorrectable[gdb_ref_ecc::GROUP_OCCUPANCY], 1,
+                "ecc: counted at the end of s + 2");
+    check(ecc.first_valid && ecc.first_instance == 66 && ecc.first_word == 3, "ecc: first error");
+    check_value(ecc.scrub_writes, 0, "ecc: an uncorrectable word is not written");
+    check_value(ecc.irq_bits(), 3'b100, "ecc: uncorrectable interrupt");
+
+    // Clear in the cycle of the next count of the same word
+    found = ecc.scrub_reaches(66, 3, slot + 2) + 2;
+    check(!ecc.host_write(gdb_ref_ecc::ECC_CLEAR, 1, found), "ecc: clear");
+    ecc_run(ecc, found);
+    check_value(ecc.uncorrectable[gdb_ref_ecc::GROUP_OCCUPANCY], 1, "ecc: count after the clear");
+
+    // Same flips again leave the word clean
+    check(!ecc.host_write(gdb_ref_ecc::ECC_INJECT, 32'h8001_0D00, found + 1), "ecc: take out");
+    ecc_run(ecc, found + 20);
+    check(ecc.lane_state(66, 3, 0) == gdb_ref_ecc::LANE_CLEAN, "ecc: flips taken out");
+
+    // A table word bad in copy 1 and the shared copy, readable in copy 0,
+    // repaired in both, with the lowest instance then lane as first error
+    check(!ecc.host_write(gdb_ref_ecc::ECC_CLEAR, 1, found + 21), "ecc: clear before tie");
+    ecc.store(gdb_ref_ecc::ONU_SHARED, 20, 0, 128'h3);
+    ecc.store(gdb_ref_ecc::ONU_COPY1, 20, 3, 128'h5);
+    ecc.store(gdb_ref_ecc::ONU_COPY1, 20, 2, 128'h9);
+    ecc.store(gdb_ref_ecc::ONU_COPY0, 20, 1, 128'h1);
+    slot = ecc.scrub_reaches(gdb_ref_ecc::ONU_COPY0, 20, found + 22);
+    ecc_run(ecc, slot + 8);
+    check_value(ecc.uncorrectable[gdb_ref_ecc::GROUP_TABLES], 3, "ecc: three bad table lanes");
+    check_value(ecc.corrected[gdb_ref_ecc::GROUP_TABLES], 1, "ecc: one corrected table lane");
+    check(
+        ecc.first_instance == gdb_ref_ecc::ONU_COPY1 && ecc.first_lane == 2 && ecc.first_word == 20,
+        "ecc: tie goes to copy 1 lane 2");
+    check_value(ecc.scrub_writes, 3, "ecc: three copies written");
+    check_value(ecc.latent_errors(), 0, "ecc: table repaired");
+  endfunction
+
   function automatic void test_supervisor_discovery();
     gdb_ref_tables tables;
     gdb_ref_model  model;
@@ -2638,6 +2760,7 @@ module tb_ref_model;
     test_assured_backlog();
     test_supervisor();
     test_supervisor_discovery();
+    test_ecc();
     test_random(20, 40);
     $display("tb_ref_model: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_ref_model: failures");
