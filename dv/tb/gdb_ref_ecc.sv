@@ -359,7 +359,7 @@ class gdb_ref_ecc;
     action_t     item;
     state = lane_state(ram, word, lane);
     if (state == LANE_CLEAN) return state;
-    item = '{default: 0};
+    item = '{default: 0, kind: ACTION_COUNT};
     item.cycle = t + latency(ram) + 1;
     item.kind = ACTION_COUNT;
     item.ram = ram;
@@ -488,7 +488,7 @@ class gdb_ref_ecc;
   function void schedule(longint cycle, action_kind_e kind, int unsigned ram, int unsigned word,
                          int unsigned lane, logic [127:0] value = '0);
     action_t item;
-    item = '{default: 0};
+    item = '{default: 0, kind: ACTION_COUNT};
     item.cycle = cycle;
     item.kind = kind;
     item.ram = ram;
