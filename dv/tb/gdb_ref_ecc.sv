@@ -851,13 +851,19 @@ class gdb_ref_ecc;
     written(WINDOW_COPY1, window_word(p, !bank[p], window), host_word);
   endfunction
 
-  // The walk of every commit of p writes each size word of the shadow bank
-  // and every phase entry of the port's shadow bank
-  function void walk_writes(int unsigned p);
+  // The walk of a passing commit of p writes each size word of the shadow
+  // bank, and the phase entries 0 to 2^L - 1 of the port's shadow bank
+  function void walk_writes(int unsigned p, int unsigned phase_log2);
     int unsigned shadow;
     shadow = !bank[p];
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) written(sla_instance(p, shadow, 5), a, 0);
-    for (int unsigned n = 0; n < 128; n++) written(PHASE, phase_word(p, shadow, n), 0);
+    for (int unsigned n = 0; n < (1 << phase_log2); n++)
+    written(PHASE, phase_word(p, shadow, n), 0);
+  endfunction
+
+  // The solver's read of the phase entry of its frame in the active bank
+  function bit phase_bad(int unsigned p, int unsigned phase, longint t);
+    return judge(PHASE, phase_word(p, bank[p], phase), 0, t) == LANE_UNCORRECTABLE;
   endfunction
 
   // ===========================================================================

@@ -204,9 +204,21 @@ class gdb_ref_model;
   // A request accepted in this cycle walks from it when the slot is free and
   // nobody is queued. A rejected request comes without tables and only takes
   // the slot. The swap waits for the end of the slot.
+  // Phase count L of a bank, the largest period of its enabled windows
+  static function int unsigned phase_log2(gdb_ref_tables tables);
+    int unsigned most;
+    most = 0;
+    foreach (tables.window[w]) begin
+      if (tables.window[w].enable && tables.window[w].period_log2 > most) begin
+        most = tables.window[w].period_log2;
+      end
+    end
+    return most;
+  endfunction
+
   function void commit(int p, gdb_ref_tables tables, longint unsigned cycle);
     port[p].pending = (tables != null) ? tables.copy() : null;
-    if (tables != null) ecc.walk_writes(p);
+    if (tables != null) ecc.walk_writes(p, phase_log2(tables));
     port[p].pending_cycle = SLOT_NOT_STARTED;
     if (slot_queue.size() == 0 && slot_end < longint'(cycle)) start_walk(p, longint'(cycle));
     else slot_queue.push_back(p);
@@ -1502,6 +1514,21 @@ class gdb_ref_model;
     extra = longint'(GRANTS_PER_LIST) - window_count - split_points - discovery_windows -
             assured_allocs - tables.cfg.poll_slots;
     item.solver.extra_slots = (extra > 0) ? int'(extra) : 0;
+
+    // A bad phase entry reads as F0 = 0 and WS = GRANTS_PER_LIST, so F keeps
+    // only the discovery terms and X is 0 (specification, section 18.6)
+    if (ecc.latent_errors() != 0) begin
+      int unsigned phase;
+      int unsigned phase_windows;
+      int unsigned phase_splits;
+      phase = frame_count & ((1 << phase_log2(tables)) - 1);
+      if (ecc.phase_bad(p, phase, t)) begin
+        longint reserved_part;
+        reserved_part = free_capacity(tables, frame_count, 0, 0, phase_windows, phase_splits);
+        item.solver.free_capacity -= reserved_part;
+        item.solver.extra_slots = 0;
+      end
+    end
     item.solver.run();
 
     // Decisions take effect whatever happens to the solve

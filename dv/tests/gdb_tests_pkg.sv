@@ -82,6 +82,7 @@ package gdb_tests_pkg;
   `include "test_ecc_table_copy_repair.svh"
   `include "test_ecc_link_rebuild.svh"
   `include "test_ecc_window_gap.svh"
+  `include "test_ecc_phase_entry.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -154,6 +155,7 @@ package gdb_tests_pkg;
     test_ecc_table_copy_repair         ecc_table_copy_repair;
     test_ecc_link_rebuild              ecc_link_rebuild;
     test_ecc_window_gap                ecc_window_gap;
+    test_ecc_phase_entry               ecc_phase_entry;
 
     case (name)
       "test_end_to_end": begin
@@ -431,6 +433,10 @@ package gdb_tests_pkg;
       "test_ecc_window_gap": begin
         ecc_window_gap = new();
         return ecc_window_gap;
+      end
+      "test_ecc_phase_entry": begin
+        ecc_phase_entry = new();
+        return ecc_phase_entry;
       end
       default: return null;
     endcase
