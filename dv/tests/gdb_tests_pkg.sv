@@ -83,6 +83,7 @@ package gdb_tests_pkg;
   `include "test_ecc_link_rebuild.svh"
   `include "test_ecc_window_gap.svh"
   `include "test_ecc_phase_entry.svh"
+  `include "test_ecc_cold_start.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -156,6 +157,7 @@ package gdb_tests_pkg;
     test_ecc_link_rebuild              ecc_link_rebuild;
     test_ecc_window_gap                ecc_window_gap;
     test_ecc_phase_entry               ecc_phase_entry;
+    test_ecc_cold_start                ecc_cold_start;
 
     case (name)
       "test_end_to_end": begin
@@ -437,6 +439,10 @@ package gdb_tests_pkg;
       "test_ecc_phase_entry": begin
         ecc_phase_entry = new();
         return ecc_phase_entry;
+      end
+      "test_ecc_cold_start": begin
+        ecc_cold_start = new();
+        return ecc_cold_start;
       end
       default: return null;
     endcase
