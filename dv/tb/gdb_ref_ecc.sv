@@ -946,6 +946,14 @@ class gdb_ref_ecc;
     return bad;
   endfunction
 
+  // The placer's read of an ONU entry in ONU copy 1
+  function bit placer_onu_bad(int unsigned p, int unsigned onu, longint t);
+    bit bad;
+    bad = judge_open(ONU_COPY1, onu_word(p, bank[p], onu), onu % 4, t) == LANE_UNCORRECTABLE;
+    if (bad) request_repair(ONU_COPY1, onu_word(p, bank[p], onu));
+    return bad;
+  endfunction
+
   // The solver's estimate lookup of a non-reporting entry
   function bit estimate_bad(int unsigned p, int unsigned alloc, longint t);
     return judge(ESTIMATE_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;

@@ -1401,6 +1401,20 @@ class gdb_ref_model;
     note($sformatf("port %0d lists rebuilt", p));
   endfunction
 
+  // The placer reads the ONU entry of every ONU with a record or an enabled
+  // window, and of the ranging ONU, in its own ONU copy
+  function void placer_onu_reads(int p, longint t, gdb_ref_build item);
+    bit read[];
+    read = new[onus];
+    item.place.bad_onu = new[onus];
+    foreach (item.solver.records[i]) read[item.solver.records[i].onu] = 1;
+    foreach (item.tables.window[w]) begin
+      if (item.tables.window[w].enable) read[item.tables.window[w].onu] = 1;
+    end
+    if (item.ranging_taken) read[item.ranging_onu] = 1;
+    foreach (read[o]) if (read[o]) item.place.bad_onu[o] = ecc.placer_onu_bad(p, o, t);
+  endfunction
+
   function void on_cutoff(int p, longint t);
     gdb_ref_port   state;
     gdb_ref_build  item;
@@ -1561,6 +1575,7 @@ class gdb_ref_model;
     if (ecc.latent_errors() != 0) begin
       item.place.bad_window = new[WINDOWS_PER_PORT];
       foreach (item.place.bad_window[w]) item.place.bad_window[w] = ecc.placer_window_bad(p, w, t);
+      placer_onu_reads(p, t, item);
     end
     item.place.frame_count = frame_count;
     item.place.serial_open = item.serial_open;

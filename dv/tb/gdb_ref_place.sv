@@ -31,8 +31,10 @@ class gdb_ref_place;
   int unsigned   ranging_onu;
   grant_record_t records      [$ ];
 
-  // Windows whose word reads as uncorrectable in the placer's copy
+  // Windows whose word reads as uncorrectable in the placer's copy, and
+  // ONUs whose entry does in its ONU copy
   bit            bad_window   [];
+  bit            bad_onu      [];
 
   // Results
   list_entry_t   entries      [$ ];
@@ -64,6 +66,10 @@ class gdb_ref_place;
   // ===========================================================================
   // Reserved and placeholder items
   // ===========================================================================
+
+  function bit onu_bad(int unsigned onu);
+    return onu < bad_onu.size() && bad_onu[onu];
+  endfunction
 
   function bit any_bad_window();
     foreach (bad_window[w]) if (bad_window[w]) return 1;
@@ -216,6 +222,7 @@ class gdb_ref_place;
         entry.grant.start = START_W'(item.start + tables.cfg.eqd_max);
         entry.grant.profile = tables.onu[ranging_onu].profile;
         entry.rx_position = WORD_W'(item.start);
+        entry.placeholder = onu_bad(ranging_onu);
       end
       default: begin
         window_entry_t window;
@@ -230,6 +237,7 @@ class gdb_ref_place;
         if (window.kind == WINDOW_LC && hint_words[window.alloc] < size) begin
           size = hint_words[window.alloc];
         end
+        if (onu_bad(onu)) size = 0;
         rx = longint'(window.start) + overhead;
         entry.grant.kind = GRANT_WINDOW;
         entry.grant.alloc = window.alloc;
@@ -290,7 +298,7 @@ class gdb_ref_place;
       longint        size;
       bit            placed;
       record = records[i];
-      if (record.words == 0 || truncated) continue;
+      if (record.words == 0 || truncated || onu_bad(record.onu)) continue;
       onu = record.onu;
       overhead = tables.overhead(onu);
       if (record.onu_first) mgmt_pending = record.mgmt;

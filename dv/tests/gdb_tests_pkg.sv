@@ -84,6 +84,7 @@ package gdb_tests_pkg;
   `include "test_ecc_window_gap.svh"
   `include "test_ecc_phase_entry.svh"
   `include "test_ecc_cold_start.svh"
+  `include "test_ecc_ranging_onu.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -158,6 +159,7 @@ package gdb_tests_pkg;
     test_ecc_window_gap                ecc_window_gap;
     test_ecc_phase_entry               ecc_phase_entry;
     test_ecc_cold_start                ecc_cold_start;
+    test_ecc_ranging_onu               ecc_ranging_onu;
 
     case (name)
       "test_end_to_end": begin
@@ -443,6 +445,10 @@ package gdb_tests_pkg;
       "test_ecc_cold_start": begin
         ecc_cold_start = new();
         return ecc_cold_start;
+      end
+      "test_ecc_ranging_onu": begin
+        ecc_ranging_onu = new();
+        return ecc_ranging_onu;
       end
       default: return null;
     endcase
