@@ -163,6 +163,9 @@ class test_ecc_table_copy_repair extends gdb_ecc_test_base;
     set_interval(1000, "solver copy: slow slots");
     word = gdb_ref_ecc::onu_word(PORT, env.model.ecc.bank[PORT], BAD_ONU);
     inject(gdb_ref_ecc::ONU_COPY0, word, BAD_ONU % 4, 7, 12, "solver copy: double error");
+    check(ecc().scrub_reaches(gdb_ref_ecc::ONU_COPY0, word, env.sys.edge_now()
+          ) > env.sys.edge_now() + 8000,
+          "solver copy: the scrub reaches the entry before the solver");
     env.wait_frames(PORT, 2);
     check(ecc().lane_state(gdb_ref_ecc::ONU_COPY0, word, BAD_ONU % 4) == gdb_ref_ecc::LANE_CLEAN,
           "solver copy: the model did not repair the word");
