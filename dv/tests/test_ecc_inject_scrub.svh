@@ -94,9 +94,14 @@ class test_ecc_inject_scrub extends gdb_ecc_test_base;
   endtask
 
   // The first word at or after the given one in port 3's part of a shared
-  // RAM whose address holds the port
+  // RAM whose address holds the port. The work RAM has no port field, and
+  // port 0's solves write its first entries, so its word is taken from 64 up.
   function int unsigned idle_word(int unsigned ram, int unsigned word);
     int unsigned shift;
+    if (ram == gdb_ref_ecc::WORK) begin
+      while (word < 64) word++;
+      return word;
+    end
     case (ram)
       gdb_ref_ecc::ONU_COPY1:    shift = 6;
       gdb_ref_ecc::WINDOW_COPY0: shift = 7;
