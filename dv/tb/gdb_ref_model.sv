@@ -45,6 +45,7 @@ class gdb_ref_model;
   bit              verbose;
   bit              trace_solves;
 
+  gdb_ref_ecc      ecc;
   gdb_ref_port     port               [];
   gdb_ref_build    build              [];
   gdb_ref_list     ready              [$ ];
@@ -102,6 +103,7 @@ class gdb_ref_model;
   longint          hold_end;
 
   // Malformed hints since the last read and since reset, global interrupt
+  longint          rebuilds;
   int unsigned     hint_errors;
   longint unsigned hint_errors_total;
   bit              global_irq;
@@ -130,6 +132,7 @@ class gdb_ref_model;
     held_before = new[num_ports];
     report_free = new[num_ports];
     foreach (port[p]) port[p] = new(p, allocs, onus);
+    ecc = new(num_ports);
     reset();
   endfunction
 
@@ -186,6 +189,8 @@ class gdb_ref_model;
     hint_errors = 0;
     hint_errors_total = 0;
     global_irq = 0;
+    rebuilds = 0;
+    ecc.reset();
     now = -1;
   endfunction
 
@@ -199,8 +204,21 @@ class gdb_ref_model;
   // A request accepted in this cycle walks from it when the slot is free and
   // nobody is queued. A rejected request comes without tables and only takes
   // the slot. The swap waits for the end of the slot.
+  // Phase count L of a bank, the largest period of its enabled windows
+  static function int unsigned phase_log2(gdb_ref_tables tables);
+    int unsigned most;
+    most = 0;
+    foreach (tables.window[w]) begin
+      if (tables.window[w].enable && tables.window[w].period_log2 > most) begin
+        most = tables.window[w].period_log2;
+      end
+    end
+    return most;
+  endfunction
+
   function void commit(int p, gdb_ref_tables tables, longint unsigned cycle);
     port[p].pending = (tables != null) ? tables.copy() : null;
+    if (tables != null) ecc.walk_writes(p, phase_log2(tables));
     port[p].pending_cycle = SLOT_NOT_STARTED;
     if (slot_queue.size() == 0 && slot_end < longint'(cycle)) start_walk(p, longint'(cycle));
     else slot_queue.push_back(p);
@@ -232,6 +250,7 @@ class gdb_ref_model;
   function void swap(int p);
     port[p].tables  = port[p].pending;
     port[p].pending = null;
+    ecc.bank_swap(p, now);
     note($sformatf("port %0d bank swap", p));
 
     // The swap pulse clears the latency-critical bits, then the copy follows
@@ -410,6 +429,14 @@ class gdb_ref_model;
     bit             deadline   [NUM_PORTS];
     gdb_ref_event_t later      [        $];
 
+    ecc.advance(t);
+    foreach (port[p]) begin
+      if (port[p].link_writes.size() == 0) continue;
+      foreach (port[p].link_writes[i]) begin
+        ecc.written(gdb_ref_ecc::LINK_FIRST + p, port[p].link_writes[i], 0);
+      end
+      port[p].link_writes.delete();
+    end
     foreach (port[p]) timer_step(p, frame_start[p], cutoff[p], deadline[p]);
 
     // Ends of the usage hold and of the freeze come before the strobes and
@@ -719,6 +746,15 @@ class gdb_ref_model;
     end
     sla = state.tables.sla[alloc];
     if (!sla.enable) return;
+
+    // A bad demand or flight word reads as zero and is written whole
+    if (ecc.latent_errors() != 0) begin
+      if (ecc.occupancy_bad(event_item.port, alloc, now)) begin
+        state.inflight_tag[alloc] = 0;
+        state.inflight[alloc] = 0;
+      end
+      ecc.occupancy_written(event_item.port, alloc);
+    end
 
     // In-flight grant
     occupancy = word.occupancy;
@@ -1326,6 +1362,59 @@ class gdb_ref_model;
     end
   endfunction
 
+  // The solver judges the ONU entry once for the ONU's group of entries
+  bit ecc_onu_bad;
+
+  // Readers of the walk entry that can meet a stored error (specification,
+  // section 18.6). A bad SLA entry is walked as disabled and writes no credit
+  // entry, a bad ONU entry in the solver's copy leaves the ONU ineligible, a
+  // bad occupancy or estimate word gives no demand, and a bad credit word is
+  // read as unused.
+  function void ecc_walk_entry(int p, int unsigned frame_count, longint t, bit first_of_onu,
+                               ref gdb_ref_walk_t walk_item);
+    if (first_of_onu) ecc_onu_bad = ecc.solver_onu_bad(p, walk_item.onu, t);
+    if (ecc_onu_bad) walk_item.eligible = 0;
+    if (walk_item.sla.reporting) begin
+      if (ecc.occupancy_bad(p, walk_item.alloc, t)) walk_item.demand = 0;
+    end else if (walk_item.sla.enable) begin
+      if (ecc.estimate_bad(p, walk_item.alloc, t)) walk_item.demand = 0;
+    end
+    if (ecc.sla_lookup_bad(p, walk_item.alloc, t)) begin
+      walk_item.sla.enable = 0;
+      walk_item.assured_tokens = 0;
+      walk_item.peak_tokens = 0;
+      return;
+    end
+    if (ecc.credit_bad(p, walk_item.alloc, t, 1)) port[p].credit_used[walk_item.alloc] = 0;
+    credit_lookup(p, walk_item.alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
+  endfunction
+
+  function bit kept_bad(int p, int unsigned alloc);
+    if (ecc.latent_errors() == 0) return 0;
+    return ecc.kept_bad(p, alloc, now);
+  endfunction
+
+  function void rebuild_lists(int p);
+    port[p].rebuild_lists();
+    ecc.links_written(p);
+    rebuilds++;
+    note($sformatf("port %0d lists rebuilt", p));
+  endfunction
+
+  // The placer reads the ONU entry of every ONU with a record or an enabled
+  // window, and of the ranging ONU, in its own ONU copy
+  function void placer_onu_reads(int p, longint t, gdb_ref_build item);
+    bit read[];
+    read = new[onus];
+    item.place.bad_onu = new[onus];
+    foreach (item.solver.records[i]) read[item.solver.records[i].onu] = 1;
+    foreach (item.tables.window[w]) begin
+      if (item.tables.window[w].enable) read[item.tables.window[w].onu] = 1;
+    end
+    if (item.ranging_taken) read[item.ranging_onu] = 1;
+    foreach (read[o]) if (read[o]) item.place.bad_onu[o] = ecc.placer_onu_bad(p, o, t);
+  endfunction
+
   function void on_cutoff(int p, longint t);
     gdb_ref_port   state;
     gdb_ref_build  item;
@@ -1396,6 +1485,7 @@ class gdb_ref_model;
     foreach (state.onu_ring[i]) begin
       int unsigned onu;
       onu = state.onu_ring[i];
+      if (item.rebuild) break;
       for (int j = 0; j < state.alloc_ring[onu].size(); j++) begin
         gdb_ref_walk_t walk_item;
         int unsigned   alloc;
@@ -1407,12 +1497,23 @@ class gdb_ref_model;
         walk_item.sla = tables.sla[alloc];
         if (walk_item.sla.reporting) walk_item.demand = walk_item.stale ? 0 : state.demand[alloc];
         else walk_item.demand = state.estimate[alloc] / 16;
-        credit_lookup(p, alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
         walk_item.eligible = state.eligible(onu, frame_count);
+        if (ecc.latent_errors() == 0) begin
+          credit_lookup(p, alloc, frame_count, walk_item.assured_tokens, walk_item.peak_tokens);
+        end else begin
+          ecc_walk_entry(p, frame_count, t, j == 0, walk_item);
+        end
         walk_item.mgmt_req = state.live[onu].mgmt_req;
         walk_item.charge = tables.overhead(onu) +
             (walk_item.mgmt_req ? longint'(tables.cfg.mgmt_words) : 0);
+
+        // A bad link of an entry that is not its ONU's last ends the walk
+        // there (specification, section 18.4)
+        if (ecc.latent_errors() != 0 && j + 1 < state.alloc_ring[onu].size()) begin
+          if (ecc.link_bad(p, alloc, t)) item.rebuild = 1;
+        end
         item.solver.walk.push_back(walk_item);
+        if (item.rebuild) break;
       end
     end
 
@@ -1427,6 +1528,21 @@ class gdb_ref_model;
     extra = longint'(GRANTS_PER_LIST) - window_count - split_points - discovery_windows -
             assured_allocs - tables.cfg.poll_slots;
     item.solver.extra_slots = (extra > 0) ? int'(extra) : 0;
+
+    // A bad phase entry reads as F0 = 0 and WS = GRANTS_PER_LIST, so F keeps
+    // only the discovery terms and X is 0 (specification, section 18.6)
+    if (ecc.latent_errors() != 0) begin
+      int unsigned phase;
+      int unsigned phase_windows;
+      int unsigned phase_splits;
+      phase = frame_count & ((1 << phase_log2(tables)) - 1);
+      if (ecc.phase_bad(p, phase, t)) begin
+        longint reserved_part;
+        reserved_part = free_capacity(tables, frame_count, 0, 0, phase_windows, phase_splits);
+        item.solver.free_capacity -= reserved_part;
+        item.solver.extra_slots = 0;
+      end
+    end
     item.solver.run();
 
     // Decisions take effect whatever happens to the solve
@@ -1443,6 +1559,7 @@ class gdb_ref_model;
       end
       if (work.stale) state.demand[work.alloc] = 0;
     end
+    if (item.rebuild) rebuild_lists(p);
 
     // Placement
     item.place = new(frame_words);
@@ -1455,6 +1572,11 @@ class gdb_ref_model;
       item.place.eligible[o] = state.eligible(o, frame_count);
     end
     foreach (state.hint_latched[a]) item.place.hint_words[a] = state.hint_latched[a];
+    if (ecc.latent_errors() != 0) begin
+      item.place.bad_window = new[WINDOWS_PER_PORT];
+      foreach (item.place.bad_window[w]) item.place.bad_window[w] = ecc.placer_window_bad(p, w, t);
+      placer_onu_reads(p, t, item);
+    end
     item.place.frame_count = frame_count;
     item.place.serial_open = item.serial_open;
     item.place.ranging_open = item.ranging_taken;
@@ -1913,8 +2035,12 @@ class gdb_ref_model;
                                  state.peak_tokens[alloc] - debits[i].peak_words : 0;
     end
 
-    // Rotation
-    if (item.solver.left_out && state.linked[item.solver.left_out_alloc] &&
+    // Rotation. After a rebuild, or with a bad kept entry, the rotation is
+    // taken and not applied (specification, section 18.4).
+    if (item.rebuild) begin
+    end else if (item.solver.left_out && kept_bad(p, item.solver.left_out_alloc)) begin
+      rebuild_lists(p);
+    end else if (item.solver.left_out && state.linked[item.solver.left_out_alloc] &&
         state.linked_onu[item.solver.left_out_alloc] == int'(item.solver.left_out_onu)) begin
       state.rotate_to(item.solver.left_out_onu, item.solver.left_out_alloc);
     end else begin

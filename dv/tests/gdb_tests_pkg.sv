@@ -76,6 +76,15 @@ package gdb_tests_pkg;
   `include "test_target_latency_sla_copy.svh"
   `include "test_supervisor_sync_pulse_drain.svh"
   `include "test_random.svh"
+  `include "gdb_ecc_test_base.svh"
+  `include "test_ecc_error_reporting.svh"
+  `include "test_ecc_inject_scrub.svh"
+  `include "test_ecc_table_copy_repair.svh"
+  `include "test_ecc_link_rebuild.svh"
+  `include "test_ecc_window_gap.svh"
+  `include "test_ecc_phase_entry.svh"
+  `include "test_ecc_cold_start.svh"
+  `include "test_ecc_ranging_onu.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -143,6 +152,14 @@ package gdb_tests_pkg;
     test_target_latency_sla_copy       target_latency_sla_copy;
     test_supervisor_sync_pulse_drain   supervisor_sync_pulse_drain;
     test_random                        random_banks;
+    test_ecc_error_reporting           ecc_error_reporting;
+    test_ecc_inject_scrub              ecc_inject_scrub;
+    test_ecc_table_copy_repair         ecc_table_copy_repair;
+    test_ecc_link_rebuild              ecc_link_rebuild;
+    test_ecc_window_gap                ecc_window_gap;
+    test_ecc_phase_entry               ecc_phase_entry;
+    test_ecc_cold_start                ecc_cold_start;
+    test_ecc_ranging_onu               ecc_ranging_onu;
 
     case (name)
       "test_end_to_end": begin
@@ -400,6 +417,38 @@ package gdb_tests_pkg;
       "test_random": begin
         random_banks = new();
         return random_banks;
+      end
+      "test_ecc_error_reporting": begin
+        ecc_error_reporting = new();
+        return ecc_error_reporting;
+      end
+      "test_ecc_inject_scrub": begin
+        ecc_inject_scrub = new();
+        return ecc_inject_scrub;
+      end
+      "test_ecc_table_copy_repair": begin
+        ecc_table_copy_repair = new();
+        return ecc_table_copy_repair;
+      end
+      "test_ecc_link_rebuild": begin
+        ecc_link_rebuild = new();
+        return ecc_link_rebuild;
+      end
+      "test_ecc_window_gap": begin
+        ecc_window_gap = new();
+        return ecc_window_gap;
+      end
+      "test_ecc_phase_entry": begin
+        ecc_phase_entry = new();
+        return ecc_phase_entry;
+      end
+      "test_ecc_cold_start": begin
+        ecc_cold_start = new();
+        return ecc_cold_start;
+      end
+      "test_ecc_ranging_onu": begin
+        ecc_ranging_onu = new();
+        return ecc_ranging_onu;
       end
       default: return null;
     endcase
