@@ -104,11 +104,10 @@ TEST_ARGS_test_burst_event_onu_out_of_range := -G DUT_ONUS_PER_PORT=16
 
 # Tests that fail on a listed known issue (README, Known issues). They still
 # run, and each failure is printed, but it does not fail the target. The
-# SECDED tests and the VERSION check of test_reset_mid_traffic wait for the
-# SECDED RTL, which is not built yet.
+# SECDED tests wait for the units' SECDED RTL, which is not built yet.
 KNOWN_FAILING := test_ecc_error_reporting test_ecc_inject_scrub test_ecc_table_copy_repair \
                  test_ecc_link_rebuild test_ecc_window_gap test_ecc_phase_entry \
-                 test_ecc_cold_start test_ecc_ranging_onu test_reset_mid_traffic
+                 test_ecc_cold_start test_ecc_ranging_onu
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))
