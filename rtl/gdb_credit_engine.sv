@@ -22,6 +22,7 @@ module gdb_credit_engine
     output logic          [    PORT_W-1:0] o_entitle_port,
     output logic          [   ALLOC_W-1:0] o_entitle_alloc,
     output entitlement_t                   o_entitle,
+    output logic                           o_entitle_bad,
     input  logic                           i_debit_valid,
     output logic                           o_debit_ready,
     input  logic          [    PORT_W-1:0] i_debit_port,
@@ -30,14 +31,33 @@ module gdb_credit_engine
     output logic          [    PORT_W-1:0] o_sla_read_port,
     output logic          [   ALLOC_W-1:0] o_sla_read_alloc,
     input  sla_entry_t                     i_sla_read_entry,
+    input  logic                           i_sla_read_bad,
     input  logic                           i_host_read_valid,
     input  logic          [    PORT_W-1:0] i_host_read_port,
     input  logic          [   ALLOC_W-1:0] i_host_read_alloc,
     input  logic                           i_host_read_word,
     output logic                           o_host_read_done,
     output logic          [APB_DATA_W-1:0] o_host_read_data,
+    output logic                           o_host_read_error,
     output logic                           o_active,
-    output logic                           o_init_done
+    output logic                           o_init_done,
+    // Scrub slot, injection and error report
+    input  logic                           i_scrub_slot,
+    input  logic                           i_inject_valid,
+    input  logic          [           6:0] i_inject_instance,
+    input  logic          [          11:0] i_inject_word,
+    input  logic          [           1:0] i_inject_lane,
+    input  logic          [           6:0] i_inject_first,
+    input  logic          [           6:0] i_inject_second,
+    input  logic                           i_inject_two,
+    output logic                           o_inject_done,
+    output logic          [           4:0] o_ecc_corrected,
+    output logic          [           4:0] o_ecc_uncorrectable,
+    output logic                           o_ecc_first_valid,
+    output logic          [           6:0] o_ecc_first_instance,
+    output logic          [          11:0] o_ecc_first_word,
+    output logic          [           1:0] o_ecc_first_lane,
+    output logic          [           4:0] o_scrub_writes
 );
 
   localparam int unsigned STAGES = 3;
@@ -46,6 +66,7 @@ module gdb_credit_engine
   localparam int unsigned PART_W = RATE_W + SPLIT_W;
   localparam int unsigned LOW_W = PART_W + 1;
   localparam int unsigned SUM_W = RATE_W + SFC_W + 1;
+  localparam int unsigned CREDIT_INSTANCE = 75;
 
   typedef struct packed {
     logic               used;
@@ -55,6 +76,7 @@ module gdb_credit_engine
   } credit_entry_t;
 
   localparam int unsigned CREDIT_W = $bits(credit_entry_t);
+  localparam int unsigned CODE_W = gdb_ram_code_pkg::code_width(1'b1, CREDIT_W, 64);
 
   // ===========================================================================
   // Initialization sweep
@@ -164,22 +186,39 @@ module gdb_credit_engine
   // Credit RAMs
   // ===========================================================================
 
-  logic                       host_pending_r;
-  logic          [ PORTS-1:0] host_take;
-  logic                       host_answer_r;
-  logic          [PORT_W-1:0] host_answer_port_r;
-  logic          [ PORTS-1:0] ram_write;
-  credit_entry_t              lookup_write_entry;
-  credit_entry_t              debit_write_entry;
-  credit_entry_t [ PORTS-1:0] ram_read_entry;
+  logic                                    host_pending_r;
+  logic          [ PORTS-1:0]              host_take;
+  logic                                    host_answer_r;
+  logic          [PORT_W-1:0]              host_answer_port_r;
+  logic          [ PORTS-1:0]              ram_write;
+  credit_entry_t                           lookup_write_entry;
+  credit_entry_t                           debit_write_entry;
+  credit_entry_t [ PORTS-1:0]              ram_read_entry;
+  logic                                    lookup_sla_bad_r;
+  logic          [ PORTS-1:0]              ram_read_bad;
+  logic          [ PORTS-1:0]              ram_read_corrected;
+  logic          [ PORTS-1:0]              counted_r;
+  logic          [ PORTS-1:0][INDEX_W-1:0] counted_index_r;
+  logic          [ PORTS-1:0]              scrub_write;
+  logic          [ PORTS-1:0]              inject_done;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic               read;
-    logic [INDEX_W-1:0] read_index;
-    logic               lookup_here;
-    logic               debit_here;
-    logic               lookup_write;
-    logic               debit_write;
+    logic                read;
+    logic [ INDEX_W-1:0] read_index;
+    logic                lookup_here;
+    logic                debit_here;
+    logic                lookup_write;
+    logic                debit_write;
+    logic [ INDEX_W-1:0] write_index;
+    logic                scrub_read;
+    logic [ INDEX_W-1:0] scrub_read_index;
+    logic                scrub_counted;
+    logic                scrub_ram_write;
+    logic [ INDEX_W-1:0] scrub_write_index;
+    logic [CREDIT_W-1:0] scrub_write_data;
+    logic                scrub_write_raw;
+    logic [  CODE_W-1:0] scrub_write_code;
+    logic [  CODE_W-1:0] read_code;
 
     assign lookup_here = lookup_take && (i_lookup_port == PORT_W'(port));
     assign debit_here = debit_take && (i_debit_port == PORT_W'(port));
@@ -197,27 +236,92 @@ module gdb_credit_engine
       end
     end
 
-    assign lookup_write = lookup_stage_valid_r[STAGES]
+    assign lookup_write = lookup_stage_valid_r[STAGES] && !lookup_sla_bad_r
                           && (lookup_stage_port_r[STAGES] == PORT_W'(port));
     assign debit_write = debit_stage_valid_r[STAGES]
                          && (debit_stage_port_r[STAGES] == PORT_W'(port));
     assign ram_write[port] = i_enable && (init_write || lookup_write || debit_write);
+    assign write_index = init_write ? INDEX_W'(init_count_r) :
+                         (lookup_write ? INDEX_W'(lookup_stage_alloc_r[STAGES]) :
+                                         INDEX_W'(debit_stage_alloc_r[STAGES]));
+
+    // Scrub and injection take the port's cycles that no other access uses
+    gdb_ram_scrub #(
+        .DEPTH   (ALLOCS),
+        .WIDTH   (CREDIT_W),
+        .LANE_W  (64),
+        .LATENCY (1),
+        .INSTANCE(CREDIT_INSTANCE + port)
+    ) u_scrub (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_scrub_slot        (i_scrub_slot),
+        .i_inject_valid      (i_inject_valid),
+        .i_inject_instance   (i_inject_instance),
+        .i_inject_word       (i_inject_word),
+        .i_inject_lane       (i_inject_lane),
+        .i_inject_first      (i_inject_first),
+        .i_inject_second     (i_inject_second),
+        .i_inject_two        (i_inject_two),
+        .i_read              (read),
+        .i_read_addr         (read_index),
+        .i_write             (ram_write[port]),
+        .i_write_addr        (write_index),
+        .i_read_data         (ram_read_entry[port]),
+        .i_read_corrected    (ram_read_corrected[port]),
+        .i_read_uncorrectable(ram_read_bad[port]),
+        .i_read_code         (read_code),
+        .o_read              (scrub_read),
+        .o_read_addr         (scrub_read_index),
+        .o_read_counted      (scrub_counted),
+        .o_write             (scrub_ram_write),
+        .o_write_addr        (scrub_write_index),
+        .o_write_data        (scrub_write_data),
+        .o_write_raw         (scrub_write_raw),
+        .o_write_code        (scrub_write_code),
+        .o_scrub_write       (scrub_write[port]),
+        .o_inject_done       (inject_done[port])
+    );
 
     gdb_ram_1r1w #(
-        .DEPTH(ALLOCS),
-        .WIDTH(CREDIT_W)
+        .DEPTH (ALLOCS),
+        .WIDTH (CREDIT_W),
+        .SECDED(1'b1),
+        .LANE_W(64)
     ) u_credit_ram (
         .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
         .i_sleep(i_sleep_credit),
-        .i_read(read),
-        .i_read_addr(read_index),
+        .i_read(read || scrub_read),
+        .i_read_addr(read ? read_index : scrub_read_index),
         .o_read_data(ram_read_entry[port]),
-        .i_write(ram_write[port]),
-        .i_write_addr(init_write ? INDEX_W'(init_count_r) :
-                      (lookup_write ? INDEX_W'(lookup_stage_alloc_r[STAGES]) :
-                                      INDEX_W'(debit_stage_alloc_r[STAGES]))),
-        .i_write_data(init_write ? '0 : (lookup_write ? lookup_write_entry : debit_write_entry))
+        .o_read_corrected(ram_read_corrected[port]),
+        .o_read_uncorrectable(ram_read_bad[port]),
+        .o_read_code(read_code),
+        .i_write(ram_write[port] || scrub_ram_write),
+        .i_write_addr(ram_write[port] ? write_index : scrub_write_index),
+        .i_write_data        (ram_write[port] ? (init_write ? '0 : (lookup_write ? lookup_write_entry
+                                                                   : debit_write_entry))
+                                              : credit_entry_t'(scrub_write_data)),
+        .i_write_raw(!ram_write[port] && scrub_write_raw),
+        .i_write_code(scrub_write_code)
     );
+
+    // Lookups, debits, host and scrub reads count their errors, injection
+    // reads do not
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        counted_r[port] <= 1'b0;
+      end else if (i_enable) begin
+        counted_r[port] <= read || (scrub_read && scrub_counted);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable && (read || scrub_read)) begin
+        counted_index_r[port] <= read ? read_index : scrub_read_index;
+      end
+    end
 
 `ifndef SYNTHESIS
     a_one_write :
@@ -250,8 +354,10 @@ module gdb_credit_engine
   logic          [DEPTH_W-1:0] assured_tokens;
   logic          [DEPTH_W-1:0] peak_tokens;
 
-  // Stage 1: entry read, elapsed frames
-  assign lookup_entry = ram_read_entry[lookup_stage_port_r[1]];
+  // Stage 1: entry read, elapsed frames. An uncorrectable entry is taken as
+  // the zero entry.
+  assign lookup_entry = ram_read_bad[lookup_stage_port_r[1]] ? '0
+                                                               : ram_read_entry[lookup_stage_port_r[1]];
 
   always_ff @(posedge i_clk) begin
     if (i_enable && lookup_stage_valid_r[1]) begin
@@ -273,6 +379,7 @@ module gdb_credit_engine
   always_ff @(posedge i_clk) begin
     if (i_enable && lookup_stage_valid_r[2]) begin
       lookup_sla_r      <= i_sla_read_entry;
+      lookup_sla_bad_r  <= i_sla_read_bad;
       lookup_frame_r[3] <= lookup_frame_r[2];
       if (lookup_used_r) begin
         assured_low_r  <= LOW_W'(lookup_assured_r) + i_sla_read_entry.assured_rate * elapsed_low;
@@ -313,6 +420,7 @@ module gdb_credit_engine
   assign o_entitle.sla            = lookup_sla_r;
   assign o_entitle.assured_tokens = assured_tokens;
   assign o_entitle.peak_tokens    = peak_tokens;
+  assign o_entitle_bad            = lookup_sla_bad_r;
 
   // ===========================================================================
   // Debit pipeline
@@ -331,12 +439,15 @@ module gdb_credit_engine
     end
   end
 
-  // Stage 1: subtract, not below 0
+  // Stage 1: subtract, not below 0. An uncorrectable entry is written back
+  // as the zero entry.
   assign debit_entry = ram_read_entry[debit_stage_port_r[1]];
 
   always_comb begin
     debit_result = debit_entry;
-    if (debit_entry.used) begin
+    if (ram_read_bad[debit_stage_port_r[1]]) begin
+      debit_result = '0;
+    end else if (debit_entry.used) begin
       debit_result.assured_tokens = (debit_entry.assured_tokens > debit_assured_r) ?
                                     debit_entry.assured_tokens - debit_assured_r : '0;
       debit_result.peak_tokens    = (debit_entry.peak_tokens > debit_peak_r) ?
@@ -363,6 +474,7 @@ module gdb_credit_engine
 
   credit_entry_t host_entry;
   logic          host_answer_word_r;
+  logic          host_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -389,7 +501,10 @@ module gdb_credit_engine
 
   always_ff @(posedge i_clk) begin
     if (i_enable && host_pending_r) begin
-      if (host_answer_word_r) begin
+      host_error_r <= ram_read_bad[host_answer_port_r];
+      if (ram_read_bad[host_answer_port_r]) begin
+        o_host_read_data <= '0;
+      end else if (host_answer_word_r) begin
         o_host_read_data <= {host_entry.stamp[APB_DATA_W-DEPTH_W-1:0], host_entry.peak_tokens};
       end else begin
         o_host_read_data <= {
@@ -399,7 +514,34 @@ module gdb_credit_engine
     end
   end
 
-  assign o_host_read_done = host_answer_r;
+  assign o_host_read_done  = host_answer_r;
+  assign o_host_read_error = host_answer_r && host_error_r;
+
+  // ===========================================================================
+  // Error report
+  // ===========================================================================
+
+  gdb_ecc_report #(
+      .RAMS         (PORTS),
+      .LANES        (1),
+      .ADDR_W       (INDEX_W),
+      .INSTANCE_BASE(CREDIT_INSTANCE)
+  ) u_report (
+      .i_counted           (counted_r),
+      .i_addr              (counted_index_r),
+      .i_corrected         (ram_read_corrected),
+      .i_uncorrectable     (ram_read_bad),
+      .i_scrub_write       (scrub_write),
+      .o_ecc_corrected     (o_ecc_corrected),
+      .o_ecc_uncorrectable (o_ecc_uncorrectable),
+      .o_ecc_first_valid   (o_ecc_first_valid),
+      .o_ecc_first_instance(o_ecc_first_instance),
+      .o_ecc_first_word    (o_ecc_first_word),
+      .o_ecc_first_lane    (o_ecc_first_lane),
+      .o_scrub_writes      (o_scrub_writes)
+  );
+
+  assign o_inject_done = |inject_done;
 
   // ===========================================================================
   // Activity
@@ -409,7 +551,7 @@ module gdb_credit_engine
   // strobe taken, a stage in flight, a waiting host read or the sweep
   assign o_active = init_active || lookup_take || debit_take || (|lookup_stage_valid_r)
                     || (|debit_stage_valid_r) || i_host_read_valid || host_pending_r
-                    || host_answer_r || (|cutoff);
+                    || host_answer_r || (|cutoff) || i_scrub_slot;
 
   // ===========================================================================
   // Assertions

@@ -8,4 +8,6 @@ rtl/gdb_ram_code_merge.sv
 rtl/gdb_ram_code_encode.sv
 rtl/gdb_ram_code_decode.sv
 rtl/gdb_ram_1r1w.sv
+rtl/gdb_ram_scrub.sv
+rtl/gdb_ecc_report.sv
 rtl/gdb_traffic_monitor.sv

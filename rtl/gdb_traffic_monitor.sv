@@ -52,7 +52,25 @@ module gdb_traffic_monitor
     input  logic          [   PORT_W-1:0]               i_host_read_port,
     input  logic          [  ALLOC_W-1:0]               i_host_read_alloc,
     output logic                                        o_host_read_done,
-    output logic          [         63:0]               o_host_read_data
+    output logic          [         63:0]               o_host_read_data,
+    output logic                                        o_host_read_error,
+    // Scrub slot, injection and error report
+    input  logic                                        i_scrub_slot,
+    input  logic                                        i_inject_valid,
+    input  logic          [          6:0]               i_inject_instance,
+    input  logic          [         11:0]               i_inject_word,
+    input  logic          [          1:0]               i_inject_lane,
+    input  logic          [          6:0]               i_inject_first,
+    input  logic          [          6:0]               i_inject_second,
+    input  logic                                        i_inject_two,
+    output logic                                        o_inject_done,
+    output logic          [          4:0]               o_ecc_corrected,
+    output logic          [          4:0]               o_ecc_uncorrectable,
+    output logic                                        o_ecc_first_valid,
+    output logic          [          6:0]               o_ecc_first_instance,
+    output logic          [         11:0]               o_ecc_first_word,
+    output logic          [          1:0]               o_ecc_first_lane,
+    output logic          [          4:0]               o_scrub_writes
 );
 
   // ===========================================================================
@@ -61,6 +79,8 @@ module gdb_traffic_monitor
 
   localparam int unsigned ESTIMATE_W = 24;
   localparam int unsigned FRACTION_W = 4;
+  localparam int unsigned CODE_W = gdb_ram_code_pkg::code_width(1'b1, ESTIMATE_W, 64);
+  localparam int unsigned ESTIMATE_INSTANCE = 79;
 
   // A well-formed event never uses more than it was granted, so the used
   // words fit the width of the granted ones.
@@ -94,6 +114,12 @@ module gdb_traffic_monitor
   // ===========================================================================
 
   logic [NUM_PORTS-1:0][     ESTIMATE_W-1:0] read_data;
+  logic [NUM_PORTS-1:0]                      read_bad;
+  logic [NUM_PORTS-1:0]                      read_corrected;
+  logic [NUM_PORTS-1:0]                      counted;
+  logic [NUM_PORTS-1:0][     RAM_ADDR_W-1:0] counted_addr_r;
+  logic [NUM_PORTS-1:0]                      scrub_write;
+  logic [NUM_PORTS-1:0]                      inject_done;
   logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] activate_set;
   logic [NUM_PORTS-1:0]                      lane_active;
   logic [NUM_PORTS-1:0]                      hold_change;
@@ -245,6 +271,19 @@ module gdb_traffic_monitor
     logic                  ram_write;
     logic [RAM_ADDR_W-1:0] ram_write_addr;
     logic [ESTIMATE_W-1:0] ram_write_data;
+    logic                  load_served;
+    logic                  scrub_read;
+    logic [RAM_ADDR_W-1:0] scrub_read_addr;
+    logic                  scrub_counted;
+    logic                  scrub_ram_write;
+    logic [RAM_ADDR_W-1:0] scrub_write_addr;
+    logic [ESTIMATE_W-1:0] scrub_write_data;
+    logic                  scrub_write_raw;
+    logic [    CODE_W-1:0] scrub_write_code;
+    logic [    CODE_W-1:0] read_code;
+    logic                  lookup_read_r;
+    logic                  host_read_r;
+    logic                  scrub_read_r;
 
     // Read stage
     assign lookup_here    = i_lookup_valid && (i_lookup_port == PORT_W'(port));
@@ -278,9 +317,9 @@ module gdb_traffic_monitor
     // Load stage. The RAM word misses the estimate being written now and
     // the one written in the last cycle, so those are taken instead. The
     // estimate of the event one stage ahead is passed on in the update
-    // stage.
+    // stage. An uncorrectable word reads as zero.
     always_comb begin
-      load_estimate = read_data[port];
+      load_estimate = read_bad[port] ? '0 : read_data[port];
       if (write_valid_r && (write_alloc_r == load_alloc_r)) begin
         load_estimate = write_data_r;
       end else if (written_valid_r && (written_alloc_r == load_alloc_r)) begin
@@ -368,19 +407,91 @@ module gdb_traffic_monitor
     assign ram_write_addr = sweeping ? RAM_ADDR_W'(init_count_r) : RAM_ADDR_W'(write_alloc_r);
     assign ram_write_data = sweeping ? '0 : write_data_r;
 
-    gdb_ram_1r1w #(
-        .DEPTH(ALLOCS_PER_PORT),
-        .WIDTH(ESTIMATE_W)
-    ) u_estimate_ram (
-        .i_clk       (i_clk),
-        .i_sleep     (i_sleep),
-        .i_read      (ram_read),
-        .i_read_addr (ram_read_addr),
-        .o_read_data (read_data[port]),
-        .i_write     (ram_write),
-        .i_write_addr(ram_write_addr),
-        .i_write_data(ram_write_data)
+    // Scrub and injection take the cycles that no other access uses
+    gdb_ram_scrub #(
+        .DEPTH   (ALLOCS_PER_PORT),
+        .WIDTH   (ESTIMATE_W),
+        .LANE_W  (64),
+        .LATENCY (1),
+        .INSTANCE(ESTIMATE_INSTANCE + port)
+    ) u_scrub (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_scrub_slot        (i_scrub_slot),
+        .i_inject_valid      (i_inject_valid),
+        .i_inject_instance   (i_inject_instance),
+        .i_inject_word       (i_inject_word),
+        .i_inject_lane       (i_inject_lane),
+        .i_inject_first      (i_inject_first),
+        .i_inject_second     (i_inject_second),
+        .i_inject_two        (i_inject_two),
+        .i_read              (ram_read),
+        .i_read_addr         (ram_read_addr),
+        .i_write             (ram_write),
+        .i_write_addr        (ram_write_addr),
+        .i_read_data         (read_data[port]),
+        .i_read_corrected    (read_corrected[port]),
+        .i_read_uncorrectable(read_bad[port]),
+        .i_read_code         (read_code),
+        .o_read              (scrub_read),
+        .o_read_addr         (scrub_read_addr),
+        .o_read_counted      (scrub_counted),
+        .o_write             (scrub_ram_write),
+        .o_write_addr        (scrub_write_addr),
+        .o_write_data        (scrub_write_data),
+        .o_write_raw         (scrub_write_raw),
+        .o_write_code        (scrub_write_code),
+        .o_scrub_write       (scrub_write[port]),
+        .o_inject_done       (inject_done[port])
     );
+
+    gdb_ram_1r1w #(
+        .DEPTH (ALLOCS_PER_PORT),
+        .WIDTH (ESTIMATE_W),
+        .SECDED(1'b1),
+        .LANE_W(64)
+    ) u_estimate_ram (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sleep             (i_sleep),
+        .i_read              (ram_read || scrub_read),
+        .i_read_addr         (ram_read ? ram_read_addr : scrub_read_addr),
+        .o_read_data         (read_data[port]),
+        .o_read_corrected    (read_corrected[port]),
+        .o_read_uncorrectable(read_bad[port]),
+        .o_read_code         (read_code),
+        .i_write             (ram_write || scrub_ram_write),
+        .i_write_addr        (ram_write ? ram_write_addr : scrub_write_addr),
+        .i_write_data        (ram_write ? ram_write_data : scrub_write_data),
+        .i_write_raw         (!ram_write && scrub_write_raw),
+        .i_write_code        (scrub_write_code)
+    );
+
+    // Reads that count their errors. An event read counts unless a pass-on
+    // serves the event instead, and injection reads never count.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lookup_read_r <= 1'b0;
+        host_read_r   <= 1'b0;
+        scrub_read_r  <= 1'b0;
+      end else if (i_enable) begin
+        lookup_read_r <= lookup_here;
+        host_read_r   <= host_issue[port];
+        scrub_read_r  <= scrub_read && scrub_counted;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable && (ram_read || scrub_read)) begin
+        counted_addr_r[port] <= ram_read ? ram_read_addr : scrub_read_addr;
+      end
+    end
+
+    assign load_served = (write_valid_r && (write_alloc_r == load_alloc_r))
+                         || (written_valid_r && (written_alloc_r == load_alloc_r))
+                         || (update_valid_r && (update_alloc_r == load_alloc_r));
+    assign counted[port] = lookup_read_r || host_read_r || scrub_read_r
+                           || (load_valid_r && !load_served);
 
     assign o_settled[port] = held && !cutoff && (before_cutoff_r == '0) && !load_valid_r
                              && !update_valid_r && !write_valid_r;
@@ -451,7 +562,7 @@ module gdb_traffic_monitor
     end
   end
 
-  assign o_lookup_estimate = OCC_W'(read_data[lookup_port_r]);
+  assign o_lookup_estimate = read_bad[lookup_port_r] ? '0 : OCC_W'(read_data[lookup_port_r]);
 
   // ===========================================================================
   // Host reads
@@ -470,9 +581,36 @@ module gdb_traffic_monitor
   end
 
   assign o_host_read_done = host_inflight_r;
-  assign o_host_read_data = {
+  assign o_host_read_error = host_inflight_r && read_bad[host_port_r];
+  assign o_host_read_data = read_bad[host_port_r] ? '0 : {
     32'(read_data[host_port_r][ESTIMATE_W-1:FRACTION_W]), 32'(read_data[host_port_r])
   };
+
+  // ===========================================================================
+  // Error report
+  // ===========================================================================
+
+  gdb_ecc_report #(
+      .RAMS         (NUM_PORTS),
+      .LANES        (1),
+      .ADDR_W       (RAM_ADDR_W),
+      .INSTANCE_BASE(ESTIMATE_INSTANCE)
+  ) u_report (
+      .i_counted           (counted),
+      .i_addr              (counted_addr_r),
+      .i_corrected         (read_corrected),
+      .i_uncorrectable     (read_bad),
+      .i_scrub_write       (scrub_write),
+      .o_ecc_corrected     (o_ecc_corrected),
+      .o_ecc_uncorrectable (o_ecc_uncorrectable),
+      .o_ecc_first_valid   (o_ecc_first_valid),
+      .o_ecc_first_instance(o_ecc_first_instance),
+      .o_ecc_first_word    (o_ecc_first_word),
+      .o_ecc_first_lane    (o_ecc_first_lane),
+      .o_scrub_writes      (o_scrub_writes)
+  );
+
+  assign o_inject_done = |inject_done;
 
   // ===========================================================================
   // Activations
@@ -664,7 +802,7 @@ module gdb_traffic_monitor
 
   assign o_active = sweeping || (lane_active != '0) || (candidate != '0) || offer_valid_r
                     || (i_host_read_valid && !host_inflight_r) || host_inflight_r
-                    || i_lookup_valid || i_sla_copy_valid;
+                    || i_lookup_valid || i_sla_copy_valid || i_scrub_slot;
 
   // ===========================================================================
   // Assertions
