@@ -31,10 +31,12 @@ module gdb_solver
     output logic           [     PHASE_W-1:0]               o_phase_read_frame,
     input  logic           [      WORD_W-1:0]               i_phase_read_free,
     input  logic           [             7:0]               i_phase_read_slots,
+    input  logic                                            i_phase_read_bad,
     output logic                                            o_onu_read_valid,
     output logic           [PORT_INDEX_W-1:0]               o_onu_read_port,
     output logic           [       ONU_W-1:0]               o_onu_read_index,
     input  onu_entry_t                                      i_onu_entry,
+    input  logic                                            i_onu_read_bad,
     input  onu_live_t                                       i_onu_live,
     // Discovery unit
     input  logic           [       PORTS-1:0][         1:0] i_discovery_open,
@@ -61,6 +63,7 @@ module gdb_solver
     output logic           [PORT_INDEX_W-1:0]               o_entitle_port,
     output logic           [     ALLOC_W-1:0]               o_entitle_alloc,
     input  entitlement_t                                    i_entitlement,
+    input  logic                                            i_entitle_bad,
     output logic                                            o_debit_valid,
     input  logic                                            i_debit_ready,
     output debit_t                                          o_debit,
@@ -83,7 +86,24 @@ module gdb_solver
     output logic           [       PORTS-1:0]               o_busy,
     output logic           [       PORTS-1:0]               o_solve_busy,
     output logic           [       PORTS-1:0]               o_gather_busy,
-    output logic           [       PORTS-1:0]               o_done
+    output logic           [       PORTS-1:0]               o_done,
+    // Scrub slot, injection and error report
+    input  logic                                            i_scrub_slot,
+    input  logic                                            i_inject_valid,
+    input  logic           [             6:0]               i_inject_instance,
+    input  logic           [            11:0]               i_inject_word,
+    input  logic           [             1:0]               i_inject_lane,
+    input  logic           [             6:0]               i_inject_first,
+    input  logic           [             6:0]               i_inject_second,
+    input  logic                                            i_inject_two,
+    output logic                                            o_inject_done,
+    output logic           [             4:0]               o_ecc_corrected,
+    output logic           [             4:0]               o_ecc_uncorrectable,
+    output logic                                            o_ecc_first_valid,
+    output logic           [             6:0]               o_ecc_first_instance,
+    output logic           [            11:0]               o_ecc_first_word,
+    output logic           [             1:0]               o_ecc_first_lane,
+    output logic           [             4:0]               o_scrub_writes
 );
 
   typedef enum logic [3:0] {
@@ -99,6 +119,10 @@ module gdb_solver
   } solve_state_e;
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(PORTS + 1);
+  localparam int unsigned WORK_LANE_W = 48;
+  localparam int unsigned WORK_LANES = gdb_ram_code_pkg::lane_count(WORK_W, WORK_LANE_W);
+  localparam int unsigned WORK_CODE_W = gdb_ram_code_pkg::code_width(1'b1, WORK_W, WORK_LANE_W);
+  localparam int unsigned WORK_INSTANCE = 83;
 
   // ===========================================================================
   // Cutoffs and per-port status
@@ -172,6 +196,7 @@ module gdb_solver
       .o_phase_read_frame(o_phase_read_frame),
       .i_phase_free      (i_phase_read_free),
       .i_phase_slots     (i_phase_read_slots),
+      .i_phase_bad       (i_phase_read_bad),
       .o_ready           (capacity_ready),
       .o_frame           (capacity_frame),
       .o_free            (capacity_free),
@@ -412,7 +437,7 @@ module gdb_solver
   assign o_solve_busy  = solve_busy_r | cutoff;
   assign o_gather_busy = gather_busy_r | cutoff;
   assign o_done        = done_r;
-  assign o_active      = (|pending_r) || (|cutoff);
+  assign o_active      = (|pending_r) || (|cutoff) || i_scrub_slot;
 
   // ===========================================================================
   // Gather
@@ -457,12 +482,14 @@ module gdb_solver
       .o_entitle_valid   (o_entitle_valid),
       .o_entitle_alloc   (o_entitle_alloc),
       .i_entitlement     (i_entitlement),
+      .i_entitle_bad     (i_entitle_bad),
       .o_estimate_valid  (o_estimate_valid),
       .o_estimate_alloc  (o_estimate_alloc),
       .i_estimate        (i_estimate),
       .o_onu_read_valid  (o_onu_read_valid),
       .o_onu_read_index  (o_onu_read_index),
       .i_onu_entry       (i_onu_entry),
+      .i_onu_bad         (i_onu_read_bad),
       .i_onu_live        (i_onu_live),
       .o_work_write      (gather_work_write),
       .o_work_addr       (gather_work_addr),
@@ -532,6 +559,9 @@ module gdb_solver
   logic        [WORK_ADDR_W-1:0] grant_work_write_addr;
   work_entry_t                   grant_work_write_data;
   work_entry_t                   work_read_data;
+  logic        [ WORK_LANES-1:0] work_read_corrected;
+  logic        [ WORK_LANES-1:0] work_read_bad;
+  logic                          grant_work_used;
 
   // The Count pass is skipped when every stage is served whole
   assign grant_start = !abort && (((state_r == SOLVE_COUNT) && count_done)
@@ -560,6 +590,8 @@ module gdb_solver
       .o_work_read      (grant_work_read),
       .o_work_read_addr (grant_work_read_addr),
       .i_work_data      (work_read_data),
+      .i_work_bad       (|work_read_bad),
+      .o_work_used      (grant_work_used),
       .o_work_write     (grant_work_write),
       .o_work_write_addr(grant_work_write_addr),
       .o_work_write_data(grant_work_write_data),
@@ -580,6 +612,7 @@ module gdb_solver
   logic                        back_work_read;
   logic      [WORK_ADDR_W-1:0] back_work_read_addr;
   rotation_t                   rotation;
+  logic                        back_work_used;
 
   gdb_solver_writeback u_writeback (
       .i_clk            (i_clk),
@@ -591,6 +624,8 @@ module gdb_solver
       .o_work_read      (back_work_read),
       .o_work_read_addr (back_work_read_addr),
       .i_work_data      (work_read_data),
+      .i_work_bad       (|work_read_bad),
+      .o_work_used      (back_work_used),
       .o_writeback_valid(o_writeback_valid),
       .i_writeback_ready(i_writeback_ready),
       .o_writeback      (o_writeback),
@@ -629,18 +664,123 @@ module gdb_solver
   assign work_read       = grant_work_read || back_work_read;
   assign work_read_addr  = back_work_read ? back_work_read_addr : grant_work_read_addr;
 
+  logic                          scrub_read;
+  logic        [WORK_ADDR_W-1:0] scrub_read_addr;
+  logic                          scrub_counted;
+  logic                          scrub_write;
+  logic        [WORK_ADDR_W-1:0] scrub_write_addr;
+  work_entry_t                   scrub_write_data;
+  logic        [ WORK_LANES-1:0] scrub_write_raw;
+  logic        [WORK_CODE_W-1:0] scrub_write_code;
+  logic                          scrub_write_made;
+  logic        [WORK_CODE_W-1:0] work_read_code;
+
+  // Scrub and injection take the cycles that no pass uses
+  gdb_ram_scrub #(
+      .DEPTH   (LIST_SIZE),
+      .WIDTH   (WORK_W),
+      .LANE_W  (WORK_LANE_W),
+      .LATENCY (2),
+      .INSTANCE(WORK_INSTANCE)
+  ) u_scrub (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_scrub_slot        (i_scrub_slot),
+      .i_inject_valid      (i_inject_valid),
+      .i_inject_instance   (i_inject_instance),
+      .i_inject_word       (i_inject_word),
+      .i_inject_lane       (i_inject_lane),
+      .i_inject_first      (i_inject_first),
+      .i_inject_second     (i_inject_second),
+      .i_inject_two        (i_inject_two),
+      .i_read              (work_read),
+      .i_read_addr         (work_read_addr),
+      .i_write             (work_write),
+      .i_write_addr        (work_write_addr),
+      .i_read_data         (work_read_data),
+      .i_read_corrected    (work_read_corrected),
+      .i_read_uncorrectable(work_read_bad),
+      .i_read_code         (work_read_code),
+      .o_read              (scrub_read),
+      .o_read_addr         (scrub_read_addr),
+      .o_read_counted      (scrub_counted),
+      .o_write             (scrub_write),
+      .o_write_addr        (scrub_write_addr),
+      .o_write_data        (scrub_write_data),
+      .o_write_raw         (scrub_write_raw),
+      .o_write_code        (scrub_write_code),
+      .o_scrub_write       (scrub_write_made),
+      .o_inject_done       (o_inject_done)
+  );
+
+  // The decoder takes a register stage, so a read's data are used two
+  // cycles after it
   gdb_ram_1r1w #(
-      .DEPTH(LIST_SIZE),
-      .WIDTH(WORK_W)
+      .DEPTH       (LIST_SIZE),
+      .WIDTH       (WORK_W),
+      .SECDED      (1'b1),
+      .LANE_W      (WORK_LANE_W),
+      .DECODE_STAGE(1'b1)
   ) u_work_ram (
-      .i_clk       (i_clk),
-      .i_sleep     (!i_enable),
-      .i_read      (work_read),
-      .i_read_addr (work_read_addr),
-      .o_read_data (work_read_data),
-      .i_write     (work_write),
-      .i_write_addr(work_write_addr),
-      .i_write_data(work_write_data)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sleep             (!i_enable),
+      .i_read              (work_read || scrub_read),
+      .i_read_addr         (work_read ? work_read_addr : scrub_read_addr),
+      .o_read_data         (work_read_data),
+      .o_read_corrected    (work_read_corrected),
+      .o_read_uncorrectable(work_read_bad),
+      .o_read_code         (work_read_code),
+      .i_write             (work_write || scrub_write),
+      .i_write_addr        (work_write ? work_write_addr : scrub_write_addr),
+      .i_write_data        (work_write ? work_write_data : scrub_write_data),
+      .i_write_raw         (work_write ? '0 : scrub_write_raw),
+      .i_write_code        (scrub_write_code)
+  );
+
+  // ===========================================================================
+  // Error report
+  // ===========================================================================
+
+  logic [            1:0] scrub_counted_r;
+  logic [WORK_ADDR_W-1:0] read_addr_r     [2];
+  logic                   work_counted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_counted_r <= '0;
+    end else begin
+      scrub_counted_r <= {scrub_counted_r[0], scrub_read && scrub_counted};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_addr_r[0] <= work_read ? work_read_addr : scrub_read_addr;
+    read_addr_r[1] <= read_addr_r[0];
+  end
+
+  // A pass counts the entries whose data it takes, so an aborted pass
+  // counts none of the reads it drops
+  assign work_counted = grant_work_used || back_work_used || scrub_counted_r[1];
+
+  gdb_ecc_report #(
+      .RAMS         (1),
+      .LANES        (WORK_LANES),
+      .ADDR_W       (WORK_ADDR_W),
+      .INSTANCE_BASE(WORK_INSTANCE)
+  ) u_report (
+      .i_counted           (work_counted),
+      .i_addr              (read_addr_r[1]),
+      .i_corrected         (work_read_corrected),
+      .i_uncorrectable     (work_read_bad),
+      .i_scrub_write       (scrub_write_made),
+      .o_ecc_corrected     (o_ecc_corrected),
+      .o_ecc_uncorrectable (o_ecc_uncorrectable),
+      .o_ecc_first_valid   (o_ecc_first_valid),
+      .o_ecc_first_instance(o_ecc_first_instance),
+      .o_ecc_first_word    (o_ecc_first_word),
+      .o_ecc_first_lane    (o_ecc_first_lane),
+      .o_scrub_writes      (o_scrub_writes)
   );
 
   // ===========================================================================

@@ -29,6 +29,7 @@ module gdb_solver_capacity
     output logic           [     PHASE_W-1:0]                   o_phase_read_frame,
     input  logic           [      WORD_W-1:0]                   i_phase_free,
     input  logic           [             7:0]                   i_phase_slots,
+    input  logic                                                i_phase_bad,
     // Per-port results
     output logic           [       PORTS-1:0]                   o_ready,
     output logic           [       PORTS-1:0][       SFC_W-1:0] o_frame,
@@ -145,6 +146,8 @@ module gdb_solver_capacity
   logic        [      POOL_W-1:0]                   split_unit;
   logic        [      POOL_W-1:0]                   discovery_words;
   logic signed [      POOL_W-1:0]                   free_nxt;
+  logic        [      WORD_W-1:0]                   phase_free;
+  logic        [WORK_COUNT_W+2:0]                   phase_slots;
   logic signed [WORK_COUNT_W+2:0]                   entries_left;
   logic        [       PORTS-1:0]                   ready_r;
   logic signed [       PORTS-1:0][      POOL_W-1:0] free_r;
@@ -160,9 +163,14 @@ module gdb_solver_capacity
       + (open[1] ? POOL_W'(data_cfg.ranging_size) : '0)
       + (open_count[0] ? split_unit : '0) + (open_count[1] ? {split_unit[POOL_W-2:0], 1'b0} : '0);
 
-  assign free_nxt = POOL_W'(i_phase_free) - discovery_words;
+  // An uncorrectable phase entry gives no free capacity and a full list of
+  // reserved entries, so no entry is left for extra-only allocations.
+  assign phase_free = i_phase_bad ? '0 : i_phase_free;
+  assign phase_slots = i_phase_bad ? (WORK_COUNT_W + 3)'(LIST_SIZE) : (WORK_COUNT_W + 3)'(i_phase_slots);
 
-  assign entries_left = (WORK_COUNT_W + 3)'(LIST_SIZE) - (WORK_COUNT_W + 3)'(i_phase_slots)
+  assign free_nxt = POOL_W'(phase_free) - discovery_words;
+
+  assign entries_left = (WORK_COUNT_W + 3)'(LIST_SIZE) - phase_slots
       - (WORK_COUNT_W + 3)'({open_count, 1'b0}) - (WORK_COUNT_W + 3)'(i_assured_allocs[data_port_r])
       - (WORK_COUNT_W + 3)'(data_cfg.poll_slots);
 
@@ -208,7 +216,7 @@ module gdb_solver_capacity
 
   a_free_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   data_valid_r |-> (32'(i_phase_free) <= FRAME_WORDS))
+                   data_valid_r && !i_phase_bad |-> (32'(i_phase_free) <= FRAME_WORDS))
   else $error("gdb_solver_capacity: phase entry above the frame");
 `endif
 

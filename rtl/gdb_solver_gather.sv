@@ -30,6 +30,7 @@ module gdb_solver_gather
     output logic                                          o_entitle_valid,
     output logic           [     ALLOC_W-1:0]             o_entitle_alloc,
     input  entitlement_t                                  i_entitlement,
+    input  logic                                          i_entitle_bad,
     output logic                                          o_estimate_valid,
     output logic           [     ALLOC_W-1:0]             o_estimate_alloc,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -41,6 +42,7 @@ module gdb_solver_gather
     /* verilator lint_off UNUSEDSIGNAL */
     // Eligibility reads a part of the ONU entry and live state
     input  onu_entry_t                                    i_onu_entry,
+    input  logic                                          i_onu_bad,
     input  onu_live_t                                     i_onu_live,
     /* verilator lint_on UNUSEDSIGNAL */
     // Work RAM and histograms
@@ -129,7 +131,8 @@ module gdb_solver_gather
 
   assign wake_match = ((i_frame & ((SFC_W'(1) << i_onu_entry.wake_log2) - 1'b1))
                        == SFC_W'(i_onu_entry.wake_phase));
-  assign eligible_now = i_onu_entry.enable && i_onu_live.ranged
+  // An ONU entry that reads as uncorrectable makes the ONU ineligible
+  assign eligible_now = !i_onu_bad && i_onu_entry.enable && i_onu_live.ranged
       && (i_onu_live.power != POWER_OFF)
       && ((i_onu_live.power == POWER_ACTIVE) || i_onu_live.awake || wake_match);
 
@@ -221,7 +224,8 @@ module gdb_solver_gather
   logic       [WORD_W-1:0] demand_min;
 
   assign sla = i_entitlement.sla;
-  assign mismatch = !sla.enable || (sla.onu != s4_entry_r.onu);
+  // A bad SLA entry is taken as a disabled one
+  assign mismatch = i_entitle_bad || !sla.enable || (sla.onu != s4_entry_r.onu);
   assign walk_demand = (|s4_entry_r.demand[OCC_W-1:WORD_W]) ? DEMAND_MAX
                                                             : s4_entry_r.demand[WORD_W-1:0];
   assign demand = sla.reporting ? walk_demand : s4_estimate_r;

@@ -31,6 +31,8 @@ module gdb_solver_grant
     output logic                                         o_work_read,
     output logic          [ WORK_ADDR_W-1:0]             o_work_read_addr,
     input  work_entry_t                                  i_work_data,
+    input  logic                                         i_work_bad,
+    output logic                                         o_work_used,
     output logic                                         o_work_write,
     output logic          [ WORK_ADDR_W-1:0]             o_work_write_addr,
     output work_entry_t                                  o_work_write_data,
@@ -57,7 +59,7 @@ module gdb_solver_grant
 
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned RECORD_W = $bits(grant_record_t);
-  localparam int unsigned STAGES = 6;
+  localparam int unsigned STAGES = 7;
   localparam int unsigned ONU_INDEX_W = (ONUS > 1) ? $clog2(ONUS) : 1;
 
   pass_state_e                    state_r;
@@ -94,9 +96,11 @@ module gdb_solver_grant
   assign o_work_read_addr = WORK_ADDR_W'(issue_index_r);
 
   // ===========================================================================
-  // Stage 1: entry read
+  // Stage 1: entry read, in the decode stage of the work RAM
   // ===========================================================================
 
+  logic                                             s0_valid_r;
+  logic          [                 WORK_ADDR_W-1:0] s0_index_r;
   logic                                             s1_valid_r;
   logic          [                 WORK_ADDR_W-1:0] s1_index_r;
 
@@ -200,36 +204,47 @@ module gdb_solver_grant
   grant_record_t                                    pop_data;
   logic                                             flushing;
 
-  assign stage_valid = {s5_valid_r, s4_valid_r, s3_valid_r, s2_valid_r, s1_valid_r, issue};
+  assign stage_valid = {
+    s5_valid_r, s4_valid_r, s3_valid_r, s2_valid_r, s1_valid_r, s0_valid_r, issue
+  };
   assign pipeline_empty = (stage_valid == '0);
 
   // Valid chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
       s5_valid_r <= 1'b0;
     end else if (i_abort) begin
+      s0_valid_r <= 1'b0;
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
       s5_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= issue;
-      s2_valid_r <= s1_valid_r;
+      s0_valid_r <= issue;
+      s1_valid_r <= s0_valid_r;
+      s2_valid_r <= s1_valid_r && !i_work_bad;
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
       s5_valid_r <= s4_valid_r && granting;
     end
   end
 
-  // Stage 1 and 2
+  // Stage 1 and 2. An entry that reads as uncorrectable leaves the pass
+  // here, so it is neither counted, granted nor written back.
+  assign o_work_used = s1_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      s1_index_r <= WORK_ADDR_W'(issue_index_r);
+      s0_index_r <= WORK_ADDR_W'(issue_index_r);
+    end
+    if (s0_valid_r) begin
+      s1_index_r <= s0_index_r;
     end
     if (s1_valid_r) begin
       s2_index_r <= s1_index_r;

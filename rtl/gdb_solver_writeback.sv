@@ -6,7 +6,7 @@ module gdb_solver_writeback
   import gdb_pkg::*;
   import gdb_solver_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH = 4
+    parameter int unsigned FIFO_DEPTH = 5
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -21,6 +21,8 @@ module gdb_solver_writeback
     // Write-back reads the grant, the poll flags and the assured part
     input  work_entry_t                    i_work_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           i_work_bad,
+    output logic                           o_work_used,
     // Ingress and credit engine
     output logic                           o_writeback_valid,
     input  logic                           i_writeback_ready,
@@ -49,6 +51,8 @@ module gdb_solver_writeback
   back_state_e                    state_r;
   logic        [WORK_COUNT_W-1:0] issue_index_r;
   logic                           read_valid_r;
+  logic                           data_valid_r;
+  logic                           entry_valid;
   logic        [FIFO_COUNT_W-1:0] writeback_count;
   logic        [FIFO_COUNT_W-1:0] debit_count;
   logic                           writeback_push_ready;
@@ -64,11 +68,12 @@ module gdb_solver_writeback
   // Read issue
   // ===========================================================================
 
-  // A read is issued only while both FIFOs can take it and the read before it
+  // A read is issued only while both FIFOs can take it and the two reads
+  // before it, whose data come out of the decode stage of the work RAM
   assign issue_done = (issue_index_r == i_work_count);
   assign issue = (state_r == BACK_RUN) && !issue_done
-      && ((32'(writeback_count) + 32'(read_valid_r) + 1) < FIFO_DEPTH)
-      && ((32'(debit_count) + 32'(read_valid_r) + 1) < FIFO_DEPTH);
+      && ((32'(writeback_count) + 32'(read_valid_r) + 32'(data_valid_r) + 1) < FIFO_DEPTH)
+      && ((32'(debit_count) + 32'(read_valid_r) + 32'(data_valid_r) + 1) < FIFO_DEPTH);
   assign fifos_empty = (writeback_count == '0) && (debit_count == '0);
 
   assign o_work_read = issue;
@@ -79,8 +84,10 @@ module gdb_solver_writeback
       state_r       <= BACK_IDLE;
       issue_index_r <= '0;
       read_valid_r  <= 1'b0;
+      data_valid_r  <= 1'b0;
     end else begin
       read_valid_r <= issue;
+      data_valid_r <= read_valid_r;
       if (issue) begin
         issue_index_r <= issue_index_r + 1'b1;
       end
@@ -92,7 +99,7 @@ module gdb_solver_writeback
           end
         end
         BACK_RUN: begin
-          if (issue_done && !read_valid_r && fifos_empty) begin
+          if (issue_done && !read_valid_r && !data_valid_r && fifos_empty) begin
             state_r <= BACK_ROTATE;
           end
         end
@@ -108,6 +115,10 @@ module gdb_solver_writeback
   // ===========================================================================
   // Write-back and debit words
   // ===========================================================================
+
+  // An uncorrectable work entry gives no write-back word and no debit
+  assign entry_valid  = data_valid_r && !i_work_bad;
+  assign o_work_used  = data_valid_r;
 
   assign assured_part = i_work_data.base + i_work_data.catchup;
 
@@ -136,7 +147,7 @@ module gdb_solver_writeback
   ) u_writeback_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(read_valid_r),
+      .i_push_valid(entry_valid),
       .o_push_ready(writeback_push_ready),
       .i_push_data (writeback),
       .o_pop_valid (o_writeback_valid),
@@ -151,7 +162,7 @@ module gdb_solver_writeback
   ) u_debit_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(read_valid_r),
+      .i_push_valid(entry_valid),
       .o_push_ready(debit_push_ready),
       .i_push_data (debit),
       .o_pop_valid (o_debit_valid),
@@ -171,11 +182,11 @@ module gdb_solver_writeback
 
 `ifndef SYNTHESIS
   a_writeback_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> writeback_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_valid |-> writeback_push_ready)
   else $error("gdb_solver_writeback: write-back FIFO full");
 
   a_debit_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> debit_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_valid |-> debit_push_ready)
   else $error("gdb_solver_writeback: debit FIFO full");
 
   a_rotation_stable :
