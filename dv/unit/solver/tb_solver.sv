@@ -21,6 +21,8 @@ class port_setup;
   bit                      [1:0] discovery_open;
   int unsigned                   count;
   gdb_pkg::walk_entry_t          walk           [                         $];
+  // The phase entry of the solved frame reads as uncorrectable
+  bit                            phase_bad;
 
   function new();
     clear();
@@ -52,6 +54,7 @@ class port_setup;
     assured_allocs = 0;
     discovery_open = 2'b00;
     count = 0;
+    phase_bad = 0;
     walk.delete();
   endfunction
 
@@ -100,7 +103,7 @@ class port_setup;
     int unsigned unit, period, phase, windows, runs, previous_end;
     longint reserved;
     bit any_reserved;
-    unit = max_overhead() + cfg.mgmt_words + cfg.min_grant - 1;
+    unit   = max_overhead() + cfg.mgmt_words + cfg.min_grant - 1;
     period = 0;
     foreach (this.windows[i]) begin
       if (this.windows[i].enable && this.windows[i].period_log2 > period)
@@ -121,7 +124,7 @@ class port_setup;
       previous_end = this.windows[i].start + this.windows[i].size;
       any_reserved = 1;
     end
-    free = longint'(gdb_pkg::FRAME_WORDS) - reserved - longint'(runs) * unit;
+    free  = longint'(gdb_pkg::FRAME_WORDS) - reserved - longint'(runs) * unit;
     slots = windows + runs;
   endfunction
 
@@ -273,12 +276,18 @@ class solver_model;
     free_words = longint'(gdb_pkg::FRAME_WORDS) - reserved
         - (s.discovery_open[0] ? s.cfg.serial_size : 0)
         - (s.discovery_open[1] ? s.cfg.ranging_size : 0) - longint'(splits + opened) * unit;
+    // An uncorrectable phase entry counts as F0 = 0 and WS = GRANTS_PER_LIST
+    if (s.phase_bad) begin
+      free_words = -(s.discovery_open[0] ? longint'(s.cfg.serial_size) : 0)
+          - (s.discovery_open[1] ? longint'(s.cfg.ranging_size) : 0) - longint'(opened) * unit;
+    end
     result.free_words = free_words;
     begin
       longint limit;
       // S counts each open discovery window as a split point, D once more
       limit = longint'(gdb_pkg::GRANTS_PER_LIST) - windows - (splits + opened) - opened
           - s.assured_allocs - s.cfg.poll_slots;
+      if (s.phase_bad) limit = -longint'(opened) - s.assured_allocs - s.cfg.poll_slots;
       extra_limit = (limit < 0) ? 0 : int'(limit);
     end
 
@@ -392,7 +401,7 @@ class solver_model;
     if (!catchup_whole) seen_catchup_partial++;
     na_mode = 0;
     be_mode = 0;
-    level   = 0;
+    level = 0;
     result.all_whole = 0;
     if (catchup_whole) begin
       longint q1, q2, q;
@@ -642,96 +651,137 @@ module tb_solver;
   logic           [      P-1:0]                        solve_busy;
   logic           [      P-1:0]                        gather_busy;
   logic           [      P-1:0]                        done;
+  logic                                                phase_read_bad;
+  logic                                                onu_read_bad;
+  logic                                                entitle_bad;
+  logic                                                scrub_slot;
+  logic                                                inject_valid;
+  logic           [        6:0]                        inject_instance;
+  logic           [       11:0]                        inject_word;
+  logic           [        1:0]                        inject_lane;
+  logic           [        6:0]                        inject_first;
+  logic           [        6:0]                        inject_second;
+  logic                                                inject_two;
+  logic                                                inject_done;
+  logic           [        4:0]                        ecc_corrected;
+  logic           [        4:0]                        ecc_uncorrectable;
+  logic                                                ecc_first_valid;
+  logic           [        6:0]                        ecc_first_instance;
+  logic           [       11:0]                        ecc_first_word;
+  logic           [        1:0]                        ecc_first_lane;
+  logic           [        4:0]                        scrub_writes;
 
   gdb_solver u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_enable           (enable_r),
-      .o_active           (active),
-      .i_frame_status     (frame_status),
-      .i_port_cfg         (port_cfg),
-      .i_profiles         (profiles),
-      .i_assured_allocs   (assured_allocs),
-      .o_phase_read_valid (phase_read_valid),
-      .o_phase_read_port  (phase_read_port),
-      .o_phase_read_frame (phase_read_frame),
-      .i_phase_read_free  (phase_read_free),
-      .i_phase_read_slots (phase_read_slots),
-      .o_onu_read_valid   (onu_read_valid),
-      .o_onu_read_port    (onu_read_port),
-      .o_onu_read_index   (onu_read_index),
-      .i_onu_entry        (onu_entry),
-      .i_onu_live         (onu_live),
-      .i_discovery_open   (discovery_open),
-      .o_walk_start       (walk_start),
-      .o_walk_start_port  (walk_port),
-      .i_walk_valid       (walk_valid),
-      .i_walk_entry       (walk_entry),
-      .i_walk_empty       (walk_empty),
-      .o_decision_valid   (decision_valid),
-      .o_decision         (decision),
-      .o_writeback_valid  (writeback_valid),
-      .i_writeback_ready  (writeback_ready),
-      .o_writeback        (writeback),
-      .o_writeback_port   (writeback_port),
-      .o_rotation_valid   (rotate_valid),
-      .i_rotation_ready   (rotate_ready),
-      .o_rotation_port    (rotate_port),
-      .o_rotation_left_out(rotate_left_out),
-      .o_rotation_onu     (rotate_onu),
-      .o_rotation_alloc   (rotate_alloc),
-      .o_entitle_valid    (entitle_valid),
-      .o_entitle_port     (entitle_port),
-      .o_entitle_alloc    (entitle_alloc),
-      .i_entitlement      (entitlement),
-      .o_debit_valid      (debit_valid),
-      .i_debit_ready      (debit_ready),
-      .o_debit            (debit),
-      .o_debit_port       (debit_port),
-      .o_estimate_valid   (estimate_valid),
-      .o_estimate_port    (estimate_port),
-      .o_estimate_alloc   (estimate_alloc),
-      .i_estimate         (estimate),
-      .i_settled          (settled),
-      .o_record_valid     (record_valid),
-      .i_record_ready     (record_ready),
-      .o_record           (record),
-      .o_record_port      (record_port),
-      .i_list_done        (list_done),
-      .i_list_done_port   (list_done_port),
-      .i_abandon          (abandon),
-      .o_busy             (busy),
-      .o_solve_busy       (solve_busy),
-      .o_gather_busy      (gather_busy),
-      .o_done             (done)
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_enable            (enable_r),
+      .o_active            (active),
+      .i_frame_status      (frame_status),
+      .i_port_cfg          (port_cfg),
+      .i_profiles          (profiles),
+      .i_assured_allocs    (assured_allocs),
+      .o_phase_read_valid  (phase_read_valid),
+      .o_phase_read_port   (phase_read_port),
+      .o_phase_read_frame  (phase_read_frame),
+      .i_phase_read_free   (phase_read_free),
+      .i_phase_read_slots  (phase_read_slots),
+      .i_phase_read_bad    (phase_read_bad),
+      .o_onu_read_valid    (onu_read_valid),
+      .o_onu_read_port     (onu_read_port),
+      .o_onu_read_index    (onu_read_index),
+      .i_onu_entry         (onu_entry),
+      .i_onu_read_bad      (onu_read_bad),
+      .i_onu_live          (onu_live),
+      .i_discovery_open    (discovery_open),
+      .o_walk_start        (walk_start),
+      .o_walk_start_port   (walk_port),
+      .i_walk_valid        (walk_valid),
+      .i_walk_entry        (walk_entry),
+      .i_walk_empty        (walk_empty),
+      .o_decision_valid    (decision_valid),
+      .o_decision          (decision),
+      .o_writeback_valid   (writeback_valid),
+      .i_writeback_ready   (writeback_ready),
+      .o_writeback         (writeback),
+      .o_writeback_port    (writeback_port),
+      .o_rotation_valid    (rotate_valid),
+      .i_rotation_ready    (rotate_ready),
+      .o_rotation_port     (rotate_port),
+      .o_rotation_left_out (rotate_left_out),
+      .o_rotation_onu      (rotate_onu),
+      .o_rotation_alloc    (rotate_alloc),
+      .o_entitle_valid     (entitle_valid),
+      .o_entitle_port      (entitle_port),
+      .o_entitle_alloc     (entitle_alloc),
+      .i_entitlement       (entitlement),
+      .i_entitle_bad       (entitle_bad),
+      .o_debit_valid       (debit_valid),
+      .i_debit_ready       (debit_ready),
+      .o_debit             (debit),
+      .o_debit_port        (debit_port),
+      .o_estimate_valid    (estimate_valid),
+      .o_estimate_port     (estimate_port),
+      .o_estimate_alloc    (estimate_alloc),
+      .i_estimate          (estimate),
+      .i_settled           (settled),
+      .o_record_valid      (record_valid),
+      .i_record_ready      (record_ready),
+      .o_record            (record),
+      .o_record_port       (record_port),
+      .i_list_done         (list_done),
+      .i_list_done_port    (list_done_port),
+      .i_abandon           (abandon),
+      .o_busy              (busy),
+      .o_solve_busy        (solve_busy),
+      .o_gather_busy       (gather_busy),
+      .o_done              (done),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done),
+      .o_ecc_corrected     (ecc_corrected),
+      .o_ecc_uncorrectable (ecc_uncorrectable),
+      .o_ecc_first_valid   (ecc_first_valid),
+      .o_ecc_first_instance(ecc_first_instance),
+      .o_ecc_first_word    (ecc_first_word),
+      .o_ecc_first_lane    (ecc_first_lane),
+      .o_scrub_writes      (scrub_writes)
   );
 
   // ===========================================================================
   // Peer models
   // ===========================================================================
 
-  int unsigned    walk_log         [$];
-  int unsigned    entry_cycles     [$];
-  walk_decision_t got_decisions    [P] [$];
-  grant_record_t  got_records      [P] [$];
-  writeback_t     got_writebacks   [P] [$];
-  debit_t         got_debits       [P] [$];
-  int unsigned    got_rotations    [P];
-  logic           got_left_out     [P];
-  int unsigned    got_left_onu     [P];
-  int unsigned    got_left_alloc   [P];
-  int unsigned    last_record_cycle[P];
-  int unsigned    done_cycle       [P];
-  int unsigned    timing_errors;
-  int unsigned    walk_port_r;
-  logic [P-1:0]   cutoff_now;
-  logic [P-1:0]   in_sync;
+  int unsigned            walk_log         [$];
+  int unsigned            entry_cycles     [$];
+  walk_decision_t         got_decisions    [P] [              $];
+  grant_record_t          got_records      [P] [              $];
+  writeback_t             got_writebacks   [P] [              $];
+  debit_t                 got_debits       [P] [              $];
+  int unsigned            got_rotations    [P];
+  logic                   got_left_out     [P];
+  int unsigned            got_left_onu     [P];
+  int unsigned            got_left_alloc   [P];
+  int unsigned            last_record_cycle[P];
+  int unsigned            done_cycle       [P];
+  int unsigned            timing_errors;
+  int unsigned            walk_port_r;
+  logic           [P-1:0] cutoff_now;
+  logic           [P-1:0] in_sync;
 
-  port_setup      setup            [P];
-  int unsigned    cycle;
-  int unsigned    ready_percent;
-  int unsigned    list_delay_max;
-  int unsigned    walk_gap_percent;
+  port_setup              setup            [P];
+  bit                     bad_phase        [P];
+  bit                     bad_onu          [P] [  ONUS_PER_PORT];
+  bit                     bad_sla          [P] [ALLOCS_PER_PORT];
+  int unsigned            cycle;
+  int unsigned            ready_percent;
+  int unsigned            list_delay_max;
+  int unsigned            walk_gap_percent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -765,17 +815,28 @@ module tb_solver;
       end
       phase_read_free  <= WORD_W'(free);
       phase_read_slots <= 8'(slots);
+      phase_read_bad   <= 1'b0;
+      // A bad entry comes with stored bits that no reader may use
+      if (bad_phase[phase_read_port]) begin
+        phase_read_free  <= WORD_W'($urandom);
+        phase_read_slots <= 8'($urandom);
+        phase_read_bad   <= 1'b1;
+      end
       if (phase_read_frame != PHASE_W'(setup[phase_read_port].count + 1)) phase_errors++;
     end else begin
       phase_read_free  <= 'x;
       phase_read_slots <= 'x;
+      phase_read_bad   <= 1'b0;
     end
     if (onu_read_valid) begin
-      onu_entry <= setup[onu_read_port].onu_table[onu_read_index];
-      onu_live  <= setup[onu_read_port].onu_live[onu_read_index];
+      onu_entry    <= setup[onu_read_port].onu_table[onu_read_index];
+      onu_live     <= setup[onu_read_port].onu_live[onu_read_index];
+      onu_read_bad <= bad_onu[onu_read_port][onu_read_index];
+      if (bad_onu[onu_read_port][onu_read_index]) onu_entry <= onu_entry_t'($urandom);
     end else begin
-      onu_entry <= 'x;
-      onu_live  <= 'x;
+      onu_entry    <= 'x;
+      onu_live     <= 'x;
+      onu_read_bad <= 1'b0;
     end
     if (estimate_valid) estimate <= 24'(setup[estimate_port].estimate[estimate_alloc]);
     else estimate <= 'x;
@@ -853,8 +914,13 @@ module tb_solver;
       entitlement.sla <= setup[lookup_port_r[1]].sla[lookup_alloc_r[1]];
       entitlement.assured_tokens <= 20'(setup[lookup_port_r[1]].assured_tokens[lookup_alloc_r[1]]);
       entitlement.peak_tokens <= 20'(setup[lookup_port_r[1]].peak_tokens[lookup_alloc_r[1]]);
+      entitle_bad <= bad_sla[lookup_port_r[1]][lookup_alloc_r[1]];
+      if (bad_sla[lookup_port_r[1]][lookup_alloc_r[1]]) begin
+        entitlement.sla <= {$urandom, $urandom, $urandom, $urandom, $urandom};
+      end
     end else begin
       entitlement <= 'x;
+      entitle_bad <= 1'b0;
     end
   end
 
@@ -923,6 +989,11 @@ module tb_solver;
       end else if (record_valid && record_ready && record.last) begin
         list_countdown = $urandom % (list_delay_max + 1);
         list_pending_port = record_port;
+        // A placement abandoned in the cycle of its last record never completes
+        if (abandon[record_port] || !in_sync[record_port]) begin
+          $display("tb_solver: last record of port %0d taken in its abandon cycle", record_port);
+          list_countdown = -1;
+        end
       end else if ((list_countdown >= 0) &&
                    (abandon[list_pending_port] || !in_sync[list_pending_port])) begin
         list_countdown = -1;
@@ -1457,10 +1528,228 @@ module tb_solver;
     for (int p = 0; p < P; p++) setup[p].count++;
   endtask
 
+  // ===========================================================================
+  // Uncorrectable reads
+  // ===========================================================================
+
+  int unsigned ecc_corrected_total;
+  int unsigned ecc_uncorrectable_total;
+  int unsigned ecc_first_total;
+  int unsigned scrub_write_total;
+  int unsigned inject_done_total;
+  int unsigned last_first_instance;
+  int unsigned last_first_word;
+  int unsigned last_first_lane;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ecc_corrected_total     <= ecc_corrected_total + ecc_corrected;
+      ecc_uncorrectable_total <= ecc_uncorrectable_total + ecc_uncorrectable;
+      scrub_write_total       <= scrub_write_total + scrub_writes;
+      inject_done_total       <= inject_done_total + inject_done;
+      if (ecc_first_valid) begin
+        ecc_first_total     <= ecc_first_total + 1;
+        last_first_instance <= ecc_first_instance;
+        last_first_word     <= ecc_first_word;
+        last_first_lane     <= ecc_first_lane;
+      end
+    end
+  end
+
+  function automatic void clear_ecc_totals();
+    ecc_corrected_total     = 0;
+    ecc_uncorrectable_total = 0;
+    ecc_first_total         = 0;
+    scrub_write_total       = 0;
+    inject_done_total       = 0;
+  endfunction
+
+  // Solves port 0 against the model of an equivalent setup, the one the
+  // specification gives for the bad read
+  task automatic run_against(port_setup equivalent, string name);
+    solve_result expected;
+    int unsigned offset[P];
+    offset   = '{0, 0, 0, 0};
+    expected = solver_model::compute(equivalent);
+    clear_log();
+    cutoffs(4'b0001, offset);
+    wait_idle(name);
+    check(timing_errors == 0, {name, " decision latency"});
+    compare(0, expected, 0, name);
+    setup[0].count = (setup[0].count + 1) % 65536;
+  endtask
+
+  function automatic void example_setup(port_setup s);
+    s.clear();
+    s.cfg.poll_slots = 1;
+    s.profiles[0].guard = 8'd10;
+    s.profiles[1].guard = 8'd20;
+    s.onu_table[7].profile = 2'd1;
+    s.onu_live[7].mgmt_req = 1'b1;
+    s.add(3, 20, 500, 100, 150, 600, 1, 2);
+    s.add(3, 21, 900, 0, 0, 2000, 2, 1);
+    s.add(7, 40, 300, 0, 0, 2000, 1, 4);
+    s.add(7, 41, 0, 0, 0, 2000, 2, 1, 1, 1);
+    s.add(9, 60, 2, 0, 0, 2000, 2, 3);
+    s.add(9, 61, 700, 0, 0, 2000, 2, 2);
+    s.set_free(1201);
+  endfunction
+
+  task automatic test_bad_reads();
+    port_setup   s;
+    port_setup   equivalent;
+    solve_result expected;
+    bit          shares;
+
+    // Bad phase entry: assured and poll grants only
+    s = setup[0];
+    example_setup(s);
+    s.assured_allocs = 1;
+    equivalent = new s;
+    equivalent.phase_bad = 1;
+    expected = solver_model::compute(equivalent);
+    shares = 0;
+    foreach (expected.records[i]) shares |= (expected.records[i].words != 0);
+    check(shares, "bad phase entry leaves assured or poll grants in the model");
+    bad_phase[0] = 1;
+    run_against(equivalent, "bad phase entry");
+    bad_phase[0] = 0;
+
+    // Bad ONU entry: the ONU is ineligible
+    example_setup(s);
+    equivalent = new s;
+    equivalent.onu_table[7].enable = 1'b0;
+    bad_onu[0][7] = 1;
+    run_against(equivalent, "bad ONU entry");
+    bad_onu[0][7] = 0;
+
+    // Bad entitlement: the entry is taken as disabled
+    example_setup(s);
+    equivalent = new s;
+    equivalent.sla[20].enable = 1'b0;
+    equivalent.sla[61].enable = 1'b0;
+    bad_sla[0][20] = 1;
+    bad_sla[0][61] = 1;
+    run_against(equivalent, "bad entitlement");
+    bad_sla[0][20] = 0;
+    bad_sla[0][61] = 0;
+  endtask
+
+  // Two flips in work entry 1 after the Gather wrote it. The entry leaves
+  // every later pass, and every pass that reads it counts its lane.
+  task automatic test_bad_work_entry();
+    port_setup     s;
+    solve_result   expected;
+    int unsigned   offset         [P];
+    int unsigned   waited;
+    grant_record_t kept           [$];
+    writeback_t    kept_writebacks[$];
+    debit_t        kept_debits    [$];
+    string         name;
+
+    name = "bad work entry";
+    s = setup[0];
+    s.clear();
+    s.cfg.poll_slots = 1;
+    s.add(1, 10, 100, 0, 0, 2000, 1, 1);
+    s.add(1, 11, 120, 0, 0, 2000, 1, 1);
+    s.add(1, 12, 90, 0, 0, 2000, 1, 1);
+    // Disabled entries give no work entry, so the work RAM's write port is
+    // free while they are walked
+    for (int i = 0; i < 60; i++) begin
+      s.add(2 + i / 8, 100 + i, 50);
+      s.sla[100+i].enable = 1'b0;
+    end
+    s.set_free(5000);
+    expected = solver_model::compute(s);
+    foreach (expected.records[i])
+      if (expected.records[i].alloc != 9'd11) kept.push_back(expected.records[i]);
+    foreach (kept[i]) begin
+      kept[i].onu_first = (i == 0) || (kept[i-1].onu != kept[i].onu);
+      kept[i].onu_last = (i == kept.size() - 1) || (kept[i+1].onu != kept[i].onu);
+      kept[i].last = (i == kept.size() - 1);
+      kept[i].mgmt = kept[i].onu_first && s.onu_live[kept[i].onu].mgmt_req;
+    end
+    foreach (expected.writebacks[i]) begin
+      if (expected.writebacks[i].alloc != 9'd11) kept_writebacks.push_back(expected.writebacks[i]);
+    end
+    foreach (expected.debits[i]) begin
+      if (expected.debits[i].alloc != 9'd11) kept_debits.push_back(expected.debits[i]);
+    end
+    check(kept.size() + 1 == expected.records.size(), {name, " model grants the entry"});
+    expected.records    = kept;
+    expected.writebacks = kept_writebacks;
+    expected.debits     = kept_debits;
+
+    clear_log();
+    clear_ecc_totals();
+    offset = '{0, 0, 0, 0};
+    cutoffs(4'b0001, offset);
+    waited = 0;
+    while (!(u_dut.gather_work_write && (u_dut.gather_work_addr == 1)) && (waited < 1000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 1000, {name, " Gather writes work entry 1"});
+    @(posedge clk);
+    inject_instance <= 7'd83;
+    inject_word     <= 12'd1;
+    inject_lane     <= 2'd0;
+    inject_first    <= 7'd3;
+    inject_second   <= 7'd40;
+    inject_two      <= 1'b1;
+    inject_valid    <= 1'b1;
+    waited = 0;
+    while ((inject_done_total == 0) && (waited < 10)) begin
+      scrub_slot <= 1'b1;
+      for (int t = 0; t < 4; t++) begin
+        @(posedge clk);
+        if (inject_done) inject_valid <= 1'b0;
+      end
+      scrub_slot <= 1'b0;
+      waited++;
+    end
+    inject_valid <= 1'b0;
+    check(inject_done_total == 1, {name, " injection made once"});
+    check(u_dut.state_r == 1, {name, " injection made during the Gather phase"});
+    wait_idle(name);
+    compare(0, expected, 0, name);
+    check(ecc_uncorrectable_total == (expected.all_whole ? 2 : 3) && ecc_corrected_total == 0,
+          $sformatf(
+          "%s counts %0d uncorrectable and %0d corrected lanes",
+          name,
+          ecc_uncorrectable_total,
+          ecc_corrected_total
+          ));
+    check(
+        ecc_first_total == ecc_uncorrectable_total && last_first_instance == 83
+          && last_first_word == 1 && last_first_lane == 0,
+        {name, " first error fields"});
+    check(scrub_write_total == 0, {name, " no scrub write"});
+    $display("tb_solver: %s: %0d records, %0d uncorrectable lanes counted, Count pass %0s", name,
+             got_records[0].size(), ecc_uncorrectable_total,
+             expected.all_whole ? "skipped" : "run");
+    setup[0].count = (setup[0].count + 1) % 65536;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
     ready_percent = 70;
+    scrub_slot = 1'b0;
+    inject_valid = 1'b0;
+    inject_instance = '0;
+    inject_word = '0;
+    inject_lane = '0;
+    inject_first = '0;
+    inject_second = '0;
+    inject_two = 1'b0;
+    clear_ecc_totals();
+    foreach (bad_phase[p]) begin
+      bad_phase[p] = 0;
+      foreach (bad_onu[p][o]) bad_onu[p][o] = 0;
+      foreach (bad_sla[p][a]) bad_sla[p][a] = 0;
+    end
     list_delay_max = 30;
     walk_gap_percent = 0;
     settle_max = 35;
@@ -1496,14 +1785,19 @@ module tb_solver;
     test_cutoff_while_busy();
     for (int i = 0; i < 6; i++) test_reset(20 + $urandom % 1200, $sformatf("reset %0d", i));
     test_full_load();
+    clear_ecc_totals();
+    test_bad_reads();
+    check(ecc_corrected_total == 0 && ecc_uncorrectable_total == 0,
+          "no work RAM error counted before any injection");
+    test_bad_work_entry();
     check(grant_alone > 0 && grant_alone < grant_passes, $sformatf(
           "Grant passes without Count %0d of %0d", grant_alone, grant_passes));
     $display("tb_solver: Grant passes without Count %0d of %0d, with left-out entries %0d",
              grant_alone, grant_passes, solver_model::seen_whole_left_out);
-    check(phase_errors == 0, $sformatf("%0d phase reads of the wrong frame or outside the frame",
-                                       phase_errors));
-    check(settle_errors == 0, $sformatf("%0d estimate reads before the monitor settled",
-                                        settle_errors));
+    check(phase_errors == 0, $sformatf(
+          "%0d phase reads of the wrong frame or outside the frame", phase_errors));
+    check(settle_errors == 0, $sformatf(
+          "%0d estimate reads before the monitor settled", settle_errors));
 
     $display(
         "tb_solver: model paths: catch-up in walk order %0d, non-assured level %0d, best-effort level %0d, left out %0d, polls %0d",
