@@ -7,7 +7,9 @@ module tb_credit;
   import gdb_pkg::*;
 
   localparam int unsigned PORTS = 4;
-  localparam int unsigned ALLOCS = 64;
+  // Deep enough that the credit RAMs are macros with check bits
+  localparam int unsigned ALLOCS = 128;
+  localparam int unsigned SCRUB_INTERVAL = 53;
   localparam int unsigned INIT_CYCLES = 2 * GRANTS_PER_LIST;
   localparam int unsigned DEFAULT_CYCLES = 60000;
   localparam int unsigned REPORT_LIMIT = 20;
@@ -67,6 +69,17 @@ module tb_credit;
   logic                        init_done;
   logic                        enable;
   logic                        sleep_credit;
+  logic                        entitle_bad;
+  logic                        host_read_error;
+  logic                        scrub_slot;
+  logic                        inject_done;
+  logic          [        4:0] ecc_corrected;
+  logic          [        4:0] ecc_uncorrectable;
+  logic                        ecc_first_valid;
+  logic          [        6:0] ecc_first_instance;
+  logic          [       11:0] ecc_first_word;
+  logic          [        1:0] ecc_first_lane;
+  logic          [        4:0] scrub_writes;
 
   gdb_credit_engine #(
       .PORTS      (PORTS),
@@ -85,6 +98,7 @@ module tb_credit;
       .o_entitle_port   (entitle_port),
       .o_entitle_alloc  (entitle_alloc),
       .o_entitle        (entitle),
+      .o_entitle_bad    (entitle_bad),
       .i_debit_valid    (debit_valid),
       .o_debit_ready    (debit_ready),
       .i_debit_port     (debit_port),
@@ -93,15 +107,47 @@ module tb_credit;
       .o_sla_read_port  (sla_read_port),
       .o_sla_read_alloc (sla_read_alloc),
       .i_sla_read_entry (sla_read_entry),
+      .i_sla_read_bad   (1'b0),
       .i_host_read_valid(host_read_valid),
       .i_host_read_port (host_read_port),
       .i_host_read_alloc(host_read_alloc),
       .i_host_read_word (host_read_word),
       .o_host_read_done (host_read_done),
       .o_host_read_data (host_read_data),
+      .o_host_read_error(host_read_error),
       .o_active         (active),
-      .o_init_done      (init_done)
+      .o_init_done      (init_done),
+      .i_scrub_slot     (scrub_slot),
+      .i_inject_valid   (1'b0),
+      .i_inject_instance('0),
+      .i_inject_word    ('0),
+      .i_inject_lane    ('0),
+      .i_inject_first   ('0),
+      .i_inject_second  ('0),
+      .i_inject_two     (1'b0),
+      .o_inject_done    (inject_done),
+      .o_ecc_corrected  (ecc_corrected),
+      .o_ecc_uncorrectable(ecc_uncorrectable),
+      .o_ecc_first_valid(ecc_first_valid),
+      .o_ecc_first_instance(ecc_first_instance),
+      .o_ecc_first_word (ecc_first_word),
+      .o_ecc_first_lane (ecc_first_lane),
+      .o_scrub_writes   (scrub_writes)
   );
+
+  // Scrub slots in random traffic find only clean words, so they write
+  // nothing and count nothing
+  int unsigned slot_timer;
+
+  always @(posedge clk) begin
+    if (!rst_n || !init_done) begin
+      slot_timer <= 0;
+    end else begin
+      slot_timer <= (slot_timer == SCRUB_INTERVAL - 1) ? 0 : slot_timer + 1;
+    end
+  end
+
+  assign scrub_slot = init_done && (slot_timer >= SCRUB_INTERVAL - 4);
 
   // ===========================================================================
   // Power coordinator
@@ -330,6 +376,11 @@ module tb_credit;
         for (port = 0; port < PORTS; port++) begin
           expected_active |= frame_status[port].cutoff;
         end
+        expected_active |= scrub_slot;
+        check(({ecc_corrected, ecc_uncorrectable, ecc_first_valid, scrub_writes, inject_done} === '0)
+              && !(entitle_valid && (entitle_bad !== 1'b0))
+              && !(host_read_done && (host_read_error !== 1'b0)),
+              "error, scrub write or bad flag on clean words");
         for (int stage = 0; stage < LATENCY; stage++) begin
           expected_active |= taken_history[stage];
         end
