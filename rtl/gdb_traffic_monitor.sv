@@ -498,7 +498,7 @@ module gdb_traffic_monitor
 
     assign lane_active[port] = accept || work_available || load_valid_r || update_valid_r
                                || write_valid_r || written_valid_r || error_r || cutoff
-                               || hold_change[port];
+                               || hold_change[port] || lookup_read_r;
 
     // -------------------------------------------------------------------------
     // Assertions

@@ -139,6 +139,22 @@ module tb_traffic_monitor;
   logic          [ALLOC_W-1:0]               host_alloc;
   logic                                      host_done;
   logic          [       63:0]               host_data;
+  logic                                      host_error;
+  logic                                      scrub_slot;
+  logic                                      inject_valid;
+  logic          [        6:0]               inject_instance;
+  logic          [       11:0]               inject_word;
+  logic          [        6:0]               inject_first;
+  logic          [        6:0]               inject_second;
+  logic                                      inject_two;
+  logic                                      inject_done;
+  logic          [        4:0]               ecc_corrected;
+  logic          [        4:0]               ecc_uncorrectable;
+  logic                                      ecc_first_valid;
+  logic          [        6:0]               ecc_first_instance;
+  logic          [       11:0]               ecc_first_word;
+  logic          [        1:0]               ecc_first_lane;
+  logic          [        4:0]               scrub_writes;
 
   estimate_model                             model;
   int unsigned                               passed;
@@ -164,6 +180,7 @@ module tb_traffic_monitor;
   bit                                        activated          [P] [A];
   logic          [      P-1:0]               held_before;
   bit                                        offer_before;
+  bit                                        host_bad_expected;
 
   // ===========================================================================
   // Device under test
@@ -173,10 +190,10 @@ module tb_traffic_monitor;
 
   always_comb begin
     for (int port = 0; port < P; port++) begin
-      frame_status[port]         = '0;
+      frame_status[port]          = '0;
       frame_status[port].cutoff   = cutoff[port];
       frame_status[port].deadline = deadline[port];
-      frame_status[port].in_sync = 1'b1;
+      frame_status[port].in_sync  = 1'b1;
     end
   end
 
@@ -210,8 +227,113 @@ module tb_traffic_monitor;
       .i_host_read_port    (host_port),
       .i_host_read_alloc   (host_alloc),
       .o_host_read_done    (host_done),
-      .o_host_read_data    (host_data)
+      .o_host_read_data    (host_data),
+      .o_host_read_error   (host_error),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (2'd0),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done),
+      .o_ecc_corrected     (ecc_corrected),
+      .o_ecc_uncorrectable (ecc_uncorrectable),
+      .o_ecc_first_valid   (ecc_first_valid),
+      .o_ecc_first_instance(ecc_first_instance),
+      .o_ecc_first_word    (ecc_first_word),
+      .o_ecc_first_lane    (ecc_first_lane),
+      .o_scrub_writes      (scrub_writes)
   );
+
+  // ===========================================================================
+  // Scrub slots and error report
+  // ===========================================================================
+
+  // Slots come at a fixed interval while slots_on is set. Until the first
+  // injection every word is clean, so nothing may be counted or written.
+  localparam int unsigned SCRUB_INTERVAL = 61;
+  localparam int unsigned ESTIMATE_INSTANCE = 79;
+
+  bit          slots_on;
+  bit          injected;
+  int unsigned slot_timer;
+  bit          manual_slot;
+  int unsigned corrected_total;
+  int unsigned uncorrectable_total;
+  int unsigned scrub_write_total;
+  int unsigned inject_done_total;
+  int unsigned first_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || !slots_on) slot_timer <= 0;
+    else slot_timer <= (slot_timer == SCRUB_INTERVAL - 1) ? 0 : slot_timer + 1;
+  end
+
+  assign scrub_slot = manual_slot || (slots_on && (slot_timer >= SCRUB_INTERVAL - 4));
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!injected) begin
+        check(
+            ({ecc_corrected, ecc_uncorrectable, ecc_first_valid, scrub_writes, inject_done}
+               === '0) && !(host_done && (host_error !== 1'b0)),
+            "error, scrub write or host error on clean words");
+      end
+      corrected_total     <= corrected_total + ecc_corrected;
+      uncorrectable_total <= uncorrectable_total + ecc_uncorrectable;
+      scrub_write_total   <= scrub_write_total + scrub_writes;
+      inject_done_total   <= inject_done_total + inject_done;
+      if (ecc_first_valid) first_seen <= {ecc_first_instance, ecc_first_word, ecc_first_lane};
+    end
+  end
+
+  // One injection in the next slots that take it
+  task automatic inject(int unsigned port, int unsigned alloc, int unsigned first,
+                        int unsigned second, bit two);
+    int unsigned done_before;
+    int unsigned slots;
+    injected    = 1;
+    done_before = inject_done_total;
+    slots       = 0;
+    @(negedge clk);
+    inject_valid    = 1'b1;
+    inject_instance = 7'(ESTIMATE_INSTANCE + port);
+    inject_word     = 12'(alloc);
+    inject_first    = 7'(first);
+    inject_second   = 7'(second);
+    inject_two      = two;
+    while ((inject_done_total == done_before) && (slots < 8)) begin
+      manual_slot = 1'b1;
+      for (int t = 0; t < 4; t++) begin
+        @(posedge clk);
+        if (inject_done) begin
+          @(negedge clk);
+          inject_valid = 1'b0;
+        end else begin
+          @(negedge clk);
+        end
+      end
+      manual_slot = 1'b0;
+      slots++;
+    end
+    inject_valid = 1'b0;
+    check(inject_done_total == done_before + 1, $sformatf(
+          "injection into estimate %0d.%0d made once", port, alloc));
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic check_counts(int unsigned corrected, int unsigned uncorrectable, string what);
+    check((corrected_total == corrected) && (uncorrectable_total == uncorrectable), $sformatf(
+          "%s: %0d corrected and %0d uncorrectable lanes counted, expected %0d and %0d",
+          what,
+          corrected_total,
+          uncorrectable_total,
+          corrected,
+          uncorrectable
+          ));
+  endtask
 
   // ===========================================================================
   // Checks
@@ -323,6 +445,17 @@ module tb_traffic_monitor;
       // Host answers
       if (host_done) begin
         host_answer_count++;
+        if (host_bad_expected) begin
+          check(host_error && (host_data == '0), $sformatf(
+                "host read %0d.%0d of a bad estimate gave %h, error %0b",
+                host_port,
+                host_alloc,
+                host_data,
+                host_error
+                ));
+        end else if (host_done && injected) begin
+          check(!host_error, "host read error on a readable estimate");
+        end
         if (host_check_on) begin
           check(host_data[23:0] == 24'(host_expected), $sformatf(
                 "host read %0d.%0d gave %0d, model %0d",
@@ -648,33 +781,47 @@ module tb_traffic_monitor;
   endtask
 
   initial begin
-    model             = new(P, A);
-    passed            = 0;
-    failed            = 0;
-    cycle             = 0;
-    rst_n             = 1'b0;
-    traffic_on        = 0;
-    traffic_rate      = 50;
-    malformed_rate    = 0;
-    hot_allocs        = 0;
-    activate_rate     = 100;
-    cutoff            = '0;
-    deadline          = '0;
-    gather_busy_r     = '0;
-    copy_valid        = 1'b0;
-    copy_port         = '0;
-    copy_alloc        = '0;
-    copy_enable       = 1'b0;
-    copy_reporting    = 1'b0;
-    lookup_valid      = 1'b0;
-    lookup_port       = '0;
-    lookup_alloc      = '0;
-    host_valid        = 1'b0;
-    host_port         = '0;
-    host_alloc        = '0;
-    host_check_on     = 0;
-    activations_seen  = 0;
-    host_answer_count = 0;
+    model               = new(P, A);
+    passed              = 0;
+    failed              = 0;
+    cycle               = 0;
+    rst_n               = 1'b0;
+    traffic_on          = 0;
+    traffic_rate        = 50;
+    malformed_rate      = 0;
+    hot_allocs          = 0;
+    activate_rate       = 100;
+    cutoff              = '0;
+    deadline            = '0;
+    gather_busy_r       = '0;
+    copy_valid          = 1'b0;
+    copy_port           = '0;
+    copy_alloc          = '0;
+    copy_enable         = 1'b0;
+    copy_reporting      = 1'b0;
+    lookup_valid        = 1'b0;
+    lookup_port         = '0;
+    lookup_alloc        = '0;
+    host_valid          = 1'b0;
+    host_port           = '0;
+    host_alloc          = '0;
+    host_check_on       = 0;
+    activations_seen    = 0;
+    host_answer_count   = 0;
+    host_bad_expected   = 0;
+    slots_on            = 0;
+    injected            = 0;
+    manual_slot         = 1'b0;
+    inject_valid        = 1'b0;
+    inject_instance     = '0;
+    inject_word         = '0;
+    inject_first        = '0;
+    inject_second       = '0;
+    inject_two          = 1'b0;
+    corrected_total     = 0;
+    uncorrectable_total = 0;
+    scrub_write_total   = 0;
+    inject_done_total   = 0;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -689,6 +836,7 @@ module tb_traffic_monitor;
     drain();
 
     // Monitored bits for every allocation
+    slots_on = 1;
     load_copy(80);
 
     // Section 12.2 example on port 0, allocation 0
@@ -794,6 +942,73 @@ module tb_traffic_monitor;
     random_phase(10);
     drain();
     compare_all(8);
+
+    // Uncorrectable and corrected estimates, made by injection
+    slots_on = 0;
+    drain();
+    send_usage(1, 1);
+    send_usage(2, 1);
+    drain();
+    corrected_total     = 0;
+    uncorrectable_total = 0;
+    scrub_write_total   = 0;
+
+    // A host read of a bad estimate ends with the error and reads 0
+    inject(1, 1, 3, 17, 1);
+    check_counts(0, 0, "injection counts nothing");
+    host_bad_expected = 1;
+    host_read(1, 1, 0);
+    host_bad_expected = 0;
+    check_counts(0, 1, "host read of a bad estimate");
+    check(first_seen == {7'(ESTIMATE_INSTANCE + 1), 12'd1, 2'd0}, "first error names 80, word 1");
+
+    // An event takes a bad estimate as 0 and writes its new estimate whole
+    model.estimate[1][1] = 0;
+    send_usage(1, 1);
+    drain();
+    check_counts(0, 2, "event read of a bad estimate");
+    host_read(1, 1, 1);
+    check(model.estimate[1][1] == estimate_model::update(0, 400, 400),
+          "event on a bad estimate starts from 0");
+    check_counts(0, 2, "rewritten estimate reads clean");
+
+    // The solver's lookup of a bad estimate gives 0
+    inject(1, 1, 25, 29, 1);
+    @(negedge clk);
+    cutoff        = 4'b0010;
+    gather_busy_r = 4'b0010;
+    @(negedge clk);
+    cutoff = '0;
+    while (!settled[1]) @(negedge clk);
+    model.snapshot[1][1] = 0;
+    lookup_valid = 1'b1;
+    lookup_port = PORT_W'(1);
+    lookup_alloc = ALLOC_W'(1);
+    @(negedge clk);
+    lookup_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    gather_busy_r = '0;
+    pulse_deadline(1);
+    check_counts(0, 3, "solver lookup of a bad estimate");
+
+    // One flip is corrected on every read, and a scrub pass writes it back
+    inject(2, 1, 9, 0, 0);
+    host_read(2, 1, 1);
+    host_read(2, 1, 1);
+    check_counts(2, 3, "host reads of a corrected estimate");
+    scrub_write_total = 0;
+    manual_slot = 1'b1;
+    repeat (4 * A) @(negedge clk);
+    manual_slot = 1'b0;
+    repeat (4) @(negedge clk);
+    check_counts(3, 4, "one scrub pass of every estimate RAM");
+    check(scrub_write_total == 1, $sformatf(
+          "one scrub pass writes %0d words, expected 1", scrub_write_total));
+    host_read(2, 1, 1);
+    host_bad_expected = 1;
+    host_read(1, 1, 0);
+    host_bad_expected = 0;
+    check_counts(3, 5, "scrubbed estimate reads clean, bad one stays");
 
     check(model.errors[0] + model.errors[1] + model.errors[2] + model.errors[3] > 0,
           "malformed events were offered");
