@@ -674,7 +674,7 @@ module tb_solver;
   gdb_solver u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_enable            (enable_r),
+      .i_enable            (enable_r || scrub_slot),
       .o_active            (active),
       .i_frame_status      (frame_status),
       .i_port_cfg          (port_cfg),
@@ -788,10 +788,13 @@ module tb_solver;
     else cycle <= cycle + 1;
   end
 
-  // Power coordinator: enable follows activity by one cycle
+  // Power coordinator: enable follows activity by one cycle, and is high in
+  // every cycle of a scrub slot
+  logic enable_override;
+
   always_ff @(posedge clk) begin
     if (!rst_n) enable_r <= 1'b0;
-    else enable_r <= active;
+    else enable_r <= active || enable_override;
   end
 
   int unsigned phase_errors;
@@ -1691,25 +1694,32 @@ module tb_solver;
       waited++;
     end
     check(waited < 1000, {name, " Gather writes work entry 1"});
-    @(posedge clk);
-    inject_instance <= 7'd83;
-    inject_word     <= 12'd1;
-    inject_lane     <= 2'd0;
-    inject_first    <= 7'd3;
-    inject_second   <= 7'd40;
-    inject_two      <= 1'b1;
-    inject_valid    <= 1'b1;
-    waited = 0;
-    while ((inject_done_total == 0) && (waited < 10)) begin
-      scrub_slot <= 1'b1;
-      for (int t = 0; t < 4; t++) begin
-        @(posedge clk);
-        if (inject_done) inject_valid <= 1'b0;
+    // Inputs change at the falling edge. The command stays valid through
+    // the cycle of its done pulse and is withdrawn after it.
+    @(negedge clk);
+    inject_instance = 7'd83;
+    inject_word     = 12'd1;
+    inject_lane     = 2'd0;
+    inject_first    = 7'd3;
+    inject_second   = 7'd40;
+    inject_two      = 1'b1;
+    inject_valid    = 1'b1;
+    waited          = 0;
+    begin
+      bit done_seen;
+      done_seen = 0;
+      while (!done_seen && (waited < 10)) begin
+        scrub_slot = 1'b1;
+        for (int t = 0; t < 4; t++) begin
+          if (inject_done) done_seen = 1;
+          @(negedge clk);
+          if (done_seen) inject_valid = 1'b0;
+        end
+        scrub_slot = 1'b0;
+        waited++;
       end
-      scrub_slot <= 1'b0;
-      waited++;
     end
-    inject_valid <= 1'b0;
+    inject_valid = 1'b0;
     check(inject_done_total == 1, {name, " injection made once"});
     check(u_dut.state_r == 1, {name, " injection made during the Gather phase"});
     wait_idle(name);
@@ -1732,10 +1742,88 @@ module tb_solver;
     setup[0].count = (setup[0].count + 1) % 65536;
   endtask
 
+  // Reports of each cycle while a check records them
+  bit          ecc_recording;
+  int unsigned ecc_cycle;
+  int unsigned log_corrected    [int];
+  int unsigned log_uncorrectable[int];
+  int unsigned log_scrub_writes [int];
+  int unsigned log_inject_done  [int];
+
+  always @(posedge clk) begin
+    if (ecc_recording) begin
+      log_corrected[ecc_cycle]     = ecc_corrected;
+      log_uncorrectable[ecc_cycle] = ecc_uncorrectable;
+      log_scrub_writes[ecc_cycle]  = scrub_writes;
+      log_inject_done[ecc_cycle]   = inject_done;
+      ecc_cycle++;
+    end
+  end
+
+  // The work RAM reads in cycle s of a slot and decodes in a register
+  // stage, so its lanes are counted in s + 2 and its word is written back
+  // in s + 3. Its scrub address is still 0, because injections keep it.
+  // Work entry 1 is still uncorrectable from the test before, and one flip
+  // is injected into entry 2 in lane 1.
+  task automatic test_work_scrub();
+    string name;
+    int unsigned expected_corrected[int];
+    int unsigned expected_uncorrectable[int];
+    int unsigned expected_writes[int];
+    int unsigned expected_done[int];
+    name = "work RAM scrub";
+    log_corrected.delete();
+    log_uncorrectable.delete();
+    log_scrub_writes.delete();
+    log_inject_done.delete();
+    @(negedge clk);
+    enable_override = 1'b1;
+    ecc_cycle       = 0;
+    ecc_recording   = 1'b1;
+    inject_valid    = 1'b1;
+    inject_instance = 7'd83;
+    inject_word     = 12'd2;
+    inject_lane     = 2'd1;
+    inject_first    = 7'd50;
+    inject_two      = 1'b0;
+    // One slot for the injection, then three for entries 0, 1 and 2
+    scrub_slot      = 1'b1;
+    for (int t = 0; t < 16; t++) begin
+      @(negedge clk);
+      if (t == 3) inject_valid = 1'b0;
+    end
+    scrub_slot = 1'b0;
+    repeat (4) @(negedge clk);
+    ecc_recording              = 1'b0;
+    enable_override            = 1'b0;
+    expected_done[3]           = 1;
+    expected_uncorrectable[10] = 1;
+    expected_corrected[14]     = 1;
+    expected_writes[15]        = 1;
+    for (int unsigned c = 0; c < ecc_cycle; c++) begin
+      check((log_corrected[c] == (expected_corrected.exists(c
+            ) ? expected_corrected[c] : 0)) &&
+                (log_uncorrectable[c] == (expected_uncorrectable.exists(
+            c) ? expected_uncorrectable[c] : 0)) && (log_scrub_writes[c] == (expected_writes.exists(
+            c) ? expected_writes[c] : 0)) && (log_inject_done[c] == (expected_done.exists(c
+            ) ? expected_done[c] : 0)), $sformatf(
+            "%s cycle %0d: %0d corrected, %0d uncorrectable, %0d writes, done %0d",
+            name,
+            c,
+            log_corrected[c],
+            log_uncorrectable[c],
+            log_scrub_writes[c],
+            log_inject_done[c]
+            ));
+    end
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
     ready_percent = 70;
+    ecc_recording = 1'b0;
+    enable_override = 1'b0;
     scrub_slot = 1'b0;
     inject_valid = 1'b0;
     inject_instance = '0;
@@ -1790,6 +1878,7 @@ module tb_solver;
     check(ecc_corrected_total == 0 && ecc_uncorrectable_total == 0,
           "no work RAM error counted before any injection");
     test_bad_work_entry();
+    test_work_scrub();
     check(grant_alone > 0 && grant_alone < grant_passes, $sformatf(
           "Grant passes without Count %0d of %0d", grant_alone, grant_passes));
     $display("tb_solver: Grant passes without Count %0d of %0d, with left-out entries %0d",
