@@ -1025,6 +1025,24 @@ module tb_credit;
     e_host_check(1, (e_scrub_addr[1] + ALLOCS - 1) % ALLOCS, 0, words[31:0], 0,
                  "word whose scrub write was dropped");
 
+    // A lookup write of the scrub word between the scrub read and the scrub
+    // write is newer, so the scrub write is dropped
+    scrub_words[3] = e_scrub_addr[3];
+    e_inject(3, scrub_words[3], 30, 0, 0);
+    e_lookup(3, scrub_words[3], 0, taken);
+    e_tick();
+    check(e_cycle == taken + 2, "slot starts two cycles after the lookup");
+    start = e_cycle;
+    e_expect_slot(start, 3);
+    e_add(e_exp_corrected, start + 1, 1);
+    e_scrub_addr[3] = (e_scrub_addr[3] + 1) % ALLOCS;
+    e_scrub_slot = 1'b1;
+    repeat (4) e_tick();
+    e_scrub_slot = 1'b0;
+    repeat (2) e_tick();
+    e_host_check(3, scrub_words[3], 0, 32'h8000_0000 | 32'd1000, 0,
+                 "word rewritten by the lookup reads clean");
+
     // Every cycle's report against the model
     repeat (4) e_tick();
     reported = 0;
