@@ -203,22 +203,23 @@ module gdb_credit_engine
   logic          [ PORTS-1:0]              inject_done;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic                read;
-    logic [ INDEX_W-1:0] read_index;
-    logic                lookup_here;
-    logic                debit_here;
-    logic                lookup_write;
-    logic                debit_write;
-    logic [ INDEX_W-1:0] write_index;
-    logic                scrub_read;
-    logic [ INDEX_W-1:0] scrub_read_index;
-    logic                scrub_counted;
-    logic                scrub_ram_write;
-    logic [ INDEX_W-1:0] scrub_write_index;
-    logic [CREDIT_W-1:0] scrub_write_data;
-    logic                scrub_write_raw;
-    logic [  CODE_W-1:0] scrub_write_code;
-    logic [  CODE_W-1:0] read_code;
+    logic                         read;
+    logic          [ INDEX_W-1:0] read_index;
+    logic                         lookup_here;
+    logic                         debit_here;
+    logic                         lookup_write;
+    logic                         debit_write;
+    logic          [ INDEX_W-1:0] write_index;
+    logic                         scrub_read;
+    logic          [ INDEX_W-1:0] scrub_read_index;
+    logic                         scrub_counted;
+    logic                         scrub_ram_write;
+    logic          [ INDEX_W-1:0] scrub_write_index;
+    logic          [CREDIT_W-1:0] scrub_write_data;
+    logic                         scrub_write_raw;
+    logic          [  CODE_W-1:0] scrub_write_code;
+    logic          [  CODE_W-1:0] read_code;
+    credit_entry_t                write_entry;
 
     assign lookup_here = lookup_take && (i_lookup_port == PORT_W'(port));
     assign debit_here = debit_take && (i_debit_port == PORT_W'(port));
@@ -244,6 +245,18 @@ module gdb_credit_engine
     assign write_index = init_write ? INDEX_W'(init_count_r) :
                          (lookup_write ? INDEX_W'(lookup_stage_alloc_r[STAGES]) :
                                          INDEX_W'(debit_stage_alloc_r[STAGES]));
+
+    always_comb begin
+      if (!ram_write[port]) begin
+        write_entry = credit_entry_t'(scrub_write_data);
+      end else if (init_write) begin
+        write_entry = '0;
+      end else if (lookup_write) begin
+        write_entry = lookup_write_entry;
+      end else begin
+        write_entry = debit_write_entry;
+      end
+    end
 
     // Scrub and injection take the port's cycles that no other access uses
     gdb_ram_scrub #(
@@ -300,9 +313,7 @@ module gdb_credit_engine
         .o_read_code(read_code),
         .i_write(ram_write[port] || scrub_ram_write),
         .i_write_addr(ram_write[port] ? write_index : scrub_write_index),
-        .i_write_data        (ram_write[port] ? (init_write ? '0 : (lookup_write ? lookup_write_entry
-                                                                   : debit_write_entry))
-                                              : credit_entry_t'(scrub_write_data)),
+        .i_write_data(write_entry),
         .i_write_raw(!ram_write[port] && scrub_write_raw),
         .i_write_code(scrub_write_code)
     );
@@ -337,6 +348,7 @@ module gdb_credit_engine
   // ===========================================================================
 
   credit_entry_t               lookup_entry;
+  logic                        lookup_bad;
   logic                        lookup_used_r;
   logic          [  SFC_W-1:0] lookup_elapsed_r;
   logic          [DEPTH_W-1:0] lookup_assured_r;
@@ -356,8 +368,8 @@ module gdb_credit_engine
 
   // Stage 1: entry read, elapsed frames. An uncorrectable entry is taken as
   // the zero entry.
-  assign lookup_entry = ram_read_bad[lookup_stage_port_r[1]] ? '0
-                                                               : ram_read_entry[lookup_stage_port_r[1]];
+  assign lookup_bad   = ram_read_bad[lookup_stage_port_r[1]];
+  assign lookup_entry = lookup_bad ? '0 : ram_read_entry[lookup_stage_port_r[1]];
 
   always_ff @(posedge i_clk) begin
     if (i_enable && lookup_stage_valid_r[1]) begin

@@ -166,7 +166,8 @@ module gdb_solver_capacity
   // An uncorrectable phase entry gives no free capacity and a full list of
   // reserved entries, so no entry is left for extra-only allocations.
   assign phase_free = i_phase_bad ? '0 : i_phase_free;
-  assign phase_slots = i_phase_bad ? (WORK_COUNT_W + 3)'(LIST_SIZE) : (WORK_COUNT_W + 3)'(i_phase_slots);
+  assign phase_slots = i_phase_bad ? (WORK_COUNT_W + 3)'(LIST_SIZE)
+                                    : (WORK_COUNT_W + 3)'(i_phase_slots);
 
   assign free_nxt = POOL_W'(phase_free) - discovery_words;
 
