@@ -153,10 +153,11 @@ module gdb_ram_scrub
 
   logic [CODE_W-1:0] flip;
   logic [CODE_W-1:0] lane_base;
+  logic [ LANES-1:0] raw;
+  logic [CODE_W-1:0] word;
   logic              needed_r;
-  logic [ WIDTH-1:0] data_r;
   logic [ LANES-1:0] raw_r;
-  logic [CODE_W-1:0] code_r;
+  logic [CODE_W-1:0] word_r;
 
   always_comb begin
     lane_base = '0;
@@ -172,19 +173,28 @@ module gdb_ram_scrub
   end
 
   // A scrub rewrites correctable lanes and keeps the stored bits of the
-  // others. An injection keeps every stored bit but the flipped ones.
+  // others. An injection keeps every stored bit but the flipped ones. One
+  // register holds both: a raw lane keeps its codeword, and any other lane
+  // its corrected data bits, which the encoder takes.
+  assign raw = inject_r ? '1 : i_read_uncorrectable;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned DATA_OFFSET = lane_data_offset(LANE_W, lane);
+    localparam int unsigned CODE_OFFSET = lane_code_offset(1'b1, WIDTH, LANE_W, lane);
+    localparam int unsigned DATA_W = lane_data_width(WIDTH, LANE_W, lane);
+    localparam int unsigned CHECK_W = lane_check_width(1'b1, WIDTH, LANE_W, lane);
+
+    assign word[CODE_OFFSET+:DATA_W] = raw[lane] ? i_read_code[CODE_OFFSET+:DATA_W]
+                                                 : i_read_data[DATA_OFFSET+:DATA_W];
+    assign word[CODE_OFFSET+DATA_W+:CHECK_W] = i_read_code[CODE_OFFSET+DATA_W+:CHECK_W];
+    assign o_write_data[DATA_OFFSET+:DATA_W] = word_r[CODE_OFFSET+:DATA_W];
+  end
+
   always_ff @(posedge i_clk) begin
     if (capture) begin
-      data_r <= i_read_data;
-      if (inject_r) begin
-        needed_r <= 1'b1;
-        raw_r    <= '1;
-        code_r   <= i_read_code ^ flip;
-      end else begin
-        needed_r <= |i_read_corrected;
-        raw_r    <= i_read_uncorrectable;
-        code_r   <= i_read_code;
-      end
+      needed_r <= inject_r || (|i_read_corrected);
+      raw_r    <= raw;
+      word_r   <= inject_r ? (i_read_code ^ flip) : word;
     end
   end
 
@@ -193,9 +203,8 @@ module gdb_ram_scrub
   assign o_write = write_cycle && needed_r && !dropped_r && !i_write
                    && !(i_read && (i_read_addr == addr_r)) && (!inject_r || i_inject_valid);
   assign o_write_addr = addr_r;
-  assign o_write_data = data_r;
   assign o_write_raw = raw_r;
-  assign o_write_code = code_r;
+  assign o_write_code = word_r;
   assign o_scrub_write = o_write && !inject_r;
   assign o_inject_done = o_write && inject_r;
 

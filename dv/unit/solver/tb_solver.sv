@@ -1763,14 +1763,18 @@ module tb_solver;
   // The work RAM reads in cycle s of a slot and decodes in a register
   // stage, so its lanes are counted in s + 2 and its word is written back
   // in s + 3. Its scrub address is still 0, because injections keep it.
-  // Work entry 1 is still uncorrectable from the test before, and one flip
-  // is injected into entry 2 in lane 1.
+  // Work entry 1 is still uncorrectable in lane 0 from the test before.
+  // One flip goes into lane 1 of entries 2 and 1, with a slot between the
+  // two commands that scrubs entry 0, so entry 1's scrub write keeps lane 0
+  // as stored, and the next pass finds lane 0 alone.
   task automatic test_work_scrub();
+    localparam int unsigned SLOTS = 260;
     string name;
     int unsigned expected_corrected[int];
     int unsigned expected_uncorrectable[int];
     int unsigned expected_writes[int];
     int unsigned expected_done[int];
+    int unsigned mismatches;
     name = "work RAM scrub";
     log_corrected.delete();
     log_uncorrectable.delete();
@@ -1786,36 +1790,49 @@ module tb_solver;
     inject_lane     = 2'd1;
     inject_first    = 7'd50;
     inject_two      = 1'b0;
-    // One slot for the injection, then three for entries 0, 1 and 2
     scrub_slot      = 1'b1;
-    for (int t = 0; t < 16; t++) begin
+    for (int t = 0; t < 4 * SLOTS; t++) begin
       @(negedge clk);
       if (t == 3) inject_valid = 1'b0;
+      if (t == 4) begin
+        inject_valid = 1'b1;
+        inject_word  = 12'd1;
+        inject_first = 7'd20;
+      end
+      if (t == 11) inject_valid = 1'b0;
     end
     scrub_slot = 1'b0;
     repeat (4) @(negedge clk);
-    ecc_recording              = 1'b0;
-    enable_override            = 1'b0;
-    expected_done[3]           = 1;
-    expected_uncorrectable[10] = 1;
-    expected_corrected[14]     = 1;
-    expected_writes[15]        = 1;
+    ecc_recording                = 1'b0;
+    enable_override              = 1'b0;
+    expected_done[3]             = 1;
+    expected_done[11]            = 1;
+    expected_corrected[14]       = 1;
+    expected_uncorrectable[14]   = 1;
+    expected_writes[15]          = 1;
+    expected_corrected[18]       = 1;
+    expected_writes[19]          = 1;
+    expected_uncorrectable[1038] = 1;
+    mismatches                   = 0;
     for (int unsigned c = 0; c < ecc_cycle; c++) begin
-      check((log_corrected[c] == (expected_corrected.exists(c
-            ) ? expected_corrected[c] : 0)) &&
-                (log_uncorrectable[c] == (expected_uncorrectable.exists(
-            c) ? expected_uncorrectable[c] : 0)) && (log_scrub_writes[c] == (expected_writes.exists(
-            c) ? expected_writes[c] : 0)) && (log_inject_done[c] == (expected_done.exists(c
-            ) ? expected_done[c] : 0)), $sformatf(
-            "%s cycle %0d: %0d corrected, %0d uncorrectable, %0d writes, done %0d",
-            name,
-            c,
-            log_corrected[c],
-            log_uncorrectable[c],
-            log_scrub_writes[c],
-            log_inject_done[c]
-            ));
+      if ((log_corrected[c] != (expected_corrected.exists(
+              c
+          ) ? expected_corrected[c] : 0)) ||
+              (log_uncorrectable[c] != (expected_uncorrectable.exists(
+              c
+          ) ? expected_uncorrectable[c] : 0)) || (log_scrub_writes[c] != (expected_writes.exists(
+              c
+          ) ? expected_writes[c] : 0)) || (log_inject_done[c] != (expected_done.exists(
+              c
+          ) ? expected_done[c] : 0))) begin
+        mismatches++;
+        $display("tb_solver: %s cycle %0d: %0d corrected, %0d uncorrectable, %0d writes, done %0d",
+                 name, c, log_corrected[c], log_uncorrectable[c], log_scrub_writes[c],
+                 log_inject_done[c]);
+      end
     end
+    check(mismatches == 0, $sformatf(
+          "%s: %0d of %0d cycles differ from the expected report", name, mismatches, ecc_cycle));
   endtask
 
   initial begin
