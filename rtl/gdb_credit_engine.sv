@@ -220,6 +220,7 @@ module gdb_credit_engine
     logic          [  CODE_W-1:0] scrub_write_code;
     logic          [  CODE_W-1:0] read_code;
     credit_entry_t                write_entry;
+    logic                         datapath_write;
 
     assign lookup_here = lookup_take && (i_lookup_port == PORT_W'(port));
     assign debit_here = debit_take && (i_debit_port == PORT_W'(port));
@@ -241,13 +242,16 @@ module gdb_credit_engine
                           && (lookup_stage_port_r[STAGES] == PORT_W'(port));
     assign debit_write = debit_stage_valid_r[STAGES]
                          && (debit_stage_port_r[STAGES] == PORT_W'(port));
-    assign ram_write[port] = i_enable && (init_write || lookup_write || debit_write);
+    // The write selects and the scrub agent leave out the enable, which
+    // arrives late and is high in every slot
+    assign datapath_write = init_write || lookup_write || debit_write;
+    assign ram_write[port] = i_enable && datapath_write;
     assign write_index = init_write ? INDEX_W'(init_count_r) :
                          (lookup_write ? INDEX_W'(lookup_stage_alloc_r[STAGES]) :
                                          INDEX_W'(debit_stage_alloc_r[STAGES]));
 
     always_comb begin
-      if (!ram_write[port]) begin
+      if (!datapath_write) begin
         write_entry = credit_entry_t'(scrub_write_data);
       end else if (init_write) begin
         write_entry = '0;
@@ -278,7 +282,7 @@ module gdb_credit_engine
         .i_inject_two        (i_inject_two),
         .i_read              (read),
         .i_read_addr         (read_index),
-        .i_write             (ram_write[port]),
+        .i_write             (datapath_write),
         .i_write_addr        (write_index),
         .i_read_data         (ram_read_entry[port]),
         .i_read_corrected    (ram_read_corrected[port]),
@@ -312,9 +316,9 @@ module gdb_credit_engine
         .o_read_uncorrectable(ram_read_bad[port]),
         .o_read_code(read_code),
         .i_write(ram_write[port] || scrub_ram_write),
-        .i_write_addr(ram_write[port] ? write_index : scrub_write_index),
+        .i_write_addr(datapath_write ? write_index : scrub_write_index),
         .i_write_data(write_entry),
-        .i_write_raw(!ram_write[port] && scrub_write_raw),
+        .i_write_raw(!datapath_write && scrub_write_raw),
         .i_write_code(scrub_write_code)
     );
 

@@ -272,6 +272,7 @@ module gdb_traffic_monitor
     logic [RAM_ADDR_W-1:0] ram_write_addr;
     logic [ESTIMATE_W-1:0] ram_write_data;
     logic                  load_served;
+    logic                  datapath_write;
     logic                  scrub_read;
     logic [RAM_ADDR_W-1:0] scrub_read_addr;
     logic                  scrub_counted;
@@ -404,6 +405,9 @@ module gdb_traffic_monitor
 
     assign ram_write      = sweeping ? ((32'(init_count_r) < ALLOCS_PER_PORT) && i_enable)
                                      : (write_valid_r && i_enable);
+    // The write selects and the scrub agent leave out the enable, which
+    // arrives late and is high in every slot
+    assign datapath_write = sweeping ? (32'(init_count_r) < ALLOCS_PER_PORT) : write_valid_r;
     assign ram_write_addr = sweeping ? RAM_ADDR_W'(init_count_r) : RAM_ADDR_W'(write_alloc_r);
     assign ram_write_data = sweeping ? '0 : write_data_r;
 
@@ -427,7 +431,7 @@ module gdb_traffic_monitor
         .i_inject_two        (i_inject_two),
         .i_read              (ram_read),
         .i_read_addr         (ram_read_addr),
-        .i_write             (ram_write),
+        .i_write             (datapath_write),
         .i_write_addr        (ram_write_addr),
         .i_read_data         (read_data[port]),
         .i_read_corrected    (read_corrected[port]),
@@ -461,9 +465,9 @@ module gdb_traffic_monitor
         .o_read_uncorrectable(read_bad[port]),
         .o_read_code         (read_code),
         .i_write             (ram_write || scrub_ram_write),
-        .i_write_addr        (ram_write ? ram_write_addr : scrub_write_addr),
-        .i_write_data        (ram_write ? ram_write_data : scrub_write_data),
-        .i_write_raw         (!ram_write && scrub_write_raw),
+        .i_write_addr        (datapath_write ? ram_write_addr : scrub_write_addr),
+        .i_write_data        (datapath_write ? ram_write_data : scrub_write_data),
+        .i_write_raw         (!datapath_write && scrub_write_raw),
         .i_write_code        (scrub_write_code)
     );
 
