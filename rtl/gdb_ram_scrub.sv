@@ -153,6 +153,7 @@ module gdb_ram_scrub
 
   logic [CODE_W-1:0] flip;
   logic [CODE_W-1:0] lane_base;
+  logic [CODE_W-1:0] lane_bits;
   logic [ LANES-1:0] raw;
   logic [CODE_W-1:0] word;
   logic              needed_r;
@@ -161,9 +162,12 @@ module gdb_ram_scrub
 
   always_comb begin
     lane_base = '0;
+    lane_bits = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (i_inject_lane == LANE_SEL_W'(lane)) begin
         lane_base = CODE_W'(lane_code_offset(1'b1, WIDTH, LANE_W, lane));
+        lane_bits = CODE_W
+            '(lane_data_width(WIDTH, LANE_W, lane) + lane_check_width(1'b1, WIDTH, LANE_W, lane));
       end
     end
     flip = (CODE_W'(1) << (lane_base + CODE_W'(i_inject_first)));
@@ -228,6 +232,15 @@ module gdb_ram_scrub
   a_one_operation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !busy_r)
   else $error("gdb_ram_scrub: slot starts while a write-back is pending");
+
+  // The register unit refuses a command that names a lane or bit the RAM
+  // does not have
+  a_inject_bits_in_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take && inject_here |-> (32'(i_inject_lane) < LANES)
+                   && (CODE_W'(i_inject_first) < lane_bits)
+                   && (!i_inject_two || (CODE_W'(i_inject_second) < lane_bits)))
+  else $error("gdb_ram_scrub: injection names a lane or bit past the codeword");
 
   a_inject_word_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

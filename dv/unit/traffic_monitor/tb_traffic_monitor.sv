@@ -972,6 +972,27 @@ module tb_traffic_monitor;
           "event on a bad estimate starts from 0");
     check_counts(0, 2, "rewritten estimate reads clean");
 
+    // Two events of one allocation back to back: the first reads the bad
+    // estimate as 0, and the second takes the first's estimate through the
+    // pass-on, so its RAM read counts nothing
+    inject(1, 1, 4, 27, 1);
+    @(negedge clk);
+    cutoff        = 4'b0010;
+    gather_busy_r = 4'b0010;
+    @(negedge clk);
+    cutoff = '0;
+    model.estimate[1][1] = 0;
+    send_usage(1, 1);
+    send_usage(1, 1);
+    repeat (4) @(negedge clk);
+    gather_busy_r = '0;
+    pulse_deadline(1);
+    drain();
+    check_counts(0, 3, "second event served by the pass-on");
+    host_read(1, 1, 1);
+    check(model.estimate[1][1] == estimate_model::update(
+          estimate_model::update(0, 400, 400), 400, 400), "two events on a bad estimate");
+
     // The solver's lookup of a bad estimate gives 0
     inject(1, 1, 25, 29, 1);
     @(negedge clk);
@@ -989,26 +1010,26 @@ module tb_traffic_monitor;
     repeat (2) @(negedge clk);
     gather_busy_r = '0;
     pulse_deadline(1);
-    check_counts(0, 3, "solver lookup of a bad estimate");
+    check_counts(0, 4, "solver lookup of a bad estimate");
 
     // One flip is corrected on every read, and a scrub pass writes it back
     inject(2, 1, 9, 0, 0);
     host_read(2, 1, 1);
     host_read(2, 1, 1);
-    check_counts(2, 3, "host reads of a corrected estimate");
+    check_counts(2, 4, "host reads of a corrected estimate");
     scrub_write_total = 0;
     manual_slot = 1'b1;
     repeat (4 * A) @(negedge clk);
     manual_slot = 1'b0;
     repeat (4) @(negedge clk);
-    check_counts(3, 4, "one scrub pass of every estimate RAM");
+    check_counts(3, 5, "one scrub pass of every estimate RAM");
     check(scrub_write_total == 1, $sformatf(
           "one scrub pass writes %0d words, expected 1", scrub_write_total));
     host_read(2, 1, 1);
     host_bad_expected = 1;
     host_read(1, 1, 0);
     host_bad_expected = 0;
-    check_counts(3, 5, "scrubbed estimate reads clean, bad one stays");
+    check_counts(3, 6, "scrubbed estimate reads clean, bad one stays");
 
     check(model.errors[0] + model.errors[1] + model.errors[2] + model.errors[3] > 0,
           "malformed events were offered");
