@@ -1638,9 +1638,38 @@ module tb_solver;
     bad_sla[0][61] = 0;
   endtask
 
+  // Compares which allocations got a record, a write-back word and a debit,
+  // and the decisions, without the grant sizes
+  function automatic void compare_allocs(solve_result expected, string name);
+    bit same;
+    same = (got_decisions[0].size() == expected.decisions.size());
+    if (same)
+      foreach (expected.decisions[i]) same &= (got_decisions[0][i] == expected.decisions[i]);
+    check(same, {name, " decisions"});
+    same = (got_records[0].size() == expected.records.size());
+    if (same) begin
+      foreach (expected.records[i]) begin
+        same &= (got_records[0][i].alloc == expected.records[i].alloc)
+            && (got_records[0][i].onu_first == expected.records[i].onu_first)
+            && (got_records[0][i].onu_last == expected.records[i].onu_last)
+            && (got_records[0][i].last == expected.records[i].last);
+      end
+    end
+    check(same, {name, " records of the kept entries"});
+    same = (got_writebacks[0].size() == expected.writebacks.size());
+    if (same)
+      foreach (expected.writebacks[i])
+      same &= (got_writebacks[0][i].alloc == expected.writebacks[i].alloc);
+    check(same, {name, " write-back words of the kept entries"});
+    same = (got_debits[0].size() == expected.debits.size());
+    if (same)
+      foreach (expected.debits[i]) same &= (got_debits[0][i].alloc == expected.debits[i].alloc);
+    check(same, {name, " debits of the kept entries"});
+  endfunction
+
   // Two flips in work entry 1 after the Gather wrote it. The entry leaves
   // every later pass, and every pass that reads it counts its lane.
-  task automatic test_bad_work_entry();
+  task automatic test_bad_work_entry(bit shared);
     port_setup     s;
     solve_result   expected;
     int unsigned   offset         [P];
@@ -1650,21 +1679,22 @@ module tb_solver;
     debit_t        kept_debits    [$];
     string         name;
 
-    name = "bad work entry";
+    name = shared ? "bad work entry at level" : "bad work entry";
     s = setup[0];
     s.clear();
     s.cfg.poll_slots = 1;
-    s.add(1, 10, 100, 0, 0, 2000, 1, 1);
-    s.add(1, 11, 120, 0, 0, 2000, 1, 1);
-    s.add(1, 12, 90, 0, 0, 2000, 1, 1);
+    s.add(1, 10, shared ? 1000 : 100, 0, 0, 2000, 1, 1);
+    s.add(1, 11, shared ? 1200 : 120, 0, 0, 2000, 1, 2);
+    s.add(1, 12, shared ? 900 : 90, 0, 0, 2000, 1, 3);
     // Disabled entries give no work entry, so the work RAM's write port is
     // free while they are walked
     for (int i = 0; i < 60; i++) begin
       s.add(2 + i / 8, 100 + i, 50);
       s.sla[100+i].enable = 1'b0;
     end
-    s.set_free(5000);
+    s.set_free(shared ? 1500 : 5000);
     expected = solver_model::compute(s);
+    check(expected.all_whole == !shared, {name, " Count pass as planned"});
     foreach (expected.records[i])
       if (expected.records[i].alloc != 9'd11) kept.push_back(expected.records[i]);
     foreach (kept[i]) begin
@@ -1723,7 +1753,11 @@ module tb_solver;
     check(inject_done_total == 1, {name, " injection made once"});
     check(u_dut.state_r == 1, {name, " injection made during the Gather phase"});
     wait_idle(name);
-    compare(0, expected, 0, name);
+    if (shared) begin
+      compare_allocs(expected, name);
+    end else begin
+      compare(0, expected, 0, name);
+    end
     check(ecc_uncorrectable_total == (expected.all_whole ? 2 : 3) && ecc_corrected_total == 0,
           $sformatf(
           "%s counts %0d uncorrectable and %0d corrected lanes",
@@ -1894,7 +1928,8 @@ module tb_solver;
     test_bad_reads();
     check(ecc_corrected_total == 0 && ecc_uncorrectable_total == 0,
           "no work RAM error counted before any injection");
-    test_bad_work_entry();
+    test_bad_work_entry(0);
+    test_bad_work_entry(1);
     test_work_scrub();
     check(grant_alone > 0 && grant_alone < grant_passes, $sformatf(
           "Grant passes without Count %0d of %0d", grant_alone, grant_passes));
