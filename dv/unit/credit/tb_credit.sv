@@ -150,6 +150,20 @@ module tb_credit;
 
   assign scrub_slot = init_done && (slot_timer >= SCRUB_INTERVAL - 4);
 
+  // Scrub reads made and slots skipped for another access, seen inside the
+  // engine, so the random traffic is known to meet the scrub
+  int unsigned scrub_reads;
+  int unsigned scrub_skips;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_scrub_seen
+    always @(posedge clk) begin
+      if (rst_n && dut.g_port[port].u_scrub.slot_start) begin
+        if (dut.g_port[port].scrub_read) scrub_reads++;
+        else scrub_skips++;
+      end
+    end
+  end
+
   // ===========================================================================
   // Power coordinator
   // ===========================================================================
@@ -559,6 +573,11 @@ module tb_credit;
       end
 
       if ((cycle >= cycle_limit) && ecc_finished) begin
+        check((scrub_reads > 100) && (scrub_skips > 10), $sformatf(
+              "random traffic made %0d scrub reads and %0d skipped slots", scrub_reads, scrub_skips
+              ));
+        $display("tb_credit: %0d scrub reads and %0d skipped slots in random traffic", scrub_reads,
+                 scrub_skips);
         $display(
             "tb_credit: reached %0d capped and %0d partial refills, %0d debit waits, %0d fresh lookups, %0d elapsed counts of 1000 or more, %0d idle and %0d disabled cycles",
             seen_refill_capped, seen_partial, seen_debit_waits, seen_fresh, seen_long, seen_idle,
@@ -1094,6 +1113,8 @@ module tb_credit;
     passed      = 0;
     failed      = 0;
     reset_cycle = cycle_limit / 2 + $urandom_range(0, 100);
+    scrub_reads = 0;
+    scrub_skips = 0;
     traffic_on  = 1;
     rst_n       = 1'b0;
     for (int port = 0; port < PORTS; port++) begin
