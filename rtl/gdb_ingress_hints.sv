@@ -4,6 +4,8 @@
 
 module gdb_ingress_hints
   import gdb_pkg::*;
+  import gdb_ingress_pkg::*;
+  import gdb_ram_code_pkg::*;
 #(
     parameter  int unsigned PORTS   = NUM_PORTS,
     parameter  int unsigned ALLOCS  = ALLOCS_PER_PORT,
@@ -12,6 +14,8 @@ module gdb_ingress_hints
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_init_done,
+    input  logic                        i_init_write,
+    input  logic          [INDEX_W-1:0] i_init_index,
     input  logic                        i_sleep_occupancy,
     input  frame_status_t [  PORTS-1:0] i_frame_status,
     input  logic                        i_hint_valid,
@@ -28,7 +32,10 @@ module gdb_ingress_hints
     output logic                        o_malformed,
     output logic          [  PORTS-1:0] o_dropped,
     output logic                        o_active,
-    output logic                        o_ram_active
+    output logic                        o_ram_active,
+    input  logic                        i_slot_start,
+    input  inject_t                     i_inject,
+    output ram_report_t                 o_report
 );
 
   // One RAM holds two slots per allocation and port. Slot c mod 2 takes the
@@ -225,33 +232,183 @@ module gdb_ingress_hints
   // Hint RAM
   // ===========================================================================
 
-  logic [ ADDR_W-1:0] write_addr;
-  logic [ ADDR_W-1:0] read_addr;
-  logic [ WORD_W-1:0] read_data;
+  // The RAM is built of one bank per port and slot, so that the
+  // initialization sweep clears every bank at once within its cycles. Scrub
+  // and injection see one RAM at the word address {port, slot, alloc}.
+  localparam int unsigned BANKS = PORTS * 2;
+  localparam int unsigned BANK_W = PORT_IW + 1;
+  localparam int unsigned BANK_DEPTH = 2 ** INDEX_W;
+  localparam int unsigned HINT_CODE_W = code_width(1'b1, WORD_W, WORD_W);
+  localparam bit HINT_CODED = BANK_DEPTH * WORD_W > RAM_FLOP_MAX_BITS;
+
+  function automatic logic [ERROR_WORD_W-1:0] error_word(logic [ADDR_W-1:0] addr);
+    logic [PORT_W-1:0] port;
+    logic              slot;
+    port = PORT_W'(addr[ADDR_W-1-:PORT_IW]);
+    slot = addr[INDEX_W];
+    return ERROR_WORD_W'({port, slot, ALLOC_W'(addr[INDEX_W-1:0])});
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] word_address(logic [ERROR_WORD_W-1:0] word);
+    logic [PORT_IW-1:0] port;
+    logic               slot;
+    port = PORT_IW'(word[ALLOC_W+1+:PORT_W]);
+    slot = word[ALLOC_W];
+    return {port, slot, INDEX_W'(word[ALLOC_W-1:0])};
+  endfunction
+
+  logic [     ADDR_W-1:0] write_addr;
+  logic [     ADDR_W-1:0] read_addr;
+  logic [     WORD_W-1:0] read_data;
   logic [PORT_IW-1:0] read_port_r;
   logic               read_slot_r;
   logic [INDEX_W-1:0] read_index_r;
+  logic                   scrub_read;
+  logic [     ADDR_W-1:0] scrub_read_addr;
+  logic                   scrub_write;
+  logic [     ADDR_W-1:0] scrub_write_addr;
+  logic [     WORD_W-1:0] scrub_write_data;
+  logic                   scrub_write_raw;
+  logic [HINT_CODE_W-1:0] scrub_write_code;
+  logic                   scrub_corrected;
+  logic                   scrub_uncorrectable;
+  logic [     ADDR_W-1:0] scrub_counted_addr;
+  logic                   array_read;
+  logic [     ADDR_W-1:0] array_read_addr;
+  logic [     BANK_W-1:0] array_read_bank_r;
+  logic                   array_corrected;
+  logic                   array_uncorrectable;
+  logic [HINT_CODE_W-1:0] array_code;
+
+  logic [BANKS-1:0][     WORD_W-1:0] bank_data;
+  logic [BANKS-1:0]                  bank_corrected;
+  logic [BANKS-1:0]                  bank_uncorrectable;
+  logic [BANKS-1:0][HINT_CODE_W-1:0] bank_code;
 
   assign write_addr = {held_port, held_slot_r, alloc_index(held_hint_r.alloc)};
   assign read_addr = {
     port_index(i_read_port), latched_slot_r[port_index(i_read_port)], alloc_index(i_read_alloc)
   };
+  assign array_read      = i_read_valid || scrub_read;
+  assign array_read_addr = i_read_valid ? read_addr : scrub_read_addr;
 
-  gdb_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WORD_W)
-  ) u_hint_ram (
-      .i_clk       (i_clk),
-      .i_sleep     (i_sleep_occupancy),
-      .i_read      (i_read_valid),
-      .i_read_addr (read_addr),
-      .o_read_data (read_data),
-      .i_write     (hint_store),
-      .i_write_addr(write_addr),
-      .i_write_data(held_hint_r.words)
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic               store;
+    logic               scrub_store;
+    logic               write;
+    logic [INDEX_W-1:0] write_index;
+
+    assign store       = hint_store && (write_addr[ADDR_W-1:INDEX_W] == BANK_W'(bank));
+    assign scrub_store = scrub_write && (scrub_write_addr[ADDR_W-1:INDEX_W] == BANK_W'(bank));
+    assign write       = i_init_write || store || scrub_store;
+
+    always_comb begin
+      if (i_init_write) begin
+        write_index = i_init_index;
+      end else if (store) begin
+        write_index = write_addr[INDEX_W-1:0];
+      end else begin
+        write_index = scrub_write_addr[INDEX_W-1:0];
+      end
+    end
+
+    gdb_ram_1r1w #(
+        .DEPTH       (BANK_DEPTH),
+        .WIDTH       (WORD_W),
+        .SECDED      (1'b1),
+        .LANE_W      (WORD_W),
+        .DECODE_STAGE(1'b0),
+        .WRITE_STAGE (1'b0)
+    ) u_hint_ram (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sleep             (i_sleep_occupancy),
+        .i_read              (array_read && (array_read_addr[ADDR_W-1:INDEX_W] == BANK_W'(bank))),
+        .i_read_addr         (array_read_addr[INDEX_W-1:0]),
+        .o_read_data         (bank_data[bank]),
+        .o_read_corrected    (bank_corrected[bank]),
+        .o_read_uncorrectable(bank_uncorrectable[bank]),
+        .o_read_code         (bank_code[bank]),
+        .i_write             (write),
+        .i_write_addr        (write_index),
+        .i_write_data        ((i_init_write || !store) ? (i_init_write ? '0 : scrub_write_data)
+                                                       : held_hint_r.words),
+        .i_write_raw         (!i_init_write && !store && scrub_write_raw),
+        .i_write_code        (scrub_write_code)
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (array_read) begin
+      array_read_bank_r <= array_read_addr[ADDR_W-1:INDEX_W];
+    end
+  end
+
+  assign read_data           = bank_data[array_read_bank_r];
+  assign array_corrected     = bank_corrected[array_read_bank_r];
+  assign array_uncorrectable = bank_uncorrectable[array_read_bank_r];
+  assign array_code          = bank_code[array_read_bank_r];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The hint RAM has no write stage, so the word as the scrub read it is not used
+  logic [WORD_W-1:0] unused_before;
+  logic              unused_before_corrected;
+  logic              unused_before_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gdb_ingress_scrub #(
+      .DEPTH (DEPTH),
+      .WIDTH (WORD_W),
+      .CODE_W(HINT_CODE_W),
+      .CODED (HINT_CODED),
+      .STAGED(1'b0)
+  ) u_scrub (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_slot_start          (i_slot_start),
+      .i_inject_valid        (i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_HINT))),
+      .i_inject_addr         (word_address(i_inject.word)),
+      .i_inject_first        (i_inject.first),
+      .i_inject_second       (i_inject.second),
+      .i_inject_two          (i_inject.two),
+      .i_read_busy           (i_read_valid),
+      .i_read_addr           (read_addr),
+      .i_write_busy          (hint_store || i_init_write),
+      .i_land_valid          (hint_store),
+      .i_land_addr           (write_addr),
+      .o_read                (scrub_read),
+      .o_read_addr           (scrub_read_addr),
+      .i_read_data           (read_data),
+      .i_read_corrected      (array_corrected),
+      .i_read_uncorrectable  (array_uncorrectable),
+      .i_read_code           (array_code),
+      .o_write               (scrub_write),
+      .o_write_addr          (scrub_write_addr),
+      .o_write_data          (scrub_write_data),
+      .o_write_raw           (scrub_write_raw),
+      .o_write_code          (scrub_write_code),
+      .o_corrected           (scrub_corrected),
+      .o_uncorrectable       (scrub_uncorrectable),
+      .o_counted_addr        (scrub_counted_addr),
+      .o_scrub_write         (o_report.scrub_write),
+      .o_inject_done         (o_report.inject_done),
+      .o_before_data         (unused_before),
+      .o_before_corrected    (unused_before_corrected),
+      .o_before_uncorrectable(unused_before_uncorrectable)
   );
 
   // Valid bit of the read, looked up in the answer cycle
+  logic placer_read_r;
+  logic hint_present;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      placer_read_r <= 1'b0;
+    end else begin
+      placer_read_r <= i_read_valid;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_read_valid) begin
       read_port_r  <= port_index(i_read_port);
@@ -260,7 +417,21 @@ module gdb_ingress_hints
     end
   end
 
-  assign o_read_words = valid_r[read_port_r][read_slot_r][read_index_r] ? read_data : '0;
+  // Only a read of a hint that belongs to the cutoff is used and counted,
+  // and an uncorrectable word reads as 0
+  assign hint_present = valid_r[read_port_r][read_slot_r][read_index_r];
+  assign o_read_words = (hint_present && !array_uncorrectable) ? read_data : '0;
+
+  always_comb begin
+    o_report.corrected     = scrub_corrected;
+    o_report.uncorrectable = scrub_uncorrectable;
+    o_report.word          = error_word(scrub_counted_addr);
+    if (placer_read_r && hint_present) begin
+      o_report.corrected     = array_corrected;
+      o_report.uncorrectable = array_uncorrectable;
+      o_report.word          = error_word({read_port_r, read_slot_r, read_index_r});
+    end
+  end
 
   // Takes, checks and reads, and the strobes and copy words that change the
   // slot and window flops

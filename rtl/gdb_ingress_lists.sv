@@ -5,16 +5,21 @@
 module gdb_ingress_lists
   import gdb_pkg::*;
   import gdb_ingress_pkg::*;
+  import gdb_ram_code_pkg::*;
 #(
     parameter  int unsigned ALLOCS  = ALLOCS_PER_PORT,
     parameter  int unsigned ONUS    = ONUS_PER_PORT,
+    parameter  int unsigned PORT    = 0,
     localparam int unsigned INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1,
     localparam int unsigned ONU_IW  = (ONUS > 1) ? $clog2(ONUS) : 1
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_sleep_occupancy,
+    input  logic                     i_init_write,
+    input  logic       [INDEX_W-1:0] i_init_index,
     input  logic                     i_insert_valid,
+    input  logic                     i_insert_rebuild,
     input  logic       [ALLOC_W-1:0] i_insert_alloc,
     input  logic       [  ONU_W-1:0] i_insert_onu,
     input  logic                     i_insert_poll,
@@ -35,9 +40,22 @@ module gdb_ingress_lists
     input  logic       [  ONU_W-1:0] i_rotation_onu,
     input  logic       [ALLOC_W-1:0] i_rotation_alloc,
     output logic                     o_rotation_busy,
+    input  logic                     i_rebuild_running,
+    output logic                     o_rebuild_start,
     output logic       [ ALLOCS-1:0] o_linked,
-    output logic       [ ALLOCS-1:0] o_poll
+    output logic       [ ALLOCS-1:0] o_poll,
+    input  logic                     i_slot_start,
+    input  inject_t                  i_inject,
+    output ram_report_t              o_link_report,
+    output ram_report_t              o_kept_report
 );
+
+  localparam int unsigned LINK_W = ALLOC_W;
+  localparam int unsigned KEPT_W = $bits(kept_entry_t);
+  localparam int unsigned LINK_CODE_W = code_width(1'b1, LINK_W, LINK_W);
+  localparam int unsigned KEPT_CODE_W = code_width(1'b1, KEPT_W, KEPT_W);
+  localparam bit LINK_CODED = ALLOCS * LINK_W > RAM_FLOP_MAX_BITS;
+  localparam bit KEPT_CODED = ALLOCS * KEPT_W > RAM_FLOP_MAX_BITS;
 
   // ===========================================================================
   // State
@@ -81,6 +99,16 @@ module gdb_ingress_lists
 
   // RAM ports
   logic        [ALLOC_W-1:0]              next_read_data;
+  logic                                   link_corrected;
+  logic                                   link_uncorrectable;
+  logic        [LINK_CODE_W-1:0]          link_code;
+  logic                                   kept_corrected;
+  logic                                   kept_uncorrectable;
+  logic        [KEPT_CODE_W-1:0]          kept_code;
+  logic                                   rebuild_request_r;
+  logic                                   rotation_void_r;
+  logic                                   link_cut;
+  logic                                   kept_bad;
   logic                                   next_write;
   logic        [ALLOC_W-1:0]              next_write_alloc;
   logic        [ALLOC_W-1:0]              next_write_data;
@@ -115,7 +143,10 @@ module gdb_ingress_lists
   logic               issue_last;
   logic [  ONU_W-1:0] following_onu;
 
-  assign issue = (i_walk_begin && !ring_empty_r) || walking_r;
+  // An uncorrectable link of an entry that is not its ONU's last ends the
+  // walk at that entry, and the lists are rebuilt after its decision.
+  assign link_cut = issued_r && !issued_onu_last_r && link_uncorrectable;
+  assign issue    = (i_walk_begin && !ring_empty_r) || (walking_r && !link_cut);
 
   always_comb begin
     if (i_walk_begin) begin
@@ -169,8 +200,9 @@ module gdb_ingress_lists
   assign o_walk_meta.onu       = issued_onu_r;
   assign o_walk_meta.next      = next_read_data;
   assign o_walk_meta.onu_first = issued_first_r;
-  assign o_walk_meta.onu_last  = issued_onu_last_r;
-  assign o_walk_meta.last      = issued_last_r;
+  assign o_walk_meta.onu_last  = issued_onu_last_r || link_cut;
+  assign o_walk_meta.last      = issued_last_r || link_cut;
+  assign o_walk_meta.cut       = link_cut;
 
   // ===========================================================================
   // Decisions
@@ -230,15 +262,40 @@ module gdb_ingress_lists
   // Rotation
   // ===========================================================================
 
+  logic rotation_apply;
   logic rotate_start;
   logic advance;
+  logic rotate_apply;
 
-  assign rotate_start = i_rotation_valid && i_rotation_left_out && linked_r[link_index(
+  // The rotation of a solve whose walk was cut, and any rotation during a
+  // rebuild, describes lists that are gone, so it is taken and dropped.
+  assign rotation_apply = i_rotation_valid && !rotation_void_r && !i_rebuild_running;
+  assign rotate_start = rotation_apply && i_rotation_left_out && linked_r[link_index(
       i_rotation_alloc
   )];
   // The head advances past the old head ONU only when that ONU stayed
-  assign advance      = i_rotation_valid && !rotate_start && !ring_empty_r
+  assign advance      = rotation_apply && !rotate_start && !ring_empty_r
                         && (ring_head_r != ring_tail_r) && !head_removed_r;
+
+  // A kept entry that reads uncorrectable drops the rotation and rebuilds
+  assign kept_bad     = rotate_r && kept_uncorrectable;
+  assign rotate_apply = rotate_r && !kept_uncorrectable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebuild_request_r <= 1'b0;
+      rotation_void_r   <= 1'b0;
+    end else begin
+      rebuild_request_r <= i_decision_valid && decision.cut;
+      if (i_decision_valid && decision.cut) begin
+        rotation_void_r <= 1'b1;
+      end else if (i_walk_begin || i_rotation_valid) begin
+        rotation_void_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_rebuild_start = rebuild_request_r || kept_bad;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,7 +323,7 @@ module gdb_ingress_lists
   logic             insert_new_onu;
   logic [ONU_W-1:0] rotate_onu;
 
-  assign insert         = i_insert_valid && !linked_r[link_index(i_insert_alloc)];
+  assign insert         = i_insert_valid && (i_insert_rebuild || !linked_r[link_index(i_insert_alloc)]);
   assign insert_onu     = i_insert_onu;
   assign insert_new_onu = !in_ring_r[onu_index(insert_onu)];
   assign rotate_onu     = kept_read_data.onu;
@@ -281,11 +338,14 @@ module gdb_ingress_lists
   assign insert_write = insert && !insert_new_onu;
   assign unlink_write = i_decision_valid && i_decision_unlink && decision_onu_kept
                         && !decision.onu_last;
-  assign rotate_write = rotate_r && !kept_read_data.first;
+  assign rotate_write = rotate_apply && !kept_read_data.first;
   assign next_write = insert_write || unlink_write || rotate_write;
 
   always_comb begin
-    if (i_decision_valid) begin
+    if (i_init_write) begin
+      next_write_alloc = ALLOC_W'(i_init_index);
+      next_write_data  = '0;
+    end else if (i_decision_valid) begin
       next_write_alloc = last_kept_alloc_r;
       next_write_data  = decision.next;
     end else if (rotate_r) begin
@@ -297,33 +357,215 @@ module gdb_ingress_lists
     end
   end
 
-  gdb_ram_1r1w #(
-      .DEPTH(ALLOCS),
-      .WIDTH(ALLOC_W)
-  ) u_next_ram (
-      .i_clk       (i_clk),
-      .i_sleep     (i_sleep_occupancy),
-      .i_read      (issue),
-      .i_read_addr (link_index(issue_alloc)),
-      .o_read_data (next_read_data),
-      .i_write     (next_write),
-      .i_write_addr(link_index(next_write_alloc)),
-      .i_write_data(next_write_data)
-  );
+  // Link RAM
+  logic                     link_port_write;
+  logic [      INDEX_W-1:0] link_port_addr;
+  logic [      ALLOC_W-1:0] link_port_data;
+  logic                     link_scrub_read;
+  logic [      INDEX_W-1:0] link_scrub_addr;
+  logic                     link_scrub_write;
+  logic [      INDEX_W-1:0] link_scrub_write_addr;
+  logic [      ALLOC_W-1:0] link_scrub_data;
+  logic                     link_scrub_raw;
+  logic [  LINK_CODE_W-1:0] link_scrub_code;
+  logic                     link_scrub_corrected;
+  logic                     link_scrub_uncorrectable;
+  logic [      INDEX_W-1:0] link_scrub_counted_addr;
+  logic                     link_datapath_write;
+
+  assign link_datapath_write = next_write || i_init_write;
+  assign link_port_write = link_datapath_write || link_scrub_write;
+  assign link_port_addr  = link_datapath_write ? link_index(next_write_alloc) : link_scrub_write_addr;
+  assign link_port_data  = link_datapath_write ? next_write_data : link_scrub_data;
 
   gdb_ram_1r1w #(
-      .DEPTH(ALLOCS),
-      .WIDTH($bits(kept_entry_t))
-  ) u_kept_ram (
-      .i_clk       (i_clk),
-      .i_sleep     (i_sleep_occupancy),
-      .i_read      (rotate_start),
-      .i_read_addr (link_index(i_rotation_alloc)),
-      .o_read_data (kept_read_data),
-      .i_write     (kept_write),
-      .i_write_addr(link_index(decision.alloc)),
-      .i_write_data(kept_write_data)
+      .DEPTH       (ALLOCS),
+      .WIDTH       (LINK_W),
+      .SECDED      (1'b1),
+      .LANE_W      (LINK_W),
+      .DECODE_STAGE(1'b0),
+      .WRITE_STAGE (1'b0)
+  ) u_next_ram (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sleep             (i_sleep_occupancy),
+      .i_read              (issue || link_scrub_read),
+      .i_read_addr         (issue ? link_index(issue_alloc) : link_scrub_addr),
+      .o_read_data         (next_read_data),
+      .o_read_corrected    (link_corrected),
+      .o_read_uncorrectable(link_uncorrectable),
+      .o_read_code         (link_code),
+      .i_write             (link_port_write),
+      .i_write_addr        (link_port_addr),
+      .i_write_data        (link_port_data),
+      .i_write_raw         (!link_datapath_write && link_scrub_raw),
+      .i_write_code        (link_scrub_code)
   );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Neither RAM has a write stage, so the word as the scrub read it is not used
+  logic [ALLOC_W-1:0] unused_link_before;
+  logic               unused_link_before_corrected;
+  logic               unused_link_before_uncorrectable;
+  kept_entry_t        unused_kept_before;
+  logic               unused_kept_before_corrected;
+  logic               unused_kept_before_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gdb_ingress_scrub #(
+      .DEPTH (ALLOCS),
+      .WIDTH (LINK_W),
+      .CODE_W(LINK_CODE_W),
+      .CODED (LINK_CODED),
+      .STAGED(1'b0)
+  ) u_link_scrub (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_slot_start          (i_slot_start),
+      .i_inject_valid        (i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_LINK + PORT))),
+      .i_inject_addr         (INDEX_W'(i_inject.word)),
+      .i_inject_first        (i_inject.first),
+      .i_inject_second       (i_inject.second),
+      .i_inject_two          (i_inject.two),
+      .i_read_busy           (issue),
+      .i_read_addr           (link_index(issue_alloc)),
+      .i_write_busy          (link_datapath_write),
+      .i_land_valid          (link_datapath_write),
+      .i_land_addr           (link_index(next_write_alloc)),
+      .o_read                (link_scrub_read),
+      .o_read_addr           (link_scrub_addr),
+      .i_read_data           (next_read_data),
+      .i_read_corrected      (link_corrected),
+      .i_read_uncorrectable  (link_uncorrectable),
+      .i_read_code           (link_code),
+      .o_write               (link_scrub_write),
+      .o_write_addr          (link_scrub_write_addr),
+      .o_write_data          (link_scrub_data),
+      .o_write_raw           (link_scrub_raw),
+      .o_write_code          (link_scrub_code),
+      .o_corrected           (link_scrub_corrected),
+      .o_uncorrectable       (link_scrub_uncorrectable),
+      .o_counted_addr        (link_scrub_counted_addr),
+      .o_scrub_write         (o_link_report.scrub_write),
+      .o_inject_done         (o_link_report.inject_done),
+      .o_before_data         (unused_link_before),
+      .o_before_corrected    (unused_link_before_corrected),
+      .o_before_uncorrectable(unused_link_before_uncorrectable)
+  );
+
+  // Kept entry RAM
+  logic                     kept_datapath_write;
+  logic                     kept_port_write;
+  logic [      INDEX_W-1:0] kept_port_addr;
+  kept_entry_t              kept_port_data;
+  logic                     kept_scrub_read;
+  logic [      INDEX_W-1:0] kept_scrub_addr;
+  logic                     kept_scrub_write;
+  logic [      INDEX_W-1:0] kept_scrub_write_addr;
+  kept_entry_t              kept_scrub_data;
+  logic                     kept_scrub_raw;
+  logic [  KEPT_CODE_W-1:0] kept_scrub_code;
+  logic                     kept_scrub_corrected;
+  logic                     kept_scrub_uncorrectable;
+  logic [      INDEX_W-1:0] kept_scrub_counted_addr;
+  logic [      INDEX_W-1:0] kept_write_index;
+
+  assign kept_datapath_write = kept_write || i_init_write;
+  assign kept_write_index    = i_init_write ? i_init_index : link_index(decision.alloc);
+  assign kept_port_write     = kept_datapath_write || kept_scrub_write;
+  assign kept_port_addr      = kept_datapath_write ? kept_write_index : kept_scrub_write_addr;
+  assign kept_port_data      = i_init_write ? '0 : (kept_write ? kept_write_data : kept_scrub_data);
+
+  gdb_ram_1r1w #(
+      .DEPTH       (ALLOCS),
+      .WIDTH       (KEPT_W),
+      .SECDED      (1'b1),
+      .LANE_W      (KEPT_W),
+      .DECODE_STAGE(1'b0),
+      .WRITE_STAGE (1'b0)
+  ) u_kept_ram (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sleep             (i_sleep_occupancy),
+      .i_read              (rotate_start || kept_scrub_read),
+      .i_read_addr         (rotate_start ? link_index(i_rotation_alloc) : kept_scrub_addr),
+      .o_read_data         (kept_read_data),
+      .o_read_corrected    (kept_corrected),
+      .o_read_uncorrectable(kept_uncorrectable),
+      .o_read_code         (kept_code),
+      .i_write             (kept_port_write),
+      .i_write_addr        (kept_port_addr),
+      .i_write_data        (kept_port_data),
+      .i_write_raw         (!kept_datapath_write && kept_scrub_raw),
+      .i_write_code        (kept_scrub_code)
+  );
+
+  gdb_ingress_scrub #(
+      .DEPTH (ALLOCS),
+      .WIDTH (KEPT_W),
+      .CODE_W(KEPT_CODE_W),
+      .CODED (KEPT_CODED),
+      .STAGED(1'b0)
+  ) u_kept_scrub (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_slot_start          (i_slot_start),
+      .i_inject_valid        (i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_KEPT + PORT))),
+      .i_inject_addr         (INDEX_W'(i_inject.word)),
+      .i_inject_first        (i_inject.first),
+      .i_inject_second       (i_inject.second),
+      .i_inject_two          (i_inject.two),
+      .i_read_busy           (rotate_start),
+      .i_read_addr           (link_index(i_rotation_alloc)),
+      .i_write_busy          (kept_datapath_write),
+      .i_land_valid          (kept_datapath_write),
+      .i_land_addr           (kept_write_index),
+      .o_read                (kept_scrub_read),
+      .o_read_addr           (kept_scrub_addr),
+      .i_read_data           (kept_read_data),
+      .i_read_corrected      (kept_corrected),
+      .i_read_uncorrectable  (kept_uncorrectable),
+      .i_read_code           (kept_code),
+      .o_write               (kept_scrub_write),
+      .o_write_addr          (kept_scrub_write_addr),
+      .o_write_data          (kept_scrub_data),
+      .o_write_raw           (kept_scrub_raw),
+      .o_write_code          (kept_scrub_code),
+      .o_corrected           (kept_scrub_corrected),
+      .o_uncorrectable       (kept_scrub_uncorrectable),
+      .o_counted_addr        (kept_scrub_counted_addr),
+      .o_scrub_write         (o_kept_report.scrub_write),
+      .o_inject_done         (o_kept_report.inject_done),
+      .o_before_data         (unused_kept_before),
+      .o_before_corrected    (unused_kept_before_corrected),
+      .o_before_uncorrectable(unused_kept_before_uncorrectable)
+  );
+
+  // Error reports. The link of an ONU's last entry is not used, so it is
+  // not counted. A scrub read takes only cycles without a walk or rotation
+  // read.
+  logic link_counted;
+
+  assign link_counted = issued_r && !issued_onu_last_r;
+
+  always_comb begin
+    o_link_report.corrected     = link_scrub_corrected;
+    o_link_report.uncorrectable = link_scrub_uncorrectable;
+    o_link_report.word          = ERROR_WORD_W'(link_scrub_counted_addr);
+    if (link_counted) begin
+      o_link_report.corrected     = link_corrected;
+      o_link_report.uncorrectable = link_uncorrectable;
+      o_link_report.word          = ERROR_WORD_W'(issued_alloc_r);
+    end
+    o_kept_report.corrected     = kept_scrub_corrected;
+    o_kept_report.uncorrectable = kept_scrub_uncorrectable;
+    o_kept_report.word          = ERROR_WORD_W'(kept_scrub_counted_addr);
+    if (rotate_r) begin
+      o_kept_report.corrected     = kept_corrected;
+      o_kept_report.uncorrectable = kept_uncorrectable;
+      o_kept_report.word          = ERROR_WORD_W'(rotate_alloc_r);
+    end
+  end
 
   // ===========================================================================
   // List flops
@@ -347,7 +589,9 @@ module gdb_ingress_lists
       // Insert at the tail
       if (insert) begin
         linked_r[link_index(i_insert_alloc)] <= 1'b1;
-        poll_r[link_index(i_insert_alloc)]   <= i_insert_poll;
+        if (!i_insert_rebuild) begin
+          poll_r[link_index(i_insert_alloc)] <= i_insert_poll;
+        end
         alloc_tail_r[onu_index(insert_onu)]  <= i_insert_alloc;
         if (insert_new_onu) begin
           alloc_head_r[onu_index(insert_onu)] <= i_insert_alloc;
@@ -374,12 +618,12 @@ module gdb_ingress_lists
         if (!decision_onu_kept && !decision.onu_last) begin
           alloc_head_r[onu_index(decision.onu)] <= decision.next;
         end
-        if (decision_onu_kept && decision.onu_last) begin
+        if (decision_onu_kept && decision.onu_last && !decision.cut) begin
           alloc_tail_r[onu_index(decision.onu)] <= last_kept_alloc_r;
         end
       end
 
-      if (i_decision_valid && decision.onu_last) begin
+      if (i_decision_valid && decision.onu_last && !decision.cut) begin
         if (!decision_kept_after) begin
           in_ring_r[onu_index(decision.onu)] <= 1'b0;
           if (!decision_ring_kept) begin
@@ -407,7 +651,7 @@ module gdb_ingress_lists
       end
 
       // Rotation to the first allocation left out
-      if (rotate_r) begin
+      if (rotate_apply) begin
         if (!kept_read_data.first) begin
           alloc_head_r[onu_index(rotate_onu)] <= rotate_alloc_r;
           alloc_tail_r[onu_index(rotate_onu)] <= kept_read_data.previous;
@@ -417,6 +661,12 @@ module gdb_ingress_lists
           ring_head_r                        <= rotate_onu;
           ring_tail_r                        <= onu_previous_r[onu_index(rotate_onu)];
         end
+      end
+
+      // A rebuild first empties the ring and every ONU list
+      if (o_rebuild_start) begin
+        in_ring_r    <= '0;
+        ring_empty_r <= 1'b1;
       end
     end
   end
@@ -428,7 +678,7 @@ module gdb_ingress_lists
 `ifndef SYNTHESIS
   a_one_link_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_insert_valid, i_decision_valid, i_rotation_valid || rotate_r, i_walk_begin}
+      {i_insert_valid, i_decision_valid, rotation_apply || rotate_r, i_walk_begin}
   ))
   else $error("gdb_ingress_lists: insert, decision, rotation and walk start met");
 
@@ -457,17 +707,21 @@ module gdb_ingress_lists
   // The list keeps the ONU each allocation was walked under and uses that
   a_rotation_onu_named :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rotate_r |-> (rotate_onu == rotate_named_onu_r))
+                   rotate_apply |-> (rotate_onu == rotate_named_onu_r))
   else
     $error(
         "gdb_ingress_lists: rotation names ONU %0d, list holds %0d", rotate_named_onu_r, rotate_onu
     );
 
   a_rotation_onu_in_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rotate_r |-> in_ring_r[onu_index(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rotate_apply |-> in_ring_r[onu_index(
       rotate_onu
   )])
   else $error("gdb_ingress_lists: rotation to an ONU outside the ring");
+  a_rebuild_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rebuild_start |-> !walking_r && !issued_r && !i_insert_valid)
+  else $error("gdb_ingress_lists: rebuild started while the lists are in use");
 `endif
 
 endmodule

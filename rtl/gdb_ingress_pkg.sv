@@ -56,6 +56,7 @@ package gdb_ingress_pkg;
     logic               onu_first;
     logic               onu_last;
     logic               last;
+    logic               cut;
   } walk_meta_t;
 
   // Kept allocation, recorded for the rotation
@@ -64,5 +65,47 @@ package gdb_ingress_pkg;
     logic [ALLOC_W-1:0] previous;
     logic [ONU_W-1:0]   onu;
   } kept_entry_t;
+
+  // ===========================================================================
+  // Error correction
+  // ===========================================================================
+
+  localparam int unsigned RAM_INSTANCE_W = 7;
+  localparam int unsigned ERROR_WORD_W = 12;
+  localparam int unsigned ERROR_LANE_W = 2;
+  localparam int unsigned CODE_BIT_W = 7;
+  localparam int unsigned ERROR_COUNT_W = 5;
+  localparam int unsigned SCRUB_SLOT_CYCLES = 4;
+
+  // Arrays of this many data bits or fewer are flops, as the wrappers hold them
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+
+  // Instance numbers of the first port's RAMs, the others follow in port order
+  localparam int unsigned INSTANCE_DEMAND = 58;
+  localparam int unsigned INSTANCE_FLIGHT = 62;
+  localparam int unsigned INSTANCE_LINK = 66;
+  localparam int unsigned INSTANCE_KEPT = 70;
+  localparam int unsigned INSTANCE_HINT = 74;
+
+  // Injection command of the register unit, held while valid. Every ingress
+  // RAM has one lane, so the command's lane is not carried.
+  typedef struct packed {
+    logic                      valid;
+    logic [RAM_INSTANCE_W-1:0] ram;
+    logic [ERROR_WORD_W-1:0]   word;
+    logic [CODE_BIT_W-1:0]     first;
+    logic [CODE_BIT_W-1:0]     second;
+    logic                      two;
+  } inject_t;
+
+  // Lanes one RAM counts in a cycle, with the scrub writes and injection
+  // writes that reach its array
+  typedef struct packed {
+    logic                    corrected;
+    logic                    uncorrectable;
+    logic [ERROR_WORD_W-1:0] word;
+    logic                    scrub_write;
+    logic                    inject_done;
+  } ram_report_t;
 
 endpackage

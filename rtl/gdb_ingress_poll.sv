@@ -23,9 +23,11 @@ module gdb_ingress_poll
     input  logic               i_unlink_valid,
     input  logic [INDEX_W-1:0] i_unlink_index,
     input  logic               i_start,
+    input  logic               i_rebuild,
     input  logic               i_hold,
     input  logic               i_writeback,
     output logic               o_running,
+    output logic               o_rebuild,
     output logic               o_link,
     output logic [INDEX_W-1:0] o_index
 );
@@ -83,6 +85,7 @@ module gdb_ingress_poll
   // Candidates
   // ===========================================================================
 
+  logic             running_r;
   logic [SFC_W-1:0] normal_mask;
   logic [SFC_W-1:0] assured_mask;
   logic [SFC_W-1:0] normal_mask_r;
@@ -96,16 +99,25 @@ module gdb_ingress_poll
     assured_mask_r <= assured_mask;
   end
 
-  // Candidates of this cycle, searched in two levels
+  // Candidates of this cycle, searched in two levels. A list rebuild
+  // searches the linked allocations with the same find.
   logic [GROUPS-1:0][GROUP_SIZE-1:0] candidate;
   logic [GROUPS-1:0]                 summary_r;
+  logic [GROUPS-1:0]                 linked_summary_r;
+  logic [GROUPS-1:0]                 summary;
+  logic                              rebuild_r;
+  logic                              rebuild_now;
+
+  assign rebuild_now = running_r ? rebuild_r : i_rebuild;
+  assign summary     = rebuild_now ? linked_summary_r : summary_r;
 
   always_comb begin
     candidate = '0;
     for (int index = 0; index < ALLOCS; index++) begin
-      candidate[index/GROUP_SIZE][index%GROUP_SIZE] = i_alloc_enable[index] && !i_linked[index]
-          && due_at(SFC_W'(index), i_sweep_count, normal_mask_r, assured_mask_r,
-                    i_alloc_assured[index]);
+      candidate[index/GROUP_SIZE][index%GROUP_SIZE] = rebuild_now ? i_linked[index] :
+          (i_alloc_enable[index] && !i_linked[index]
+           && due_at(SFC_W'(index), i_sweep_count, normal_mask_r, assured_mask_r,
+                     i_alloc_assured[index]));
     end
   end
 
@@ -148,7 +160,7 @@ module gdb_ingress_poll
   logic                  later_member_found;
   logic [  MEMBER_W-1:0] later_member;
 
-  assign later_groups  = summary_r & groups_above_r;
+  assign later_groups  = summary & groups_above_r;
   assign later_prefix  = group_prefix(later_groups);
   assign later_found   = later_prefix[GROUPS-1];
   assign later_one_hot = later_groups & ~(later_prefix << 1);
@@ -168,7 +180,6 @@ module gdb_ingress_poll
   // Sweep
   // ===========================================================================
 
-  logic               running_r;
   logic               visit_r;
   logic [INDEX_W-1:0] index_r;
   logic               due;
@@ -181,8 +192,17 @@ module gdb_ingress_poll
 
   // The sweep yields its cycle to a write-back word, and holds while the
   // port holds it from a bank swap to the end of the SLA copy. The masks and
-  // summary registered in the swap cycle lack the new bits.
-  assign step = i_start || (running_r && !i_writeback && !i_hold);
+  // summary registered in the swap cycle lack the new bits. A rebuild links
+  // on its own path and never holds.
+  assign step = i_start || (running_r && (rebuild_r || (!i_writeback && !i_hold)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebuild_r <= 1'b0;
+    end else if (i_start) begin
+      rebuild_r <= i_rebuild;
+    end
+  end
 
   // A summarized group whose candidates are gone costs one cycle without
   // a visit. The sweep then goes on above it.
@@ -218,9 +238,11 @@ module gdb_ingress_poll
   end
 
   assign o_running = running_r;
+  assign o_rebuild = rebuild_r;
   assign o_index = index_r;
-  assign o_link    = running_r && visit_r && !i_hold && due && i_alloc_enable[index_r]
-                     && !i_linked[index_r];
+  assign o_link    = running_r && visit_r
+                     && (rebuild_r ? i_linked[index_r] :
+                         (!i_hold && due && i_alloc_enable[index_r] && !i_linked[index_r]));
 
   // ===========================================================================
   // Summary
@@ -243,6 +265,15 @@ module gdb_ingress_poll
     end
   end
 
+  logic [GROUPS-1:0][GROUP_SIZE-1:0] linked_group_next;
+
+  always_comb begin
+    linked_group_next = '0;
+    for (int index = 0; index < ALLOCS; index++) begin
+      linked_group_next[index/GROUP_SIZE][index%GROUP_SIZE] = linked_next[index];
+    end
+  end
+
   always_comb begin
     candidate_next = '0;
     for (int index = 0; index < ALLOCS; index++) begin
@@ -254,7 +285,8 @@ module gdb_ingress_poll
 
   always_ff @(posedge i_clk) begin
     for (int group = 0; group < GROUPS; group++) begin
-      summary_r[group] <= candidate_next[group] != '0;
+      summary_r[group]        <= candidate_next[group] != '0;
+      linked_summary_r[group] <= linked_group_next[group] != '0;
     end
   end
 
@@ -273,7 +305,7 @@ module gdb_ingress_poll
 
   a_sweep_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rst_n && step |-> (summary_r == summary_now))
+                   i_rst_n && step |-> (summary == summary_now))
   else $error("gdb_ingress_poll: sweep summary does not match its candidates");
 
   a_sweep_ascending :
@@ -295,7 +327,7 @@ module gdb_ingress_poll
 
   // A cycle that takes a write-back word or is held is a pause. A link
   // proposed in a write-back cycle is dropped by the port and repeated.
-  assign idle_cycle = running_r && !i_writeback && !i_hold && !o_link;
+  assign idle_cycle = running_r && (rebuild_r || (!i_writeback && !i_hold)) && !o_link;
   assign idle_group = GROUP_W'(index_r >> MEMBER_W);
 
   always_ff @(posedge i_clk) begin

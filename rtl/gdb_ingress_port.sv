@@ -8,6 +8,7 @@ module gdb_ingress_port
 #(
     parameter  int unsigned ALLOCS  = ALLOCS_PER_PORT,
     parameter  int unsigned ONUS    = ONUS_PER_PORT,
+    parameter  int unsigned PORT    = 0,
     localparam int unsigned INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1
 ) (
     input  logic                         i_clk,
@@ -49,13 +50,20 @@ module gdb_ingress_port
     input  logic                         i_host_read_word,
     output logic                         o_host_read_done,
     output logic           [       31:0] o_host_read_data,
+    output logic                         o_host_read_error,
     output logic                         o_written_valid,
     output logic           [  ONU_W-1:0] o_written_onu,
     output logic           [  OCC_W-1:0] o_written_occupancy,
     output logic                         o_report_malformed,
     output logic                         o_walk_active,
     output logic                         o_active,
-    output logic                         o_ram_active
+    output logic                         o_ram_active,
+    input  logic                         i_slot_start,
+    input  inject_t                      i_inject,
+    output ram_report_t                  o_demand_report,
+    output ram_report_t                  o_flight_report,
+    output ram_report_t                  o_link_report,
+    output ram_report_t                  o_kept_report
 );
 
   localparam int unsigned COUNT_W = $clog2(INGRESS_FIFO_DEPTH + 1);
@@ -135,6 +143,8 @@ module gdb_ingress_port
   logic               sweep_pre_cut_r;
   logic               sweep_running;
   logic               sweep_start;
+  logic               rebuild_start;
+  logic               rebuild_active;
   logic [COUNT_W-1:0] words_before;
 
   assign words_before = fifo_count - COUNT_W'(fifo_pop);
@@ -222,7 +232,7 @@ module gdb_ingress_port
   assign copy_hold = i_bank_swap || copy_wait_r;
   assign sweep_start = sweep_pending_r && (sweep_ahead_r == '0) && !sweep_running
                        && (!frozen_r || sweep_pre_cut_r) && !i_frame_status.frame_start
-                       && !copy_hold;
+                       && !copy_hold && !rebuild_active;
 
   // Rotation, registered before the list takes it
   logic               rotation_busy;
@@ -249,7 +259,7 @@ module gdb_ingress_port
   assign pop_allowed = fifo_valid && !i_writeback_valid && !sweep_running && !copy_hold
                        && !rotation_pending_r && !rotation_busy
                        && !(sweep_pending_r && (sweep_ahead_r == '0))
-                       && (!frozen_r || (cut_ahead_r != '0));
+                       && (!frozen_r || (cut_ahead_r != '0)) && !rebuild_active;
   assign fifo_pop = pop_allowed;
 
   always_comb begin
@@ -289,14 +299,21 @@ module gdb_ingress_port
   // Occupancy RAMs
   // ===========================================================================
 
-  logic                        occupancy_read;
+  // A report uses the flight entry and a write-back the demand entry, so
+  // each reads only the RAM it uses.
+  logic                        demand_read;
+  logic                        flight_read;
   logic          [ALLOC_W-1:0] occupancy_read_alloc;
   demand_entry_t               demand_read_data;
   flight_entry_t               flight_read_data;
+  logic                        demand_bad;
+  logic                        flight_bad;
   logic          [  ONU_W-1:0] onu_read_data;
+  logic                        rebuild_visit;
+  logic                        landing;
 
-  assign occupancy_read = walk_read || host_take
-                          || (a_proceed && ((a_op == OP_REPORT) || (a_op == OP_WRITEBACK)));
+  assign demand_read = walk_read || host_take || (a_proceed && (a_op == OP_WRITEBACK));
+  assign flight_read = walk_read || host_take || (a_proceed && (a_op == OP_REPORT));
 
   always_comb begin
     if (walk_read) begin
@@ -315,8 +332,8 @@ module gdb_ingress_port
   ) u_onu_ram (
       .i_clk       (i_clk),
       .i_sleep     (i_sleep_occupancy),
-      .i_read      (a_proceed && (a_op != OP_WRITEBACK)),
-      .i_read_addr (alloc_index(a_alloc)),
+      .i_read      ((a_proceed && (a_op != OP_WRITEBACK)) || rebuild_visit),
+      .i_read_addr (rebuild_visit ? sweep_alloc : alloc_index(a_alloc)),
       .o_read_data (onu_read_data),
       .i_write     (i_sla_copy_valid || i_init_write),
       .i_write_addr(i_init_write ? i_init_index : alloc_index(i_sla_copy_alloc)),
@@ -399,7 +416,8 @@ module gdb_ingress_port
   logic                     walking;
 
   assign walk_begin = walk_request_r && frozen_r && (cut_ahead_r == '0) && !sweep_running
-                      && !(sweep_pending_r && sweep_pre_cut_r) && !b_valid_r && !walk_active_r;
+                      && !(sweep_pending_r && sweep_pre_cut_r) && !b_valid_r && !walk_active_r
+                      && !rebuild_active;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -449,7 +467,7 @@ module gdb_ingress_port
       walk_entry_r.onu_first <= meta.onu_first;
       walk_entry_r.onu_last  <= meta.onu_last;
       walk_entry_r.last      <= meta.last;
-      walk_entry_r.demand    <= stale ? '0 : demand_read_data.demand;
+      walk_entry_r.demand    <= (stale || demand_bad || flight_bad) ? '0 : demand_read_data.demand;
       walk_entry_r.poll      <= poll[alloc_index(meta.alloc)];
     end
     pending_r[0] <= entry_r;
@@ -477,17 +495,21 @@ module gdb_ingress_port
   assign decision_flight = i_decision_valid && i_decision.clear;
 
   gdb_ingress_occupancy #(
-      .ALLOCS(ALLOCS)
+      .ALLOCS(ALLOCS),
+      .PORT  (PORT)
   ) u_occupancy (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_sleep_occupancy (i_sleep_occupancy),
       .i_init_write      (i_init_write),
       .i_init_index      (i_init_index),
-      .i_read            (occupancy_read),
+      .i_read_demand     (demand_read),
+      .i_read_flight     (flight_read),
       .i_read_alloc      (occupancy_read_alloc),
       .o_read_demand     (demand_read_data),
       .o_read_flight     (flight_read_data),
+      .o_demand_bad      (demand_bad),
+      .o_flight_bad      (flight_bad),
       .i_update_alloc    (b_alloc_r),
       .i_report          (b_report),
       .i_report_occupancy(b_occupancy_r),
@@ -501,22 +523,53 @@ module gdb_ingress_port
       .i_clear_demand    (decision_demand),
       .i_clear_flight    (decision_flight),
       .i_clear_stamp     (decided.stamp),
-      .i_clear_tag       (decided.tag)
+      .i_clear_tag       (decided.tag),
+      .i_slot_start      (i_slot_start),
+      .i_inject          (i_inject),
+      .o_demand_report   (o_demand_report),
+      .o_flight_report   (o_flight_report),
+      .o_landing         (landing)
   );
 
   // ===========================================================================
   // Active list
   // ===========================================================================
 
+  // A rebuild visit reads the ONU copy and links in the next cycle, beside
+  // any write-back word in stage B.
+  logic               rebuild_running;
+  logic               rebuild_insert_r;
+  logic [ALLOC_W-1:0] rebuild_alloc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebuild_insert_r <= 1'b0;
+    end else begin
+      rebuild_insert_r <= rebuild_visit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rebuild_visit) begin
+      rebuild_alloc_r <= ALLOC_W'(sweep_alloc);
+    end
+  end
+
+  assign rebuild_active = rebuild_start || rebuild_running || rebuild_insert_r;
+
   gdb_ingress_lists #(
       .ALLOCS(ALLOCS),
-      .ONUS  (ONUS)
+      .ONUS  (ONUS),
+      .PORT  (PORT)
   ) u_lists (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_sleep_occupancy  (i_sleep_occupancy),
-      .i_insert_valid     (b_insert),
-      .i_insert_alloc     (b_alloc_r),
+      .i_init_write       (i_init_write),
+      .i_init_index       (i_init_index),
+      .i_insert_valid     (b_insert || rebuild_insert_r),
+      .i_insert_rebuild   (rebuild_insert_r),
+      .i_insert_alloc     (rebuild_insert_r ? rebuild_alloc_r : b_alloc_r),
       .i_insert_onu       (onu_read_data),
       .i_insert_poll      (b_op_r == OP_POLL),
       .i_poll_clear       (b_writeback && b_poll_done_r),
@@ -536,8 +589,14 @@ module gdb_ingress_port
       .i_rotation_onu     (rotation_onu_r),
       .i_rotation_alloc   (rotation_alloc_r),
       .o_rotation_busy    (rotation_busy),
+      .i_rebuild_running  (rebuild_running || rebuild_insert_r),
+      .o_rebuild_start    (rebuild_start),
       .o_linked           (linked),
-      .o_poll             (poll)
+      .o_poll             (poll),
+      .i_slot_start       (i_slot_start),
+      .i_inject           (i_inject),
+      .o_link_report      (o_link_report),
+      .o_kept_report      (o_kept_report)
   );
 
   // The rotation is registered before the list looks up its allocation
@@ -565,6 +624,10 @@ module gdb_ingress_port
 
   assign unlink = i_decision_valid && i_decision.unlink;
 
+  logic poll_running;
+  logic poll_rebuild;
+  logic poll_link;
+
   gdb_ingress_poll #(
       .ALLOCS(ALLOCS)
   ) u_poll (
@@ -582,13 +645,20 @@ module gdb_ingress_port
       .i_insert_index     (alloc_index(b_alloc_r)),
       .i_unlink_valid     (unlink),
       .i_unlink_index     (alloc_index(decided.meta.alloc)),
-      .i_start            (sweep_start),
+      .i_start            (sweep_start || rebuild_start),
+      .i_rebuild          (rebuild_start),
       .i_hold             (copy_hold),
       .i_writeback        (i_writeback_valid),
-      .o_running          (sweep_running),
-      .o_link             (sweep_link),
+      .o_running          (poll_running),
+      .o_rebuild          (poll_rebuild),
+      .o_link             (poll_link),
       .o_index            (sweep_alloc)
   );
+
+  assign sweep_running   = poll_running && !poll_rebuild;
+  assign rebuild_running = poll_running && poll_rebuild;
+  assign sweep_link      = poll_link && !poll_rebuild;
+  assign rebuild_visit   = poll_link && poll_rebuild;
 
   // ===========================================================================
   // Host reads
@@ -618,7 +688,10 @@ module gdb_ingress_port
       host_word_r  <= i_host_read_word;
     end
     if (host_pending_r) begin
-      if (host_word_r) begin
+      o_host_read_error <= demand_bad || flight_bad;
+      if (demand_bad || flight_bad) begin
+        o_host_read_data <= '0;
+      end else if (host_word_r) begin
         o_host_read_data <= {demand_read_data.stamp, flight_read_data.words};
       end else begin
         o_host_read_data <= {
@@ -654,11 +727,12 @@ module gdb_ingress_port
                     || entry_valid_r || empty_r[0] || empty_r[1]
                     || i_writeback_valid || (i_rotation_valid && o_rotation_ready)
                     || rotation_pending_r || rotation_busy || i_host_read_valid || host_pending_r
-                    || host_answer_r;
+                    || host_answer_r || landing || rebuild_active;
 
   // RAM accesses, which wake the occupancy group
   assign o_ram_active = i_init_write || i_sla_copy_valid || a_proceed || host_take || walk_read
-                        || b_valid_r || i_decision_valid || rotation_pending_r || rotation_busy;
+                        || b_valid_r || i_decision_valid || rotation_pending_r || rotation_busy
+                        || landing || rebuild_visit || rebuild_insert_r;
 
   // ===========================================================================
   // Assertions

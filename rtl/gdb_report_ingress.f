@@ -12,6 +12,7 @@ rtl/gdb_fifo.sv
 rtl/gdb_ingress_lists.sv
 rtl/gdb_ingress_occupancy.sv
 rtl/gdb_ingress_hints.sv
+rtl/gdb_ingress_scrub.sv
 rtl/gdb_ingress_poll.sv
 rtl/gdb_ingress_port.sv
 rtl/gdb_report_ingress.sv

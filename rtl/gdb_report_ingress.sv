@@ -66,6 +66,7 @@ module gdb_report_ingress
     input  logic                                        i_host_read_word,
     output logic                                        o_host_read_done,
     output logic           [APB_DATA_W-1:0]             o_host_read_data,
+    output logic                                        o_host_read_error,
     output logic           [     PORTS-1:0]             o_written_valid,
     output logic           [     PORTS-1:0][ ONU_W-1:0] o_written_onu,
     output logic           [     PORTS-1:0][ OCC_W-1:0] o_written_occupancy,
@@ -74,7 +75,23 @@ module gdb_report_ingress
     output logic           [     PORTS-1:0]             o_hint_dropped,
     output logic                                        o_active,
     output logic                                        o_ram_active,
-    output logic                                        o_init_done
+    output logic                                        o_init_done,
+    input  logic                                        i_scrub_slot,
+    input  logic                                        i_inject_valid,
+    input  logic           [RAM_INSTANCE_W-1:0]         i_inject_instance,
+    input  logic           [  ERROR_WORD_W-1:0]         i_inject_word,
+    input  logic           [  ERROR_LANE_W-1:0]         i_inject_lane,
+    input  logic           [    CODE_BIT_W-1:0]         i_inject_first,
+    input  logic           [    CODE_BIT_W-1:0]         i_inject_second,
+    input  logic                                        i_inject_two,
+    output logic                                        o_inject_done,
+    output logic           [ ERROR_COUNT_W-1:0]         o_ecc_corrected,
+    output logic           [ ERROR_COUNT_W-1:0]         o_ecc_uncorrectable,
+    output logic                                        o_ecc_first_valid,
+    output logic           [RAM_INSTANCE_W-1:0]         o_ecc_first_instance,
+    output logic           [  ERROR_WORD_W-1:0]         o_ecc_first_word,
+    output logic           [  ERROR_LANE_W-1:0]         o_ecc_first_lane,
+    output logic           [ ERROR_COUNT_W-1:0]         o_scrub_writes
 );
 
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
@@ -99,6 +116,35 @@ module gdb_report_ingress
   assign init_active = (init_count_r != INIT_W'(INIT_CYCLES));
   assign init_write  = init_active && (init_count_r < INIT_W'(ALLOCS));
   assign o_init_done = !init_active;
+
+  // ===========================================================================
+  // Scrub slot and injection command
+  // ===========================================================================
+
+  // Slots of an interval of 4 or less run back to back, so a slot starts at
+  // every fourth cycle counted from the rising edge.
+  localparam int unsigned SLOT_PHASE_W = $clog2(SCRUB_SLOT_CYCLES);
+
+  logic [SLOT_PHASE_W-1:0] slot_phase_r;
+  logic               slot_start;
+  inject_t            inject;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_scrub_slot) begin
+      slot_phase_r <= '0;
+    end else begin
+      slot_phase_r <= slot_phase_r + 1'b1;
+    end
+  end
+
+  assign slot_start = i_scrub_slot && (slot_phase_r == '0);
+
+  assign inject.valid    = i_inject_valid;
+  assign inject.ram     = i_inject_instance;
+  assign inject.word     = i_inject_word;
+  assign inject.first    = i_inject_first;
+  assign inject.second   = i_inject_second;
+  assign inject.two      = i_inject_two;
 
   // ===========================================================================
   // Walk routing
@@ -153,6 +199,12 @@ module gdb_report_ingress
   logic        [PORTS-1:0]       rotation_ready;
   logic        [PORTS-1:0]       host_done;
   logic        [PORTS-1:0][31:0] host_data;
+  logic        [PORTS-1:0]       host_error;
+  ram_report_t [PORTS-1:0]       demand_report;
+  ram_report_t [PORTS-1:0]       flight_report;
+  ram_report_t [PORTS-1:0]       link_report;
+  ram_report_t [PORTS-1:0]       kept_report;
+  ram_report_t                   hint_report;
   logic        [PORTS-1:0]       port_active;
   logic        [PORTS-1:0]       port_ram_active;
   logic                          hints_active;
@@ -188,7 +240,8 @@ module gdb_report_ingress
 
     gdb_ingress_port #(
         .ALLOCS(ALLOCS),
-        .ONUS  (ONUS)
+        .ONUS  (ONUS),
+        .PORT  (port)
     ) u_port (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -227,13 +280,20 @@ module gdb_report_ingress
         .i_host_read_word(i_host_read_word),
         .o_host_read_done(host_done[port]),
         .o_host_read_data(host_data[port]),
+        .o_host_read_error(host_error[port]),
         .o_written_valid(o_written_valid[port]),
         .o_written_onu(o_written_onu[port]),
         .o_written_occupancy(o_written_occupancy[port]),
         .o_report_malformed(o_report_malformed[port]),
         .o_walk_active(walk_active[port]),
         .o_active(port_active[port]),
-        .o_ram_active(port_ram_active[port])
+        .o_ram_active(port_ram_active[port]),
+        .i_slot_start(slot_start),
+        .i_inject(inject),
+        .o_demand_report(demand_report[port]),
+        .o_flight_report(flight_report[port]),
+        .o_link_report(link_report[port]),
+        .o_kept_report(kept_report[port])
     );
   end
 
@@ -259,12 +319,14 @@ module gdb_report_ingress
   assign o_rotation_ready  = !init_active && rotation_ready[PORT_IW'(i_rotation_port)];
 
   always_comb begin
-    o_host_read_done = 1'b0;
-    o_host_read_data = '0;
+    o_host_read_done  = 1'b0;
+    o_host_read_data  = '0;
+    o_host_read_error = 1'b0;
     for (int port = 0; port < PORTS; port++) begin
       o_host_read_done = o_host_read_done || host_done[port];
       if (host_done[port]) begin
-        o_host_read_data = o_host_read_data | host_data[port];
+        o_host_read_data  = o_host_read_data | host_data[port];
+        o_host_read_error = o_host_read_error || host_error[port];
       end
     end
   end
@@ -280,6 +342,8 @@ module gdb_report_ingress
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init_done      (!init_active),
+      .i_init_write     (init_write),
+      .i_init_index     (INDEX_W'(init_count_r)),
       .i_sleep_occupancy(i_sleep_occupancy),
       .i_frame_status   (i_frame_status),
       .i_hint_valid     (i_hint_valid),
@@ -296,16 +360,76 @@ module gdb_report_ingress
       .o_malformed      (o_hint_malformed),
       .o_dropped        (o_hint_dropped),
       .o_active         (hints_active),
-      .o_ram_active     (hints_ram_active)
+      .o_ram_active     (hints_ram_active),
+      .i_slot_start     (slot_start),
+      .i_inject         (inject),
+      .o_report         (hint_report)
   );
+
+  // ===========================================================================
+  // Error reports
+  // ===========================================================================
+
+  // The RAMs are listed in ascending instance order, so the first
+  // uncorrectable lane of a cycle is the lowest listed one.
+  localparam int unsigned RAMS = 4 * PORTS + 1;
+
+  ram_report_t [RAMS-1:0]                     report;
+  logic        [RAMS-1:0][RAM_INSTANCE_W-1:0] report_instance;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      report[port]                         = demand_report[port];
+      report[PORTS+port]                   = flight_report[port];
+      report[2*PORTS+port]                 = link_report[port];
+      report[3*PORTS+port]                 = kept_report[port];
+      report_instance[port]                = RAM_INSTANCE_W'(INSTANCE_DEMAND + port);
+      report_instance[PORTS+port]          = RAM_INSTANCE_W'(INSTANCE_FLIGHT + port);
+      report_instance[2*PORTS+port]        = RAM_INSTANCE_W'(INSTANCE_LINK + port);
+      report_instance[3*PORTS+port]        = RAM_INSTANCE_W'(INSTANCE_KEPT + port);
+    end
+    report[4*PORTS]          = hint_report;
+    report_instance[4*PORTS] = RAM_INSTANCE_W'(INSTANCE_HINT);
+  end
+
+  always_comb begin
+    o_ecc_corrected      = '0;
+    o_ecc_uncorrectable  = '0;
+    o_scrub_writes       = '0;
+    o_inject_done        = 1'b0;
+    o_ecc_first_valid    = 1'b0;
+    o_ecc_first_instance = '0;
+    o_ecc_first_word     = '0;
+    o_ecc_first_lane     = '0;
+    for (int ram = 0; ram < RAMS; ram++) begin
+      o_ecc_corrected     = o_ecc_corrected + ERROR_COUNT_W'(report[ram].corrected);
+      o_ecc_uncorrectable = o_ecc_uncorrectable + ERROR_COUNT_W'(report[ram].uncorrectable);
+      o_scrub_writes      = o_scrub_writes + ERROR_COUNT_W'(report[ram].scrub_write);
+      o_inject_done       = o_inject_done || report[ram].inject_done;
+    end
+    for (int ram = RAMS - 1; ram >= 0; ram--) begin
+      if (report[ram].uncorrectable) begin
+        o_ecc_first_valid    = 1'b1;
+        o_ecc_first_instance = report_instance[ram];
+        o_ecc_first_word     = report[ram].word;
+      end
+    end
+  end
 
   // The write-back and walk start terms cover the flops of this level
   assign o_active = init_active || (|port_active) || hints_active || i_walk_start
-                    || i_writeback_valid || writeback_valid_r;
+                    || i_writeback_valid || writeback_valid_r || i_scrub_slot;
 
   // The occupancy group sleeps through cycles that only move the FIFOs and
   // control flops
-  assign o_ram_active = init_active || (|port_ram_active) || hints_ram_active;
+  assign o_ram_active = init_active || (|port_ram_active) || hints_ram_active || i_scrub_slot;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every ingress RAM has one lane, so the lane of a command is not used
+  logic [ERROR_LANE_W-1:0] unused_inject_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_inject_lane = i_inject_lane;
 
   // ===========================================================================
   // Assertions

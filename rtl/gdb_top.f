@@ -37,6 +37,7 @@ rtl/gdb_regs.sv
 rtl/gdb_ingress_lists.sv
 rtl/gdb_ingress_occupancy.sv
 rtl/gdb_ingress_hints.sv
+rtl/gdb_ingress_scrub.sv
 rtl/gdb_ingress_poll.sv
 rtl/gdb_ingress_port.sv
 rtl/gdb_report_ingress.sv

@@ -145,6 +145,23 @@ module tb_ingress;
   logic                                     ram_active;
   logic                                     init_done;
   logic                                     sleep_occupancy;
+  logic                                     host_read_error;
+  logic                                     scrub_slot;
+  logic                                     inject_valid;
+  logic           [                    6:0] inject_instance;
+  logic           [                   11:0] inject_word;
+  logic           [                    1:0] inject_lane;
+  logic           [                    6:0] inject_first;
+  logic           [                    6:0] inject_second;
+  logic                                     inject_two;
+  logic                                     inject_done;
+  logic           [                    4:0] ecc_corrected;
+  logic           [                    4:0] ecc_uncorrectable;
+  logic                                     ecc_first_valid;
+  logic           [                    6:0] ecc_first_instance;
+  logic           [                   11:0] ecc_first_word;
+  logic           [                    1:0] ecc_first_lane;
+  logic           [                    4:0] scrub_writes;
 
   gdb_report_ingress #(
       .PORTS      (PORTS),
@@ -214,8 +231,46 @@ module tb_ingress;
       .o_hint_dropped      (hint_dropped),
       .o_active            (active),
       .o_ram_active        (ram_active),
-      .o_init_done         (init_done)
+      .o_init_done         (init_done),
+      .o_host_read_error   (host_read_error),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done),
+      .o_ecc_corrected     (ecc_corrected),
+      .o_ecc_uncorrectable (ecc_uncorrectable),
+      .o_ecc_first_valid   (ecc_first_valid),
+      .o_ecc_first_instance(ecc_first_instance),
+      .o_ecc_first_word    (ecc_first_word),
+      .o_ecc_first_lane    (ecc_first_lane),
+      .o_scrub_writes      (scrub_writes)
   );
+
+  // The reduced sizes hold the flight, link, kept entry and hint RAMs in
+  // flops, so this instance has no slot and no command, and counts nothing
+  assign scrub_slot      = 1'b0;
+  assign inject_valid    = 1'b0;
+  assign inject_instance = '0;
+  assign inject_word     = '0;
+  assign inject_lane     = '0;
+  assign inject_first    = '0;
+  assign inject_second   = '0;
+  assign inject_two      = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      check((ecc_corrected == '0) && (ecc_uncorrectable == '0) && !ecc_first_valid
+            && (scrub_writes == '0) && !inject_done, "error report without a slot or command");
+      if (host_read_done) begin
+        check(!host_read_error, "host read error without a command");
+      end
+    end
+  end
 
   // ===========================================================================
   // Power coordinator and activity checks
