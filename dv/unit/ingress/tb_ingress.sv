@@ -251,6 +251,18 @@ module tb_ingress;
       .o_scrub_writes      (scrub_writes)
   );
 
+  // SECDED checks at the product's sizes, on an instance of their own
+  logic ecc_done;
+  int   ecc_passed;
+  int   ecc_failed;
+
+  tb_ingress_ecc u_ecc (
+      .i_clk   (clk),
+      .o_done  (ecc_done),
+      .o_passed(ecc_passed),
+      .o_failed(ecc_failed)
+  );
+
   // The reduced sizes hold the flight, link, kept entry and hint RAMs in
   // flops, so this instance has no slot and no command, and counts nothing
   assign scrub_slot      = 1'b0;
@@ -1319,6 +1331,9 @@ module tb_ingress;
             seen_stale, seen_subtract, seen_polls, seen_mismatch, seen_abandon, seen_empty,
             seen_hints, seen_hint_copy, seen_hint_swap, seen_idle, seen_asleep,
             seen_sweep_idle.sum());
+        check(ecc_done, "SECDED checks did not finish");
+        passed += ecc_passed;
+        failed += ecc_failed;
         $display("tb_ingress: %0d passed, %0d failed", passed, failed);
         if (failed != 0) begin
           $fatal(1, "tb_ingress: %0d checks failed", failed);
