@@ -81,9 +81,11 @@ module fv_ingress_poll_sweep
       .i_unlink_valid     (i_unlink_valid),
       .i_unlink_index     (i_unlink_index),
       .i_start            (i_start),
+      .i_rebuild          (1'b0),
       .i_hold             (i_hold),
       .i_writeback        (i_writeback),
       .o_running          (running),
+      .o_rebuild          (),
       .o_link             (link),
       .o_index            (index)
   );
@@ -236,6 +238,7 @@ module fv_ingress_poll_sweep
 
   always_comb begin
     if (CHECK && HELPERS && !DISTURB && started_r && i_rst_n) begin
+      assert (!u_poll.rebuild_r);
       assert (!running || u_poll.visit_r);
       assert (!idle || first_r);
       assert (!running || !first_r || (idle_count_r == '0));
