@@ -257,39 +257,39 @@ module gdb_ingress_hints
     return {port, slot, INDEX_W'(word[ALLOC_W-1:0])};
   endfunction
 
-  logic [     ADDR_W-1:0] write_addr;
-  logic [     ADDR_W-1:0] read_addr;
-  logic [     WORD_W-1:0] read_data;
-  logic [PORT_IW-1:0] read_port_r;
-  logic               read_slot_r;
-  logic [INDEX_W-1:0] read_index_r;
-  logic                   scrub_read;
-  logic [     ADDR_W-1:0] scrub_read_addr;
-  logic                   scrub_write;
-  logic [     ADDR_W-1:0] scrub_write_addr;
-  logic [     WORD_W-1:0] scrub_write_data;
-  logic                   scrub_write_raw;
-  logic [HINT_CODE_W-1:0] scrub_write_code;
-  logic                   scrub_corrected;
-  logic                   scrub_uncorrectable;
-  logic [     ADDR_W-1:0] scrub_counted_addr;
-  logic                   array_read;
-  logic [     ADDR_W-1:0] array_read_addr;
-  logic [     BANK_W-1:0] array_read_bank_r;
-  logic                   array_corrected;
-  logic                   array_uncorrectable;
-  logic [HINT_CODE_W-1:0] array_code;
+  logic [     ADDR_W-1:0]                  write_addr;
+  logic [     ADDR_W-1:0]                  read_addr;
+  logic [     WORD_W-1:0]                  read_data;
+  logic [    PORT_IW-1:0]                  read_port_r;
+  logic                                    read_slot_r;
+  logic [    INDEX_W-1:0]                  read_index_r;
+  logic                                    scrub_read;
+  logic [     ADDR_W-1:0]                  scrub_read_addr;
+  logic                                    scrub_write;
+  logic [     ADDR_W-1:0]                  scrub_write_addr;
+  logic [     WORD_W-1:0]                  scrub_write_data;
+  logic                                    scrub_write_raw;
+  logic [HINT_CODE_W-1:0]                  scrub_write_code;
+  logic                                    scrub_corrected;
+  logic                                    scrub_uncorrectable;
+  logic [     ADDR_W-1:0]                  scrub_counted_addr;
+  logic                                    array_read;
+  logic [     ADDR_W-1:0]                  array_read_addr;
+  logic [     BANK_W-1:0]                  array_read_bank_r;
+  logic                                    array_corrected;
+  logic                                    array_uncorrectable;
+  logic [HINT_CODE_W-1:0]                  array_code;
 
-  logic [BANKS-1:0][     WORD_W-1:0] bank_data;
-  logic [BANKS-1:0]                  bank_corrected;
-  logic [BANKS-1:0]                  bank_uncorrectable;
-  logic [BANKS-1:0][HINT_CODE_W-1:0] bank_code;
+  logic [      BANKS-1:0][     WORD_W-1:0] bank_data;
+  logic [      BANKS-1:0]                  bank_corrected;
+  logic [      BANKS-1:0]                  bank_uncorrectable;
+  logic [      BANKS-1:0][HINT_CODE_W-1:0] bank_code;
 
   assign write_addr = {held_port, held_slot_r, alloc_index(held_hint_r.alloc)};
   assign read_addr = {
     port_index(i_read_port), latched_slot_r[port_index(i_read_port)], alloc_index(i_read_alloc)
   };
-  assign array_read      = i_read_valid || scrub_read;
+  assign array_read = i_read_valid || scrub_read;
   assign array_read_addr = i_read_valid ? read_addr : scrub_read_addr;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -320,21 +320,21 @@ module gdb_ingress_hints
         .DECODE_STAGE(1'b0),
         .WRITE_STAGE (1'b0)
     ) u_hint_ram (
-        .i_clk               (i_clk),
-        .i_rst_n             (i_rst_n),
-        .i_sleep             (i_sleep_occupancy),
-        .i_read              (array_read && (array_read_addr[ADDR_W-1:INDEX_W] == BANK_W'(bank))),
-        .i_read_addr         (array_read_addr[INDEX_W-1:0]),
-        .o_read_data         (bank_data[bank]),
-        .o_read_corrected    (bank_corrected[bank]),
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_sleep(i_sleep_occupancy),
+        .i_read(array_read && (array_read_addr[ADDR_W-1:INDEX_W] == BANK_W'(bank))),
+        .i_read_addr(array_read_addr[INDEX_W-1:0]),
+        .o_read_data(bank_data[bank]),
+        .o_read_corrected(bank_corrected[bank]),
         .o_read_uncorrectable(bank_uncorrectable[bank]),
-        .o_read_code         (bank_code[bank]),
-        .i_write             (write),
-        .i_write_addr        (write_index),
+        .o_read_code(bank_code[bank]),
+        .i_write(write),
+        .i_write_addr(write_index),
         .i_write_data        ((i_init_write || !store) ? (i_init_write ? '0 : scrub_write_data)
                                                        : held_hint_r.words),
-        .i_write_raw         (!i_init_write && !store && scrub_write_raw),
-        .i_write_code        (scrub_write_code)
+        .i_write_raw(!i_init_write && !store && scrub_write_raw),
+        .i_write_code(scrub_write_code)
     );
   end
 

@@ -13,41 +13,41 @@ module gdb_ingress_lists
     localparam int unsigned INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1,
     localparam int unsigned ONU_IW  = (ONUS > 1) ? $clog2(ONUS) : 1
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_sleep_occupancy,
-    input  logic                     i_init_write,
-    input  logic       [INDEX_W-1:0] i_init_index,
-    input  logic                     i_insert_valid,
-    input  logic                     i_insert_rebuild,
-    input  logic       [ALLOC_W-1:0] i_insert_alloc,
-    input  logic       [  ONU_W-1:0] i_insert_onu,
-    input  logic                     i_insert_poll,
-    input  logic                     i_poll_clear,
-    input  logic       [ALLOC_W-1:0] i_poll_clear_alloc,
-    input  logic                     i_walk_begin,
-    output logic                     o_ring_empty,
-    output logic                     o_walking,
-    output logic                     o_walk_read,
-    output logic       [ALLOC_W-1:0] o_walk_read_alloc,
-    output logic                     o_walk_meta_valid,
-    output walk_meta_t               o_walk_meta,
-    input  logic                     i_decision_valid,
-    input  walk_meta_t               i_decision_meta,
-    input  logic                     i_decision_unlink,
-    input  logic                     i_rotation_valid,
-    input  logic                     i_rotation_left_out,
-    input  logic       [  ONU_W-1:0] i_rotation_onu,
-    input  logic       [ALLOC_W-1:0] i_rotation_alloc,
-    output logic                     o_rotation_busy,
-    input  logic                     i_rebuild_running,
-    output logic                     o_rebuild_start,
-    output logic       [ ALLOCS-1:0] o_linked,
-    output logic       [ ALLOCS-1:0] o_poll,
-    input  logic                     i_slot_start,
-    input  inject_t                  i_inject,
-    output ram_report_t              o_link_report,
-    output ram_report_t              o_kept_report
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_sleep_occupancy,
+    input  logic                      i_init_write,
+    input  logic        [INDEX_W-1:0] i_init_index,
+    input  logic                      i_insert_valid,
+    input  logic                      i_insert_rebuild,
+    input  logic        [ALLOC_W-1:0] i_insert_alloc,
+    input  logic        [  ONU_W-1:0] i_insert_onu,
+    input  logic                      i_insert_poll,
+    input  logic                      i_poll_clear,
+    input  logic        [ALLOC_W-1:0] i_poll_clear_alloc,
+    input  logic                      i_walk_begin,
+    output logic                      o_ring_empty,
+    output logic                      o_walking,
+    output logic                      o_walk_read,
+    output logic        [ALLOC_W-1:0] o_walk_read_alloc,
+    output logic                      o_walk_meta_valid,
+    output walk_meta_t                o_walk_meta,
+    input  logic                      i_decision_valid,
+    input  walk_meta_t                i_decision_meta,
+    input  logic                      i_decision_unlink,
+    input  logic                      i_rotation_valid,
+    input  logic                      i_rotation_left_out,
+    input  logic        [  ONU_W-1:0] i_rotation_onu,
+    input  logic        [ALLOC_W-1:0] i_rotation_alloc,
+    output logic                      o_rotation_busy,
+    input  logic                      i_rebuild_running,
+    output logic                      o_rebuild_start,
+    output logic        [ ALLOCS-1:0] o_linked,
+    output logic        [ ALLOCS-1:0] o_poll,
+    input  logic                      i_slot_start,
+    input  inject_t                   i_inject,
+    output ram_report_t               o_link_report,
+    output ram_report_t               o_kept_report
 );
 
   localparam int unsigned LINK_W = ALLOC_W;
@@ -61,60 +61,60 @@ module gdb_ingress_lists
   // State
   // ===========================================================================
 
-  logic        [ ALLOCS-1:0]              linked_r;
-  logic        [ ALLOCS-1:0]              poll_r;
-  logic        [   ONUS-1:0]              in_ring_r;
-  logic        [   ONUS-1:0][  ONU_W-1:0] onu_next_r;
-  logic        [   ONUS-1:0][ALLOC_W-1:0] alloc_head_r;
-  logic        [   ONUS-1:0][ALLOC_W-1:0] alloc_tail_r;
-  logic        [   ONUS-1:0]              onu_first_kept_r;
-  logic        [   ONUS-1:0][  ONU_W-1:0] onu_previous_r;
-  logic                                   ring_empty_r;
-  logic        [  ONU_W-1:0]              ring_head_r;
-  logic        [  ONU_W-1:0]              ring_tail_r;
+  logic        [     ALLOCS-1:0]              linked_r;
+  logic        [     ALLOCS-1:0]              poll_r;
+  logic        [       ONUS-1:0]              in_ring_r;
+  logic        [       ONUS-1:0][  ONU_W-1:0] onu_next_r;
+  logic        [       ONUS-1:0][ALLOC_W-1:0] alloc_head_r;
+  logic        [       ONUS-1:0][ALLOC_W-1:0] alloc_tail_r;
+  logic        [       ONUS-1:0]              onu_first_kept_r;
+  logic        [       ONUS-1:0][  ONU_W-1:0] onu_previous_r;
+  logic                                       ring_empty_r;
+  logic        [      ONU_W-1:0]              ring_head_r;
+  logic        [      ONU_W-1:0]              ring_tail_r;
 
   // Walk
-  logic                                   walking_r;
-  logic                                   issued_r;
-  logic        [ALLOC_W-1:0]              issued_alloc_r;
-  logic        [  ONU_W-1:0]              issued_onu_r;
-  logic                                   issued_first_r;
-  logic                                   issued_onu_last_r;
-  logic                                   issued_last_r;
-  logic                                   jump_r;
-  logic        [ALLOC_W-1:0]              jump_alloc_r;
-  logic        [  ONU_W-1:0]              jump_onu_r;
+  logic                                       walking_r;
+  logic                                       issued_r;
+  logic        [    ALLOC_W-1:0]              issued_alloc_r;
+  logic        [      ONU_W-1:0]              issued_onu_r;
+  logic                                       issued_first_r;
+  logic                                       issued_onu_last_r;
+  logic                                       issued_last_r;
+  logic                                       jump_r;
+  logic        [    ALLOC_W-1:0]              jump_alloc_r;
+  logic        [      ONU_W-1:0]              jump_onu_r;
 
   // Decisions
-  logic                                   onu_kept_r;
-  logic        [ALLOC_W-1:0]              last_kept_alloc_r;
-  logic                                   ring_kept_r;
-  logic        [  ONU_W-1:0]              last_kept_onu_r;
-  logic                                   head_removed_r;
+  logic                                       onu_kept_r;
+  logic        [    ALLOC_W-1:0]              last_kept_alloc_r;
+  logic                                       ring_kept_r;
+  logic        [      ONU_W-1:0]              last_kept_onu_r;
+  logic                                       head_removed_r;
 
   // Rotation
-  logic                                   rotate_r;
-  logic        [ALLOC_W-1:0]              rotate_alloc_r;
-  logic        [  ONU_W-1:0]              rotate_named_onu_r;
+  logic                                       rotate_r;
+  logic        [    ALLOC_W-1:0]              rotate_alloc_r;
+  logic        [      ONU_W-1:0]              rotate_named_onu_r;
 
   // RAM ports
-  logic        [ALLOC_W-1:0]              next_read_data;
-  logic                                   link_corrected;
-  logic                                   link_uncorrectable;
-  logic        [LINK_CODE_W-1:0]          link_code;
-  logic                                   kept_corrected;
-  logic                                   kept_uncorrectable;
-  logic        [KEPT_CODE_W-1:0]          kept_code;
-  logic                                   rebuild_request_r;
-  logic                                   rotation_void_r;
-  logic                                   link_cut;
-  logic                                   kept_bad;
-  logic                                   next_write;
-  logic        [ALLOC_W-1:0]              next_write_alloc;
-  logic        [ALLOC_W-1:0]              next_write_data;
-  logic                                   kept_write;
-  kept_entry_t                            kept_write_data;
-  kept_entry_t                            kept_read_data;
+  logic        [    ALLOC_W-1:0]              next_read_data;
+  logic                                       link_corrected;
+  logic                                       link_uncorrectable;
+  logic        [LINK_CODE_W-1:0]              link_code;
+  logic                                       kept_corrected;
+  logic                                       kept_uncorrectable;
+  logic        [KEPT_CODE_W-1:0]              kept_code;
+  logic                                       rebuild_request_r;
+  logic                                       rotation_void_r;
+  logic                                       link_cut;
+  logic                                       kept_bad;
+  logic                                       next_write;
+  logic        [    ALLOC_W-1:0]              next_write_alloc;
+  logic        [    ALLOC_W-1:0]              next_write_data;
+  logic                                       kept_write;
+  kept_entry_t                                kept_write_data;
+  kept_entry_t                                kept_read_data;
 
   function automatic logic [INDEX_W-1:0] link_index(logic [ALLOC_W-1:0] alloc);
     return INDEX_W'(alloc);
@@ -278,7 +278,7 @@ module gdb_ingress_lists
                         && (ring_head_r != ring_tail_r) && !head_removed_r;
 
   // A kept entry that reads uncorrectable drops the rotation and rebuilds
-  assign kept_bad     = rotate_r && kept_uncorrectable;
+  assign kept_bad = rotate_r && kept_uncorrectable;
   assign rotate_apply = rotate_r && !kept_uncorrectable;
 
   always_ff @(posedge i_clk) begin
@@ -323,10 +323,10 @@ module gdb_ingress_lists
   logic             insert_new_onu;
   logic [ONU_W-1:0] rotate_onu;
 
-  assign insert         = i_insert_valid && (i_insert_rebuild || !linked_r[link_index(i_insert_alloc)]);
-  assign insert_onu     = i_insert_onu;
+  assign insert = i_insert_valid && (i_insert_rebuild || !linked_r[link_index(i_insert_alloc)]);
+  assign insert_onu = i_insert_onu;
   assign insert_new_onu = !in_ring_r[onu_index(insert_onu)];
-  assign rotate_onu     = kept_read_data.onu;
+  assign rotate_onu = kept_read_data.onu;
 
   // Inserts, decisions and rotations never meet, so the address and data
   // are chosen by the early decision and rotation flags, and only the write
@@ -358,25 +358,27 @@ module gdb_ingress_lists
   end
 
   // Link RAM
-  logic                     link_port_write;
-  logic [      INDEX_W-1:0] link_port_addr;
-  logic [      ALLOC_W-1:0] link_port_data;
-  logic                     link_scrub_read;
-  logic [      INDEX_W-1:0] link_scrub_addr;
-  logic                     link_scrub_write;
-  logic [      INDEX_W-1:0] link_scrub_write_addr;
-  logic [      ALLOC_W-1:0] link_scrub_data;
-  logic                     link_scrub_raw;
-  logic [  LINK_CODE_W-1:0] link_scrub_code;
-  logic                     link_scrub_corrected;
-  logic                     link_scrub_uncorrectable;
-  logic [      INDEX_W-1:0] link_scrub_counted_addr;
-  logic                     link_datapath_write;
+  logic                   link_port_write;
+  logic [    INDEX_W-1:0] link_port_addr;
+  logic [    ALLOC_W-1:0] link_port_data;
+  logic                   link_scrub_read;
+  logic [    INDEX_W-1:0] link_scrub_addr;
+  logic                   link_scrub_write;
+  logic [    INDEX_W-1:0] link_scrub_write_addr;
+  logic [    ALLOC_W-1:0] link_scrub_data;
+  logic                   link_scrub_raw;
+  logic [LINK_CODE_W-1:0] link_scrub_code;
+  logic                   link_scrub_corrected;
+  logic                   link_scrub_uncorrectable;
+  logic [    INDEX_W-1:0] link_scrub_counted_addr;
+  logic                   link_datapath_write;
 
   assign link_datapath_write = next_write || i_init_write;
   assign link_port_write = link_datapath_write || link_scrub_write;
-  assign link_port_addr  = link_datapath_write ? link_index(next_write_alloc) : link_scrub_write_addr;
-  assign link_port_data  = link_datapath_write ? next_write_data : link_scrub_data;
+  assign link_port_addr = link_datapath_write ? link_index(
+      next_write_alloc
+  ) : link_scrub_write_addr;
+  assign link_port_data = link_datapath_write ? next_write_data : link_scrub_data;
 
   gdb_ram_1r1w #(
       .DEPTH       (ALLOCS),
@@ -404,12 +406,12 @@ module gdb_ingress_lists
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Neither RAM has a write stage, so the word as the scrub read it is not used
-  logic [ALLOC_W-1:0] unused_link_before;
-  logic               unused_link_before_corrected;
-  logic               unused_link_before_uncorrectable;
-  kept_entry_t        unused_kept_before;
-  logic               unused_kept_before_corrected;
-  logic               unused_kept_before_uncorrectable;
+  logic        [ALLOC_W-1:0] unused_link_before;
+  logic                      unused_link_before_corrected;
+  logic                      unused_link_before_uncorrectable;
+  kept_entry_t               unused_kept_before;
+  logic                      unused_kept_before_corrected;
+  logic                      unused_kept_before_uncorrectable;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gdb_ingress_scrub #(
@@ -419,56 +421,56 @@ module gdb_ingress_lists
       .CODED (LINK_CODED),
       .STAGED(1'b0)
   ) u_link_scrub (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_slot_start          (i_slot_start),
-      .i_inject_valid        (i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_LINK + PORT))),
-      .i_inject_addr         (INDEX_W'(i_inject.word)),
-      .i_inject_first        (i_inject.first),
-      .i_inject_second       (i_inject.second),
-      .i_inject_two          (i_inject.two),
-      .i_read_busy           (issue),
-      .i_read_addr           (link_index(issue_alloc)),
-      .i_write_busy          (link_datapath_write),
-      .i_land_valid          (link_datapath_write),
-      .i_land_addr           (link_index(next_write_alloc)),
-      .o_read                (link_scrub_read),
-      .o_read_addr           (link_scrub_addr),
-      .i_read_data           (next_read_data),
-      .i_read_corrected      (link_corrected),
-      .i_read_uncorrectable  (link_uncorrectable),
-      .i_read_code           (link_code),
-      .o_write               (link_scrub_write),
-      .o_write_addr          (link_scrub_write_addr),
-      .o_write_data          (link_scrub_data),
-      .o_write_raw           (link_scrub_raw),
-      .o_write_code          (link_scrub_code),
-      .o_corrected           (link_scrub_corrected),
-      .o_uncorrectable       (link_scrub_uncorrectable),
-      .o_counted_addr        (link_scrub_counted_addr),
-      .o_scrub_write         (o_link_report.scrub_write),
-      .o_inject_done         (o_link_report.inject_done),
-      .o_before_data         (unused_link_before),
-      .o_before_corrected    (unused_link_before_corrected),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot_start(i_slot_start),
+      .i_inject_valid(i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_LINK + PORT))),
+      .i_inject_addr(INDEX_W'(i_inject.word)),
+      .i_inject_first(i_inject.first),
+      .i_inject_second(i_inject.second),
+      .i_inject_two(i_inject.two),
+      .i_read_busy(issue),
+      .i_read_addr(link_index(issue_alloc)),
+      .i_write_busy(link_datapath_write),
+      .i_land_valid(link_datapath_write),
+      .i_land_addr(link_index(next_write_alloc)),
+      .o_read(link_scrub_read),
+      .o_read_addr(link_scrub_addr),
+      .i_read_data(next_read_data),
+      .i_read_corrected(link_corrected),
+      .i_read_uncorrectable(link_uncorrectable),
+      .i_read_code(link_code),
+      .o_write(link_scrub_write),
+      .o_write_addr(link_scrub_write_addr),
+      .o_write_data(link_scrub_data),
+      .o_write_raw(link_scrub_raw),
+      .o_write_code(link_scrub_code),
+      .o_corrected(link_scrub_corrected),
+      .o_uncorrectable(link_scrub_uncorrectable),
+      .o_counted_addr(link_scrub_counted_addr),
+      .o_scrub_write(o_link_report.scrub_write),
+      .o_inject_done(o_link_report.inject_done),
+      .o_before_data(unused_link_before),
+      .o_before_corrected(unused_link_before_corrected),
       .o_before_uncorrectable(unused_link_before_uncorrectable)
   );
 
   // Kept entry RAM
-  logic                     kept_datapath_write;
-  logic                     kept_port_write;
-  logic [      INDEX_W-1:0] kept_port_addr;
-  kept_entry_t              kept_port_data;
-  logic                     kept_scrub_read;
-  logic [      INDEX_W-1:0] kept_scrub_addr;
-  logic                     kept_scrub_write;
-  logic [      INDEX_W-1:0] kept_scrub_write_addr;
-  kept_entry_t              kept_scrub_data;
-  logic                     kept_scrub_raw;
-  logic [  KEPT_CODE_W-1:0] kept_scrub_code;
-  logic                     kept_scrub_corrected;
-  logic                     kept_scrub_uncorrectable;
-  logic [      INDEX_W-1:0] kept_scrub_counted_addr;
-  logic [      INDEX_W-1:0] kept_write_index;
+  logic                          kept_datapath_write;
+  logic                          kept_port_write;
+  logic        [    INDEX_W-1:0] kept_port_addr;
+  kept_entry_t                   kept_port_data;
+  logic                          kept_scrub_read;
+  logic        [    INDEX_W-1:0] kept_scrub_addr;
+  logic                          kept_scrub_write;
+  logic        [    INDEX_W-1:0] kept_scrub_write_addr;
+  kept_entry_t                   kept_scrub_data;
+  logic                          kept_scrub_raw;
+  logic        [KEPT_CODE_W-1:0] kept_scrub_code;
+  logic                          kept_scrub_corrected;
+  logic                          kept_scrub_uncorrectable;
+  logic        [    INDEX_W-1:0] kept_scrub_counted_addr;
+  logic        [    INDEX_W-1:0] kept_write_index;
 
   assign kept_datapath_write = kept_write || i_init_write;
   assign kept_write_index    = i_init_write ? i_init_index : link_index(decision.alloc);
@@ -507,37 +509,37 @@ module gdb_ingress_lists
       .CODED (KEPT_CODED),
       .STAGED(1'b0)
   ) u_kept_scrub (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_slot_start          (i_slot_start),
-      .i_inject_valid        (i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_KEPT + PORT))),
-      .i_inject_addr         (INDEX_W'(i_inject.word)),
-      .i_inject_first        (i_inject.first),
-      .i_inject_second       (i_inject.second),
-      .i_inject_two          (i_inject.two),
-      .i_read_busy           (rotate_start),
-      .i_read_addr           (link_index(i_rotation_alloc)),
-      .i_write_busy          (kept_datapath_write),
-      .i_land_valid          (kept_datapath_write),
-      .i_land_addr           (kept_write_index),
-      .o_read                (kept_scrub_read),
-      .o_read_addr           (kept_scrub_addr),
-      .i_read_data           (kept_read_data),
-      .i_read_corrected      (kept_corrected),
-      .i_read_uncorrectable  (kept_uncorrectable),
-      .i_read_code           (kept_code),
-      .o_write               (kept_scrub_write),
-      .o_write_addr          (kept_scrub_write_addr),
-      .o_write_data          (kept_scrub_data),
-      .o_write_raw           (kept_scrub_raw),
-      .o_write_code          (kept_scrub_code),
-      .o_corrected           (kept_scrub_corrected),
-      .o_uncorrectable       (kept_scrub_uncorrectable),
-      .o_counted_addr        (kept_scrub_counted_addr),
-      .o_scrub_write         (o_kept_report.scrub_write),
-      .o_inject_done         (o_kept_report.inject_done),
-      .o_before_data         (unused_kept_before),
-      .o_before_corrected    (unused_kept_before_corrected),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot_start(i_slot_start),
+      .i_inject_valid(i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_KEPT + PORT))),
+      .i_inject_addr(INDEX_W'(i_inject.word)),
+      .i_inject_first(i_inject.first),
+      .i_inject_second(i_inject.second),
+      .i_inject_two(i_inject.two),
+      .i_read_busy(rotate_start),
+      .i_read_addr(link_index(i_rotation_alloc)),
+      .i_write_busy(kept_datapath_write),
+      .i_land_valid(kept_datapath_write),
+      .i_land_addr(kept_write_index),
+      .o_read(kept_scrub_read),
+      .o_read_addr(kept_scrub_addr),
+      .i_read_data(kept_read_data),
+      .i_read_corrected(kept_corrected),
+      .i_read_uncorrectable(kept_uncorrectable),
+      .i_read_code(kept_code),
+      .o_write(kept_scrub_write),
+      .o_write_addr(kept_scrub_write_addr),
+      .o_write_data(kept_scrub_data),
+      .o_write_raw(kept_scrub_raw),
+      .o_write_code(kept_scrub_code),
+      .o_corrected(kept_scrub_corrected),
+      .o_uncorrectable(kept_scrub_uncorrectable),
+      .o_counted_addr(kept_scrub_counted_addr),
+      .o_scrub_write(o_kept_report.scrub_write),
+      .o_inject_done(o_kept_report.inject_done),
+      .o_before_data(unused_kept_before),
+      .o_before_corrected(unused_kept_before_corrected),
       .o_before_uncorrectable(unused_kept_before_uncorrectable)
   );
 
@@ -592,7 +594,7 @@ module gdb_ingress_lists
         if (!i_insert_rebuild) begin
           poll_r[link_index(i_insert_alloc)] <= i_insert_poll;
         end
-        alloc_tail_r[onu_index(insert_onu)]  <= i_insert_alloc;
+        alloc_tail_r[onu_index(insert_onu)] <= i_insert_alloc;
         if (insert_new_onu) begin
           alloc_head_r[onu_index(insert_onu)] <= i_insert_alloc;
           in_ring_r[onu_index(insert_onu)]    <= 1'b1;

@@ -59,35 +59,35 @@ module gdb_ingress_occupancy
     return ERROR_WORD_W'(index);
   endfunction
 
-  logic                        demand_write;
-  logic          [ALLOC_W-1:0] demand_write_alloc;
-  demand_entry_t               demand_write_data;
-  logic                        flight_write;
-  logic          [ALLOC_W-1:0] flight_write_alloc;
-  flight_entry_t               flight_write_data;
+  logic                              demand_write;
+  logic          [      ALLOC_W-1:0] demand_write_alloc;
+  demand_entry_t                     demand_write_data;
+  logic                              flight_write;
+  logic          [      ALLOC_W-1:0] flight_write_alloc;
+  flight_entry_t                     flight_write_data;
 
   // Scrub ports
-  logic                        demand_scrub_read;
-  logic          [INDEX_W-1:0] demand_scrub_addr;
-  logic                        demand_scrub_write;
-  logic          [INDEX_W-1:0] demand_scrub_write_addr;
-  demand_entry_t               demand_scrub_data;
-  logic                        demand_scrub_raw;
+  logic                              demand_scrub_read;
+  logic          [      INDEX_W-1:0] demand_scrub_addr;
+  logic                              demand_scrub_write;
+  logic          [      INDEX_W-1:0] demand_scrub_write_addr;
+  demand_entry_t                     demand_scrub_data;
+  logic                              demand_scrub_raw;
   logic          [DEMAND_CODE_W-1:0] demand_scrub_code;
-  logic                        flight_scrub_read;
-  logic          [INDEX_W-1:0] flight_scrub_addr;
-  logic                        flight_scrub_write;
-  logic          [INDEX_W-1:0] flight_scrub_write_addr;
-  flight_entry_t               flight_scrub_data;
-  logic                        flight_scrub_raw;
+  logic                              flight_scrub_read;
+  logic          [      INDEX_W-1:0] flight_scrub_addr;
+  logic                              flight_scrub_write;
+  logic          [      INDEX_W-1:0] flight_scrub_write_addr;
+  flight_entry_t                     flight_scrub_data;
+  logic                              flight_scrub_raw;
   logic          [FLIGHT_CODE_W-1:0] flight_scrub_code;
 
-  logic                        demand_scrub_corrected;
-  logic                        demand_scrub_uncorrectable;
-  logic          [INDEX_W-1:0] demand_scrub_counted_addr;
-  logic                        flight_scrub_corrected;
-  logic                        flight_scrub_uncorrectable;
-  logic          [INDEX_W-1:0] flight_scrub_counted_addr;
+  logic                              demand_scrub_corrected;
+  logic                              demand_scrub_uncorrectable;
+  logic          [      INDEX_W-1:0] demand_scrub_counted_addr;
+  logic                              flight_scrub_corrected;
+  logic                              flight_scrub_uncorrectable;
+  logic          [      INDEX_W-1:0] flight_scrub_counted_addr;
 
   // ===========================================================================
   // Demand RAM
@@ -97,29 +97,31 @@ module gdb_ingress_occupancy
   // word in the landing cycle is not made, and the read answer is taken from
   // the staged word, or for a staged scrub write from the word as the scrub
   // read it.
-  logic                        stage_valid_r;
-  logic                        stage_scrub_r;
-  logic          [INDEX_W-1:0] stage_addr_r;
-  demand_entry_t               stage_data_r;
-  logic                        landing_hit;
-  logic                        landed_r;
-  demand_entry_t               landed_data_r;
-  logic                        landed_corrected_r;
-  logic                        landed_uncorrectable_r;
-  logic                        demand_port_write;
-  logic          [INDEX_W-1:0] demand_port_addr;
-  logic                        demand_array_read;
-  logic          [INDEX_W-1:0] demand_array_addr;
-  demand_entry_t               demand_array_data;
-  logic                        demand_array_corrected;
-  logic                        demand_array_uncorrectable;
-  logic [DEMAND_CODE_W-1:0]    demand_array_code;
-  demand_entry_t               scrub_before_data;
-  logic                        scrub_before_corrected;
-  logic                        scrub_before_uncorrectable;
+  logic                              stage_valid_r;
+  logic                              stage_scrub_r;
+  logic          [      INDEX_W-1:0] stage_addr_r;
+  demand_entry_t                     stage_data_r;
+  logic                              landing_hit;
+  logic                              landed_r;
+  demand_entry_t                     landed_data_r;
+  logic                              landed_corrected_r;
+  logic                              landed_uncorrectable_r;
+  logic                              demand_port_write;
+  logic          [      INDEX_W-1:0] demand_port_addr;
+  logic                              demand_array_read;
+  logic          [      INDEX_W-1:0] demand_array_addr;
+  demand_entry_t                     demand_array_data;
+  logic                              demand_array_corrected;
+  logic                              demand_array_uncorrectable;
+  logic          [DEMAND_CODE_W-1:0] demand_array_code;
+  demand_entry_t                     scrub_before_data;
+  logic                              scrub_before_corrected;
+  logic                              scrub_before_uncorrectable;
 
   assign demand_port_write = demand_write || demand_scrub_write;
-  assign demand_port_addr  = demand_write ? entry_index(demand_write_alloc) : demand_scrub_write_addr;
+  assign demand_port_addr = demand_write ? entry_index(
+      demand_write_alloc
+  ) : demand_scrub_write_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,8 +139,9 @@ module gdb_ingress_occupancy
     end
   end
 
-  assign landing_hit = i_read_demand && stage_valid_r
-                       && (stage_addr_r == entry_index(i_read_alloc));
+  assign landing_hit = i_read_demand && stage_valid_r && (stage_addr_r == entry_index(
+      i_read_alloc
+  ));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,37 +199,37 @@ module gdb_ingress_occupancy
       .CODED (DEMAND_CODED),
       .STAGED(1'b1)
   ) u_demand_scrub (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_slot_start          (i_slot_start),
-      .i_inject_valid        (i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_DEMAND + PORT))),
-      .i_inject_addr         (INDEX_W'(i_inject.word)),
-      .i_inject_first        (i_inject.first),
-      .i_inject_second       (i_inject.second),
-      .i_inject_two          (i_inject.two),
-      .i_read_busy           (i_read_demand),
-      .i_read_addr           (entry_index(i_read_alloc)),
-      .i_write_busy          (demand_write),
-      .i_land_valid          (stage_valid_r && !stage_scrub_r),
-      .i_land_addr           (stage_addr_r),
-      .o_read                (demand_scrub_read),
-      .o_read_addr           (demand_scrub_addr),
-      .i_read_data           (demand_array_data),
-      .i_read_corrected      (demand_array_corrected),
-      .i_read_uncorrectable  (demand_array_uncorrectable),
-      .i_read_code           (demand_array_code),
-      .o_write               (demand_scrub_write),
-      .o_write_addr          (demand_scrub_write_addr),
-      .o_write_data          (demand_scrub_data),
-      .o_write_raw           (demand_scrub_raw),
-      .o_write_code          (demand_scrub_code),
-      .o_corrected           (demand_scrub_corrected),
-      .o_uncorrectable       (demand_scrub_uncorrectable),
-      .o_counted_addr        (demand_scrub_counted_addr),
-      .o_scrub_write         (o_demand_report.scrub_write),
-      .o_inject_done         (o_demand_report.inject_done),
-      .o_before_data         (scrub_before_data),
-      .o_before_corrected    (scrub_before_corrected),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot_start(i_slot_start),
+      .i_inject_valid(i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_DEMAND + PORT))),
+      .i_inject_addr(INDEX_W'(i_inject.word)),
+      .i_inject_first(i_inject.first),
+      .i_inject_second(i_inject.second),
+      .i_inject_two(i_inject.two),
+      .i_read_busy(i_read_demand),
+      .i_read_addr(entry_index(i_read_alloc)),
+      .i_write_busy(demand_write),
+      .i_land_valid(stage_valid_r && !stage_scrub_r),
+      .i_land_addr(stage_addr_r),
+      .o_read(demand_scrub_read),
+      .o_read_addr(demand_scrub_addr),
+      .i_read_data(demand_array_data),
+      .i_read_corrected(demand_array_corrected),
+      .i_read_uncorrectable(demand_array_uncorrectable),
+      .i_read_code(demand_array_code),
+      .o_write(demand_scrub_write),
+      .o_write_addr(demand_scrub_write_addr),
+      .o_write_data(demand_scrub_data),
+      .o_write_raw(demand_scrub_raw),
+      .o_write_code(demand_scrub_code),
+      .o_corrected(demand_scrub_corrected),
+      .o_uncorrectable(demand_scrub_uncorrectable),
+      .o_counted_addr(demand_scrub_counted_addr),
+      .o_scrub_write(o_demand_report.scrub_write),
+      .o_inject_done(o_demand_report.inject_done),
+      .o_before_data(scrub_before_data),
+      .o_before_corrected(scrub_before_corrected),
       .o_before_uncorrectable(scrub_before_uncorrectable)
   );
 
@@ -246,17 +249,19 @@ module gdb_ingress_occupancy
   // Flight RAM
   // ===========================================================================
 
-  logic                     flight_port_write;
-  logic [      INDEX_W-1:0] flight_port_addr;
-  logic                     flight_array_read;
-  logic [      INDEX_W-1:0] flight_array_addr;
-  flight_entry_t            flight_array_data;
-  logic                     flight_array_corrected;
-  logic                     flight_array_uncorrectable;
-  logic [FLIGHT_CODE_W-1:0] flight_array_code;
+  logic                              flight_port_write;
+  logic          [      INDEX_W-1:0] flight_port_addr;
+  logic                              flight_array_read;
+  logic          [      INDEX_W-1:0] flight_array_addr;
+  flight_entry_t                     flight_array_data;
+  logic                              flight_array_corrected;
+  logic                              flight_array_uncorrectable;
+  logic          [FLIGHT_CODE_W-1:0] flight_array_code;
 
   assign flight_port_write = flight_write || flight_scrub_write;
-  assign flight_port_addr  = flight_write ? entry_index(flight_write_alloc) : flight_scrub_write_addr;
+  assign flight_port_addr = flight_write ? entry_index(
+      flight_write_alloc
+  ) : flight_scrub_write_addr;
   assign flight_array_read = i_read_flight || flight_scrub_read;
   assign flight_array_addr = i_read_flight ? entry_index(i_read_alloc) : flight_scrub_addr;
 
@@ -286,9 +291,9 @@ module gdb_ingress_occupancy
 
   /* verilator lint_off UNUSEDSIGNAL */
   // A RAM without a write stage has no landing cycle of its own
-  flight_entry_t       unused_flight_before;
-  logic                unused_flight_before_corrected;
-  logic                unused_flight_before_uncorrectable;
+  flight_entry_t unused_flight_before;
+  logic          unused_flight_before_corrected;
+  logic          unused_flight_before_uncorrectable;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gdb_ingress_scrub #(
@@ -298,37 +303,37 @@ module gdb_ingress_occupancy
       .CODED (FLIGHT_CODED),
       .STAGED(1'b0)
   ) u_flight_scrub (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_slot_start          (i_slot_start),
-      .i_inject_valid        (i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_FLIGHT + PORT))),
-      .i_inject_addr         (INDEX_W'(i_inject.word)),
-      .i_inject_first        (i_inject.first),
-      .i_inject_second       (i_inject.second),
-      .i_inject_two          (i_inject.two),
-      .i_read_busy           (i_read_flight),
-      .i_read_addr           (entry_index(i_read_alloc)),
-      .i_write_busy          (flight_write),
-      .i_land_valid          (flight_write),
-      .i_land_addr           (entry_index(flight_write_alloc)),
-      .o_read                (flight_scrub_read),
-      .o_read_addr           (flight_scrub_addr),
-      .i_read_data           (flight_array_data),
-      .i_read_corrected      (flight_array_corrected),
-      .i_read_uncorrectable  (flight_array_uncorrectable),
-      .i_read_code           (flight_array_code),
-      .o_write               (flight_scrub_write),
-      .o_write_addr          (flight_scrub_write_addr),
-      .o_write_data          (flight_scrub_data),
-      .o_write_raw           (flight_scrub_raw),
-      .o_write_code          (flight_scrub_code),
-      .o_corrected           (flight_scrub_corrected),
-      .o_uncorrectable       (flight_scrub_uncorrectable),
-      .o_counted_addr        (flight_scrub_counted_addr),
-      .o_scrub_write         (o_flight_report.scrub_write),
-      .o_inject_done         (o_flight_report.inject_done),
-      .o_before_data         (unused_flight_before),
-      .o_before_corrected    (unused_flight_before_corrected),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot_start(i_slot_start),
+      .i_inject_valid(i_inject.valid && (i_inject.ram == RAM_INSTANCE_W'(INSTANCE_FLIGHT + PORT))),
+      .i_inject_addr(INDEX_W'(i_inject.word)),
+      .i_inject_first(i_inject.first),
+      .i_inject_second(i_inject.second),
+      .i_inject_two(i_inject.two),
+      .i_read_busy(i_read_flight),
+      .i_read_addr(entry_index(i_read_alloc)),
+      .i_write_busy(flight_write),
+      .i_land_valid(flight_write),
+      .i_land_addr(entry_index(flight_write_alloc)),
+      .o_read(flight_scrub_read),
+      .o_read_addr(flight_scrub_addr),
+      .i_read_data(flight_array_data),
+      .i_read_corrected(flight_array_corrected),
+      .i_read_uncorrectable(flight_array_uncorrectable),
+      .i_read_code(flight_array_code),
+      .o_write(flight_scrub_write),
+      .o_write_addr(flight_scrub_write_addr),
+      .o_write_data(flight_scrub_data),
+      .o_write_raw(flight_scrub_raw),
+      .o_write_code(flight_scrub_code),
+      .o_corrected(flight_scrub_corrected),
+      .o_uncorrectable(flight_scrub_uncorrectable),
+      .o_counted_addr(flight_scrub_counted_addr),
+      .o_scrub_write(o_flight_report.scrub_write),
+      .o_inject_done(o_flight_report.inject_done),
+      .o_before_data(unused_flight_before),
+      .o_before_corrected(unused_flight_before_corrected),
       .o_before_uncorrectable(unused_flight_before_uncorrectable)
   );
 

@@ -208,9 +208,9 @@ module gdb_ingress_port
   logic               unlink;
 
   // Copy wait of a bank swap
-  logic copy_wait_r;
-  logic copy_last;
-  logic copy_hold;
+  logic               copy_wait_r;
+  logic               copy_last;
+  logic               copy_hold;
 
   assign copy_last = i_sla_copy_valid && (i_sla_copy_alloc == ALLOC_W'(ALLOCS - 1));
 

@@ -5,12 +5,12 @@
 module gdb_ingress_scrub
   import gdb_ingress_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 512,
-    parameter  int unsigned WIDTH   = 40,
-    parameter  int unsigned CODE_W  = 47,
-    parameter  bit          CODED   = 1'b1,
-    parameter  bit          STAGED  = 1'b0,
-    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 512,
+    parameter  int unsigned WIDTH  = 40,
+    parameter  int unsigned CODE_W = 47,
+    parameter  bit          CODED  = 1'b1,
+    parameter  bit          STAGED = 1'b0,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -128,14 +128,14 @@ module gdb_ingress_scrub
     end
   end
 
-  assign wanted  = inject_r ? i_inject_valid : corrected_r;
+  assign wanted = inject_r ? i_inject_valid : corrected_r;
   assign dropped = overwritten_r || word_landing || i_write_busy
                    || (!STAGED && i_read_busy && (i_read_addr == addr_r));
 
-  assign o_write      = write_due_r && wanted && !dropped;
+  assign o_write = write_due_r && wanted && !dropped;
   assign o_write_addr = addr_r;
   assign o_write_data = data_r;
-  assign o_write_raw  = inject_r;
+  assign o_write_raw = inject_r;
   assign o_write_code = code_r ^ flip;
 
   if (STAGED) begin : g_staged

@@ -12,86 +12,86 @@ module gdb_report_ingress
     parameter  int unsigned INIT_CYCLES = (ALLOCS > 2 * GRANTS_PER_LIST) ? ALLOCS : 2 * GRANTS_PER_LIST,
     localparam int unsigned INDEX_W = (ALLOCS > 1) ? $clog2(ALLOCS) : 1
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_sleep_occupancy,
-    input  frame_status_t  [     PORTS-1:0]             i_frame_status,
-    input  port_cfg_t      [     PORTS-1:0]             i_port_cfg,
-    input  logic           [     PORTS-1:0]             i_busy,
-    input  logic           [     PORTS-1:0][ALLOCS-1:0] i_alloc_enable,
-    input  logic           [     PORTS-1:0][ALLOCS-1:0] i_alloc_assured,
-    input  logic           [     PORTS-1:0]             i_report_valid,
-    output logic           [     PORTS-1:0]             o_report_ready,
-    input  report_t        [     PORTS-1:0]             i_report_data,
-    input  logic                                        i_hint_valid,
-    output logic                                        o_hint_ready,
-    input  hint_t                                       i_hint_data,
-    input  logic                                        i_activate_valid,
-    output logic                                        o_activate_ready,
-    input  logic           [    PORT_W-1:0]             i_activate_port,
-    input  logic           [   ALLOC_W-1:0]             i_activate_alloc,
-    input  logic           [     PORTS-1:0]             i_bank_swap,
-    input  logic                                        i_sla_copy_valid,
-    input  logic           [    PORT_W-1:0]             i_sla_copy_port,
-    input  logic           [   ALLOC_W-1:0]             i_sla_copy_alloc,
-    input  logic                                        i_sla_copy_reporting,
-    input  logic           [     ONU_W-1:0]             i_sla_copy_onu,
-    input  logic                                        i_lc_copy_valid,
-    input  logic           [    PORT_W-1:0]             i_lc_copy_port,
-    input  logic           [   ALLOC_W-1:0]             i_lc_copy_alloc,
-    input  logic                                        i_walk_start,
-    input  logic           [    PORT_W-1:0]             i_walk_start_port,
-    output logic                                        o_walk_valid,
-    output walk_entry_t                                 o_walk_entry,
-    output logic                                        o_walk_empty,
-    input  logic                                        i_decision_valid,
-    input  walk_decision_t                              i_decision,
-    input  logic                                        i_writeback_valid,
-    output logic                                        o_writeback_ready,
-    input  logic           [    PORT_W-1:0]             i_writeback_port,
-    input  writeback_t                                  i_writeback,
-    input  logic                                        i_rotation_valid,
-    output logic                                        o_rotation_ready,
-    input  logic           [    PORT_W-1:0]             i_rotation_port,
-    input  logic                                        i_rotation_left_out,
-    input  logic           [     ONU_W-1:0]             i_rotation_onu,
-    input  logic           [   ALLOC_W-1:0]             i_rotation_alloc,
-    input  logic                                        i_hint_read_valid,
-    input  logic           [    PORT_W-1:0]             i_hint_read_port,
-    input  logic           [   ALLOC_W-1:0]             i_hint_read_alloc,
-    output logic           [    WORD_W-1:0]             o_hint_read_words,
-    input  logic                                        i_host_read_valid,
-    input  logic           [    PORT_W-1:0]             i_host_read_port,
-    input  logic           [   ALLOC_W-1:0]             i_host_read_alloc,
-    input  logic                                        i_host_read_word,
-    output logic                                        o_host_read_done,
-    output logic           [APB_DATA_W-1:0]             o_host_read_data,
-    output logic                                        o_host_read_error,
-    output logic           [     PORTS-1:0]             o_written_valid,
-    output logic           [     PORTS-1:0][ ONU_W-1:0] o_written_onu,
-    output logic           [     PORTS-1:0][ OCC_W-1:0] o_written_occupancy,
-    output logic           [     PORTS-1:0]             o_report_malformed,
-    output logic                                        o_hint_malformed,
-    output logic           [     PORTS-1:0]             o_hint_dropped,
-    output logic                                        o_active,
-    output logic                                        o_ram_active,
-    output logic                                        o_init_done,
-    input  logic                                        i_scrub_slot,
-    input  logic                                        i_inject_valid,
-    input  logic           [RAM_INSTANCE_W-1:0]         i_inject_instance,
-    input  logic           [  ERROR_WORD_W-1:0]         i_inject_word,
-    input  logic           [  ERROR_LANE_W-1:0]         i_inject_lane,
-    input  logic           [    CODE_BIT_W-1:0]         i_inject_first,
-    input  logic           [    CODE_BIT_W-1:0]         i_inject_second,
-    input  logic                                        i_inject_two,
-    output logic                                        o_inject_done,
-    output logic           [ ERROR_COUNT_W-1:0]         o_ecc_corrected,
-    output logic           [ ERROR_COUNT_W-1:0]         o_ecc_uncorrectable,
-    output logic                                        o_ecc_first_valid,
-    output logic           [RAM_INSTANCE_W-1:0]         o_ecc_first_instance,
-    output logic           [  ERROR_WORD_W-1:0]         o_ecc_first_word,
-    output logic           [  ERROR_LANE_W-1:0]         o_ecc_first_lane,
-    output logic           [ ERROR_COUNT_W-1:0]         o_scrub_writes
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_sleep_occupancy,
+    input  frame_status_t  [         PORTS-1:0]             i_frame_status,
+    input  port_cfg_t      [         PORTS-1:0]             i_port_cfg,
+    input  logic           [         PORTS-1:0]             i_busy,
+    input  logic           [         PORTS-1:0][ALLOCS-1:0] i_alloc_enable,
+    input  logic           [         PORTS-1:0][ALLOCS-1:0] i_alloc_assured,
+    input  logic           [         PORTS-1:0]             i_report_valid,
+    output logic           [         PORTS-1:0]             o_report_ready,
+    input  report_t        [         PORTS-1:0]             i_report_data,
+    input  logic                                            i_hint_valid,
+    output logic                                            o_hint_ready,
+    input  hint_t                                           i_hint_data,
+    input  logic                                            i_activate_valid,
+    output logic                                            o_activate_ready,
+    input  logic           [        PORT_W-1:0]             i_activate_port,
+    input  logic           [       ALLOC_W-1:0]             i_activate_alloc,
+    input  logic           [         PORTS-1:0]             i_bank_swap,
+    input  logic                                            i_sla_copy_valid,
+    input  logic           [        PORT_W-1:0]             i_sla_copy_port,
+    input  logic           [       ALLOC_W-1:0]             i_sla_copy_alloc,
+    input  logic                                            i_sla_copy_reporting,
+    input  logic           [         ONU_W-1:0]             i_sla_copy_onu,
+    input  logic                                            i_lc_copy_valid,
+    input  logic           [        PORT_W-1:0]             i_lc_copy_port,
+    input  logic           [       ALLOC_W-1:0]             i_lc_copy_alloc,
+    input  logic                                            i_walk_start,
+    input  logic           [        PORT_W-1:0]             i_walk_start_port,
+    output logic                                            o_walk_valid,
+    output walk_entry_t                                     o_walk_entry,
+    output logic                                            o_walk_empty,
+    input  logic                                            i_decision_valid,
+    input  walk_decision_t                                  i_decision,
+    input  logic                                            i_writeback_valid,
+    output logic                                            o_writeback_ready,
+    input  logic           [        PORT_W-1:0]             i_writeback_port,
+    input  writeback_t                                      i_writeback,
+    input  logic                                            i_rotation_valid,
+    output logic                                            o_rotation_ready,
+    input  logic           [        PORT_W-1:0]             i_rotation_port,
+    input  logic                                            i_rotation_left_out,
+    input  logic           [         ONU_W-1:0]             i_rotation_onu,
+    input  logic           [       ALLOC_W-1:0]             i_rotation_alloc,
+    input  logic                                            i_hint_read_valid,
+    input  logic           [        PORT_W-1:0]             i_hint_read_port,
+    input  logic           [       ALLOC_W-1:0]             i_hint_read_alloc,
+    output logic           [        WORD_W-1:0]             o_hint_read_words,
+    input  logic                                            i_host_read_valid,
+    input  logic           [        PORT_W-1:0]             i_host_read_port,
+    input  logic           [       ALLOC_W-1:0]             i_host_read_alloc,
+    input  logic                                            i_host_read_word,
+    output logic                                            o_host_read_done,
+    output logic           [    APB_DATA_W-1:0]             o_host_read_data,
+    output logic                                            o_host_read_error,
+    output logic           [         PORTS-1:0]             o_written_valid,
+    output logic           [         PORTS-1:0][ ONU_W-1:0] o_written_onu,
+    output logic           [         PORTS-1:0][ OCC_W-1:0] o_written_occupancy,
+    output logic           [         PORTS-1:0]             o_report_malformed,
+    output logic                                            o_hint_malformed,
+    output logic           [         PORTS-1:0]             o_hint_dropped,
+    output logic                                            o_active,
+    output logic                                            o_ram_active,
+    output logic                                            o_init_done,
+    input  logic                                            i_scrub_slot,
+    input  logic                                            i_inject_valid,
+    input  logic           [RAM_INSTANCE_W-1:0]             i_inject_instance,
+    input  logic           [  ERROR_WORD_W-1:0]             i_inject_word,
+    input  logic           [  ERROR_LANE_W-1:0]             i_inject_lane,
+    input  logic           [    CODE_BIT_W-1:0]             i_inject_first,
+    input  logic           [    CODE_BIT_W-1:0]             i_inject_second,
+    input  logic                                            i_inject_two,
+    output logic                                            o_inject_done,
+    output logic           [ ERROR_COUNT_W-1:0]             o_ecc_corrected,
+    output logic           [ ERROR_COUNT_W-1:0]             o_ecc_uncorrectable,
+    output logic                                            o_ecc_first_valid,
+    output logic           [RAM_INSTANCE_W-1:0]             o_ecc_first_instance,
+    output logic           [  ERROR_WORD_W-1:0]             o_ecc_first_word,
+    output logic           [  ERROR_LANE_W-1:0]             o_ecc_first_lane,
+    output logic           [ ERROR_COUNT_W-1:0]             o_scrub_writes
 );
 
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
@@ -125,9 +125,9 @@ module gdb_report_ingress
   // every fourth cycle counted from the rising edge.
   localparam int unsigned SLOT_PHASE_W = $clog2(SCRUB_SLOT_CYCLES);
 
-  logic [SLOT_PHASE_W-1:0] slot_phase_r;
-  logic               slot_start;
-  inject_t            inject;
+  logic    [SLOT_PHASE_W-1:0] slot_phase_r;
+  logic                       slot_start;
+  inject_t                    inject;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_scrub_slot) begin
@@ -137,14 +137,14 @@ module gdb_report_ingress
     end
   end
 
-  assign slot_start = i_scrub_slot && (slot_phase_r == '0);
+  assign slot_start    = i_scrub_slot && (slot_phase_r == '0);
 
-  assign inject.valid    = i_inject_valid;
-  assign inject.ram     = i_inject_instance;
-  assign inject.word     = i_inject_word;
-  assign inject.first    = i_inject_first;
-  assign inject.second   = i_inject_second;
-  assign inject.two      = i_inject_two;
+  assign inject.valid  = i_inject_valid;
+  assign inject.ram    = i_inject_instance;
+  assign inject.word   = i_inject_word;
+  assign inject.first  = i_inject_first;
+  assign inject.second = i_inject_second;
+  assign inject.two    = i_inject_two;
 
   // ===========================================================================
   // Walk routing
@@ -379,14 +379,14 @@ module gdb_report_ingress
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      report[port]                         = demand_report[port];
-      report[PORTS+port]                   = flight_report[port];
-      report[2*PORTS+port]                 = link_report[port];
-      report[3*PORTS+port]                 = kept_report[port];
-      report_instance[port]                = RAM_INSTANCE_W'(INSTANCE_DEMAND + port);
-      report_instance[PORTS+port]          = RAM_INSTANCE_W'(INSTANCE_FLIGHT + port);
-      report_instance[2*PORTS+port]        = RAM_INSTANCE_W'(INSTANCE_LINK + port);
-      report_instance[3*PORTS+port]        = RAM_INSTANCE_W'(INSTANCE_KEPT + port);
+      report[port]                  = demand_report[port];
+      report[PORTS+port]            = flight_report[port];
+      report[2*PORTS+port]          = link_report[port];
+      report[3*PORTS+port]          = kept_report[port];
+      report_instance[port]         = RAM_INSTANCE_W'(INSTANCE_DEMAND + port);
+      report_instance[PORTS+port]   = RAM_INSTANCE_W'(INSTANCE_FLIGHT + port);
+      report_instance[2*PORTS+port] = RAM_INSTANCE_W'(INSTANCE_LINK + port);
+      report_instance[3*PORTS+port] = RAM_INSTANCE_W'(INSTANCE_KEPT + port);
     end
     report[4*PORTS]          = hint_report;
     report_instance[4*PORTS] = RAM_INSTANCE_W'(INSTANCE_HINT);

@@ -74,8 +74,8 @@ module tb_ingress_ecc (
   logic           [  PORTS-1:0]             report_ready;
   report_t        [  PORTS-1:0]             report_data;
   logic                                     sla_copy_valid;
-  logic           [ ALLOC_W-1:0]            sla_copy_alloc;
-  logic           [   ONU_W-1:0]            sla_copy_onu;
+  logic           [ALLOC_W-1:0]             sla_copy_alloc;
+  logic           [  ONU_W-1:0]             sla_copy_onu;
   logic                                     walk_start;
   logic                                     walk_valid;
   walk_entry_t                              walk_entry;
@@ -88,32 +88,32 @@ module tb_ingress_ecc (
   logic                                     rotation_valid;
   logic                                     rotation_ready;
   logic                                     rotation_left_out;
-  logic           [   ONU_W-1:0]            rotation_onu;
-  logic           [ ALLOC_W-1:0]            rotation_alloc;
+  logic           [  ONU_W-1:0]             rotation_onu;
+  logic           [ALLOC_W-1:0]             rotation_alloc;
   logic                                     host_read_valid;
-  logic           [ ALLOC_W-1:0]            host_read_alloc;
+  logic           [ALLOC_W-1:0]             host_read_alloc;
   logic                                     host_read_word;
   logic                                     host_read_done;
-  logic           [        31:0]            host_read_data;
+  logic           [       31:0]             host_read_data;
   logic                                     host_read_error;
   logic                                     active;
   logic                                     ram_active;
   logic                                     init_done;
   logic                                     scrub_slot;
   logic                                     inject_valid;
-  logic           [         6:0]            inject_instance;
-  logic           [        11:0]            inject_word;
-  logic           [         6:0]            inject_first;
-  logic           [         6:0]            inject_second;
+  logic           [        6:0]             inject_instance;
+  logic           [       11:0]             inject_word;
+  logic           [        6:0]             inject_first;
+  logic           [        6:0]             inject_second;
   logic                                     inject_two;
   logic                                     inject_done;
-  logic           [         4:0]            ecc_corrected;
-  logic           [         4:0]            ecc_uncorrectable;
+  logic           [        4:0]             ecc_corrected;
+  logic           [        4:0]             ecc_uncorrectable;
   logic                                     ecc_first_valid;
-  logic           [         6:0]            ecc_first_instance;
-  logic           [        11:0]            ecc_first_word;
-  logic           [         1:0]            ecc_first_lane;
-  logic           [         4:0]            scrub_writes;
+  logic           [        6:0]             ecc_first_instance;
+  logic           [       11:0]             ecc_first_word;
+  logic           [        1:0]             ecc_first_lane;
+  logic           [        4:0]             scrub_writes;
 
   /* verilator lint_off PINCONNECTEMPTY */
   gdb_report_ingress #(
@@ -249,9 +249,9 @@ module tb_ingress_ecc (
 
   // Every entry is answered LATENCY cycles later, with an unlink for the
   // allocations marked here
-  walk_entry_t walk_seen    [$];
-  int          decision_at  [$];
-  int          decision_for [$];
+  walk_entry_t walk_seen   [$];
+  int          decision_at [$];
+  int          decision_for[$];
 
   always @(posedge i_clk) begin
     if (rst_n && walk_valid) begin
@@ -311,11 +311,11 @@ module tb_ingress_ecc (
   endtask
 
   task automatic send_report(int alloc, int occupancy);
-    report_valid[0]            = 1'b1;
-    report_data[0]             = '0;
-    report_data[0].alloc       = ALLOC_W'(alloc);
-    report_data[0].occupancy   = OCC_W'(occupancy);
-    report_data[0].rx_tag      = '0;
+    report_valid[0]          = 1'b1;
+    report_data[0]           = '0;
+    report_data[0].alloc     = ALLOC_W'(alloc);
+    report_data[0].occupancy = OCC_W'(occupancy);
+    report_data[0].rx_tag    = '0;
     do begin
       @(posedge i_clk);
     end while (!report_ready[0]);
@@ -362,10 +362,10 @@ module tb_ingress_ecc (
   endtask
 
   task automatic send_writeback(int alloc, int words);
-    writeback_valid  = 1'b1;
-    writeback        = '0;
-    writeback.alloc  = ALLOC_W'(alloc);
-    writeback.words  = WORD_W'(words);
+    writeback_valid = 1'b1;
+    writeback       = '0;
+    writeback.alloc = ALLOC_W'(alloc);
+    writeback.words = WORD_W'(words);
     step();
     writeback_valid = 1'b0;
   endtask
@@ -389,8 +389,8 @@ module tb_ingress_ecc (
   // Each RAM reads its scrub word in every slot without other traffic, so
   // its address advances by one per slot except in a slot of its own
   // injection (specification, sections 18.7 and 18.8).
-  int scrub_addr[RAMS];
-  int flips     [RAMS] [int];
+  int scrub_addr      [RAMS];
+  int flips           [RAMS] [int];
   int cmd_ram;
   int seen_hint_slots;
   int cmd_word;
@@ -472,8 +472,13 @@ module tb_ingress_ecc (
     check(ecc_first_valid == (expect_first >= 0), "scrub first valid");
     if (expect_first >= 0) begin
       check((ecc_first_instance == 7'(expect_first)) && (ecc_first_word == 12'(expect_word)),
-            $sformatf("scrub first %0d word %0d, expected %0d word %0d", ecc_first_instance,
-                      ecc_first_word, expect_first, expect_word));
+            $sformatf(
+            "scrub first %0d word %0d, expected %0d word %0d",
+            ecc_first_instance,
+            ecc_first_word,
+            expect_first,
+            expect_word
+            ));
     end
     check((scrub_writes == '0) && !inject_done, "scrub write in s + 1");
     step();
@@ -506,14 +511,14 @@ module tb_ingress_ecc (
   // List model
   // ===========================================================================
 
-  int onu_of    [ALLOCS];
-  int demand_of [ALLOCS];
-  bit linked_of [ALLOCS];
+  int onu_of   [ALLOCS];
+  int demand_of[ALLOCS];
+  bit linked_of[ALLOCS];
 
   // Walk order after a rebuild: ascending allocations, ONUs in the order of
   // their lowest linked allocation (specification, section 18.4)
   function automatic void rebuild_order(output int order[$]);
-    int ring[$];
+    int ring [$];
     int lists[int][$];
     for (int alloc = 0; alloc < ALLOCS; alloc++) begin
       if (linked_of[alloc]) begin
@@ -539,8 +544,8 @@ module tb_ingress_ecc (
       alloc = order[index];
       check(entries[index].alloc == ALLOC_W'(alloc), $sformatf(
             "%s: entry %0d is %0d, expected %0d", name, index, entries[index].alloc, alloc));
-      check(entries[index].onu == ONU_W'(onu_of[alloc]), $sformatf(
-            "%s: entry %0d ONU", name, index));
+      check(entries[index].onu == ONU_W'(onu_of[alloc]), $sformatf("%s: entry %0d ONU", name, index
+            ));
       check(entries[index].demand == OCC_W'((alloc == bad_demand) ? 0 : demand_of[alloc]),
             $sformatf("%s: entry %0d demand %0d", name, index, entries[index].demand));
       check(entries[index].last == (index == order.size() - 1), $sformatf(
@@ -552,13 +557,13 @@ module tb_ingress_ecc (
   // Sequence
   // ===========================================================================
 
-  walk_entry_t entries      [$];
-  int          order        [$];
-  logic [31:0] read_data;
-  logic        read_error;
-  int          rebuild_start_cycle;
-  int          rebuild_cycles;
-  int          seen_pop_in_rebuild;
+  walk_entry_t        entries             [$];
+  int                 order               [$];
+  logic        [31:0] read_data;
+  logic               read_error;
+  int                 rebuild_start_cycle;
+  int                 rebuild_cycles;
+  int                 seen_pop_in_rebuild;
 
   // Cycles from the rebuild's start to its last link, and FIFO words
   // applied while it runs, read from the port
@@ -575,37 +580,37 @@ module tb_ingress_ecc (
   end
 
   initial begin
-    o_done            = 1'b0;
-    o_passed          = 0;
-    o_failed          = 0;
-    cycle             = 0;
-    rst_n             = 1'b0;
-    frame_status      = '0;
-    port_cfg          = '0;
-    busy              = '0;
-    alloc_enable      = '0;
-    report_valid      = '0;
-    report_data       = '0;
-    sla_copy_valid    = 1'b0;
-    sla_copy_alloc    = '0;
-    sla_copy_onu      = '0;
-    walk_start        = 1'b0;
-    writeback_valid   = 1'b0;
-    writeback         = '0;
-    rotation_valid    = 1'b0;
-    rotation_left_out = 1'b0;
-    rotation_onu      = '0;
-    rotation_alloc    = '0;
-    host_read_valid   = 1'b0;
-    host_read_alloc   = '0;
-    host_read_word    = 1'b0;
-    scrub_slot        = 1'b0;
-    inject_valid      = 1'b0;
-    inject_instance   = '0;
-    inject_word       = '0;
-    inject_first      = '0;
-    inject_second     = '0;
-    inject_two        = 1'b0;
+    o_done              = 1'b0;
+    o_passed            = 0;
+    o_failed            = 0;
+    cycle               = 0;
+    rst_n               = 1'b0;
+    frame_status        = '0;
+    port_cfg            = '0;
+    busy                = '0;
+    alloc_enable        = '0;
+    report_valid        = '0;
+    report_data         = '0;
+    sla_copy_valid      = 1'b0;
+    sla_copy_alloc      = '0;
+    sla_copy_onu        = '0;
+    walk_start          = 1'b0;
+    writeback_valid     = 1'b0;
+    writeback           = '0;
+    rotation_valid      = 1'b0;
+    rotation_left_out   = 1'b0;
+    rotation_onu        = '0;
+    rotation_alloc      = '0;
+    host_read_valid     = 1'b0;
+    host_read_alloc     = '0;
+    host_read_word      = 1'b0;
+    scrub_slot          = 1'b0;
+    inject_valid        = 1'b0;
+    inject_instance     = '0;
+    inject_word         = '0;
+    inject_first        = '0;
+    inject_second       = '0;
+    inject_two          = 1'b0;
     seen_landing_reads  = 0;
     seen_hint_slots     = 0;
     seen_pop_in_rebuild = 0;
@@ -708,14 +713,18 @@ module tb_ingress_ecc (
     run_walk(entries);
     check(entries.size() == 2, $sformatf("cut walk has %0d entries, expected 2", entries.size()));
     if (entries.size() == 2) begin
-      check(entries[0].alloc == 4 && entries[0].onu_first && entries[0].onu_last
-            && !entries[0].last, "cut walk entry 0");
-      check(entries[1].alloc == 1 && entries[1].onu_first && entries[1].onu_last
-            && entries[1].last, "cut walk ends at allocation 1 with last and onu_last");
+      check(
+          entries[0].alloc == 4 && entries[0].onu_first && entries[0].onu_last && !entries[0].last,
+          "cut walk entry 0");
+      check(entries[1].alloc == 1 && entries[1].onu_first && entries[1].onu_last && entries[1].last,
+            "cut walk ends at allocation 1 with last and onu_last");
     end
     check(sum_uncorrectable == 1 && first_instance == 66 && first_word == 1, $sformatf(
-          "cut walk counted %0d uncorrectable, first %0d word %0d", sum_uncorrectable,
-          first_instance, first_word));
+          "cut walk counted %0d uncorrectable, first %0d word %0d",
+          sum_uncorrectable,
+          first_instance,
+          first_word
+          ));
 
     // A report taken now waits for the rebuild, and the rotation of the cut
     // walk is taken and not applied
@@ -751,8 +760,11 @@ module tb_ingress_ecc (
     send_rotation(2, 5);
     step(600);
     check(sum_uncorrectable == 1 && first_instance == 70 && first_word == 2, $sformatf(
-          "bad kept entry counted %0d, first %0d word %0d", sum_uncorrectable, first_instance,
-          first_word));
+          "bad kept entry counted %0d, first %0d word %0d",
+          sum_uncorrectable,
+          first_instance,
+          first_word
+          ));
     busy[0] = 1'b0;
     step(4);
 
@@ -764,9 +776,10 @@ module tb_ingress_ecc (
     step(3);
     run_walk(entries);
     check_walk("walk after the kept entry rebuild", entries, order, 2);
-    check(sum_uncorrectable == 1 && first_instance == 58 && first_word == 2, $sformatf(
-          "bad demand counted %0d, first %0d word %0d", sum_uncorrectable, first_instance,
-          first_word));
+    check(
+        sum_uncorrectable == 1 && first_instance == 58 && first_word == 2, $sformatf(
+        "bad demand counted %0d, first %0d word %0d", sum_uncorrectable, first_instance, first_word
+        ));
 
     // -------------------------------------------------------------------------
     // Landing cycle of the demand RAM
@@ -787,15 +800,16 @@ module tb_ingress_ecc (
       @(posedge i_clk);
     end while (!host_read_done);
     check(host_read_data[23:0] == 24'(demand_of[3] - 5), $sformatf(
-          "host read in the landing cycle gave %0d, expected %0d", host_read_data[23:0],
-          demand_of[3] - 5));
+          "host read in the landing cycle gave %0d, expected %0d",
+          host_read_data[23:0],
+          demand_of[3] - 5
+          ));
     step();
     host_read_valid = 1'b0;
     demand_of[3] = demand_of[3] - 5;
     host_read(1, 0, read_data, read_error);
     check(!read_error && read_data[23:0] == 24'(demand_of[1]), $sformatf(
-          "demand after three write-back words %0d, expected %0d", read_data[23:0],
-          demand_of[1]));
+          "demand after three write-back words %0d, expected %0d", read_data[23:0], demand_of[1]));
     check(seen_landing_reads > 0, "no read met a landing cycle");
     busy[0] = 1'b0;
     step(4);
@@ -808,9 +822,10 @@ module tb_ingress_ecc (
     clear_sums();
     host_read(3, 1, read_data, read_error);
     check(read_error && read_data == '0, "host read of a bad flight word");
-    check(sum_uncorrectable == 1 && first_instance == 62 && first_word == 3, $sformatf(
-          "bad flight counted %0d, first %0d word %0d", sum_uncorrectable, first_instance,
-          first_word));
+    check(
+        sum_uncorrectable == 1 && first_instance == 62 && first_word == 3, $sformatf(
+        "bad flight counted %0d, first %0d word %0d", sum_uncorrectable, first_instance, first_word
+        ));
     send_report(3, 50);
     step(4);
     clear_sums();
