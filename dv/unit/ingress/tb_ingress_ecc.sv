@@ -100,6 +100,13 @@ module tb_ingress_ecc (
   logic                                     ram_active;
   logic                                     init_done;
   logic                                     scrub_slot;
+  logic                                     hint_valid;
+  hint_t                                    hint_data;
+  logic                                     lc_copy_valid;
+  logic           [ALLOC_W-1:0]             lc_copy_alloc;
+  logic                                     hint_read_valid;
+  logic           [ALLOC_W-1:0]             hint_read_alloc;
+  logic           [ WORD_W-1:0]             hint_read_words;
   logic                                     inject_valid;
   logic           [        6:0]             inject_instance;
   logic           [       11:0]             inject_word;
@@ -132,9 +139,9 @@ module tb_ingress_ecc (
       .i_report_valid      (report_valid),
       .o_report_ready      (report_ready),
       .i_report_data       (report_data),
-      .i_hint_valid        (1'b0),
+      .i_hint_valid        (hint_valid),
       .o_hint_ready        (),
-      .i_hint_data         ('0),
+      .i_hint_data         (hint_data),
       .i_activate_valid    (1'b0),
       .o_activate_ready    (),
       .i_activate_port     ('0),
@@ -145,9 +152,9 @@ module tb_ingress_ecc (
       .i_sla_copy_alloc    (sla_copy_alloc),
       .i_sla_copy_reporting(1'b0),
       .i_sla_copy_onu      (sla_copy_onu),
-      .i_lc_copy_valid     (1'b0),
+      .i_lc_copy_valid     (lc_copy_valid),
       .i_lc_copy_port      ('0),
-      .i_lc_copy_alloc     ('0),
+      .i_lc_copy_alloc     (lc_copy_alloc),
       .i_walk_start        (walk_start),
       .i_walk_start_port   ('0),
       .o_walk_valid        (walk_valid),
@@ -165,10 +172,10 @@ module tb_ingress_ecc (
       .i_rotation_left_out (rotation_left_out),
       .i_rotation_onu      (rotation_onu),
       .i_rotation_alloc    (rotation_alloc),
-      .i_hint_read_valid   (1'b0),
+      .i_hint_read_valid   (hint_read_valid),
       .i_hint_read_port    ('0),
-      .i_hint_read_alloc   ('0),
-      .o_hint_read_words   (),
+      .i_hint_read_alloc   (hint_read_alloc),
+      .o_hint_read_words   (hint_read_words),
       .i_host_read_valid   (host_read_valid),
       .i_host_read_port    ('0),
       .i_host_read_alloc   (host_read_alloc),
@@ -331,13 +338,15 @@ module tb_ingress_ecc (
   endtask
 
   // Starts a walk and waits for its last decision
-  task automatic run_walk(output walk_entry_t entries[$]);
+  task automatic run_walk(output walk_entry_t entries[$], input bit pulse = 1'b1);
     int limit;
     walk_seen.delete();
-    walk_start = 1'b1;
-    step();
-    walk_start = 1'b0;
-    limit      = 0;
+    if (pulse) begin
+      walk_start = 1'b1;
+      step();
+      walk_start = 1'b0;
+    end
+    limit = 0;
     while (((walk_seen.size() == 0) || !walk_seen[$].last || (decision_at.size() != 0))
            && (limit < 4000)) begin
       step();
@@ -410,7 +419,7 @@ module tb_ingress_ecc (
 
   // One slot, with its checks in s + 1, s + 2 and s + 3. The slot line stays
   // high after the slot when another follows at once.
-  task automatic run_slot(bit keep_high);
+  task automatic run_slot(bit keep_high, int cancel_after = 0);
     int expect_corrected;
     int expect_uncorrectable;
     int expect_writes;
@@ -430,9 +439,12 @@ module tb_ingress_ecc (
     demand_done          = 1'b0;
     for (int ram = 0; ram < RAMS; ram++) begin
       if (inject_valid && (cmd_ram == ram)) begin
-        flips[ram][cmd_word] = (flips[ram].exists(cmd_word) ? flips[ram][cmd_word] : 0) + cmd_bits;
-        expect_done          = 1'b1;
-        demand_done          = (ram < FLIGHT_FIRST);
+        if (cancel_after != 1) begin
+          flips[ram][cmd_word] = (flips[ram].exists(cmd_word) ? flips[ram][cmd_word] : 0) +
+              cmd_bits;
+          expect_done = 1'b1;
+          demand_done = (ram < FLIGHT_FIRST);
+        end
       end else begin
         int word;
         int bad;
@@ -483,7 +495,12 @@ module tb_ingress_ecc (
     check((scrub_writes == '0) && !inject_done, "scrub write in s + 1");
     step();
 
-    // Cycle s + 2: writes of the RAMs without a write stage
+    // Cycle s + 2: writes of the RAMs without a write stage. A cancel in
+    // s + 1 stops the injection write, one in s + 2 does not.
+    if (cancel_after == 1) begin
+      inject_valid = 1'b0;
+      #1;
+    end
     check(scrub_writes == 5'(expect_writes), $sformatf(
           "scrub writes %0d in s + 2, expected %0d", scrub_writes, expect_writes));
     check(inject_done == (expect_done && !demand_done), "injection done in s + 2");
@@ -491,6 +508,10 @@ module tb_ingress_ecc (
     step();
 
     // Cycle s + 3: writes of the demand RAMs, through their write stage
+    if (cancel_after == 2) begin
+      inject_valid = 1'b0;
+      #1;
+    end
     check(scrub_writes == 5'(expect_demand_writes), $sformatf(
           "scrub writes %0d in s + 3, expected %0d", scrub_writes, expect_demand_writes));
     check(inject_done == (expect_done && demand_done), "injection done in s + 3");
@@ -564,6 +585,7 @@ module tb_ingress_ecc (
   int                 rebuild_start_cycle;
   int                 rebuild_cycles;
   int                 seen_pop_in_rebuild;
+  int                 landing_before;
 
   // Cycles from the rebuild's start to its last link, and FIFO words
   // applied while it runs, read from the port
@@ -605,6 +627,12 @@ module tb_ingress_ecc (
     host_read_alloc     = '0;
     host_read_word      = 1'b0;
     scrub_slot          = 1'b0;
+    hint_valid          = 1'b0;
+    hint_data           = '0;
+    lc_copy_valid       = 1'b0;
+    lc_copy_alloc       = '0;
+    hint_read_valid     = 1'b0;
+    hint_read_alloc     = '0;
     inject_valid        = 1'b0;
     inject_instance     = '0;
     inject_word         = '0;
@@ -698,6 +726,22 @@ module tb_ingress_ecc (
     scrub_slot = 1'b0;
     step(4);
     check(seen_hint_slots == 2, $sformatf("%0d hint words found, expected 2", seen_hint_slots));
+
+    // Cancelled commands: one in the cycle before the injection write, which
+    // is not made, and one in the cycle of the demand RAM's write, which is
+    step(4);
+    clear_sums();
+    start_inject(FLIGHT_FIRST + 1, 70, 3, 0, 1'b0);
+    run_slot(1'b0, 1);
+    step(2);
+    start_inject(DEMAND_FIRST + 2, 71, 3, 0, 1'b0);
+    run_slot(1'b0, 2);
+    step(2);
+    check(sum_inject_done == 1, $sformatf(
+          "%0d injection done pulses for two cancelled commands, expected 1", sum_inject_done));
+    repeat (ALLOCS + 8) run_slot(1'b1);
+    scrub_slot = 1'b0;
+    step(4);
 
     // -------------------------------------------------------------------------
     // Link cut and rebuild
@@ -827,6 +871,7 @@ module tb_ingress_ecc (
         "bad flight counted %0d, first %0d word %0d", sum_uncorrectable, first_instance, first_word
         ));
     send_report(3, 50);
+    demand_of[3] = 50;
     step(4);
     clear_sums();
     host_read(3, 1, read_data, read_error);
@@ -834,6 +879,87 @@ module tb_ingress_ecc (
     host_read(3, 0, read_data, read_error);
     check(!read_error && read_data[23:0] == 24'd50, "demand written by the report");
     check(sum_uncorrectable == 0, "uncorrectable count after the rewrite");
+
+    // -------------------------------------------------------------------------
+    // Walk read in the landing cycle
+    // -------------------------------------------------------------------------
+
+    // A report of the walk's head taken in the cycle before the cutoff is
+    // written in the cycle before the walk begins, so the walk reads its
+    // demand word in the landing cycle.
+    step(4);
+    landing_before           = seen_landing_reads;
+    report_valid[0]          = 1'b1;
+    report_data[0]           = '0;
+    report_data[0].alloc     = ALLOC_W'(order[0]);
+    report_data[0].occupancy = OCC_W'(88);
+    step();
+    report_valid[0]        = 1'b0;
+    frame_status[0].cutoff = 1'b1;
+    busy[0]                = 1'b1;
+    step();
+    frame_status[0].cutoff = 1'b0;
+    walk_start             = 1'b1;
+    step();
+    walk_start = 1'b0;
+    demand_of[order[0]] = 88;
+    run_walk(entries, 1'b0);
+    check_walk("walk from the landing cycle", entries, order, 2);
+    check(seen_landing_reads == landing_before + 1, "walk did not read in the landing cycle");
+    busy[0] = 1'b0;
+
+    // -------------------------------------------------------------------------
+    // Placer reads of the hint RAM
+    // -------------------------------------------------------------------------
+
+    // After a frame start to count 1, a hint of allocation 5 belongs to the
+    // next cutoff, in slot 1, at word {port 0, slot 1, alloc 5}. Allocation 6
+    // has no hint, so its bad word is neither used nor counted.
+    step(4);
+    frame_status[0].frame_start = 1'b1;
+    frame_status[0].count       = 16'd1;
+    step();
+    frame_status[0].frame_start = 1'b0;
+    step(8);
+    lc_copy_valid = 1'b1;
+    lc_copy_alloc = ALLOC_W'(5);
+    step();
+    lc_copy_valid   = 1'b0;
+    hint_valid      = 1'b1;
+    hint_data       = '0;
+    hint_data.alloc = ALLOC_W'(5);
+    hint_data.words = WORD_W'(33);
+    step();
+    hint_valid = 1'b0;
+    step(4);
+    cutoff();
+    step(4);
+    busy[0] = 1'b0;
+    step(4);
+    hint_read_valid = 1'b1;
+    hint_read_alloc = ALLOC_W'(5);
+    step();
+    hint_read_valid = 1'b0;
+    check(hint_read_words == WORD_W'(33), $sformatf("latched hint %0d, expected 33", hint_read_words
+          ));
+    inject_now(HINT_RAM, 512 + 5, 2, 9, 1'b1);
+    inject_now(HINT_RAM, 512 + 6, 2, 9, 1'b1);
+    clear_sums();
+    hint_read_valid = 1'b1;
+    hint_read_alloc = ALLOC_W'(5);
+    step();
+    hint_read_alloc = ALLOC_W'(6);
+    check(hint_read_words == '0, "bad hint word not read as 0");
+    step();
+    hint_read_valid = 1'b0;
+    check(hint_read_words == '0, "allocation without a hint not read as 0");
+    step(2);
+    check(sum_uncorrectable == 1 && first_instance == 74 && first_word == 512 + 5, $sformatf(
+          "placer reads counted %0d, first %0d word %0d",
+          sum_uncorrectable,
+          first_instance,
+          first_word
+          ));
 
     step(10);
     $display("tb_ingress_ecc: %0d landing reads, rebuild of %0d cycles", seen_landing_reads,
