@@ -401,6 +401,9 @@ module tb_ingress_ecc (
   int scrub_addr      [RAMS];
   int flips           [RAMS] [int];
   int cmd_ram;
+  int meet_host_s;
+  int meet_host_s2;
+  int meet_report;
   int seen_hint_slots;
   int cmd_word;
   int cmd_bits;
@@ -445,15 +448,29 @@ module tb_ingress_ecc (
           expect_done = 1'b1;
           demand_done = (ram < FLIGHT_FIRST);
         end
+      end else if ((meet_host_s >= 0) && ((ram == DEMAND_FIRST) || (ram == FLIGHT_FIRST))) begin
+        // A host read takes both read ports of port 0 in s, so they skip
       end else begin
         int word;
         int bad;
+        bit kept;
         word = scrub_addr[ram];
-        bad  = flips[ram].exists(word) ? flips[ram][word] : 0;
+        bad = flips[ram].exists(word) ? flips[ram][word] : 0;
+
+        // A read of the word in s + 2 drops the flight write. A report's
+        // demand write landing in s + 1 drops the scrub write and encodes
+        // the word again.
+        kept = ((ram == FLIGHT_FIRST) && (meet_host_s2 == word))
+            || ((ram == DEMAND_FIRST) && (meet_report == word));
+        if ((ram == DEMAND_FIRST) && (meet_report == word)) begin
+          flips[ram][word] = 0;
+        end
         if ((ram == HINT_RAM) && (bad != 0) && (word >= 1024)) begin
           seen_hint_slots++;
         end
-        if (bad == 1) begin
+        if ((bad == 1) && kept) begin
+          expect_corrected++;
+        end else if (bad == 1) begin
           expect_corrected++;
           flips[ram][word] = 0;
           if (ram < FLIGHT_FIRST) begin
@@ -472,9 +489,26 @@ module tb_ingress_ecc (
       end
     end
 
+    // A report taken in s - 2 lands its demand write in s + 1
+    if (meet_report >= 0) begin
+      report_valid[0]          = 1'b1;
+      report_data[0]           = '0;
+      report_data[0].alloc     = ALLOC_W'(meet_report);
+      report_data[0].occupancy = OCC_W'(demand_of[meet_report]);
+      step();
+      report_valid[0] = 1'b0;
+      step();
+    end
+
     // Cycle s
     scrub_slot = 1'b1;
+    if (meet_host_s >= 0) begin
+      host_read_valid = 1'b1;
+      host_read_alloc = ALLOC_W'(meet_host_s);
+      host_read_word  = 1'b0;
+    end
     step();
+    host_read_valid = 1'b0;
 
     // Cycle s + 1: every scrub read is counted
     check(ecc_corrected == 5'(expect_corrected), $sformatf(
@@ -501,11 +535,18 @@ module tb_ingress_ecc (
       inject_valid = 1'b0;
       #1;
     end
+    if (meet_host_s2 >= 0) begin
+      host_read_valid = 1'b1;
+      host_read_alloc = ALLOC_W'(meet_host_s2);
+      host_read_word  = 1'b1;
+      #1;
+    end
     check(scrub_writes == 5'(expect_writes), $sformatf(
           "scrub writes %0d in s + 2, expected %0d", scrub_writes, expect_writes));
     check(inject_done == (expect_done && !demand_done), "injection done in s + 2");
     check((ecc_corrected == '0) && (ecc_uncorrectable == '0), "count in s + 2");
     step();
+    host_read_valid = 1'b0;
 
     // Cycle s + 3: writes of the demand RAMs, through their write stage
     if (cancel_after == 2) begin
@@ -520,6 +561,9 @@ module tb_ingress_ecc (
     end
     scrub_slot = keep_high;
     step();
+    meet_host_s  = -1;
+    meet_host_s2 = -1;
+    meet_report  = -1;
   endtask
 
   task automatic inject_now(int ram, int word, int first, int second, bit two);
@@ -641,6 +685,9 @@ module tb_ingress_ecc (
     inject_two          = 1'b0;
     seen_landing_reads  = 0;
     seen_hint_slots     = 0;
+    meet_host_s         = -1;
+    meet_host_s2        = -1;
+    meet_report         = -1;
     seen_pop_in_rebuild = 0;
     rebuild_cycles      = 0;
     for (int ram = 0; ram < RAMS; ram++) begin
@@ -742,6 +789,44 @@ module tb_ingress_ecc (
     repeat (ALLOCS + 8) run_slot(1'b1);
     scrub_slot = 1'b0;
     step(4);
+
+    // -------------------------------------------------------------------------
+    // Scrub meetings
+    // -------------------------------------------------------------------------
+
+    // A host read in s makes the demand and flight RAMs of port 0 skip the
+    // slot. A host read of the scrub word in s + 2 drops the flight RAM's
+    // write, and a report whose demand write lands in s + 1 drops the demand
+    // RAM's write and leaves the word clean.
+    while (scrub_addr[FLIGHT_FIRST] != 200) run_slot(1'b1);
+    scrub_slot = 1'b0;
+    step(4);
+    inject_now(FLIGHT_FIRST, 200, 3, 0, 1'b0);
+    meet_host_s = 1;
+    run_slot(1'b0);
+    step(4);
+    check(scrub_addr[FLIGHT_FIRST] == 200, "flight scrub address moved in a skipped slot");
+    run_slot(1'b0);
+    step(4);
+    inject_now(FLIGHT_FIRST, 201, 3, 0, 1'b0);
+    meet_host_s2 = 201;
+    run_slot(1'b0);
+    step(4);
+    clear_sums();
+    host_read(201, 1, read_data, read_error);
+    check(!read_error && sum_corrected == 1, "flight word not left with its flip after the drop");
+    while (scrub_addr[DEMAND_FIRST] != 250) begin
+      run_slot(1'b0);
+      step(2);
+    end
+    inject_now(DEMAND_FIRST, 250, 3, 0, 1'b0);
+    meet_report = 250;
+    run_slot(1'b0);
+    step(4);
+    clear_sums();
+    host_read(250, 0, read_data, read_error);
+    check(!read_error && read_data[23:0] == 24'(demand_of[250]) && sum_corrected == 0,
+          "demand word not rewritten by the report that dropped the scrub write");
 
     // -------------------------------------------------------------------------
     // Link cut and rebuild
