@@ -86,14 +86,17 @@ module gdb_regs
     input  logic                   [     PORT_W-1:0]             i_sla_read_port,
     input  logic                   [    ALLOC_W-1:0]             i_sla_read_alloc,
     output gdb_pkg::sla_entry_t                                  o_sla_read_data,
+    output logic                                                 o_sla_read_bad,
     input  logic                   [TABLE_READS-1:0]             i_onu_read_valid,
     input  logic                   [TABLE_READS-1:0][PORT_W-1:0] i_onu_read_port,
     input  logic                   [TABLE_READS-1:0][ ONU_W-1:0] i_onu_read_index,
     output gdb_pkg::onu_entry_t    [TABLE_READS-1:0]             o_onu_read_data,
+    output logic                   [TABLE_READS-1:0]             o_onu_read_bad,
     input  logic                                                 i_window_read_valid,
     input  logic                   [     PORT_W-1:0]             i_window_read_port,
     input  logic                   [   WINDOW_W-1:0]             i_window_read_index,
     output gdb_pkg::window_entry_t                               o_window_read_data,
+    output logic                                                 o_window_read_bad,
 
     // Solver phase entry of the active bank, data one cycle later
     input  logic                        i_phase_read_valid,
@@ -101,11 +104,13 @@ module gdb_regs
     input  logic [gdb_pkg::PHASE_W-1:0] i_phase_read_frame,
     output logic [                15:0] o_phase_read_free,
     output logic [                 7:0] o_phase_read_slots,
+    output logic                        o_phase_read_bad,
 
     // Grant output fallback reads, one per port, data one cycle later
     input  logic                [NUM_PORTS-1:0]            i_fallback_read_valid,
     input  logic                [NUM_PORTS-1:0][ONU_W-1:0] i_fallback_read_onu,
     output gdb_pkg::onu_entry_t [NUM_PORTS-1:0]            o_fallback_read_entry,
+    output logic                [NUM_PORTS-1:0]            o_fallback_read_bad,
 
     // ONU live state
     input  logic               [LIVE_READ_PORTS-1:0]             i_live_read_valid,
@@ -128,6 +133,7 @@ module gdb_regs
     input  logic                [PORT_W-1:0] i_power_read_port,
     input  logic                [ ONU_W-1:0] i_power_read_onu,
     output gdb_pkg::onu_entry_t              o_power_read_entry,
+    output logic                             o_power_read_bad,
     output gdb_pkg::onu_live_t               o_power_read_live,
 
     // Discovery
@@ -262,6 +268,9 @@ module gdb_regs
   logic walk_sla_read;
   logic [T_ALLOC_W-1:0] walk_sla_alloc;
   logic [gdb_pkg::SLA_COLUMNS*32-1:0] walk_sla_data[NUM_PORTS];
+  logic [NUM_PORTS-1:0] walk_sla_bad;
+  logic walk_onu_bad;
+  logic walk_window_bad;
   logic walk_onu_read;
   logic [T_ONU_W-1:0] walk_onu_index;
   logic [31:0] walk_onu_data;
@@ -286,6 +295,7 @@ module gdb_regs
 
   // Datapath reads
   gdb_pkg::sla_entry_t [NUM_PORTS-1:0] sla_data;
+  logic [NUM_PORTS-1:0] sla_bad;
   host_response_t store_response;
   logic [NUM_PORTS-1:0] store_copy_running;
   logic copy_any_start;
@@ -329,6 +339,41 @@ module gdb_regs
   logic [ECC_GROUPS-1:0][ECC_LANES_W-1:0] ecc_scrub_writes;
   logic [ECC_GROUPS-1:0] ecc_inject_done;
 
+  // Scrub slot and the table RAMs' own reports, one set per port and one for
+  // the ONU, window and phase tables
+  localparam int unsigned TABLE_COUNT_W = 4;
+  logic [1:0] slot_cycle;
+  logic [1:0] slot_cycle_r;
+  logic slot_r;
+  logic scrub_first;
+  logic [NUM_PORTS-1:0][TABLE_COUNT_W-1:0] sla_ecc_corrected;
+  logic [NUM_PORTS-1:0][TABLE_COUNT_W-1:0] sla_ecc_uncorrectable;
+  logic [NUM_PORTS-1:0] sla_ecc_first_valid;
+  logic [NUM_PORTS-1:0][INSTANCE_W-1:0] sla_ecc_first_instance;
+  logic [NUM_PORTS-1:0][ECC_WORD_W-1:0] sla_ecc_first_word;
+  logic [NUM_PORTS-1:0][TABLE_COUNT_W-1:0] sla_scrub_writes;
+  logic [NUM_PORTS-1:0] sla_inject_done;
+  logic [5:0] store_ecc_corrected;
+  logic [5:0] store_ecc_uncorrectable;
+  logic store_ecc_first_valid;
+  logic [INSTANCE_W-1:0] store_ecc_first_instance;
+  logic [ECC_WORD_W-1:0] store_ecc_first_word;
+  logic [ECC_LANE_W-1:0] store_ecc_first_lane;
+  logic [3:0] store_scrub_writes;
+  logic store_inject_done;
+  logic phase_ecc_corrected;
+  logic phase_ecc_uncorrectable;
+  logic [ECC_WORD_W-1:0] phase_ecc_word;
+  logic phase_scrub_write;
+  logic phase_inject_done;
+  logic [7:0] tables_corrected;
+  logic [7:0] tables_uncorrectable;
+  logic [7:0] tables_scrub_writes;
+  logic tables_first_valid;
+  logic [INSTANCE_W-1:0] tables_first_instance;
+  logic [ECC_WORD_W-1:0] tables_first_word;
+  logic [ECC_LANE_W-1:0] tables_first_lane;
+
   // Configuration copy
   logic [NUM_PORTS-1:0] port_sla_copy_valid;
   logic [NUM_PORTS-1:0][T_ALLOC_W-1:0] port_sla_copy_alloc;
@@ -357,6 +402,25 @@ module gdb_regs
   assign o_init_sweep   = sweeping_r;
   assign o_init_address = sweep_address_r;
   assign o_init_done    = !sweeping_r;
+
+  // ===========================================================================
+  // Scrub slot
+  // ===========================================================================
+
+  // Slots can run back to back, so the cycles are counted from the rising
+  // edge modulo the slot length, and s is cycle 0 of each slot.
+  assign slot_cycle  = slot_r ? slot_cycle_r + 1'b1 : 2'd0;
+  assign scrub_first = i_scrub_slot && (slot_cycle == 2'd0) && !sweeping_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r       <= 1'b0;
+      slot_cycle_r <= '0;
+    end else begin
+      slot_r       <= i_scrub_slot;
+      slot_cycle_r <= slot_cycle;
+    end
+  end
 
   // ===========================================================================
   // APB slave
@@ -430,7 +494,8 @@ module gdb_regs
 
     gdb_regs_tables #(
         .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
-        .SWEEP_W        (SWEEP_W)
+        .SWEEP_W        (SWEEP_W),
+        .PORT           (port)
     ) u_tables (
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
@@ -446,6 +511,7 @@ module gdb_regs
         .i_walk_sla_read     (walk_here && walk_sla_read),
         .i_walk_sla_alloc    (walk_sla_alloc),
         .o_walk_sla_data     (walk_sla_data[port]),
+        .o_walk_sla_bad      (walk_sla_bad[port]),
         .i_walk_ce_write     (walk_here && walk_ce_write),
         .i_walk_ce_alloc     (walk_ce_alloc),
         .i_walk_ce_data      (walk_ce_data),
@@ -464,7 +530,23 @@ module gdb_regs
         .o_sla_copy_reporting(port_sla_copy_reporting[port]),
         .i_sla_read          (sla_read),
         .i_sla_alloc         (T_ALLOC_W'(i_sla_read_alloc)),
-        .o_sla_data          (sla_data[port])
+        .o_sla_data          (sla_data[port]),
+        .o_sla_bad           (sla_bad[port]),
+        .i_scrub_first       (scrub_first),
+        .i_inject_valid      (o_inject_valid),
+        .i_inject_instance   (o_inject_instance),
+        .i_inject_word       (o_inject_word),
+        .i_inject_lane       (o_inject_lane),
+        .i_inject_first      (o_inject_first),
+        .i_inject_second     (o_inject_second),
+        .i_inject_two        (o_inject_two),
+        .o_inject_done       (sla_inject_done[port]),
+        .o_ecc_corrected     (sla_ecc_corrected[port]),
+        .o_ecc_uncorrectable (sla_ecc_uncorrectable[port]),
+        .o_ecc_first_valid   (sla_ecc_first_valid[port]),
+        .o_ecc_first_instance(sla_ecc_first_instance[port]),
+        .o_ecc_first_word    (sla_ecc_first_word[port]),
+        .o_scrub_writes      (sla_scrub_writes[port])
     );
   end
 
@@ -510,9 +592,11 @@ module gdb_regs
       .i_walk_onu_read    (walk_onu_read),
       .i_walk_onu_index   (walk_onu_index),
       .o_walk_onu_data    (walk_onu_data),
+      .o_walk_onu_bad     (walk_onu_bad),
       .i_walk_window_read (walk_window_read),
       .i_walk_window_index(walk_window_index),
       .o_walk_window_data (walk_window_data),
+      .o_walk_window_bad  (walk_window_bad),
       .i_copy_start       (copy_any_start),
       .i_copy_port        (copy_start_port),
       .o_copy_running     (store_copy_running),
@@ -522,18 +606,38 @@ module gdb_regs
       .i_onu_port         (i_onu_read_port),
       .i_onu_index        (table_onu_index),
       .o_onu_data         (o_onu_read_data),
+      .o_onu_bad          (o_onu_read_bad),
       .i_window_read      (i_window_read_valid),
       .i_window_port      (i_window_read_port),
       .i_window_index     (i_window_read_index),
       .o_window_data      (o_window_read_data),
+      .o_window_bad       (o_window_read_bad),
       .i_fallback_read    (i_fallback_read_valid),
       .i_fallback_index   (fallback_onu_index),
       .o_fallback_data    (o_fallback_read_entry),
+      .o_fallback_bad     (o_fallback_read_bad),
       .o_power_ready      (power_ready),
       .i_power_read       (power_read),
       .i_power_port       (i_power_read_port),
       .i_power_index      (T_ONU_W'(i_power_read_onu)),
-      .o_power_data       (o_power_read_entry)
+      .o_power_data       (o_power_read_entry),
+      .o_power_bad        (o_power_read_bad),
+      .i_scrub_first      (scrub_first),
+      .i_inject_valid     (o_inject_valid),
+      .i_inject_instance  (o_inject_instance),
+      .i_inject_word      (o_inject_word),
+      .i_inject_lane      (o_inject_lane),
+      .i_inject_first     (o_inject_first),
+      .i_inject_second    (o_inject_second),
+      .i_inject_two       (o_inject_two),
+      .o_inject_done      (store_inject_done),
+      .o_ecc_corrected     (store_ecc_corrected),
+      .o_ecc_uncorrectable (store_ecc_uncorrectable),
+      .o_ecc_first_valid   (store_ecc_first_valid),
+      .o_ecc_first_instance(store_ecc_first_instance),
+      .o_ecc_first_word    (store_ecc_first_word),
+      .o_ecc_first_lane    (store_ecc_first_lane),
+      .o_scrub_writes      (store_scrub_writes)
   );
 
   // ===========================================================================
@@ -645,12 +749,15 @@ module gdb_regs
       .o_sla_read     (walk_sla_read),
       .o_sla_alloc    (walk_sla_alloc),
       .i_sla_data     (walk_sla_data[walk_port]),
+      .i_sla_bad      (walk_sla_bad[walk_port]),
       .o_onu_read     (walk_onu_read),
       .o_onu_index    (walk_onu_index),
       .i_onu_data     (walk_onu_data),
+      .i_onu_bad      (walk_onu_bad),
       .o_window_read  (walk_window_read),
       .o_window_index (walk_window_index),
       .i_window_data  (walk_window_data),
+      .i_window_bad   (walk_window_bad),
       .o_ce_write     (walk_ce_write),
       .o_ce_alloc     (walk_ce_alloc),
       .o_ce_data      (walk_ce_data),
@@ -682,7 +789,21 @@ module gdb_regs
       .i_read_port   (i_phase_read_port),
       .i_read_frame  (i_phase_read_frame),
       .o_read_free   (o_phase_read_free),
-      .o_read_slots  (o_phase_read_slots)
+      .o_read_slots  (o_phase_read_slots),
+      .o_read_bad    (o_phase_read_bad),
+      .i_scrub_first      (scrub_first),
+      .i_inject_valid     (o_inject_valid),
+      .i_inject_instance  (o_inject_instance),
+      .i_inject_word      (o_inject_word),
+      .i_inject_lane      (o_inject_lane),
+      .i_inject_first     (o_inject_first),
+      .i_inject_second    (o_inject_second),
+      .i_inject_two       (o_inject_two),
+      .o_inject_done      (phase_inject_done),
+      .o_ecc_corrected    (phase_ecc_corrected),
+      .o_ecc_uncorrectable(phase_ecc_uncorrectable),
+      .o_ecc_word         (phase_ecc_word),
+      .o_scrub_write      (phase_scrub_write)
   );
 
   // ===========================================================================
@@ -757,8 +878,47 @@ module gdb_regs
   // Error correction
   // ===========================================================================
 
-  // Each counting group has one owner. The table RAMs of this unit report no
-  // lane, scrub write or injection until their wrappers carry the code.
+  // The table group gathers the SLA columns of every port, then the ONU,
+  // window and phase tables, in instance order. The group's input is as wide
+  // as the other units' ports, so a cycle with more lanes than it holds adds
+  // the most it can hold.
+  always_comb begin
+    tables_corrected      = 8'(store_ecc_corrected) + 8'(phase_ecc_corrected);
+    tables_uncorrectable  = 8'(store_ecc_uncorrectable) + 8'(phase_ecc_uncorrectable);
+    tables_scrub_writes   = 8'(store_scrub_writes) + 8'(phase_scrub_write);
+    tables_first_valid    = 1'b0;
+    tables_first_instance = '0;
+    tables_first_word     = '0;
+    tables_first_lane     = '0;
+    if (phase_ecc_uncorrectable) begin
+      tables_first_valid    = 1'b1;
+      tables_first_instance = INSTANCE_W'(57);
+      tables_first_word     = phase_ecc_word;
+    end
+    if (store_ecc_first_valid) begin
+      tables_first_valid    = 1'b1;
+      tables_first_instance = store_ecc_first_instance;
+      tables_first_word     = store_ecc_first_word;
+      tables_first_lane     = store_ecc_first_lane;
+    end
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      tables_corrected     += 8'(sla_ecc_corrected[port]);
+      tables_uncorrectable += 8'(sla_ecc_uncorrectable[port]);
+      tables_scrub_writes  += 8'(sla_scrub_writes[port]);
+      if (sla_ecc_first_valid[port]) begin
+        tables_first_valid    = 1'b1;
+        tables_first_instance = sla_ecc_first_instance[port];
+        tables_first_word     = sla_ecc_first_word[port];
+        tables_first_lane     = '0;
+      end
+    end
+  end
+
+  function automatic logic [ECC_LANES_W-1:0] saturate(logic [7:0] count);
+    return (count > 8'((1 << ECC_LANES_W) - 1)) ? '1 : ECC_LANES_W'(count);
+  endfunction
+
+  // Each counting group has one owner.
   always_comb begin
     ecc_corrected[ECC_GROUP_OCCUPANCY]       = i_ingress_ecc_corrected;
     ecc_corrected[ECC_GROUP_CREDIT]          = i_credit_ecc_corrected;
@@ -766,7 +926,7 @@ module gdb_regs
     ecc_corrected[ECC_GROUP_WORK]            = i_solver_ecc_corrected;
     ecc_corrected[ECC_GROUP_LISTS]           = i_grant_ecc_corrected;
     ecc_corrected[ECC_GROUP_SUPERVISOR]      = i_supervisor_ecc_corrected;
-    ecc_corrected[ECC_GROUP_TABLES]          = '0;
+    ecc_corrected[ECC_GROUP_TABLES]          = saturate(tables_corrected);
 
     ecc_uncorrectable[ECC_GROUP_OCCUPANCY]   = i_ingress_ecc_uncorrectable;
     ecc_uncorrectable[ECC_GROUP_CREDIT]      = i_credit_ecc_uncorrectable;
@@ -774,7 +934,7 @@ module gdb_regs
     ecc_uncorrectable[ECC_GROUP_WORK]        = i_solver_ecc_uncorrectable;
     ecc_uncorrectable[ECC_GROUP_LISTS]       = i_grant_ecc_uncorrectable;
     ecc_uncorrectable[ECC_GROUP_SUPERVISOR]  = i_supervisor_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_TABLES]      = '0;
+    ecc_uncorrectable[ECC_GROUP_TABLES]      = saturate(tables_uncorrectable);
 
     ecc_first_valid[ECC_GROUP_OCCUPANCY]     = i_ingress_ecc_first_valid;
     ecc_first_valid[ECC_GROUP_CREDIT]        = i_credit_ecc_first_valid;
@@ -782,7 +942,7 @@ module gdb_regs
     ecc_first_valid[ECC_GROUP_WORK]          = i_solver_ecc_first_valid;
     ecc_first_valid[ECC_GROUP_LISTS]         = i_grant_ecc_first_valid;
     ecc_first_valid[ECC_GROUP_SUPERVISOR]    = i_supervisor_ecc_first_valid;
-    ecc_first_valid[ECC_GROUP_TABLES]        = 1'b0;
+    ecc_first_valid[ECC_GROUP_TABLES]        = tables_first_valid;
 
     ecc_first_instance[ECC_GROUP_OCCUPANCY]  = i_ingress_ecc_first_instance;
     ecc_first_instance[ECC_GROUP_CREDIT]     = i_credit_ecc_first_instance;
@@ -790,7 +950,7 @@ module gdb_regs
     ecc_first_instance[ECC_GROUP_WORK]       = i_solver_ecc_first_instance;
     ecc_first_instance[ECC_GROUP_LISTS]      = i_grant_ecc_first_instance;
     ecc_first_instance[ECC_GROUP_SUPERVISOR] = i_supervisor_ecc_first_instance;
-    ecc_first_instance[ECC_GROUP_TABLES]     = '0;
+    ecc_first_instance[ECC_GROUP_TABLES]     = tables_first_instance;
 
     ecc_first_word[ECC_GROUP_OCCUPANCY]      = i_ingress_ecc_first_word;
     ecc_first_word[ECC_GROUP_CREDIT]         = i_credit_ecc_first_word;
@@ -798,7 +958,7 @@ module gdb_regs
     ecc_first_word[ECC_GROUP_WORK]           = i_solver_ecc_first_word;
     ecc_first_word[ECC_GROUP_LISTS]          = i_grant_ecc_first_word;
     ecc_first_word[ECC_GROUP_SUPERVISOR]     = i_supervisor_ecc_first_word;
-    ecc_first_word[ECC_GROUP_TABLES]         = '0;
+    ecc_first_word[ECC_GROUP_TABLES]         = tables_first_word;
 
     ecc_first_lane[ECC_GROUP_OCCUPANCY]      = i_ingress_ecc_first_lane;
     ecc_first_lane[ECC_GROUP_CREDIT]         = i_credit_ecc_first_lane;
@@ -806,7 +966,7 @@ module gdb_regs
     ecc_first_lane[ECC_GROUP_WORK]           = i_solver_ecc_first_lane;
     ecc_first_lane[ECC_GROUP_LISTS]          = i_grant_ecc_first_lane;
     ecc_first_lane[ECC_GROUP_SUPERVISOR]     = i_supervisor_ecc_first_lane;
-    ecc_first_lane[ECC_GROUP_TABLES]         = '0;
+    ecc_first_lane[ECC_GROUP_TABLES]         = tables_first_lane;
 
     ecc_scrub_writes[ECC_GROUP_OCCUPANCY]    = i_ingress_scrub_writes;
     ecc_scrub_writes[ECC_GROUP_CREDIT]       = i_credit_scrub_writes;
@@ -814,7 +974,7 @@ module gdb_regs
     ecc_scrub_writes[ECC_GROUP_WORK]         = i_solver_scrub_writes;
     ecc_scrub_writes[ECC_GROUP_LISTS]        = i_grant_scrub_writes;
     ecc_scrub_writes[ECC_GROUP_SUPERVISOR]   = i_supervisor_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_TABLES]       = '0;
+    ecc_scrub_writes[ECC_GROUP_TABLES]       = saturate(tables_scrub_writes);
 
     ecc_inject_done[ECC_GROUP_OCCUPANCY]     = i_ingress_inject_done;
     ecc_inject_done[ECC_GROUP_CREDIT]        = i_credit_inject_done;
@@ -822,7 +982,8 @@ module gdb_regs
     ecc_inject_done[ECC_GROUP_WORK]          = i_solver_inject_done;
     ecc_inject_done[ECC_GROUP_LISTS]         = i_grant_inject_done;
     ecc_inject_done[ECC_GROUP_SUPERVISOR]    = i_supervisor_inject_done;
-    ecc_inject_done[ECC_GROUP_TABLES]        = 1'b0;
+    ecc_inject_done[ECC_GROUP_TABLES]        = (|sla_inject_done) || store_inject_done ||
+                                               phase_inject_done;
   end
 
   gdb_regs_ecc #(
@@ -937,7 +1098,9 @@ module gdb_regs
       .i_sla_read(i_sla_read_valid),
       .i_sla_port(i_sla_read_port),
       .i_sla_data(sla_data),
-      .o_sla_data(o_sla_read_data)
+      .i_sla_bad (sla_bad),
+      .o_sla_data(o_sla_read_data),
+      .o_sla_bad (o_sla_read_bad)
   );
 
   // ===========================================================================

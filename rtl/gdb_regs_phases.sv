@@ -2,9 +2,12 @@
 // gdb_regs_phases.sv : reserved capacity per port, bank and frame phase
 // =============================================================================
 
-module gdb_regs_phases #(
+module gdb_regs_phases
+  import gdb_regs_pkg::*;
+#(
     parameter  int unsigned NUM_PORTS   = gdb_pkg::NUM_PORTS,
     parameter  int unsigned FRAME_WORDS = gdb_pkg::FRAME_WORDS,
+    parameter  int unsigned INSTANCE    = 57,
     localparam int unsigned PORT_W      = gdb_pkg::PORT_W,
     localparam int unsigned PHASE_W     = gdb_pkg::PHASE_W,
     localparam int unsigned FREE_W      = 16,
@@ -28,13 +31,32 @@ module gdb_regs_phases #(
     input  logic [   PORT_W-1:0] i_read_port,
     input  logic [  PHASE_W-1:0] i_read_frame,
     output logic [   FREE_W-1:0] o_read_free,
-    output logic [  SLOTS_W-1:0] o_read_slots
+    output logic [  SLOTS_W-1:0] o_read_slots,
+    output logic                 o_read_bad,
+
+    // Scrub slot and injection
+    input  logic                  i_scrub_first,
+    input  logic                  i_inject_valid,
+    input  logic [INSTANCE_W-1:0] i_inject_instance,
+    input  logic [ECC_WORD_W-1:0] i_inject_word,
+    input  logic [ECC_LANE_W-1:0] i_inject_lane,
+    input  logic [ ECC_BIT_W-1:0] i_inject_first,
+    input  logic [ ECC_BIT_W-1:0] i_inject_second,
+    input  logic                  i_inject_two,
+    output logic                  o_inject_done,
+
+    // Counted lane and scrub write
+    output logic                  o_ecc_corrected,
+    output logic                  o_ecc_uncorrectable,
+    output logic [ECC_WORD_W-1:0] o_ecc_word,
+    output logic                  o_scrub_write
 );
 
   localparam int unsigned PHASES = 1 << PHASE_W;
   localparam int unsigned DEPTH = NUM_PORTS * 2 * PHASES;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned ENTRY_W = FREE_W + SLOTS_W;
+  localparam int unsigned CODE_W = ENTRY_W + gdb_secded_pkg::check_width(ENTRY_W);
 
   // ===========================================================================
   // Banks
@@ -90,24 +112,138 @@ module gdb_regs_phases #(
   logic [ ADDR_W-1:0] read_addr;
   logic [PHASE_W-1:0] period_mask;
   logic [ENTRY_W-1:0] read_data;
+  logic [ CODE_W-1:0] read_code;
+  logic               read_corrected;
+  logic               read_uncorrectable;
   logic               read_filled_r;
+  logic               ram_read;
+  logic [ ADDR_W-1:0] ram_read_addr;
+  logic               ram_write;
+  logic [ ADDR_W-1:0] ram_write_addr;
+  logic [ENTRY_W-1:0] ram_write_data;
 
   assign write_addr  = {i_walk_port, !active_region_r[i_walk_port], i_write_phase};
   assign period_mask = PHASE_W'((8'd1 << active_period_r[i_read_port]) - 8'd1);
   assign read_addr   = {i_read_port, active_region_r[i_read_port], i_read_frame & period_mask};
 
+  // ===========================================================================
+  // Scrub and injection
+  // ===========================================================================
+
+  // The solver's read and the walk's write come first. A slot reads in s,
+  // takes the data in s + 1 and writes in s + 2.
+  logic              inject_here;
+  logic              scrub_read;
+  logic              inject_read;
+  logic [ADDR_W-1:0] scrub_address_r;
+  logic              scrub_data_r;
+  logic              scrub_stage_r;
+  logic              scrub_inject_r;
+  logic              scrub_fix_r;
+  logic              scrub_dropped_r;
+  logic [ADDR_W-1:0] scrub_word_r;
+  logic [ENTRY_W-1:0] scrub_wdata_r;
+  logic [CODE_W-1:0] scrub_code_r;
+  logic [CODE_W-1:0] flip;
+  logic              scrub_write;
+  logic              counted_r;
+  logic [ADDR_W-1:0] counted_addr_r;
+
+  assign inject_here = i_inject_valid && (32'(i_inject_instance) == INSTANCE) &&
+      (32'(i_inject_word) < DEPTH) && (i_inject_lane == '0) && (32'(i_inject_first) < CODE_W) &&
+      (!i_inject_two || ((32'(i_inject_second) < CODE_W) && (i_inject_second != i_inject_first)));
+
+  logic [ADDR_W-1:0] slot_address;
+  assign slot_address = inject_here ? ADDR_W'(i_inject_word) : scrub_address_r;
+
+  logic slot_free;
+  assign slot_free = i_scrub_first && !i_sleep && !i_read_valid &&
+                     !(i_write && (write_addr == slot_address));
+
+  assign inject_read = slot_free && inject_here;
+  assign scrub_read  = slot_free && !inject_here;
+
+  always_comb begin
+    flip = '0;
+    flip[i_inject_first[$clog2(CODE_W)-1:0]] = 1'b1;
+    if (i_inject_two) begin
+      flip[i_inject_second[$clog2(CODE_W)-1:0]] = 1'b1;
+    end
+  end
+
+  assign scrub_write = scrub_stage_r && !i_write && !scrub_dropped_r && !i_sleep &&
+                       !(i_read_valid && (read_addr == scrub_word_r)) &&
+                       (scrub_inject_r ? i_inject_valid : scrub_fix_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_address_r <= '0;
+      scrub_data_r    <= 1'b0;
+      scrub_stage_r   <= 1'b0;
+      scrub_inject_r  <= 1'b0;
+      scrub_fix_r     <= 1'b0;
+      scrub_dropped_r <= 1'b0;
+      scrub_word_r    <= '0;
+      counted_r       <= 1'b0;
+      counted_addr_r  <= '0;
+    end else begin
+      scrub_data_r  <= scrub_read || inject_read;
+      scrub_stage_r <= scrub_data_r;
+      counted_r     <= (i_read_valid && active_filled_r[i_read_port]) || scrub_read;
+      if (i_read_valid) begin
+        counted_addr_r <= read_addr;
+      end else if (scrub_read) begin
+        counted_addr_r <= scrub_address_r;
+      end
+      if (scrub_read) begin
+        scrub_address_r <= scrub_address_r + 1'b1;
+      end
+      if (scrub_read || inject_read) begin
+        scrub_inject_r  <= inject_read;
+        scrub_word_r    <= slot_address;
+        scrub_dropped_r <= 1'b0;
+      end else if (i_write && (write_addr == scrub_word_r)) begin
+        scrub_dropped_r <= 1'b1;
+      end
+      if (scrub_data_r) begin
+        scrub_fix_r <= read_corrected;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_data_r) begin
+      scrub_wdata_r <= read_data;
+      scrub_code_r  <= read_code ^ flip;
+    end
+  end
+
+  assign ram_read       = i_read_valid || scrub_read || inject_read;
+  assign ram_read_addr  = i_read_valid ? read_addr : slot_address;
+  assign ram_write      = i_write || scrub_write;
+  assign ram_write_addr = i_write ? write_addr : scrub_word_r;
+  assign ram_write_data = i_write ? {i_write_slots, i_write_free} : scrub_wdata_r;
+
   gdb_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(ENTRY_W)
+      .DEPTH (DEPTH),
+      .WIDTH (ENTRY_W),
+      .SECDED(1'b1),
+      .LANE_W(ENTRY_W)
   ) u_table (
-      .i_clk       (i_clk),
-      .i_sleep     (i_sleep),
-      .i_read      (i_read_valid),
-      .i_read_addr (read_addr),
-      .o_read_data (read_data),
-      .i_write     (i_write),
-      .i_write_addr(write_addr),
-      .i_write_data({i_write_slots, i_write_free})
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sleep             (i_sleep),
+      .i_read              (ram_read),
+      .i_read_addr         (ram_read_addr),
+      .o_read_data         (read_data),
+      .o_read_corrected    (read_corrected),
+      .o_read_uncorrectable(read_uncorrectable),
+      .o_read_code         (read_code),
+      .i_write             (ram_write),
+      .i_write_addr        (ram_write_addr),
+      .i_write_data        (ram_write_data),
+      .i_write_raw         (!i_write && scrub_inject_r),
+      .i_write_code        (scrub_code_r)
   );
 
   always_ff @(posedge i_clk) begin
@@ -121,6 +257,13 @@ module gdb_regs_phases #(
   // A bank without a passed walk has no reserved window
   assign o_read_free  = read_filled_r ? read_data[FREE_W-1:0] : FREE_W'(FRAME_WORDS);
   assign o_read_slots = read_filled_r ? read_data[ENTRY_W-1:FREE_W] : '0;
+  assign o_read_bad   = read_filled_r && read_uncorrectable;
+
+  assign o_ecc_corrected     = counted_r && read_corrected;
+  assign o_ecc_uncorrectable = counted_r && read_uncorrectable;
+  assign o_ecc_word          = ECC_WORD_W'(counted_addr_r);
+  assign o_scrub_write       = scrub_write && !scrub_inject_r;
+  assign o_inject_done       = scrub_write && scrub_inject_r;
 
   // ===========================================================================
   // Assertions

@@ -184,7 +184,10 @@ package gdb_regs_pkg;
     ERROR_WINDOW_SIZE     = 5'd18,
     ERROR_DISCOVERY_PLACE = 5'd19,
     ERROR_GUARANTEE       = 5'd20,
-    ERROR_SLOTS           = 5'd21
+    ERROR_SLOTS           = 5'd21,
+    ERROR_ONU_UNREADABLE  = 5'd22,
+    ERROR_SLA_UNREADABLE  = 5'd23,
+    ERROR_WINDOW_UNREADABLE = 5'd24
   } commit_error_e;
 
   // ===========================================================================

@@ -15,14 +15,17 @@ module gdb_regs_reads #(
 
     // Data of each port's SLA banks
     input gdb_pkg::sla_entry_t [NUM_PORTS-1:0] i_sla_data,
+    input logic                [NUM_PORTS-1:0] i_sla_bad,
 
-    // Read data two cycles after the read
-    output gdb_pkg::sla_entry_t o_sla_data
+    // Read data and uncorrectable flag two cycles after the read
+    output gdb_pkg::sla_entry_t o_sla_data,
+    output logic                o_sla_bad
 );
 
   logic                             sla_valid_r;
   logic                [PORT_W-1:0] sla_port_r;
   gdb_pkg::sla_entry_t              sla_data_r;
+  logic                             sla_bad_r;
 
   // ===========================================================================
   // Port of each read and its data
@@ -33,6 +36,7 @@ module gdb_regs_reads #(
       sla_valid_r <= 1'b0;
       sla_port_r  <= '0;
       sla_data_r  <= '0;
+      sla_bad_r   <= 1'b0;
     end else begin
       sla_valid_r <= i_sla_read;
       if (i_sla_read) begin
@@ -40,11 +44,13 @@ module gdb_regs_reads #(
       end
       if (sla_valid_r) begin
         sla_data_r <= i_sla_data[sla_port_r];
+        sla_bad_r  <= i_sla_bad[sla_port_r];
       end
     end
   end
 
   assign o_sla_data = sla_data_r;
+  assign o_sla_bad  = sla_bad_r;
 
   // ===========================================================================
   // Assertions

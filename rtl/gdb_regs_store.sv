@@ -37,9 +37,11 @@ module gdb_regs_store
     input  logic                i_walk_onu_read,
     input  logic [   ONU_W-1:0] i_walk_onu_index,
     output logic [        31:0] o_walk_onu_data,
+    output logic                o_walk_onu_bad,
     input  logic                i_walk_window_read,
     input  logic [WINDOW_W-1:0] i_walk_window_index,
     output logic [        63:0] o_walk_window_data,
+    output logic                o_walk_window_bad,
 
     // Background copy of one port at a time, and its latency-critical words
     input  logic                                        i_copy_start,
@@ -53,22 +55,46 @@ module gdb_regs_store
     input  logic                   [READ_PORTS-1:0][  PORT_W-1:0] i_onu_port,
     input  logic                   [READ_PORTS-1:0][   ONU_W-1:0] i_onu_index,
     output gdb_pkg::onu_entry_t    [READ_PORTS-1:0]               o_onu_data,
+    output logic                   [READ_PORTS-1:0]               o_onu_bad,
     input  logic                                                  i_window_read,
     input  logic                   [    PORT_W-1:0]               i_window_port,
     input  logic                   [  WINDOW_W-1:0]               i_window_index,
     output gdb_pkg::window_entry_t                                o_window_data,
+    output logic                                                  o_window_bad,
 
     // Fallback reads, one per port, data one cycle later
     input  logic                [NUM_PORTS-1:0]            i_fallback_read,
     input  logic                [NUM_PORTS-1:0][ONU_W-1:0] i_fallback_index,
     output gdb_pkg::onu_entry_t [NUM_PORTS-1:0]            o_fallback_data,
+    output logic                [NUM_PORTS-1:0]            o_fallback_bad,
 
     // Wake sweep reads on the shared copy, taken when ready
     output logic                                           o_power_ready,
     input  logic                                           i_power_read,
     input  logic                [   PORT_W-1:0]            i_power_port,
     input  logic                [    ONU_W-1:0]            i_power_index,
-    output gdb_pkg::onu_entry_t                            o_power_data
+    output gdb_pkg::onu_entry_t                            o_power_data,
+    output logic                                           o_power_bad,
+
+    // Scrub slot and injection
+    input  logic                  i_scrub_first,
+    input  logic                  i_inject_valid,
+    input  logic [INSTANCE_W-1:0] i_inject_instance,
+    input  logic [ECC_WORD_W-1:0] i_inject_word,
+    input  logic [ECC_LANE_W-1:0] i_inject_lane,
+    input  logic [ ECC_BIT_W-1:0] i_inject_first,
+    input  logic [ ECC_BIT_W-1:0] i_inject_second,
+    input  logic                  i_inject_two,
+    output logic                  o_inject_done,
+
+    // Counted lanes and scrub writes of the ONU and window copies
+    output logic [             5:0] o_ecc_corrected,
+    output logic [             5:0] o_ecc_uncorrectable,
+    output logic                    o_ecc_first_valid,
+    output logic [  INSTANCE_W-1:0] o_ecc_first_instance,
+    output logic [  ECC_WORD_W-1:0] o_ecc_first_word,
+    output logic [  ECC_LANE_W-1:0] o_ecc_first_lane,
+    output logic [             3:0] o_scrub_writes
 );
 
   // ===========================================================================
@@ -89,6 +115,18 @@ module gdb_regs_store
   localparam int unsigned FALLBACK_ADDR_W = 1 + ONU_WORD_W;
   localparam int unsigned FALLBACK_WORDS = 2 * (ONUS_PER_PORT / LANES);
   localparam int unsigned ONU_COPIES = 3;
+  localparam int unsigned WINDOW_COPIES = 2;
+  localparam int unsigned WINDOW_LANES = 2;
+  localparam int unsigned ONU_CODE_LANE_W = LANE_W + gdb_secded_pkg::check_width(LANE_W);
+  localparam int unsigned WINDOW_CODE_LANE_W =
+      WINDOW_LANE_W + gdb_secded_pkg::check_width(WINDOW_LANE_W);
+  localparam int unsigned ONU_CODE_W = LANES * ONU_CODE_LANE_W;
+  localparam int unsigned WINDOW_CODE_W = WINDOW_LANES * WINDOW_CODE_LANE_W;
+
+  // Instances of section 18.8
+  localparam int unsigned INSTANCE_ONU = 48;
+  localparam int unsigned INSTANCE_FALLBACK = INSTANCE_ONU + ONU_COPIES;
+  localparam int unsigned INSTANCE_WINDOW = INSTANCE_FALLBACK + 4;
 
   // ONU copies
   localparam int unsigned ONU_SOLVER = 0;
@@ -146,21 +184,35 @@ module gdb_regs_store
   logic [  ONU_COPIES-1:0]                   onu_read;
   logic [  ONU_COPIES-1:0][  ONU_ADDR_W-1:0] onu_read_address;
   logic [  ONU_COPIES-1:0][      WORD_W-1:0] onu_rdata;
-  logic [             1:0]                   window_read;
-  logic [             1:0][WINDOW_ADDR_W-1:0] window_read_address;
-  logic [             1:0][      WORD_W-1:0] window_rdata;
+  logic [  ONU_COPIES-1:0][       LANES-1:0] onu_rcorrected;
+  logic [  ONU_COPIES-1:0][       LANES-1:0] onu_runcorrectable;
+  logic [  ONU_COPIES-1:0][  ONU_CODE_W-1:0] onu_rcode;
+  logic [WINDOW_COPIES-1:0]                   window_read;
+  logic [WINDOW_COPIES-1:0][WINDOW_ADDR_W-1:0] window_read_address;
+  logic [WINDOW_COPIES-1:0][      WORD_W-1:0] window_rdata;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_rcorrected;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_runcorrectable;
+  logic [WINDOW_COPIES-1:0][WINDOW_CODE_W-1:0] window_rcode;
   logic [   NUM_PORTS-1:0][      WORD_W-1:0] fallback_rdata;
+  logic [   NUM_PORTS-1:0][       LANES-1:0] fallback_rcorrected;
+  logic [   NUM_PORTS-1:0][       LANES-1:0] fallback_runcorrectable;
+  logic [   NUM_PORTS-1:0][  ONU_CODE_W-1:0] fallback_rcode;
   logic [   NUM_PORTS-1:0][  LANE_SEL_W-1:0] fallback_lane_r;
+  logic [   NUM_PORTS-1:0][FALLBACK_ADDR_W-1:0] fallback_address_r;
 
   // Write ports, one schedule per table
   logic                                      onu_write;
   logic [  ONU_ADDR_W-1:0]                   onu_write_address;
   logic [      WORD_W-1:0]                   onu_wdata;
   logic [      WORD_W-1:0]                   onu_wmask;
+  logic [       LANES-1:0]                   onu_wraw;
+  logic [  ONU_CODE_W-1:0]                   onu_wcode;
   logic                                      window_write;
   logic [WINDOW_ADDR_W-1:0]                  window_write_address;
   logic [      WORD_W-1:0]                   window_wdata;
   logic [      WORD_W-1:0]                   window_wmask;
+  logic [WINDOW_LANES-1:0]                   window_wraw;
+  logic [WINDOW_CODE_W-1:0]                  window_wcode;
 
   // Writes as they reach the RAMs, one cycle after the write port
   logic                                      onu_write_r;
@@ -168,8 +220,10 @@ module gdb_regs_store
   logic                                      window_write_r;
   logic [WINDOW_ADDR_W-1:0]                  window_write_address_r;
 
-  // Lane of each ONU read
+  // Lane and address of each ONU read
   logic [  ONU_COPIES-1:0][  LANE_SEL_W-1:0] onu_lane_r;
+  logic [  ONU_COPIES-1:0][  ONU_ADDR_W-1:0] onu_address_r;
+  logic [WINDOW_COPIES-1:0][WINDOW_ADDR_W-1:0] window_address_r;
 
   // Host
   logic                                      host_onu;
@@ -185,6 +239,7 @@ module gdb_regs_store
   logic [   PORT_W-1:0]                      host_port;
   logic                                      host_bank;
   logic [       31:0]                        host_wdata;
+  logic                                      host_rbad;
 
   // Background copy
   logic [   PORT_W-1:0]                      copy_port_r;
@@ -195,21 +250,39 @@ module gdb_regs_store
   logic [ ONU_WORD_W-1:0]                    onu_copy_word_address_r;
   logic                                      onu_copy_held_r;
   logic [     WORD_W-1:0]                    onu_copy_held_data_r;
+  logic [      LANES-1:0]                    onu_copy_held_bad_r;
+  logic [ ONU_CODE_W-1:0]                    onu_copy_held_code_r;
   logic                                      onu_copy_write;
   logic                                      onu_copy_blocked;
   logic                                      onu_copy_read;
   logic [     WORD_W-1:0]                    onu_copy_data;
+  logic [      LANES-1:0]                    onu_copy_bad;
+  logic [ ONU_CODE_W-1:0]                    onu_copy_code;
   logic                                      window_copy_pending_r;
   logic [   WINDOW_W-1:0]                    window_copy_address_r;
   logic                                      window_copy_word_r;
   logic [   WINDOW_W-1:0]                    window_copy_word_address_r;
   logic                                      window_copy_held_r;
   logic [     WORD_W-1:0]                    window_copy_held_data_r;
+  logic [WINDOW_LANES-1:0]                   window_copy_held_bad_r;
+  logic [WINDOW_CODE_W-1:0]                  window_copy_held_code_r;
   logic                                      window_copy_write;
   logic                                      window_copy_blocked;
   logic                                      window_copy_read;
   logic [     WORD_W-1:0]                    window_copy_data;
+  logic [WINDOW_LANES-1:0]                   window_copy_bad;
+  logic [WINDOW_CODE_W-1:0]                  window_copy_code;
   logic                                      copy_running;
+
+  // Scrub slots and repair requests of the two tables
+  logic                                      onu_scrub_write_any;
+  logic [  ONU_ADDR_W-1:0]                   onu_slot_word_r;
+  logic                                      onu_repair_request;
+  logic [  ONU_ADDR_W-1:0]                   onu_repair_word;
+  logic                                      window_scrub_write_any;
+  logic [WINDOW_ADDR_W-1:0]                  window_slot_word_r;
+  logic                                      window_repair_request;
+  logic [WINDOW_ADDR_W-1:0]                  window_repair_word;
 
   // Every RAM here holds both banks, so it sleeps only when both groups do.
   assign sleep = i_active_sleep && i_shadow_sleep;
@@ -231,7 +304,7 @@ module gdb_regs_store
   // waits for them. Reads wait for the port's walk and copy and for every
   // reader of higher priority on their RAM. A read also waits while its word
   // is being written into the RAMs, which can follow the last word of the
-  // initialization sweep or of a copy.
+  // initialization sweep, of a copy or of a scrub.
   assign host_refused = host_table && i_request.write && i_commit_busy[host_port];
   assign host_write = host_table && i_request.write && !i_commit_busy[host_port] && !i_sweep;
   assign host_read_onu = host_onu && !i_request.write && !host_read_pending_r &&
@@ -257,14 +330,17 @@ module gdb_regs_store
       window_write_address_r <= '0;
     end else begin
       host_read_pending_r    <= host_read_onu || host_read_window;
-      onu_write_r            <= onu_write;
-      onu_write_address_r    <= onu_write_address;
-      window_write_r         <= window_write;
-      window_write_address_r <= window_write_address;
+      onu_write_r            <= onu_write || onu_scrub_write_any;
+      onu_write_address_r    <= onu_write ? onu_write_address : onu_slot_word_r;
+      window_write_r         <= window_write || window_scrub_write_any;
+      window_write_address_r <= window_write ? window_write_address : window_slot_word_r;
     end
   end
 
+  // An uncorrectable lane ends the read with an error and reads as 0.
   always_comb begin
+    host_rbad = host_onu ? onu_runcorrectable[ONU_SHARED][onu_lane_r[ONU_SHARED]] :
+                           window_runcorrectable[WINDOW_PLACER][i_request.word[0]];
     o_response = '0;
     if (host_refused) begin
       o_response.done    = 1'b1;
@@ -273,8 +349,11 @@ module gdb_regs_store
     end else if (host_write) begin
       o_response.done = 1'b1;
     end else if (host_table && host_read_pending_r) begin
-      o_response.done = 1'b1;
-      if (host_onu) begin
+      o_response.done  = 1'b1;
+      o_response.error = host_rbad;
+      if (host_rbad) begin
+        o_response.rdata = '0;
+      end else if (host_onu) begin
         o_response.rdata = 32'(onu_lane(onu_rdata[ONU_SHARED], onu_lane_r[ONU_SHARED]));
       end else begin
         o_response.rdata = window_rdata[WINDOW_PLACER][i_request.word[0]*32+:32];
@@ -289,9 +368,12 @@ module gdb_regs_store
   // A copy reads a whole word of the active bank and writes it to the shadow
   // bank of every copy in the next cycle. A host write takes the write port
   // first, so the word is then held for a cycle and the copy reads nothing.
+  // A lane that reads uncorrectable is written as stored.
   assign copy_bank = i_active_bank[copy_port_r];
 
   assign onu_copy_data = onu_copy_held_r ? onu_copy_held_data_r : onu_rdata[ONU_SHARED];
+  assign onu_copy_bad  = onu_copy_held_r ? onu_copy_held_bad_r : onu_runcorrectable[ONU_SHARED];
+  assign onu_copy_code = onu_copy_held_r ? onu_copy_held_code_r : onu_rcode[ONU_SHARED];
   assign onu_copy_write = (onu_copy_word_r || onu_copy_held_r) && !i_sweep &&
                           !(host_write && host_onu);
   assign onu_copy_blocked = (onu_copy_word_r || onu_copy_held_r) && !onu_copy_write;
@@ -299,6 +381,10 @@ module gdb_regs_store
 
   assign window_copy_data = window_copy_held_r ? window_copy_held_data_r :
                                                  window_rdata[WINDOW_PLACER];
+  assign window_copy_bad = window_copy_held_r ? window_copy_held_bad_r :
+                                                window_runcorrectable[WINDOW_PLACER];
+  assign window_copy_code = window_copy_held_r ? window_copy_held_code_r :
+                                                 window_rcode[WINDOW_PLACER];
   assign window_copy_write = (window_copy_word_r || window_copy_held_r) && !i_sweep &&
                              !(host_write && host_window);
   assign window_copy_blocked = (window_copy_word_r || window_copy_held_r) && !window_copy_write;
@@ -359,9 +445,13 @@ module gdb_regs_store
   always_ff @(posedge i_clk) begin
     if (onu_copy_blocked) begin
       onu_copy_held_data_r <= onu_copy_data;
+      onu_copy_held_bad_r  <= onu_copy_bad;
+      onu_copy_held_code_r <= onu_copy_code;
     end
     if (window_copy_blocked) begin
       window_copy_held_data_r <= window_copy_data;
+      window_copy_held_bad_r  <= window_copy_bad;
+      window_copy_held_code_r <= window_copy_code;
     end
   end
 
@@ -371,7 +461,8 @@ module gdb_regs_store
     end
   end
 
-  // Latency-critical words leave as their window is written.
+  // Latency-critical words leave as their window is written. A window with
+  // an unreadable word sends none.
   // Only the enable, kind and allocation of a copied window are sent.
   /* verilator lint_off UNUSEDSIGNAL */
   gdb_pkg::window_entry_t copy_window;
@@ -382,13 +473,14 @@ module gdb_regs_store
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       o_lc_copy_valid[port] = window_copy_write && (copy_port_r == PORT_W'(port)) &&
-                              copy_window.enable && (copy_window.kind == gdb_pkg::WINDOW_LC);
+                              (window_copy_bad == '0) && copy_window.enable &&
+                              (copy_window.kind == gdb_pkg::WINDOW_LC);
       o_lc_copy_alloc[port] = copy_window.alloc;
     end
   end
 
   // ===========================================================================
-  // Write ports: sweep, then host, then copy
+  // Write ports: sweep, then host, then copy, then scrub
   // ===========================================================================
 
   always_comb begin
@@ -396,6 +488,8 @@ module gdb_regs_store
     onu_write_address = '0;
     onu_wdata         = '0;
     onu_wmask         = '1;
+    onu_wraw          = '0;
+    onu_wcode         = '0;
     if (i_sweep) begin
       onu_write         = (32'(i_sweep_address) < ONU_WORDS);
       onu_write_address = ONU_ADDR_W'(i_sweep_address);
@@ -408,6 +502,8 @@ module gdb_regs_store
       onu_write         = 1'b1;
       onu_write_address = {copy_port_r, !copy_bank, onu_copy_word_address_r};
       onu_wdata         = onu_copy_data;
+      onu_wraw          = onu_copy_bad;
+      onu_wcode         = onu_copy_code;
     end
   end
 
@@ -416,6 +512,8 @@ module gdb_regs_store
     window_write_address = '0;
     window_wdata         = '0;
     window_wmask         = '1;
+    window_wraw          = '0;
+    window_wcode         = '0;
     if (i_sweep) begin
       window_write         = (32'(i_sweep_address) < WINDOW_WORDS);
       window_write_address = WINDOW_ADDR_W'(i_sweep_address);
@@ -428,6 +526,8 @@ module gdb_regs_store
       window_write         = 1'b1;
       window_write_address = {copy_port_r, !copy_bank, window_copy_word_address_r};
       window_wdata         = window_copy_data;
+      window_wraw          = window_copy_bad;
+      window_wcode         = window_copy_code;
     end
   end
 
@@ -503,42 +603,468 @@ module gdb_regs_store
   end
 
   // ===========================================================================
+  // Scrub slot, repair and injection
+  // ===========================================================================
+
+  // Each table keeps one scrub address for all of its copies. A slot reads
+  // the word of every copy in s, decides each lane in s + 1 and writes in
+  // s + 2, and the RAM's write stage lands it in s + 3. A repair request
+  // replaces the scrub word, and an injection replaces both in its own copy.
+  localparam int unsigned ONU_TABLE_COPIES = ONU_COPIES + 1;
+  localparam int unsigned FALLBACK_COPY = ONU_COPIES;
+
+  logic [ONU_ADDR_W-1:0]    onu_scrub_address_r;
+  logic                     onu_repair_pending_r;
+  logic [ONU_ADDR_W-1:0]    onu_repair_address_r;
+  logic [WINDOW_ADDR_W-1:0] window_scrub_address_r;
+  logic                     window_repair_pending_r;
+  logic [WINDOW_ADDR_W-1:0] window_repair_address_r;
+
+  // Injection target
+  logic                       inject_onu;
+  logic [ONU_TABLE_COPIES-1:0] inject_onu_copy;
+  logic                       inject_window;
+  logic [WINDOW_COPIES-1:0]   inject_window_copy;
+  logic [ONU_ADDR_W-1:0]      inject_onu_word;
+  logic [   ONU_CODE_W-1:0]   inject_onu_flip;
+  logic [WINDOW_CODE_W-1:0]   inject_window_flip;
+  // Only the bits of the widest lane codeword can be named.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ 127:0]              inject_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    inject_bits = '0;
+    inject_bits[i_inject_first] = 1'b1;
+    if (i_inject_two) begin
+      inject_bits[i_inject_second] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic bits_onu;
+    logic bits_window;
+    bits_onu    = (32'(i_inject_first) < ONU_CODE_LANE_W) &&
+                  (!i_inject_two || ((32'(i_inject_second) < ONU_CODE_LANE_W) &&
+                                     (i_inject_second != i_inject_first)));
+    bits_window = (32'(i_inject_first) < WINDOW_CODE_LANE_W) &&
+                  (!i_inject_two || ((32'(i_inject_second) < WINDOW_CODE_LANE_W) &&
+                                     (i_inject_second != i_inject_first)));
+    inject_onu_copy      = '0;
+    inject_onu_word      = ONU_ADDR_W'(i_inject_word);
+    for (int copy = 0; copy < ONU_COPIES; copy++) begin
+      inject_onu_copy[copy] = i_inject_valid && bits_onu &&
+                              (32'(i_inject_instance) == INSTANCE_ONU + copy) &&
+                              (32'(i_inject_word) < ONU_WORDS) && (32'(i_inject_lane) < LANES);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_inject_valid && bits_onu && (32'(i_inject_instance) == INSTANCE_FALLBACK + port) &&
+          (32'(i_inject_word) < FALLBACK_WORDS) && (32'(i_inject_lane) < LANES)) begin
+        inject_onu_copy[FALLBACK_COPY] = 1'b1;
+        inject_onu_word = {PORT_W'(port), FALLBACK_ADDR_W'(i_inject_word)};
+      end
+    end
+    inject_onu = |inject_onu_copy;
+    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+      inject_window_copy[copy] = i_inject_valid && bits_window &&
+                                 (32'(i_inject_instance) == INSTANCE_WINDOW + copy) &&
+                                 (32'(i_inject_word) < WINDOW_WORDS) &&
+                                 (32'(i_inject_lane) < WINDOW_LANES);
+    end
+    inject_window = |inject_window_copy;
+    inject_onu_flip = ONU_CODE_W'(ONU_CODE_W'(inject_bits[ONU_CODE_LANE_W-1:0]) <<
+                                  (32'(i_inject_lane) * ONU_CODE_LANE_W));
+    inject_window_flip = WINDOW_CODE_W'(WINDOW_CODE_W'(inject_bits[WINDOW_CODE_LANE_W-1:0]) <<
+                                        (32'(i_inject_lane) * WINDOW_CODE_LANE_W));
+  end
+
+  // ONU table slot
+  logic [ONU_ADDR_W-1:0]       onu_slot_word;
+  logic [ONU_TABLE_COPIES-1:0] onu_slot_copies;
+  logic [ONU_TABLE_COPIES-1:0] onu_copy_busy;
+  logic                        onu_slot_read;
+  logic [    PORT_W-1:0]       onu_slot_port;
+  logic                        onu_slot_data_r;
+  logic                        onu_slot_stage_r;
+  logic                        onu_slot_inject_r;
+  logic                        onu_slot_dropped_r;
+  logic [ONU_TABLE_COPIES-1:0] onu_slot_copies_r;
+  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_scrub_mask_r;
+  logic [      WORD_W-1:0]     onu_scrub_data_r;
+  logic [  ONU_CODE_W-1:0]     onu_scrub_code_r;
+  logic [ONU_TABLE_COPIES-1:0] onu_scrub_write;
+  logic                        onu_scrub_landing_r;
+  logic [ONU_TABLE_COPIES-1:0] onu_scrub_landing_copies_r;
+  logic                        onu_scrub_landing_inject_r;
+
+  assign onu_slot_word = inject_onu ? inject_onu_word :
+                         onu_repair_pending_r ? onu_repair_address_r : onu_scrub_address_r;
+  assign onu_slot_port = onu_slot_word[ONU_ADDR_W-1-:PORT_W];
+  assign onu_slot_copies = inject_onu ? inject_onu_copy : '1;
+
+  always_comb begin
+    onu_copy_busy                = '0;
+    onu_copy_busy[ONU_SOLVER]    = onu_read[ONU_SOLVER];
+    onu_copy_busy[ONU_PLACER]    = onu_read[ONU_PLACER];
+    onu_copy_busy[ONU_SHARED]    = onu_read[ONU_SHARED];
+    onu_copy_busy[FALLBACK_COPY] = i_fallback_read[onu_slot_port];
+  end
+
+  // Every copy that the slot reads must be free, and no write of the word
+  // may land in s.
+  assign onu_slot_read = i_scrub_first && !sleep && !i_sweep &&
+                         ((onu_copy_busy & onu_slot_copies) == '0) &&
+                         !(onu_write_r && (onu_write_address_r == onu_slot_word));
+
+  // Lane decision of s + 1: a correctable lane is rewritten with its own
+  // corrected data, and an uncorrectable one with that of a copy that reads.
+  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_slot_corrected;
+  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_slot_uncorrectable;
+  logic [ONU_TABLE_COPIES-1:0][WORD_W-1:0] onu_slot_data;
+  logic [ONU_TABLE_COPIES-1:0][ONU_CODE_W-1:0] onu_slot_code;
+  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_slot_mask;
+  logic [WORD_W-1:0] onu_slot_good;
+  logic [LANES-1:0]  onu_slot_readable;
+  logic [ONU_CODE_W-1:0] onu_slot_inject_code;
+
+  always_comb begin
+    for (int copy = 0; copy < ONU_COPIES; copy++) begin
+      onu_slot_corrected[copy]     = onu_rcorrected[copy];
+      onu_slot_uncorrectable[copy] = onu_runcorrectable[copy];
+      onu_slot_data[copy]          = onu_rdata[copy];
+      onu_slot_code[copy]          = onu_rcode[copy];
+    end
+    onu_slot_corrected[FALLBACK_COPY]     = fallback_rcorrected[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
+    onu_slot_uncorrectable[FALLBACK_COPY] =
+        fallback_runcorrectable[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
+    onu_slot_data[FALLBACK_COPY] = fallback_rdata[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
+    onu_slot_code[FALLBACK_COPY] = fallback_rcode[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
+
+    onu_slot_good     = '0;
+    onu_slot_readable = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int copy = ONU_TABLE_COPIES - 1; copy >= 0; copy--) begin
+        if (onu_slot_copies_r[copy] && !onu_slot_uncorrectable[copy][lane]) begin
+          onu_slot_readable[lane] = 1'b1;
+          onu_slot_good[lane*LANE_W+:LANE_W] = onu_slot_data[copy][lane*LANE_W+:LANE_W];
+        end
+      end
+    end
+
+    onu_slot_inject_code = '0;
+    for (int copy = 0; copy < ONU_TABLE_COPIES; copy++) begin
+      onu_slot_mask[copy] = '0;
+      if (onu_slot_copies_r[copy]) begin
+        if (onu_slot_inject_r) begin
+          onu_slot_mask[copy]  = LANES'(1) << i_inject_lane;
+          onu_slot_inject_code = onu_slot_code[copy] ^ inject_onu_flip;
+        end else begin
+          onu_slot_mask[copy] = onu_slot_corrected[copy] |
+                                (onu_slot_uncorrectable[copy] & onu_slot_readable);
+        end
+      end
+    end
+  end
+
+  // The write of s + 2 yields to every other write, and any write of the
+  // word taken since the read makes it stale.
+  always_comb begin
+    onu_scrub_write = '0;
+    if (onu_slot_stage_r && !onu_write && !onu_slot_dropped_r && !sleep &&
+        (!onu_slot_inject_r || i_inject_valid)) begin
+      for (int copy = 0; copy < ONU_TABLE_COPIES; copy++) begin
+        onu_scrub_write[copy] = (onu_scrub_mask_r[copy] != '0);
+      end
+    end
+  end
+  assign onu_scrub_write_any = |onu_scrub_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      onu_scrub_address_r        <= '0;
+      onu_repair_pending_r       <= 1'b0;
+      onu_repair_address_r       <= '0;
+      onu_slot_data_r            <= 1'b0;
+      onu_slot_stage_r           <= 1'b0;
+      onu_slot_inject_r          <= 1'b0;
+      onu_slot_dropped_r         <= 1'b0;
+      onu_slot_word_r            <= '0;
+      onu_slot_copies_r          <= '0;
+      onu_scrub_mask_r           <= '0;
+      onu_scrub_landing_r        <= 1'b0;
+      onu_scrub_landing_copies_r <= '0;
+      onu_scrub_landing_inject_r <= 1'b0;
+    end else begin
+      onu_slot_data_r  <= onu_slot_read;
+      onu_slot_stage_r <= onu_slot_data_r;
+      if (onu_slot_read) begin
+        onu_slot_inject_r  <= inject_onu;
+        onu_slot_word_r    <= onu_slot_word;
+        onu_slot_copies_r  <= onu_slot_copies;
+        onu_slot_dropped_r <= 1'b0;
+        if (!inject_onu && !onu_repair_pending_r) begin
+          onu_scrub_address_r <= (32'(onu_scrub_address_r) == ONU_WORDS - 1) ?
+                                 '0 : onu_scrub_address_r + 1'b1;
+        end
+      end else if (onu_write && (onu_write_address == onu_slot_word_r)) begin
+        onu_slot_dropped_r <= 1'b1;
+      end
+      if (onu_slot_data_r) begin
+        onu_scrub_mask_r <= onu_slot_mask;
+      end
+      onu_scrub_landing_r        <= onu_scrub_write_any;
+      onu_scrub_landing_copies_r <= onu_scrub_write;
+      onu_scrub_landing_inject_r <= onu_slot_inject_r;
+
+      // A repair is no longer pending from the cycle after its read, and a
+      // request that finds one pending is dropped.
+      if (onu_slot_read && !inject_onu && onu_repair_pending_r) begin
+        onu_repair_pending_r <= 1'b0;
+      end else if (!onu_repair_pending_r && onu_repair_request) begin
+        onu_repair_pending_r <= 1'b1;
+        onu_repair_address_r <= onu_repair_word;
+      end
+      if (i_sweep) begin
+        onu_scrub_address_r  <= '0;
+        onu_repair_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (onu_slot_data_r) begin
+      onu_scrub_data_r <= onu_slot_good;
+      onu_scrub_code_r <= onu_slot_inject_code;
+      if (onu_slot_inject_r) begin
+        onu_scrub_data_r <= '0;
+      end
+    end
+  end
+
+  // Window table slot
+  logic [WINDOW_ADDR_W-1:0] window_slot_word;
+  logic [WINDOW_COPIES-1:0] window_slot_copies;
+  logic                     window_slot_read;
+  logic                     window_slot_data_r;
+  logic                     window_slot_stage_r;
+  logic                     window_slot_inject_r;
+  logic                     window_slot_dropped_r;
+  logic [WINDOW_COPIES-1:0] window_slot_copies_r;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_scrub_mask_r;
+  logic [WORD_W-1:0]        window_scrub_data_r;
+  logic [WINDOW_CODE_W-1:0] window_scrub_code_r;
+  logic [WINDOW_COPIES-1:0] window_scrub_write;
+  logic                     window_scrub_landing_r;
+  logic [WINDOW_COPIES-1:0] window_scrub_landing_copies_r;
+  logic                     window_scrub_landing_inject_r;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_slot_mask;
+  logic [WORD_W-1:0]        window_slot_good;
+  logic [WINDOW_LANES-1:0]  window_slot_readable;
+  logic [WINDOW_CODE_W-1:0] window_slot_inject_code;
+
+  assign window_slot_word = inject_window ? WINDOW_ADDR_W'(i_inject_word) :
+                            window_repair_pending_r ? window_repair_address_r :
+                                                      window_scrub_address_r;
+  assign window_slot_copies = inject_window ? inject_window_copy : '1;
+  assign window_slot_read = i_scrub_first && !sleep && !i_sweep &&
+                            ((window_read & window_slot_copies) == '0) &&
+                            !(window_write_r && (window_write_address_r == window_slot_word));
+
+  always_comb begin
+    window_slot_good     = '0;
+    window_slot_readable = '0;
+    for (int lane = 0; lane < WINDOW_LANES; lane++) begin
+      for (int copy = WINDOW_COPIES - 1; copy >= 0; copy--) begin
+        if (window_slot_copies_r[copy] && !window_runcorrectable[copy][lane]) begin
+          window_slot_readable[lane] = 1'b1;
+          window_slot_good[lane*WINDOW_LANE_W+:WINDOW_LANE_W] =
+              window_rdata[copy][lane*WINDOW_LANE_W+:WINDOW_LANE_W];
+        end
+      end
+    end
+    window_slot_inject_code = '0;
+    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+      window_slot_mask[copy] = '0;
+      if (window_slot_copies_r[copy]) begin
+        if (window_slot_inject_r) begin
+          window_slot_mask[copy]  = WINDOW_LANES'(1) << i_inject_lane;
+          window_slot_inject_code = window_rcode[copy] ^ inject_window_flip;
+        end else begin
+          window_slot_mask[copy] = window_rcorrected[copy] |
+                                   (window_runcorrectable[copy] & window_slot_readable);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    window_scrub_write = '0;
+    if (window_slot_stage_r && !window_write && !window_slot_dropped_r && !sleep &&
+        (!window_slot_inject_r || i_inject_valid)) begin
+      for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+        window_scrub_write[copy] = (window_scrub_mask_r[copy] != '0);
+      end
+    end
+  end
+  assign window_scrub_write_any = |window_scrub_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_scrub_address_r        <= '0;
+      window_repair_pending_r       <= 1'b0;
+      window_repair_address_r       <= '0;
+      window_slot_data_r            <= 1'b0;
+      window_slot_stage_r           <= 1'b0;
+      window_slot_inject_r          <= 1'b0;
+      window_slot_dropped_r         <= 1'b0;
+      window_slot_word_r            <= '0;
+      window_slot_copies_r          <= '0;
+      window_scrub_mask_r           <= '0;
+      window_scrub_landing_r        <= 1'b0;
+      window_scrub_landing_copies_r <= '0;
+      window_scrub_landing_inject_r <= 1'b0;
+    end else begin
+      window_slot_data_r  <= window_slot_read;
+      window_slot_stage_r <= window_slot_data_r;
+      if (window_slot_read) begin
+        window_slot_inject_r  <= inject_window;
+        window_slot_word_r    <= window_slot_word;
+        window_slot_copies_r  <= window_slot_copies;
+        window_slot_dropped_r <= 1'b0;
+        if (!inject_window && !window_repair_pending_r) begin
+          window_scrub_address_r <= (32'(window_scrub_address_r) == WINDOW_WORDS - 1) ?
+                                    '0 : window_scrub_address_r + 1'b1;
+        end
+      end else if (window_write && (window_write_address == window_slot_word_r)) begin
+        window_slot_dropped_r <= 1'b1;
+      end
+      if (window_slot_data_r) begin
+        window_scrub_mask_r <= window_slot_mask;
+      end
+      window_scrub_landing_r        <= window_scrub_write_any;
+      window_scrub_landing_copies_r <= window_scrub_write;
+      window_scrub_landing_inject_r <= window_slot_inject_r;
+
+      if (window_slot_read && !inject_window && window_repair_pending_r) begin
+        window_repair_pending_r <= 1'b0;
+      end else if (!window_repair_pending_r && window_repair_request) begin
+        window_repair_pending_r <= 1'b1;
+        window_repair_address_r <= window_repair_word;
+      end
+      if (i_sweep) begin
+        window_scrub_address_r  <= '0;
+        window_repair_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (window_slot_data_r) begin
+      window_scrub_data_r <= window_slot_inject_r ? '0 : window_slot_good;
+      window_scrub_code_r <= window_slot_inject_code;
+    end
+  end
+
+  // ===========================================================================
   // RAMs
   // ===========================================================================
 
+  function automatic logic [WORD_W-1:0] lane_mask(logic [LANES-1:0] lanes);
+    logic [WORD_W-1:0] mask;
+    for (int lane = 0; lane < LANES; lane++) begin
+      mask[lane*LANE_W+:LANE_W] = {LANE_W{lanes[lane]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] window_lane_mask(logic [WINDOW_LANES-1:0] lanes);
+    logic [WORD_W-1:0] mask;
+    for (int lane = 0; lane < WINDOW_LANES; lane++) begin
+      mask[lane*WINDOW_LANE_W+:WINDOW_LANE_W] = {WINDOW_LANE_W{lanes[lane]}};
+    end
+    return mask;
+  endfunction
+
   for (genvar copy = 0; copy < ONU_COPIES; copy++) begin : g_onu
+    logic                  write;
+    logic [ONU_ADDR_W-1:0] write_address;
+    logic [    WORD_W-1:0] wdata;
+    logic [    WORD_W-1:0] wmask;
+    logic [     LANES-1:0] wraw;
+    logic [ONU_CODE_W-1:0] wcode;
+
+    always_comb begin
+      write         = onu_write || onu_scrub_write[copy];
+      write_address = onu_write ? onu_write_address : onu_slot_word_r;
+      wdata         = onu_write ? onu_wdata : onu_scrub_data_r;
+      wmask         = onu_write ? onu_wmask : lane_mask(onu_scrub_mask_r[copy]);
+      wraw          = onu_write ? onu_wraw : (onu_slot_inject_r ? onu_scrub_mask_r[copy] : '0);
+      wcode         = onu_write ? onu_wcode : onu_scrub_code_r;
+    end
+
     gdb_ram_1r1w_mask #(
-        .DEPTH(ONU_WORDS),
-        .WIDTH(WORD_W)
+        .DEPTH (ONU_WORDS),
+        .WIDTH (WORD_W),
+        .SECDED(1'b1),
+        .LANE_W(LANE_W)
     ) u_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_sleep     (sleep),
-        .i_read      (onu_read[copy]),
-        .i_read_addr (onu_read_address[copy]),
-        .o_read_data (onu_rdata[copy]),
-        .i_write     (onu_write),
-        .i_write_addr(onu_write_address),
-        .i_write_data(onu_wdata),
-        .i_write_mask(onu_wmask)
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sleep             (sleep),
+        .i_read              (onu_read[copy]),
+        .i_read_addr         (onu_read_address[copy]),
+        .o_read_data         (onu_rdata[copy]),
+        .o_read_corrected    (onu_rcorrected[copy]),
+        .o_read_uncorrectable(onu_runcorrectable[copy]),
+        .o_read_code         (onu_rcode[copy]),
+        .i_write             (write),
+        .i_write_addr        (write_address),
+        .i_write_data        (wdata),
+        .i_write_mask        (wmask),
+        .i_write_raw         (wraw),
+        .i_write_code        (wcode)
     );
   end
 
-  for (genvar copy = 0; copy < 2; copy++) begin : g_window
+  for (genvar copy = 0; copy < WINDOW_COPIES; copy++) begin : g_window
+    logic                     write;
+    logic [WINDOW_ADDR_W-1:0] write_address;
+    logic [       WORD_W-1:0] wdata;
+    logic [       WORD_W-1:0] wmask;
+    logic [ WINDOW_LANES-1:0] wraw;
+    logic [WINDOW_CODE_W-1:0] wcode;
+
+    always_comb begin
+      write         = window_write || window_scrub_write[copy];
+      write_address = window_write ? window_write_address : window_slot_word_r;
+      wdata         = window_write ? window_wdata : window_scrub_data_r;
+      wmask         = window_write ? window_wmask : window_lane_mask(window_scrub_mask_r[copy]);
+      wraw          = window_write ? window_wraw :
+                      (window_slot_inject_r ? window_scrub_mask_r[copy] : '0);
+      wcode         = window_write ? window_wcode : window_scrub_code_r;
+    end
+
     gdb_ram_1r1w_mask #(
-        .DEPTH(WINDOW_WORDS),
-        .WIDTH(WORD_W)
+        .DEPTH (WINDOW_WORDS),
+        .WIDTH (WORD_W),
+        .SECDED(1'b1),
+        .LANE_W(WINDOW_LANE_W)
     ) u_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_sleep     (sleep),
-        .i_read      (window_read[copy]),
-        .i_read_addr (window_read_address[copy]),
-        .o_read_data (window_rdata[copy]),
-        .i_write     (window_write),
-        .i_write_addr(window_write_address),
-        .i_write_data(window_wdata),
-        .i_write_mask(window_wmask)
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sleep             (sleep),
+        .i_read              (window_read[copy]),
+        .i_read_addr         (window_read_address[copy]),
+        .o_read_data         (window_rdata[copy]),
+        .o_read_corrected    (window_rcorrected[copy]),
+        .o_read_uncorrectable(window_runcorrectable[copy]),
+        .o_read_code         (window_rcode[copy]),
+        .i_write             (write),
+        .i_write_addr        (write_address),
+        .i_write_data        (wdata),
+        .i_write_mask        (wmask),
+        .i_write_raw         (wraw),
+        .i_write_code        (wcode)
     );
   end
 
@@ -546,47 +1072,84 @@ module gdb_regs_store
   // each port has its own copy of the ONU table, which takes the ONU writes
   // of its port. Its 4,096 bits are at the wrapper's flop limit, but one
   // register file is much smaller than that many flops.
+  logic [NUM_PORTS-1:0] fallback_slot_read;
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fallback
     logic                       write;
+    logic                       scrub_write;
     logic [FALLBACK_ADDR_W-1:0] write_address;
     logic [FALLBACK_ADDR_W-1:0] read_address;
+    logic                       read;
+    logic [         WORD_W-1:0] wdata;
+    logic [         WORD_W-1:0] wmask;
+    logic [          LANES-1:0] wraw;
+    logic [     ONU_CODE_W-1:0] wcode;
+    logic                       port_write;
+
+    assign fallback_slot_read[port] = onu_slot_read && onu_slot_copies[FALLBACK_COPY] &&
+                                      (onu_slot_port == PORT_W'(port));
+    assign scrub_write = onu_scrub_write[FALLBACK_COPY] &&
+                         (onu_slot_word_r[ONU_ADDR_W-1-:PORT_W] == PORT_W'(port));
+    assign port_write = onu_write && (onu_write_address[ONU_ADDR_W-1-:PORT_W] == PORT_W'(port));
 
     // Held at zero between reads, as for the solver and placer copies
+    assign read = i_fallback_read[port] || fallback_slot_read[port];
     assign read_address = i_fallback_read[port] ?
-        {i_active_bank[port], i_fallback_index[port][ONU_W-1:LANE_SEL_W]} : '0;
+        {i_active_bank[port], i_fallback_index[port][ONU_W-1:LANE_SEL_W]} :
+        fallback_slot_read[port] ? onu_slot_word[FALLBACK_ADDR_W-1:0] : '0;
 
     always_comb begin
+      wdata = onu_wdata;
+      wmask = onu_wmask;
+      wraw  = onu_wraw;
+      wcode = onu_wcode;
       if (i_sweep) begin
         write         = (32'(i_sweep_address) < FALLBACK_WORDS);
         write_address = FALLBACK_ADDR_W'(i_sweep_address);
-      end else begin
-        write         = onu_write && (onu_write_address[ONU_ADDR_W-1-:PORT_W] == PORT_W'(port));
+      end else if (port_write) begin
+        write         = 1'b1;
         write_address = onu_write_address[FALLBACK_ADDR_W-1:0];
+      end else begin
+        write         = scrub_write;
+        write_address = onu_slot_word_r[FALLBACK_ADDR_W-1:0];
+        wdata         = onu_scrub_data_r;
+        wmask         = lane_mask(onu_scrub_mask_r[FALLBACK_COPY]);
+        wraw          = onu_slot_inject_r ? onu_scrub_mask_r[FALLBACK_COPY] : '0;
+        wcode         = onu_scrub_code_r;
       end
     end
 
     gdb_ram_1r1w_mask #(
         .DEPTH        (FALLBACK_WORDS),
         .WIDTH        (WORD_W),
-        .FLOP_MAX_BITS(0)
+        .FLOP_MAX_BITS(0),
+        .SECDED       (1'b1),
+        .LANE_W       (LANE_W)
     ) u_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_sleep     (sleep),
-        .i_read      (i_fallback_read[port]),
-        .i_read_addr (read_address),
-        .o_read_data (fallback_rdata[port]),
-        .i_write     (write),
-        .i_write_addr(write_address),
-        .i_write_data(onu_wdata),
-        .i_write_mask(onu_wmask)
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sleep             (sleep),
+        .i_read              (read),
+        .i_read_addr         (read_address),
+        .o_read_data         (fallback_rdata[port]),
+        .o_read_corrected    (fallback_rcorrected[port]),
+        .o_read_uncorrectable(fallback_runcorrectable[port]),
+        .o_read_code         (fallback_rcode[port]),
+        .i_write             (write),
+        .i_write_addr        (write_address),
+        .i_write_data        (wdata),
+        .i_write_mask        (wmask),
+        .i_write_raw         (wraw),
+        .i_write_code        (wcode)
     );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        fallback_lane_r[port] <= '0;
+        fallback_lane_r[port]    <= '0;
+        fallback_address_r[port] <= '0;
       end else if (i_fallback_read[port]) begin
-        fallback_lane_r[port] <= i_fallback_index[port][LANE_SEL_W-1:0];
+        fallback_lane_r[port]    <= i_fallback_index[port][LANE_SEL_W-1:0];
+        fallback_address_r[port] <= read_address;
       end
     end
   end
@@ -598,15 +1161,187 @@ module gdb_regs_store
   always_comb begin
     for (int read = 0; read < READ_PORTS; read++) begin
       o_onu_data[read] = onu_lane(onu_rdata[read], onu_lane_r[read]);
+      o_onu_bad[read]  = onu_runcorrectable[read][onu_lane_r[read]];
     end
     o_power_data = onu_lane(onu_rdata[ONU_SHARED], onu_lane_r[ONU_SHARED]);
+    o_power_bad  = onu_runcorrectable[ONU_SHARED][onu_lane_r[ONU_SHARED]];
     for (int port = 0; port < NUM_PORTS; port++) begin
       o_fallback_data[port] = onu_lane(fallback_rdata[port], fallback_lane_r[port]);
+      o_fallback_bad[port]  = fallback_runcorrectable[port][fallback_lane_r[port]];
     end
     o_window_data      = gdb_pkg::window_entry_t'(window_rdata[WINDOW_PLACER]);
+    o_window_bad       = |window_runcorrectable[WINDOW_PLACER];
     o_walk_onu_data    = 32'(o_power_data);
+    o_walk_onu_bad     = o_power_bad;
     o_walk_window_data = window_rdata[WINDOW_WALK];
+    o_walk_window_bad  = |window_runcorrectable[WINDOW_WALK];
   end
+
+  // ===========================================================================
+  // Counted lanes and repair requests
+  // ===========================================================================
+
+  // Each read keeps the lanes that its reader uses, in the cycle its data
+  // leave the RAM. Scrub and repair reads use every lane, injection reads
+  // none.
+  logic [ONU_COPIES-1:0][LANES-1:0]           onu_used_r;
+  logic [NUM_PORTS-1:0][LANES-1:0]            fallback_used_r;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_used_r;
+  logic [ONU_COPIES-1:0]                      onu_repairs_r;
+  logic [NUM_PORTS-1:0]                       fallback_repairs_r;
+  logic [WINDOW_COPIES-1:0]                   window_repairs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      onu_used_r          <= '0;
+      fallback_used_r     <= '0;
+      window_used_r       <= '0;
+      onu_repairs_r       <= '0;
+      fallback_repairs_r  <= '0;
+      window_repairs_r    <= '0;
+      onu_address_r       <= '0;
+      window_address_r    <= '0;
+    end else begin
+      for (int copy = 0; copy < ONU_COPIES; copy++) begin
+        onu_used_r[copy]    <= '0;
+        onu_repairs_r[copy] <= onu_read[copy];
+        if (onu_read[copy]) begin
+          onu_address_r[copy] <= onu_read_address[copy];
+        end else if (onu_slot_read && onu_slot_copies[copy]) begin
+          onu_address_r[copy] <= onu_slot_word;
+        end
+        if (onu_slot_read && !inject_onu) begin
+          onu_used_r[copy] <= '1;
+        end
+      end
+      for (int read = 0; read < READ_PORTS; read++) begin
+        if (i_onu_read[read]) begin
+          onu_used_r[read] <= LANES'(1) << i_onu_index[read][LANE_SEL_W-1:0];
+        end
+      end
+      if (onu_copy_read) begin
+        onu_used_r[ONU_SHARED] <= '1;
+      end else if (i_walk_onu_read) begin
+        onu_used_r[ONU_SHARED] <= LANES'(1) << i_walk_onu_index[LANE_SEL_W-1:0];
+      end else if (i_power_read) begin
+        onu_used_r[ONU_SHARED] <= LANES'(1) << i_power_index[LANE_SEL_W-1:0];
+      end else if (host_read_onu) begin
+        onu_used_r[ONU_SHARED] <= LANES'(1) << i_request.index[LANE_SEL_W-1:0];
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        fallback_used_r[port]    <= '0;
+        fallback_repairs_r[port] <= i_fallback_read[port];
+        if (i_fallback_read[port]) begin
+          fallback_used_r[port] <= LANES'(1) << i_fallback_index[port][LANE_SEL_W-1:0];
+        end else if (fallback_slot_read[port] && !inject_onu) begin
+          fallback_used_r[port] <= '1;
+        end
+      end
+      for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+        window_used_r[copy]    <= '0;
+        window_repairs_r[copy] <= window_read[copy];
+        if (window_read[copy]) begin
+          window_address_r[copy] <= window_read_address[copy];
+        end else if (window_slot_read && window_slot_copies[copy]) begin
+          window_address_r[copy] <= window_slot_word;
+        end
+        if (window_read[copy] || (window_slot_read && !inject_window)) begin
+          window_used_r[copy] <= '1;
+        end
+      end
+      if (host_read_window) begin
+        window_used_r[WINDOW_PLACER] <= WINDOW_LANES'(1) << i_request.word[0];
+      end
+    end
+  end
+
+  // A reader that finds a used lane uncorrectable asks for a repair of its
+  // word. The fallback copy's word is named by its ONU table address.
+  always_comb begin
+    onu_repair_request = 1'b0;
+    onu_repair_word    = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (fallback_repairs_r[port] &&
+          ((fallback_runcorrectable[port] & fallback_used_r[port]) != '0)) begin
+        onu_repair_request = 1'b1;
+        onu_repair_word    = {PORT_W'(port), fallback_address_r[port]};
+      end
+    end
+    for (int copy = ONU_COPIES - 1; copy >= 0; copy--) begin
+      if (onu_repairs_r[copy] && ((onu_runcorrectable[copy] & onu_used_r[copy]) != '0)) begin
+        onu_repair_request = 1'b1;
+        onu_repair_word    = onu_address_r[copy];
+      end
+    end
+    window_repair_request = 1'b0;
+    window_repair_word    = '0;
+    for (int copy = WINDOW_COPIES - 1; copy >= 0; copy--) begin
+      if (window_repairs_r[copy] &&
+          ((window_runcorrectable[copy] & window_used_r[copy]) != '0)) begin
+        window_repair_request = 1'b1;
+        window_repair_word    = window_address_r[copy];
+      end
+    end
+  end
+
+  // Instances in order: ONU copies, fallback copies, window copies
+  localparam int unsigned REPORTED = ONU_COPIES + NUM_PORTS + WINDOW_COPIES;
+
+  logic [REPORTED-1:0][LANES-1:0]      report_corrected;
+  logic [REPORTED-1:0][LANES-1:0]      report_uncorrectable;
+  logic [REPORTED-1:0][ECC_WORD_W-1:0] report_word;
+
+  always_comb begin
+    for (int copy = 0; copy < ONU_COPIES; copy++) begin
+      report_corrected[copy]     = onu_rcorrected[copy] & onu_used_r[copy];
+      report_uncorrectable[copy] = onu_runcorrectable[copy] & onu_used_r[copy];
+      report_word[copy]          = ECC_WORD_W'(onu_address_r[copy]);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      report_corrected[ONU_COPIES+port]     = fallback_rcorrected[port] & fallback_used_r[port];
+      report_uncorrectable[ONU_COPIES+port] =
+          fallback_runcorrectable[port] & fallback_used_r[port];
+      report_word[ONU_COPIES+port] = fallback_repairs_r[port] ?
+          ECC_WORD_W'(fallback_address_r[port]) :
+          ECC_WORD_W'(onu_slot_word_r[FALLBACK_ADDR_W-1:0]);
+    end
+    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+      report_corrected[ONU_COPIES+NUM_PORTS+copy] =
+          LANES'(window_rcorrected[copy] & window_used_r[copy]);
+      report_uncorrectable[ONU_COPIES+NUM_PORTS+copy] =
+          LANES'(window_runcorrectable[copy] & window_used_r[copy]);
+      report_word[ONU_COPIES+NUM_PORTS+copy] = ECC_WORD_W'(window_address_r[copy]);
+    end
+  end
+
+  always_comb begin
+    o_ecc_corrected      = '0;
+    o_ecc_uncorrectable  = '0;
+    o_ecc_first_valid    = 1'b0;
+    o_ecc_first_instance = '0;
+    o_ecc_first_word     = '0;
+    o_ecc_first_lane     = '0;
+    for (int ram = REPORTED - 1; ram >= 0; ram--) begin
+      o_ecc_corrected     += 6'($countones(report_corrected[ram]));
+      o_ecc_uncorrectable += 6'($countones(report_uncorrectable[ram]));
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (report_uncorrectable[ram][lane]) begin
+          o_ecc_first_valid    = 1'b1;
+          o_ecc_first_instance = INSTANCE_W'(INSTANCE_ONU + ram);
+          o_ecc_first_word     = report_word[ram];
+          o_ecc_first_lane     = ECC_LANE_W'(lane);
+        end
+      end
+    end
+  end
+
+  // Scrub writes and injections count as they reach the arrays
+  assign o_scrub_writes = onu_scrub_landing_inject_r ? '0 :
+                          4'($countones(onu_scrub_landing_copies_r)) +
+                          (window_scrub_landing_inject_r ? '0 :
+                           4'($countones(window_scrub_landing_copies_r)));
+  assign o_inject_done = (onu_scrub_landing_r && onu_scrub_landing_inject_r) ||
+                         (window_scrub_landing_r && window_scrub_landing_inject_r);
 
   // ===========================================================================
   // Assertions
@@ -652,6 +1387,11 @@ module gdb_regs_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_sweep |-> !(|onu_read) && !(|window_read) && !(|i_fallback_read))
   else $error("gdb_regs_store: table read during the initialization sweep");
+
+  a_one_slot_read_per_fallback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   $countones(fallback_slot_read) <= 1)
+  else $error("gdb_regs_store: slot read of two fallback copies");
 `endif
 
 endmodule

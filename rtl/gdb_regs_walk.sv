@@ -46,12 +46,15 @@ module gdb_regs_walk
     output logic                o_sla_read,
     output logic [ ALLOC_W-1:0] o_sla_alloc,
     input  logic [   SLA_W-1:0] i_sla_data,
+    input  logic                i_sla_bad,
     output logic                o_onu_read,
     output logic [   ONU_W-1:0] o_onu_index,
     input  logic [        31:0] i_onu_data,
+    input  logic                i_onu_bad,
     output logic                o_window_read,
     output logic [WINDOW_W-1:0] o_window_index,
     input  logic [        63:0] i_window_data,
+    input  logic                i_window_bad,
     output logic                o_ce_write,
     output logic [ ALLOC_W-1:0] o_ce_alloc,
     output logic [    CE_W-1:0] o_ce_data,
@@ -147,11 +150,18 @@ module gdb_regs_walk
   gdb_pkg::sla_entry_t                        sla_s2_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       onu_ok_s2_r;
+  logic                                       sla_bad_s2_r;
+  logic                                       onu_read_r;
 
   // Window checks
   logic                                       window_onu_due;
   logic                                       window_failed;
   logic                   [              4:0] window_error;
+  logic                                       window_entry_other;
+  logic                   [              8:0] window_entry;
+  logic                                       window_ce_write;
+  logic                   [      ALLOC_W-1:0] window_ce_alloc;
+  logic                   [         CE_W-1:0] window_ce_data;
 
   // Table entries as read; the walk checks some of their fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -408,6 +418,9 @@ module gdb_regs_walk
           if (i_live_data.ranged && (i_live_data.eqd > i_cfg.eqd_max)) begin
             failed     = 1'b1;
             fail_error = ERROR_LIVE_DELAY;
+          end else if (i_onu_bad) begin
+            failed     = 1'b1;
+            fail_error = ERROR_ONU_UNREADABLE;
           end else if (onu_data.enable &&
                        ((32'(onu_data.profile) >= PROFILES_PER_PORT) ||
                         (profile_overhead_r[profile_select(
@@ -427,7 +440,15 @@ module gdb_regs_walk
       // SLA table, two stages after the read
       STEP_SLA: begin
         fail_entry = 9'(index_r[1]);
-        if (valid_r[1] && sla_s2_r.enable) begin
+        if (valid_r[1] && sla_bad_s2_r) begin
+          failed     = 1'b1;
+          fail_error = ERROR_SLA_UNREADABLE;
+        end else if (valid_r[1] && sla_s2_r.enable && onu_ok_s2_r && onu_read_r && i_onu_bad) begin
+          // The ONU entry went bad after the ONU step read it
+          failed     = 1'b1;
+          fail_error = ERROR_ONU_UNREADABLE;
+          fail_entry = 9'(sla_s2_r.onu);
+        end else if (valid_r[1] && sla_s2_r.enable) begin
           if (!onu_ok_s2_r || !onu_data.enable) begin
             failed     = 1'b1;
             fail_error = ERROR_ALLOC_ONU;
@@ -441,17 +462,21 @@ module gdb_regs_walk
 
       // Window table, four stages after the read
       STEP_WINDOW: begin
-        fail_entry = 9'(index_r[3]);
+        fail_entry = window_entry_other ? window_entry : 9'(index_r[3]);
         failed     = window_failed;
         fail_error = window_error;
       end
 
-      // Discovery placement, at the end of each pass
+      // Discovery placement, at the end of each pass, and every window read
       STEP_SERIAL, STEP_RANGING, STEP_RANGING_AGAIN: begin
         fail_entry = (step_r == STEP_SERIAL) ? 9'd0 : 9'd1;
         if (drained && (32'(candidate_end) > FRAME_WORDS)) begin
           failed     = 1'b1;
           fail_error = ERROR_DISCOVERY_PLACE;
+        end else if (valid_r[0] && i_window_bad) begin
+          failed     = 1'b1;
+          fail_error = ERROR_WINDOW_UNREADABLE;
+          fail_entry = 9'(index_r[0]);
         end
       end
 
@@ -464,6 +489,10 @@ module gdb_regs_walk
         end else if (capacity_valid && slots_fail) begin
           failed     = 1'b1;
           fail_error = ERROR_SLOTS;
+        end else if (valid_r[0] && i_window_bad) begin
+          failed     = 1'b1;
+          fail_error = ERROR_WINDOW_UNREADABLE;
+          fail_entry = 9'(index_r[0]);
         end
       end
 
@@ -479,6 +508,8 @@ module gdb_regs_walk
     if (!i_rst_n) begin
       sla_s2_r        <= '0;
       onu_ok_s2_r     <= 1'b0;
+      sla_bad_s2_r    <= 1'b0;
+      onu_read_r      <= 1'b0;
       assured_sum_r   <= '0;
       onu_cost_sum_r  <= '0;
       assured_count_r <= '0;
@@ -491,9 +522,11 @@ module gdb_regs_walk
         assured_count_r <= '0;
         has_assured_r   <= '0;
       end
+      onu_read_r <= o_onu_read;
       if ((step_r == STEP_SLA) && valid_r[0]) begin
-        sla_s2_r    <= sla_data;
-        onu_ok_s2_r <= 32'(sla_data.onu) < ONUS_PER_PORT;
+        sla_s2_r     <= sla_data;
+        onu_ok_s2_r  <= 32'(sla_data.onu) < ONUS_PER_PORT;
+        sla_bad_s2_r <= i_sla_bad;
       end
       if ((step_r == STEP_SLA) && valid_r[1] && sla_s2_r.enable && !failed) begin
         assured_sum_r <= assured_sum_r + SUM_W'(sla_s2_r.assured_rate);
@@ -528,17 +561,35 @@ module gdb_regs_walk
       .i_check       (step_r == STEP_WINDOW),
       .i_valid       (valid_r[3]),
       .i_window      (window_data),
+      .i_window_bad  (i_window_bad),
       .i_sla         (sla_data),
+      .i_sla_bad     (i_sla_bad),
       .i_onu_overhead(profile_overhead_r[profile_select(onu_data.profile)]),
+      .i_onu_bad     (i_onu_bad),
       .o_onu_due     (window_onu_due),
       .o_failed      (window_failed),
       .o_error       (window_error),
+      .o_entry_other (window_entry_other),
+      .o_entry       (window_entry),
       .o_window_count(window_count),
       .o_period_max  (period_max),
-      .o_ce_write    (o_ce_write),
-      .o_ce_alloc    (o_ce_alloc),
-      .o_ce_data     (o_ce_data)
+      .o_ce_write    (window_ce_write),
+      .o_ce_alloc    (window_ce_alloc),
+      .o_ce_data     (window_ce_data)
   );
+
+  // Every size word is cleared in the cycle after its entry is read, and a
+  // fixed window writes its size over it later in the walk.
+  always_comb begin
+    o_ce_write = window_ce_write;
+    o_ce_alloc = window_ce_alloc;
+    o_ce_data  = window_ce_data;
+    if ((step_r == STEP_SLA) && valid_r[0]) begin
+      o_ce_write = 1'b1;
+      o_ce_alloc = ALLOC_W'(index_r[0]);
+      o_ce_data  = '0;
+    end
+  end
 
   // ===========================================================================
   // Discovery placement
@@ -681,7 +732,8 @@ module gdb_regs_walk
   else $error("gdb_regs_walk: start while a walk runs");
 
   a_one_read_per_ram :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ce_write |-> (step_r == STEP_WINDOW))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ce_write |-> (step_r == STEP_WINDOW) || (step_r == STEP_SLA))
   else $error("gdb_regs_walk: size written outside the window step");
 
   a_windows_deep_enough :

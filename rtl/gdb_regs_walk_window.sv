@@ -19,15 +19,21 @@ module gdb_regs_walk_window
 
     // Entries as read, one stage apart: window, its SLA entry, then its ONU
     input gdb_pkg::window_entry_t        i_window,
+    input logic                          i_window_bad,
     // The window pipeline reads a few fields of the SLA entry.
     /* verilator lint_off UNUSEDSIGNAL */
     input gdb_pkg::sla_entry_t           i_sla,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          i_sla_bad,
     input logic                   [17:0] i_onu_overhead,
+    input logic                          i_onu_bad,
 
     output logic               o_onu_due,
     output logic               o_failed,
     output logic [        4:0] o_error,
+    // An unreadable SLA or ONU entry gives its own index
+    output logic               o_entry_other,
+    output logic [        8:0] o_entry,
     output logic [        7:0] o_window_count,
     output logic [        2:0] o_period_max,
     output logic               o_ce_write,
@@ -50,6 +56,13 @@ module gdb_regs_walk_window
   logic                   [               17:0] overhead_s4_r;
   logic                   [               19:0] ce_words_s4_r;
   logic                   [               17:0] window_end_s4_r;
+  logic                                         window_bad_s2_r;
+  logic                                         window_bad_s3_r;
+  logic                                         window_bad_s4_r;
+  logic                                         sla_bad_s3_r;
+  logic                                         sla_bad_s4_r;
+  logic                                         onu_read_s3_r;
+  logic                                         onu_bad_s4_r;
 
   // Window list state
   logic                   [ALLOCS_PER_PORT-1:0] has_window_r;
@@ -71,14 +84,29 @@ module gdb_regs_walk_window
   // Checks, four stages after the window read
   // ===========================================================================
 
-  assign checked = i_check && i_valid && window_s4_r.enable;
+  // Check 24 covers disabled windows too, since a bad word cannot show its
+  // enable.
+  assign checked = i_check && i_valid && window_s4_r.enable && !window_bad_s4_r;
 
   always_comb begin
-    o_failed = 1'b0;
-    o_error  = ERROR_NONE;
-    if (checked) begin
+    o_failed      = 1'b0;
+    o_error       = ERROR_NONE;
+    o_entry_other = 1'b0;
+    o_entry       = '0;
+    if (i_check && i_valid && window_bad_s4_r) begin
       o_failed = 1'b1;
-      if (!alloc_ok_s4_r) begin
+      o_error  = ERROR_WINDOW_UNREADABLE;
+    end else if (checked) begin
+      o_failed = 1'b1;
+      if (sla_bad_s4_r) begin
+        o_error       = ERROR_SLA_UNREADABLE;
+        o_entry_other = 1'b1;
+        o_entry       = 9'(window_s4_r.alloc);
+      end else if (onu_bad_s4_r) begin
+        o_error       = ERROR_ONU_UNREADABLE;
+        o_entry_other = 1'b1;
+        o_entry       = 9'(alloc_onu_s4_r);
+      end else if (!alloc_ok_s4_r) begin
         o_error = ERROR_WINDOW_ALLOC;
       end else if (window_s4_r.onu != alloc_onu_s4_r) begin
         o_error = ERROR_WINDOW_ONU;
@@ -120,6 +148,13 @@ module gdb_regs_walk_window
       overhead_s4_r    <= '0;
       ce_words_s4_r    <= '0;
       window_end_s4_r  <= '0;
+      window_bad_s2_r  <= 1'b0;
+      window_bad_s3_r  <= 1'b0;
+      window_bad_s4_r  <= 1'b0;
+      sla_bad_s3_r     <= 1'b0;
+      sla_bad_s4_r     <= 1'b0;
+      onu_read_s3_r    <= 1'b0;
+      onu_bad_s4_r     <= 1'b0;
       has_window_r     <= '0;
       window_count_r   <= '0;
       period_max_r     <= '0;
@@ -134,6 +169,15 @@ module gdb_regs_walk_window
         previous_valid_r <= 1'b0;
       end
 
+      // Read flags, each with the read that the walk made
+      window_bad_s2_r  <= i_window_bad;
+      window_bad_s3_r  <= window_bad_s2_r;
+      window_bad_s4_r  <= window_bad_s3_r;
+      sla_bad_s3_r     <= alloc_ok_s2_r && i_sla_bad;
+      sla_bad_s4_r     <= sla_bad_s3_r;
+      onu_read_s3_r    <= window_s2_r.enable && alloc_ok_s2_r &&
+                          (32'(i_sla.onu) < ONUS_PER_PORT);
+      onu_bad_s4_r     <= onu_read_s3_r && i_onu_bad;
       // Stage 2: window entry, allocation read issued
       window_s2_r      <= i_window;
       alloc_ok_s2_r    <= i_window.enable && (32'(i_window.alloc) < ALLOCS_PER_PORT);
