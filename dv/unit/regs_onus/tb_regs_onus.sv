@@ -74,6 +74,14 @@ module tb_regs_onus;
   logic [P-1:0][ONU_W-1:0] fallback_read_onu;
   onu_entry_t [P-1:0] fallback_read_entry;
 
+  // Uncorrectable flags of the table reads
+  logic sla_read_bad;
+  logic [1:0] onu_read_bad;
+  logic window_read_bad;
+  logic phase_read_bad;
+  logic [P-1:0] fallback_read_bad;
+  logic power_read_bad;
+
   logic [LIVE_READS-1:0] live_read_valid;
   logic [LIVE_READS-1:0][PORT_W-1:0] live_read_port;
   logic [LIVE_READS-1:0][ONU_W-1:0] live_read_onu;
@@ -156,22 +164,27 @@ module tb_regs_onus;
       .i_sla_read_port        (sla_read_port),
       .i_sla_read_alloc       (sla_read_alloc),
       .o_sla_read_data        (sla_read_data),
+      .o_sla_read_bad         (sla_read_bad),
       .i_onu_read_valid       (onu_read_valid),
       .i_onu_read_port        (onu_read_port),
       .i_onu_read_index       (onu_read_index),
       .o_onu_read_data        (onu_read_data),
+      .o_onu_read_bad         (onu_read_bad),
       .i_window_read_valid    (window_read_valid),
       .i_window_read_port     (window_read_port),
       .i_window_read_index    (window_read_index),
       .o_window_read_data     (window_read_data),
+      .o_window_read_bad      (window_read_bad),
       .i_phase_read_valid     (phase_read_valid),
       .i_phase_read_port      (phase_read_port),
       .i_phase_read_frame     (phase_read_frame),
       .o_phase_read_free      (phase_read_free),
       .o_phase_read_slots     (phase_read_slots),
+      .o_phase_read_bad       (phase_read_bad),
       .i_fallback_read_valid  (fallback_read_valid),
       .i_fallback_read_onu    (fallback_read_onu),
       .o_fallback_read_entry  (fallback_read_entry),
+      .o_fallback_read_bad    (fallback_read_bad),
       .i_live_read_valid      (live_read_valid),
       .i_live_read_port       (live_read_port),
       .i_live_read_onu        (live_read_onu),
@@ -190,6 +203,7 @@ module tb_regs_onus;
       .i_power_read_port      (power_read_port),
       .i_power_read_onu       (power_read_onu),
       .o_power_read_entry     (power_read_entry),
+      .o_power_read_bad       (power_read_bad),
       .o_power_read_live      (power_read_live),
       .o_ranging_command_valid(ranging_command_valid),
       .i_ranging_command_ready(ranging_command_ready),
