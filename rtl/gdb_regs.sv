@@ -771,11 +771,14 @@ module gdb_regs
 
   gdb_regs_phases #(
       .NUM_PORTS  (NUM_PORTS),
-      .FRAME_WORDS(FRAME_WORDS)
+      .FRAME_WORDS(FRAME_WORDS),
+      .SWEEP_W    (SWEEP_W)
   ) u_phases (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sleep       (i_active_tables_sleep),
+      .i_sweep       (sweeping_r),
+      .i_sweep_address(sweep_address_r),
       .i_walk_start  (walk_start),
       .i_walk_port   (walk_port),
       .i_write       (walk_phase_write),

@@ -8,6 +8,7 @@ module gdb_regs_phases
     parameter  int unsigned NUM_PORTS   = gdb_pkg::NUM_PORTS,
     parameter  int unsigned FRAME_WORDS = gdb_pkg::FRAME_WORDS,
     parameter  int unsigned INSTANCE    = 57,
+    parameter  int unsigned SWEEP_W     = 9,
     localparam int unsigned PORT_W      = gdb_pkg::PORT_W,
     localparam int unsigned PHASE_W     = gdb_pkg::PHASE_W,
     localparam int unsigned FREE_W      = 16,
@@ -16,6 +17,8 @@ module gdb_regs_phases
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_sleep,
+    input  logic                 i_sweep,
+    input  logic [  SWEEP_W-1:0] i_sweep_address,
     // Commit walk
     input  logic                 i_walk_start,
     input  logic [   PORT_W-1:0] i_walk_port,
@@ -224,27 +227,80 @@ module gdb_regs_phases
   assign ram_write_addr = i_write ? write_addr : scrub_word_r;
   assign ram_write_data = i_write ? {i_write_slots, i_write_free} : scrub_wdata_r;
 
-  gdb_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (ENTRY_W),
-      .SECDED(1'b1),
-      .LANE_W(ENTRY_W)
-  ) u_table (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_sleep             (i_sleep),
-      .i_read              (ram_read),
-      .i_read_addr         (ram_read_addr),
-      .o_read_data         (read_data),
-      .o_read_corrected    (read_corrected),
-      .o_read_uncorrectable(read_uncorrectable),
-      .o_read_code         (read_code),
-      .i_write             (ram_write),
-      .i_write_addr        (ram_write_addr),
-      .i_write_data        (ram_write_data),
-      .i_write_raw         (!i_write && scrub_inject_r),
-      .i_write_code        (scrub_code_r)
-  );
+  // The sweep writes one word of each slice per cycle, so the table is cut
+  // into slices no deeper than the sweep, which clear together.
+  localparam int unsigned SLICE_DEPTH = (DEPTH < 2 ** SWEEP_W) ? DEPTH : 2 ** SWEEP_W;
+  localparam int unsigned SLICES = (DEPTH + SLICE_DEPTH - 1) / SLICE_DEPTH;
+  localparam int unsigned SLICE_ADDR_W = $clog2(SLICE_DEPTH);
+  localparam int unsigned SLICE_SEL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+
+  logic [ SLICE_SEL_W-1:0] read_slice;
+  logic [ SLICE_SEL_W-1:0] read_slice_r;
+  logic [ SLICE_SEL_W-1:0] write_slice;
+  logic [ ENTRY_W-1:0]     slice_data         [SLICES];
+  logic [  CODE_W-1:0]     slice_code         [SLICES];
+  logic                    slice_corrected    [SLICES];
+  logic                    slice_uncorrectable[SLICES];
+
+  if (SLICES > 1) begin : g_slice_select
+    assign read_slice  = ram_read_addr[ADDR_W-1:SLICE_ADDR_W];
+    assign write_slice = ram_write_addr[ADDR_W-1:SLICE_ADDR_W];
+  end else begin : g_one_slice
+    assign read_slice  = '0;
+    assign write_slice = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_slice_r <= '0;
+    end else if (ram_read) begin
+      read_slice_r <= read_slice;
+    end
+  end
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    logic                    read;
+    logic                    write;
+    logic [SLICE_ADDR_W-1:0] slice_write_addr;
+
+    assign read = ram_read && (read_slice == SLICE_SEL_W'(slice));
+    always_comb begin
+      if (i_sweep) begin
+        write      = (32'(i_sweep_address) < SLICE_DEPTH);
+        slice_write_addr = SLICE_ADDR_W'(i_sweep_address);
+      end else begin
+        write      = ram_write && (write_slice == SLICE_SEL_W'(slice));
+        slice_write_addr = ram_write_addr[SLICE_ADDR_W-1:0];
+      end
+    end
+
+    gdb_ram_1r1w #(
+        .DEPTH (SLICE_DEPTH),
+        .WIDTH (ENTRY_W),
+        .SECDED(1'b1),
+        .LANE_W(ENTRY_W)
+    ) u_table (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sleep             (i_sleep),
+        .i_read              (read),
+        .i_read_addr         (ram_read_addr[SLICE_ADDR_W-1:0]),
+        .o_read_data         (slice_data[slice]),
+        .o_read_corrected    (slice_corrected[slice]),
+        .o_read_uncorrectable(slice_uncorrectable[slice]),
+        .o_read_code         (slice_code[slice]),
+        .i_write             (write),
+        .i_write_addr        (slice_write_addr),
+        .i_write_data        (i_sweep ? '0 : ram_write_data),
+        .i_write_raw         (!i_sweep && !i_write && scrub_inject_r),
+        .i_write_code        (scrub_code_r)
+    );
+  end
+
+  assign read_data          = slice_data[read_slice_r];
+  assign read_code          = slice_code[read_slice_r];
+  assign read_corrected     = slice_corrected[read_slice_r];
+  assign read_uncorrectable = slice_uncorrectable[read_slice_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -193,6 +193,10 @@ module gdb_regs_store
   logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_rcorrected;
   logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_runcorrectable;
   logic [WINDOW_COPIES-1:0][WINDOW_CODE_W-1:0] window_rcode;
+  logic [  ONU_COPIES-1:0]                   onu_ram_read;
+  logic [  ONU_COPIES-1:0][  ONU_ADDR_W-1:0] onu_ram_address;
+  logic [WINDOW_COPIES-1:0]                   window_ram_read;
+  logic [WINDOW_COPIES-1:0][WINDOW_ADDR_W-1:0] window_ram_address;
   logic [   NUM_PORTS-1:0][      WORD_W-1:0] fallback_rdata;
   logic [   NUM_PORTS-1:0][       LANES-1:0] fallback_rcorrected;
   logic [   NUM_PORTS-1:0][       LANES-1:0] fallback_runcorrectable;
@@ -969,6 +973,20 @@ module gdb_regs_store
   // RAMs
   // ===========================================================================
 
+  // A slot reads the copies that no reader takes in s.
+  always_comb begin
+    for (int copy = 0; copy < ONU_COPIES; copy++) begin
+      onu_ram_read[copy]    = onu_read[copy] || (onu_slot_read && onu_slot_copies[copy]);
+      onu_ram_address[copy] = onu_read[copy] ? onu_read_address[copy] : onu_slot_word;
+    end
+    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+      window_ram_read[copy]    = window_read[copy] ||
+                                 (window_slot_read && window_slot_copies[copy]);
+      window_ram_address[copy] = window_read[copy] ? window_read_address[copy] :
+                                                     window_slot_word;
+    end
+  end
+
   function automatic logic [WORD_W-1:0] lane_mask(logic [LANES-1:0] lanes);
     logic [WORD_W-1:0] mask;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -1011,8 +1029,8 @@ module gdb_regs_store
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
         .i_sleep             (sleep),
-        .i_read              (onu_read[copy]),
-        .i_read_addr         (onu_read_address[copy]),
+        .i_read              (onu_ram_read[copy]),
+        .i_read_addr         (onu_ram_address[copy]),
         .o_read_data         (onu_rdata[copy]),
         .o_read_corrected    (onu_rcorrected[copy]),
         .o_read_uncorrectable(onu_runcorrectable[copy]),
@@ -1053,8 +1071,8 @@ module gdb_regs_store
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
         .i_sleep             (sleep),
-        .i_read              (window_read[copy]),
-        .i_read_addr         (window_read_address[copy]),
+        .i_read              (window_ram_read[copy]),
+        .i_read_addr         (window_ram_address[copy]),
         .o_read_data         (window_rdata[copy]),
         .o_read_corrected    (window_rcorrected[copy]),
         .o_read_uncorrectable(window_runcorrectable[copy]),

@@ -756,8 +756,8 @@ module tb_regs;
     readers_enabled = sla_read_valid || (|onu_read_valid) || window_read_valid ||
                       (|fallback_read_valid) || power_read_valid ||
                       phase_read_valid;
-    active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled);
-    shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active);
+    active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled || scrub_slot);
+    shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active || scrub_slot);
   end
 
   // Shadow registers (type S), profiles and the words of the shadow tables
@@ -822,6 +822,10 @@ module tb_regs;
   int copy_words_seen;
   int copy_port_order[$];
 
+  // Entries whose word 0 was made uncorrectable before the copy read it, so
+  // that the copy stream sends them disabled
+  bit copy_word0_bad[P][ALLOCS_PER_PORT];
+
   function automatic int sla_copy_word(int alloc, bit enable, int onu, bit reporting);
     return (alloc << 9) | (int'(enable) << 8) | (onu << 1) | int'(reporting);
   endfunction
@@ -850,7 +854,8 @@ module tb_regs;
           sla_copy_expected[port].delete();
           lc_copy_expected[port].delete();
           for (int a = 0; a < ALLOCS_PER_PORT; a++) begin
-            sla_copy_expected[port].push_back(sla_copy_word(
+            sla_copy_expected[port].push_back(copy_word0_bad[port][a] ? sla_copy_word(a, 0, 0, 0) :
+                                              sla_copy_word(
                                               a,
                                               model[port].sla[a][0][31],
                                               model[port].sla[a][0][22:16],
@@ -2879,6 +2884,320 @@ module tb_regs;
     read_expect(ADDR_ECC_TARGET, 0, "target cleared by reset");
   endtask
 
+  // ===========================================================================
+  // Error correction of the table RAMs
+  // ===========================================================================
+
+  // RAM instances of the tables
+  function automatic int sla_ram(int port, int bank, int column);
+    return 12 * port + 6 * bank + column;
+  endfunction
+
+  function automatic int onu_word(int port, int bank, int onu);
+    return (port << 6) | (bank << 5) | (onu >> 2);
+  endfunction
+
+  function automatic int window_word(int port, int bank, int window);
+    return (port << 7) | (bank << 6) | window;
+  endfunction
+
+  // A pending command is made in the next slot in which its RAM reads.
+  task automatic inject(int ram, int lane, int word, logic [31:0] command, string what);
+    write_word(ADDR_ECC_TARGET, ecc_word(ram, lane, word));
+    write_word(ADDR_ECC_INJECT, command);
+    expect_true(inject_valid, {what, ": injection pending"});
+    run_slots(1);
+    expect_true(!inject_valid, {what, ": injection made in the first slot"});
+  endtask
+
+  // Slots back to back, then four idle cycles
+  task automatic run_slots(int slots);
+    scrub_slot = 1'b1;
+    step(4 * slots);
+    scrub_slot = 1'b0;
+    step(4);
+  endtask
+
+  task automatic read_table(int address, output logic [31:0] data, output bit error);
+    int waits;
+    apb(0, address, 0, 0, data, error, waits);
+  endtask
+
+  task automatic commit_expect(int port, int code, int entry, string what);
+    int state, error, entry_read;
+    write_word(port_base(port) + OFF_COMMIT, 1);
+    wait_commit(port, state, error, entry_read);
+    expect_equal(state, (code == 0) ? 2 : 3, {what, ": commit state"});
+    expect_equal(error, code, {what, ": error code"});
+    expect_equal(entry_read, entry, {what, ": failing entry"});
+  endtask
+
+  task automatic read_scrub_writes(int expected, string what);
+    read_expect(ADDR_SCRUB_WRITES, 32'(expected), what);
+  endtask
+
+  // SLA column scrub: the word is written back corrected in s + 3, one flip
+  // then a scrub then a second flip leave a correctable word, and the counts
+  // follow every read whose data are used.
+  task automatic test_ecc_sla_scrub();
+    logic [31:0] data;
+    bit error;
+    int write_at;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    set_sla(0, 5, 1, 0, 1, 10, 500);
+
+    // Port 0 has not swapped, so bank 1 is its shadow bank.
+    inject(sla_ram(0, 1, 1), 0, 5, inject_one(3), "SLA flip");
+    read_count(GROUP_TABLES, 0, 0, "injection counts nothing");
+    read_scrub_writes(0, "injection adds no scrub write");
+    read_table(port_base(0) + OFF_SLA + 32 * 5 + 4, data, error);
+    expect_true(!error && (data == model[0].sla[5][1]), "SLA host read corrected");
+    read_count(GROUP_TABLES, 1, 0, "host read counts its corrected lane");
+
+    // The injection slot left the column's scrub address at 0, so five slots
+    // read words 0 to 4 and the sixth reads word 5.
+    run_slots(5);
+    read_scrub_writes(0, "clean words are not written");
+    write_at = -1;
+    scrub_slot = 1'b1;
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset == 4) scrub_slot = 1'b0;
+      if (u_dut.g_port[0].u_tables.g_bank[1].g_column[1].u_ram.i_enable &&
+          u_dut.g_port[0].u_tables.g_bank[1].g_column[1].u_ram.i_write) begin
+        write_at = offset;
+      end
+      step();
+    end
+    step(2);
+    expect_equal(write_at, 3, "SLA scrub write in s + 3");
+    read_scrub_writes(1, "one SLA scrub write");
+    read_count(GROUP_TABLES, 2, 0, "scrub read counts its corrected lane");
+    read_table(port_base(0) + OFF_SLA + 32 * 5 + 4, data, error);
+    expect_true(!error && (data == model[0].sla[5][1]), "SLA word clean after its scrub");
+    read_count(GROUP_TABLES, 2, 0, "read after the scrub is clean");
+
+    // A second flip after the scrub leaves a correctable word.
+    inject(sla_ram(0, 1, 1), 0, 5, inject_one(17), "second SLA flip");
+    read_table(port_base(0) + OFF_SLA + 32 * 5 + 4, data, error);
+    expect_true(!error && (data == model[0].sla[5][1]), "second flip corrected");
+    read_count(GROUP_TABLES, 3, 0, "second flip counts as corrected");
+
+    // Two flips with no write between them read uncorrectable: the host read
+    // ends with an error and reads 0, and the first error names the word.
+    inject(sla_ram(0, 1, 2), 0, 9, inject_one(0), "first of two SLA flips");
+    inject(sla_ram(0, 1, 2), 0, 9, inject_one(38), "second of two SLA flips");
+    read_table(port_base(0) + OFF_SLA + 32 * 9 + 8, data, error);
+    expect_true(error && (data == 0), "uncorrectable SLA host read");
+    read_count(GROUP_TABLES, 3, 1, "uncorrectable host read counted");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(sla_ram(0, 1, 2), 0, 9),
+                "first uncorrectable SLA word");
+    write_word(ADDR_ECC_CLEAR, 1);
+    read_scrub_writes(0, "clear empties the scrub writes");
+    read_expect(ADDR_ECC_FIRST, 0, "clear empties the first error");
+  endtask
+
+  // Checks 22 to 24 on disabled and enabled entries, the repair of a table
+  // lane from a clean copy, and a host rewrite of an SLA entry
+  task automatic test_ecc_commit_checks();
+    logic [31:0] data;
+    bit error;
+    int write_at;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(0);
+
+    // SLA entry 7 is disabled, entry 1 enabled.
+    inject(sla_ram(0, 1, 2), 0, 7, inject_two_bits(0, 10), "bad disabled SLA entry");
+    commit_expect(0, 23, 7, "check 23 on a disabled entry");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(sla_ram(0, 1, 2), 0, 7),
+                "first error of the walk read");
+    read_count(GROUP_TABLES, 0, 1, "walk read counted once");
+    set_sla(0, 7, 0, 0);
+    inject(sla_ram(0, 1, 0), 0, 1, inject_two_bits(3, 33), "bad enabled SLA entry");
+    commit_expect(0, 23, 1, "check 23 on an enabled entry");
+    set_sla(0, 1, 1, 1, 2, 20, 0);
+
+    // ONU 9 is disabled. Only the shared copy, which the walk reads, is bad.
+    inject(50, 1, onu_word(0, 1, 9), inject_two_bits(2, 20), "bad shared ONU lane");
+    write_word(ADDR_ECC_CLEAR, 1);
+    commit_expect(0, 22, 9, "check 22 on a disabled entry");
+    read_count(GROUP_TABLES, 0, 1, "walk read of the ONU lane counted");
+
+    // The walk's read asked for a repair, which the next slot makes from a
+    // copy that reads clean. The write port takes it in s + 2.
+    write_at = -1;
+    scrub_slot = 1'b1;
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset == 4) scrub_slot = 1'b0;
+      if (u_dut.u_store.g_onu[2].u_ram.i_write) write_at = offset;
+      step();
+    end
+    step(2);
+    expect_equal(write_at, 2, "ONU repair write in s + 2");
+    read_scrub_writes(1, "repair writes the one bad copy");
+    read_count(GROUP_TABLES, 0, 2, "repair read counts the lane again");
+    read_table(port_base(0) + OFF_ONU + 4 * 9, data, error);
+    expect_true(!error && (data == model[0].onu[9]), "ONU entry repaired");
+
+    // Window 5 is disabled, window 0 enabled, each bad in copy 1 only.
+    inject(56, 1, window_word(0, 1, 5), inject_two_bits(0, 38), "bad disabled window");
+    commit_expect(0, 24, 5, "check 24 on a disabled window");
+    run_slots(1);
+    inject(56, 0, window_word(0, 1, 0), inject_two_bits(4, 5), "bad enabled window");
+    commit_expect(0, 24, 0, "check 24 on an enabled window");
+    run_slots(1);
+    read_count(GROUP_TABLES, 0, 6, "walk and repair reads of both windows");
+    read_scrub_writes(3, "window repairs write copy 1 only");
+
+    // Every repair and rewrite lets the commit pass.
+    commit_and_check(0, "commit after the repairs");
+  endtask
+
+  // Repair requests of datapath readers, and a request dropped while another
+  // is pending
+  task automatic test_ecc_repairs();
+    logic [31:0] data;
+    bit error;
+    onu_entry_t entry;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(1);
+    commit_and_check(1, "port 1 configured");
+
+    // Port 1 is now active in bank 1. ONU 2 is bad in the solver's copy and
+    // ONU 3 in the placer's copy, both in the same word.
+    inject(48, 2, onu_word(1, 1, 2), inject_two_bits(1, 7), "bad solver ONU lane");
+    inject(49, 3, onu_word(1, 1, 7), inject_two_bits(1, 7), "bad placer ONU lane");
+    onu_read_valid[0] = 1'b1;
+    onu_read_port[0]  = PORT_W'(1);
+    onu_read_index[0] = ONU_W'(2);
+    step();
+    onu_read_valid[0] = 1'b0;
+    expect_true(onu_read_bad[0], "solver read flags the bad ONU entry");
+    read_active_onu(1, 7, entry);
+    expect_true(onu_read_bad[1], "placer read flags the bad ONU entry");
+    step(2);
+    read_count(GROUP_TABLES, 0, 2, "both datapath reads counted");
+
+    // The first request is repaired in the next slot, and the second, made
+    // while it was pending, was dropped.
+    run_slots(1);
+    read_scrub_writes(1, "first request repaired");
+    onu_read_valid[0] = 1'b1;
+    onu_read_port[0]  = PORT_W'(1);
+    onu_read_index[0] = ONU_W'(2);
+    step();
+    onu_read_valid[0] = 1'b0;
+    expect_true(!onu_read_bad[0] && (32'(onu_read_data[0]) == model[1].onu[2]),
+                "solver copy repaired");
+    read_active_onu(1, 7, entry);
+    expect_true(onu_read_bad[1], "dropped request left the placer copy bad");
+    step(2);
+    run_slots(1);
+    read_scrub_writes(2, "second request repaired");
+    read_active_onu(1, 7, entry);
+    expect_true(!onu_read_bad[1], "placer copy repaired");
+    step(2);
+    read_count(GROUP_TABLES, 0, 5, "reads and repair reads counted");
+  endtask
+
+  // Size words and the copy stream of an entry whose word 0 turned bad after
+  // the walk read it
+  task automatic test_ecc_size_and_copy();
+    sla_entry_t entry;
+    int state, error, entry_read;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(2);
+    commit_and_check(2, "port 2 configured");
+
+    // Port 2 is active in bank 1. A credit lookup neither judges nor counts
+    // the size column.
+    inject(sla_ram(2, 1, 5), 0, 101, inject_two_bits(0, 1), "bad active size word");
+    inject(sla_ram(2, 0, 5), 0, 100, inject_two_bits(0, 1), "bad shadow size word");
+    read_active_sla(2, 101, entry);
+    expect_true(!sla_read_bad && (entry.ce_words == 3), "size column not judged");
+    step(2);
+    read_count(GROUP_TABLES, 0, 0, "size column not counted on a lookup");
+
+    // The walk clears every size word, and the copy of the passing commit
+    // rewrites the other bank.
+    commit_and_check(2, "commit over a bad size word");
+    read_active_sla(2, 100, entry);
+    expect_true(!sla_read_bad && (entry.ce_words == 0), "walk rewrote the size word");
+    commit_and_check(2, "commit back to bank 1");
+    read_active_sla(2, 101, entry);
+    expect_true(!sla_read_bad && (entry.ce_words == 0), "copy rewrote the size word");
+    read_count(GROUP_TABLES, 0, 0, "no bad size word read by a copy");
+
+    // Word 0 of entry 1 turns bad in the shadow bank after the walk's SLA
+    // step. The copy sends it disabled and writes it to the new shadow bank
+    // as stored.
+    write_word(port_base(2) + OFF_COMMIT, 1);
+    step(3000);
+    copy_word0_bad[2][1] = 1;
+    inject(sla_ram(2, 0, 0), 0, 1, inject_two_bits(5, 6), "word 0 bad after the walk");
+    wait_commit(2, state, error, entry_read);
+    expect_equal(state, 2, "commit passes after its walk read the entry");
+    expect_equal(error, 0, "no error code");
+    copy_word0_bad[2][1] = 0;
+    read_active_sla(2, 1, entry);
+    expect_true(sla_read_bad, "lookup of the bad entry flagged");
+    commit_expect(2, 23, 1, "bad word copied into the shadow bank");
+    set_sla(2, 1, 1, 1, 2, 20, 0);
+    commit_and_check(2, "host rewrite of the bad entry");
+  endtask
+
+  // A host write landing on the table's scrub word in s makes the table skip
+  // the slot and keep its scrub address.
+  task automatic test_ecc_scrub_skip();
+    int reads;
+    bit skipped;
+    bit landing;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+
+    // 32 slots bring the ONU scrub address to word {0, 1, 0}.
+    run_slots(32);
+    fork
+      set_onu(0, 1, 1, 1);
+      begin
+        // The slot starts in the cycle after the write port takes the write.
+        // The slot input is driven at the falling edge and the RAM ports
+        // sampled at the next rising edge, as the test drives every input.
+        @(posedge clk iff (u_dut.u_store.onu_write === 1'b1));
+        @(negedge clk);
+        scrub_slot = 1'b1;
+        @(posedge clk);
+        landing = u_dut.u_store.onu_write_r;
+        skipped = !u_dut.u_store.g_onu[0].u_ram.i_read;
+        step(3);
+        scrub_slot = 1'b0;
+      end
+    join
+    step(4);
+    expect_true(landing, "host write lands in s");
+    expect_true(skipped, "no scrub read of the landing word");
+    reads = 0;
+    scrub_slot = 1'b1;
+    @(posedge clk);
+    if (u_dut.u_store.g_onu[0].u_ram.i_read &&
+        (u_dut.u_store.g_onu[0].u_ram.i_read_addr == onu_word(0, 1, 0))) begin
+      reads++;
+    end
+    step(3);
+    scrub_slot = 1'b0;
+    step(4);
+    expect_equal(reads, 1, "next slot reads the kept scrub word");
+    read_count(GROUP_TABLES, 0, 0, "no error from the meeting");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -3196,6 +3515,11 @@ module tb_regs;
     test_ecc_registers();
     test_ecc_counts();
     test_ecc_injection();
+    test_ecc_sla_scrub();
+    test_ecc_commit_checks();
+    test_ecc_repairs();
+    test_ecc_size_and_copy();
+    test_ecc_scrub_skip();
 
     expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
     expect_true(shadow_cycles > 1000, "shadow accesses seen");
