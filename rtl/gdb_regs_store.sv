@@ -771,7 +771,7 @@ module gdb_regs_store
   end
 
   // The write of s + 2 yields to every other write, and any write of the
-  // word taken since the read makes it stale.
+  // word taken from s on makes it stale, since it lands before the scrub's.
   always_comb begin
     onu_scrub_write = '0;
     if (onu_slot_stage_r && !onu_write && !onu_slot_dropped_r && !sleep &&
@@ -805,7 +805,7 @@ module gdb_regs_store
         onu_slot_inject_r  <= inject_onu;
         onu_slot_word_r    <= onu_slot_word;
         onu_slot_copies_r  <= onu_slot_copies;
-        onu_slot_dropped_r <= 1'b0;
+        onu_slot_dropped_r <= onu_write && (onu_write_address == onu_slot_word);
         if (!inject_onu && !onu_repair_pending_r) begin
           onu_scrub_address_r <= (32'(onu_scrub_address_r) == ONU_WORDS - 1) ?
                                  '0 : onu_scrub_address_r + 1'b1;
@@ -934,7 +934,7 @@ module gdb_regs_store
         window_slot_inject_r  <= inject_window;
         window_slot_word_r    <= window_slot_word;
         window_slot_copies_r  <= window_slot_copies;
-        window_slot_dropped_r <= 1'b0;
+        window_slot_dropped_r <= window_write && (window_write_address == window_slot_word);
         if (!inject_window && !window_repair_pending_r) begin
           window_scrub_address_r <= (32'(window_scrub_address_r) == WINDOW_WORDS - 1) ?
                                     '0 : window_scrub_address_r + 1'b1;

@@ -295,7 +295,12 @@ endclass
 // Testbench
 // =============================================================================
 
-module tb_regs;
+// The register test runs its tests of the table RAMs' code on their own
+// when ECC_TABLES is set, so that each run keeps within its watchdog.
+module tb_regs #(
+    parameter bit    ECC_TABLES = 1'b0,
+    parameter string NAME       = "tb_regs"
+);
 
   import gdb_pkg::*;
 
@@ -3477,63 +3482,67 @@ module tb_regs;
     foreach (swap_cycle[port]) swap_cycle[port] = 0;
     drive_idle();
 
-    test_reset_and_sweep();
-    test_decoder();
-    test_commit_basic();
-    test_rejections();
-    test_write_during_commit();
-    test_live();
-    test_power_reads();
-    test_events();
-    test_host_reads();
-    test_walk_length();
-    test_commit_slot();
-    test_copy_streams();
+    if (ECC_TABLES) begin
+      test_reset_and_sweep();
+      test_ecc_sla_scrub();
+      test_ecc_commit_checks();
+      test_ecc_repairs();
+      test_ecc_size_and_copy();
+      test_ecc_scrub_skip();
+    end else begin
+      test_reset_and_sweep();
+      test_decoder();
+      test_commit_basic();
+      test_rejections();
+      test_write_during_commit();
+      test_live();
+      test_power_reads();
+      test_events();
+      test_host_reads();
+      test_walk_length();
+      test_commit_slot();
+      test_copy_streams();
 
-    // Wake sweep reads of random ports share the walk's ONU RAM throughout
-    // the random commits.
-    sweep_noise = 1;
-    fork
-      begin
-        while (sweep_noise) begin
-          power_read_valid = ($urandom_range(0, 1) == 1);
-          power_read_port  = PORT_W'($urandom_range(0, P - 1));
-          power_read_onu   = ONU_W'($urandom_range(0, ONUS_PER_PORT - 1));
-          step();
+      // Wake sweep reads of random ports share the walk's ONU RAM throughout
+      // the random commits.
+      sweep_noise = 1;
+      fork
+        begin
+          while (sweep_noise) begin
+            power_read_valid = ($urandom_range(0, 1) == 1);
+            power_read_port  = PORT_W'($urandom_range(0, P - 1));
+            power_read_onu   = ONU_W'($urandom_range(0, ONUS_PER_PORT - 1));
+            step();
+          end
+          power_read_valid = 1'b0;
         end
-        power_read_valid = 1'b0;
-      end
-      begin
-        test_random(200);
-        sweep_noise = 0;
-      end
-    join
-    test_reset_in_traffic();
-    test_port_reads();
-    test_shared_storage();
-    test_window_copy_last();
-    test_ecc_registers();
-    test_ecc_counts();
-    test_ecc_injection();
-    test_ecc_sla_scrub();
-    test_ecc_commit_checks();
-    test_ecc_repairs();
-    test_ecc_size_and_copy();
-    test_ecc_scrub_skip();
+        begin
+          test_random(200);
+          sweep_noise = 0;
+        end
+      join
+      test_reset_in_traffic();
+      test_port_reads();
+      test_shared_storage();
+      test_window_copy_last();
+      test_ecc_registers();
+      test_ecc_counts();
+      test_ecc_injection();
 
-    expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
-    expect_true(shadow_cycles > 1000, "shadow accesses seen");
+      expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
+      expect_true(shadow_cycles > 1000, "shadow accesses seen");
+    end
     expect_equal(commit_active_orphans, 0, "commit activity only with a busy commit");
 
-    $display("tb_regs: %0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_regs: failures");
+    $display("%s: %0d passed, %0d failed", NAME, passed, failed);
+    if (failed > 0) $fatal(1, "%s: failures", NAME);
     $finish;
   end
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("tb_regs: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_regs: watchdog time-out");
+    $display("%s: %0d passed, %0d failed", NAME, passed, failed + 1);
+    $fatal(1, "%s: watchdog time-out", NAME);
   end
 
 endmodule
