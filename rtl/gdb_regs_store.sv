@@ -617,12 +617,6 @@ module gdb_regs_store
   localparam int unsigned ONU_TABLE_COPIES = ONU_COPIES + 1;
   localparam int unsigned FALLBACK_COPY = ONU_COPIES;
 
-  logic [ONU_ADDR_W-1:0]    onu_scrub_address_r;
-  logic                     onu_repair_pending_r;
-  logic [ONU_ADDR_W-1:0]    onu_repair_address_r;
-  logic [WINDOW_ADDR_W-1:0] window_scrub_address_r;
-  logic                     window_repair_pending_r;
-  logic [WINDOW_ADDR_W-1:0] window_repair_address_r;
 
   // Injection target
   logic                       inject_onu;
@@ -682,29 +676,27 @@ module gdb_regs_store
                                         (32'(i_inject_lane) * WINDOW_CODE_LANE_W));
   end
 
-  // ONU table slot
-  logic [ONU_ADDR_W-1:0]       onu_slot_word;
-  logic [ONU_TABLE_COPIES-1:0] onu_slot_copies;
-  logic [ONU_TABLE_COPIES-1:0] onu_copy_busy;
-  logic                        onu_slot_read;
-  logic [    PORT_W-1:0]       onu_slot_port;
-  logic                        onu_slot_data_r;
-  logic                        onu_slot_stage_r;
-  logic                        onu_slot_inject_r;
-  logic                        onu_slot_dropped_r;
-  logic [ONU_TABLE_COPIES-1:0] onu_slot_copies_r;
-  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_scrub_mask_r;
-  logic [      WORD_W-1:0]     onu_scrub_data_r;
-  logic [  ONU_CODE_W-1:0]     onu_scrub_code_r;
-  logic [ONU_TABLE_COPIES-1:0] onu_scrub_write;
-  logic                        onu_scrub_landing_r;
-  logic [ONU_TABLE_COPIES-1:0] onu_scrub_landing_copies_r;
-  logic                        onu_scrub_landing_inject_r;
+  // ONU table: the three ONU copies, then the fallback copy of the slot's port
+  logic [  ONU_ADDR_W-1:0]                   onu_slot_word;
+  logic [ONU_TABLE_COPIES-1:0]               onu_slot_copies;
+  logic [ONU_TABLE_COPIES-1:0]               onu_copy_busy;
+  logic                                      onu_slot_read;
+  logic [      PORT_W-1:0]                   onu_slot_port;
+  logic [      PORT_W-1:0]                   onu_write_port;
+  logic [ONU_TABLE_COPIES-1:0]               onu_scrub_write;
+  logic [ONU_TABLE_COPIES-1:0][ LANES-1:0]   onu_scrub_mask;
+  logic [      WORD_W-1:0]                   onu_scrub_data;
+  logic [  ONU_CODE_W-1:0]                   onu_scrub_code;
+  logic                                      onu_scrub_raw;
+  logic [ONU_TABLE_COPIES-1:0]               onu_scrub_landing;
+  logic                                      onu_scrub_landing_inject;
+  logic [ONU_TABLE_COPIES-1:0][WORD_W-1:0]   onu_slot_data;
+  logic [ONU_TABLE_COPIES-1:0][ LANES-1:0]   onu_slot_corrected;
+  logic [ONU_TABLE_COPIES-1:0][ LANES-1:0]   onu_slot_uncorrectable;
+  logic [ONU_TABLE_COPIES-1:0][ONU_CODE_W-1:0] onu_slot_code;
 
-  assign onu_slot_word = inject_onu ? inject_onu_word :
-                         onu_repair_pending_r ? onu_repair_address_r : onu_scrub_address_r;
-  assign onu_slot_port = onu_slot_word[ONU_ADDR_W-1-:PORT_W];
-  assign onu_slot_copies = inject_onu ? inject_onu_copy : '1;
+  assign onu_slot_port  = onu_slot_word[ONU_ADDR_W-1-:PORT_W];
+  assign onu_write_port = onu_slot_word_r[ONU_ADDR_W-1-:PORT_W];
 
   always_comb begin
     onu_copy_busy                = '0;
@@ -712,262 +704,113 @@ module gdb_regs_store
     onu_copy_busy[ONU_PLACER]    = onu_read[ONU_PLACER];
     onu_copy_busy[ONU_SHARED]    = onu_read[ONU_SHARED];
     onu_copy_busy[FALLBACK_COPY] = i_fallback_read[onu_slot_port];
-  end
-
-  // Every copy that the slot reads must be free, and no write of the word
-  // may land in s.
-  assign onu_slot_read = i_scrub_first && !sleep && !i_sweep &&
-                         ((onu_copy_busy & onu_slot_copies) == '0) &&
-                         !(onu_write_r && (onu_write_address_r == onu_slot_word));
-
-  // Lane decision of s + 1: a correctable lane is rewritten with its own
-  // corrected data, and an uncorrectable one with that of a copy that reads.
-  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_slot_corrected;
-  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_slot_uncorrectable;
-  logic [ONU_TABLE_COPIES-1:0][WORD_W-1:0] onu_slot_data;
-  logic [ONU_TABLE_COPIES-1:0][ONU_CODE_W-1:0] onu_slot_code;
-  logic [ONU_TABLE_COPIES-1:0][LANES-1:0] onu_slot_mask;
-  logic [WORD_W-1:0] onu_slot_good;
-  logic [LANES-1:0]  onu_slot_readable;
-  logic [ONU_CODE_W-1:0] onu_slot_inject_code;
-
-  always_comb begin
     for (int copy = 0; copy < ONU_COPIES; copy++) begin
+      onu_slot_data[copy]          = onu_rdata[copy];
       onu_slot_corrected[copy]     = onu_rcorrected[copy];
       onu_slot_uncorrectable[copy] = onu_runcorrectable[copy];
-      onu_slot_data[copy]          = onu_rdata[copy];
       onu_slot_code[copy]          = onu_rcode[copy];
     end
-    onu_slot_corrected[FALLBACK_COPY]     = fallback_rcorrected[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
-    onu_slot_uncorrectable[FALLBACK_COPY] =
-        fallback_runcorrectable[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
-    onu_slot_data[FALLBACK_COPY] = fallback_rdata[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
-    onu_slot_code[FALLBACK_COPY] = fallback_rcode[onu_slot_word_r[ONU_ADDR_W-1-:PORT_W]];
-
-    onu_slot_good     = '0;
-    onu_slot_readable = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int copy = ONU_TABLE_COPIES - 1; copy >= 0; copy--) begin
-        if (onu_slot_copies_r[copy] && !onu_slot_uncorrectable[copy][lane]) begin
-          onu_slot_readable[lane] = 1'b1;
-          onu_slot_good[lane*LANE_W+:LANE_W] = onu_slot_data[copy][lane*LANE_W+:LANE_W];
-        end
-      end
-    end
-
-    onu_slot_inject_code = '0;
-    for (int copy = 0; copy < ONU_TABLE_COPIES; copy++) begin
-      onu_slot_mask[copy] = '0;
-      if (onu_slot_copies_r[copy]) begin
-        if (onu_slot_inject_r) begin
-          onu_slot_mask[copy]  = LANES'(1) << i_inject_lane;
-          onu_slot_inject_code = onu_slot_code[copy] ^ inject_onu_flip;
-        end else begin
-          onu_slot_mask[copy] = onu_slot_corrected[copy] |
-                                (onu_slot_uncorrectable[copy] & onu_slot_readable);
-        end
-      end
-    end
+    onu_slot_data[FALLBACK_COPY]          = fallback_rdata[onu_write_port];
+    onu_slot_corrected[FALLBACK_COPY]     = fallback_rcorrected[onu_write_port];
+    onu_slot_uncorrectable[FALLBACK_COPY] = fallback_runcorrectable[onu_write_port];
+    onu_slot_code[FALLBACK_COPY]          = fallback_rcode[onu_write_port];
   end
 
-  // The write of s + 2 yields to every other write, and any write of the
-  // word taken from s on makes it stale, since it lands before the scrub's.
-  always_comb begin
-    onu_scrub_write = '0;
-    if (onu_slot_stage_r && !onu_write && !onu_slot_dropped_r && !sleep &&
-        (!onu_slot_inject_r || i_inject_valid)) begin
-      for (int copy = 0; copy < ONU_TABLE_COPIES; copy++) begin
-        onu_scrub_write[copy] = (onu_scrub_mask_r[copy] != '0);
-      end
-    end
-  end
+  gdb_regs_table_scrub #(
+      .COPIES(ONU_TABLE_COPIES),
+      .LANES (LANES),
+      .LANE_W(LANE_W),
+      .WORDS (ONU_WORDS)
+  ) u_onu_scrub (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sweep             (i_sweep),
+      .i_sleep             (sleep),
+      .i_scrub_first       (i_scrub_first),
+      .i_inject_valid      (i_inject_valid),
+      .i_inject_copies     (inject_onu_copy),
+      .i_inject_word       (inject_onu_word),
+      .i_inject_lane       (i_inject_lane),
+      .i_inject_flip       (inject_onu_flip),
+      .i_copy_busy         (onu_copy_busy),
+      .i_write             (onu_write),
+      .i_write_address     (onu_write_address),
+      .i_landing           (onu_write_r),
+      .i_landing_address   (onu_write_address_r),
+      .i_repair_request    (onu_repair_request),
+      .i_repair_word       (onu_repair_word),
+      .i_read_data         (onu_slot_data),
+      .i_read_corrected    (onu_slot_corrected),
+      .i_read_uncorrectable(onu_slot_uncorrectable),
+      .i_read_code         (onu_slot_code),
+      .o_read              (onu_slot_read),
+      .o_read_word         (onu_slot_word),
+      .o_read_copies       (onu_slot_copies),
+      .o_word              (onu_slot_word_r),
+      .o_write             (onu_scrub_write),
+      .o_write_lanes       (onu_scrub_mask),
+      .o_write_data        (onu_scrub_data),
+      .o_write_code        (onu_scrub_code),
+      .o_write_raw         (onu_scrub_raw),
+      .o_landing           (onu_scrub_landing),
+      .o_landing_inject    (onu_scrub_landing_inject)
+  );
+
   assign onu_scrub_write_any = |onu_scrub_write;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      onu_scrub_address_r        <= '0;
-      onu_repair_pending_r       <= 1'b0;
-      onu_repair_address_r       <= '0;
-      onu_slot_data_r            <= 1'b0;
-      onu_slot_stage_r           <= 1'b0;
-      onu_slot_inject_r          <= 1'b0;
-      onu_slot_dropped_r         <= 1'b0;
-      onu_slot_word_r            <= '0;
-      onu_slot_copies_r          <= '0;
-      onu_scrub_mask_r           <= '0;
-      onu_scrub_landing_r        <= 1'b0;
-      onu_scrub_landing_copies_r <= '0;
-      onu_scrub_landing_inject_r <= 1'b0;
-    end else begin
-      onu_slot_data_r  <= onu_slot_read;
-      onu_slot_stage_r <= onu_slot_data_r;
-      if (onu_slot_read) begin
-        onu_slot_inject_r  <= inject_onu;
-        onu_slot_word_r    <= onu_slot_word;
-        onu_slot_copies_r  <= onu_slot_copies;
-        onu_slot_dropped_r <= onu_write && (onu_write_address == onu_slot_word);
-        if (!inject_onu && !onu_repair_pending_r) begin
-          onu_scrub_address_r <= (32'(onu_scrub_address_r) == ONU_WORDS - 1) ?
-                                 '0 : onu_scrub_address_r + 1'b1;
-        end
-      end else if (onu_write && (onu_write_address == onu_slot_word_r)) begin
-        onu_slot_dropped_r <= 1'b1;
-      end
-      if (onu_slot_data_r) begin
-        onu_scrub_mask_r <= onu_slot_mask;
-      end
-      onu_scrub_landing_r        <= onu_scrub_write_any;
-      onu_scrub_landing_copies_r <= onu_scrub_write;
-      onu_scrub_landing_inject_r <= onu_slot_inject_r;
+  // Window table: window copies 0 and 1
+  logic [WINDOW_ADDR_W-1:0]                     window_slot_word;
+  logic [WINDOW_COPIES-1:0]                     window_slot_copies;
+  logic                                         window_slot_read;
+  logic [WINDOW_COPIES-1:0]                     window_scrub_write;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0]   window_scrub_mask;
+  logic [       WORD_W-1:0]                     window_scrub_data;
+  logic [WINDOW_CODE_W-1:0]                     window_scrub_code;
+  logic                                         window_scrub_raw;
+  logic [WINDOW_COPIES-1:0]                     window_scrub_landing;
+  logic                                         window_scrub_landing_inject;
 
-      // A repair is no longer pending from the cycle after its read, and a
-      // request that finds one pending is dropped.
-      if (onu_slot_read && !inject_onu && onu_repair_pending_r) begin
-        onu_repair_pending_r <= 1'b0;
-      end else if (!onu_repair_pending_r && onu_repair_request) begin
-        onu_repair_pending_r <= 1'b1;
-        onu_repair_address_r <= onu_repair_word;
-      end
-      if (i_sweep) begin
-        onu_scrub_address_r  <= '0;
-        onu_repair_pending_r <= 1'b0;
-      end
-    end
-  end
+  gdb_regs_table_scrub #(
+      .COPIES(WINDOW_COPIES),
+      .LANES (WINDOW_LANES),
+      .LANE_W(WINDOW_LANE_W),
+      .WORDS (WINDOW_WORDS)
+  ) u_window_scrub (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sweep             (i_sweep),
+      .i_sleep             (sleep),
+      .i_scrub_first       (i_scrub_first),
+      .i_inject_valid      (i_inject_valid),
+      .i_inject_copies     (inject_window_copy),
+      .i_inject_word       (WINDOW_ADDR_W'(i_inject_word)),
+      .i_inject_lane       (i_inject_lane),
+      .i_inject_flip       (inject_window_flip),
+      .i_copy_busy         (window_read),
+      .i_write             (window_write),
+      .i_write_address     (window_write_address),
+      .i_landing           (window_write_r),
+      .i_landing_address   (window_write_address_r),
+      .i_repair_request    (window_repair_request),
+      .i_repair_word       (window_repair_word),
+      .i_read_data         (window_rdata),
+      .i_read_corrected    (window_rcorrected),
+      .i_read_uncorrectable(window_runcorrectable),
+      .i_read_code         (window_rcode),
+      .o_read              (window_slot_read),
+      .o_read_word         (window_slot_word),
+      .o_read_copies       (window_slot_copies),
+      .o_word              (window_slot_word_r),
+      .o_write             (window_scrub_write),
+      .o_write_lanes       (window_scrub_mask),
+      .o_write_data        (window_scrub_data),
+      .o_write_code        (window_scrub_code),
+      .o_write_raw         (window_scrub_raw),
+      .o_landing           (window_scrub_landing),
+      .o_landing_inject    (window_scrub_landing_inject)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (onu_slot_data_r) begin
-      onu_scrub_data_r <= onu_slot_good;
-      onu_scrub_code_r <= onu_slot_inject_code;
-      if (onu_slot_inject_r) begin
-        onu_scrub_data_r <= '0;
-      end
-    end
-  end
-
-  // Window table slot
-  logic [WINDOW_ADDR_W-1:0] window_slot_word;
-  logic [WINDOW_COPIES-1:0] window_slot_copies;
-  logic                     window_slot_read;
-  logic                     window_slot_data_r;
-  logic                     window_slot_stage_r;
-  logic                     window_slot_inject_r;
-  logic                     window_slot_dropped_r;
-  logic [WINDOW_COPIES-1:0] window_slot_copies_r;
-  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_scrub_mask_r;
-  logic [WORD_W-1:0]        window_scrub_data_r;
-  logic [WINDOW_CODE_W-1:0] window_scrub_code_r;
-  logic [WINDOW_COPIES-1:0] window_scrub_write;
-  logic                     window_scrub_landing_r;
-  logic [WINDOW_COPIES-1:0] window_scrub_landing_copies_r;
-  logic                     window_scrub_landing_inject_r;
-  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_slot_mask;
-  logic [WORD_W-1:0]        window_slot_good;
-  logic [WINDOW_LANES-1:0]  window_slot_readable;
-  logic [WINDOW_CODE_W-1:0] window_slot_inject_code;
-
-  assign window_slot_word = inject_window ? WINDOW_ADDR_W'(i_inject_word) :
-                            window_repair_pending_r ? window_repair_address_r :
-                                                      window_scrub_address_r;
-  assign window_slot_copies = inject_window ? inject_window_copy : '1;
-  assign window_slot_read = i_scrub_first && !sleep && !i_sweep &&
-                            ((window_read & window_slot_copies) == '0) &&
-                            !(window_write_r && (window_write_address_r == window_slot_word));
-
-  always_comb begin
-    window_slot_good     = '0;
-    window_slot_readable = '0;
-    for (int lane = 0; lane < WINDOW_LANES; lane++) begin
-      for (int copy = WINDOW_COPIES - 1; copy >= 0; copy--) begin
-        if (window_slot_copies_r[copy] && !window_runcorrectable[copy][lane]) begin
-          window_slot_readable[lane] = 1'b1;
-          window_slot_good[lane*WINDOW_LANE_W+:WINDOW_LANE_W] =
-              window_rdata[copy][lane*WINDOW_LANE_W+:WINDOW_LANE_W];
-        end
-      end
-    end
-    window_slot_inject_code = '0;
-    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
-      window_slot_mask[copy] = '0;
-      if (window_slot_copies_r[copy]) begin
-        if (window_slot_inject_r) begin
-          window_slot_mask[copy]  = WINDOW_LANES'(1) << i_inject_lane;
-          window_slot_inject_code = window_rcode[copy] ^ inject_window_flip;
-        end else begin
-          window_slot_mask[copy] = window_rcorrected[copy] |
-                                   (window_runcorrectable[copy] & window_slot_readable);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    window_scrub_write = '0;
-    if (window_slot_stage_r && !window_write && !window_slot_dropped_r && !sleep &&
-        (!window_slot_inject_r || i_inject_valid)) begin
-      for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
-        window_scrub_write[copy] = (window_scrub_mask_r[copy] != '0);
-      end
-    end
-  end
   assign window_scrub_write_any = |window_scrub_write;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_scrub_address_r        <= '0;
-      window_repair_pending_r       <= 1'b0;
-      window_repair_address_r       <= '0;
-      window_slot_data_r            <= 1'b0;
-      window_slot_stage_r           <= 1'b0;
-      window_slot_inject_r          <= 1'b0;
-      window_slot_dropped_r         <= 1'b0;
-      window_slot_word_r            <= '0;
-      window_slot_copies_r          <= '0;
-      window_scrub_mask_r           <= '0;
-      window_scrub_landing_r        <= 1'b0;
-      window_scrub_landing_copies_r <= '0;
-      window_scrub_landing_inject_r <= 1'b0;
-    end else begin
-      window_slot_data_r  <= window_slot_read;
-      window_slot_stage_r <= window_slot_data_r;
-      if (window_slot_read) begin
-        window_slot_inject_r  <= inject_window;
-        window_slot_word_r    <= window_slot_word;
-        window_slot_copies_r  <= window_slot_copies;
-        window_slot_dropped_r <= window_write && (window_write_address == window_slot_word);
-        if (!inject_window && !window_repair_pending_r) begin
-          window_scrub_address_r <= (32'(window_scrub_address_r) == WINDOW_WORDS - 1) ?
-                                    '0 : window_scrub_address_r + 1'b1;
-        end
-      end else if (window_write && (window_write_address == window_slot_word_r)) begin
-        window_slot_dropped_r <= 1'b1;
-      end
-      if (window_slot_data_r) begin
-        window_scrub_mask_r <= window_slot_mask;
-      end
-      window_scrub_landing_r        <= window_scrub_write_any;
-      window_scrub_landing_copies_r <= window_scrub_write;
-      window_scrub_landing_inject_r <= window_slot_inject_r;
-
-      if (window_slot_read && !inject_window && window_repair_pending_r) begin
-        window_repair_pending_r <= 1'b0;
-      end else if (!window_repair_pending_r && window_repair_request) begin
-        window_repair_pending_r <= 1'b1;
-        window_repair_address_r <= window_repair_word;
-      end
-      if (i_sweep) begin
-        window_scrub_address_r  <= '0;
-        window_repair_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (window_slot_data_r) begin
-      window_scrub_data_r <= window_slot_inject_r ? '0 : window_slot_good;
-      window_scrub_code_r <= window_slot_inject_code;
-    end
-  end
 
   // ===========================================================================
   // RAMs
@@ -1014,10 +857,10 @@ module gdb_regs_store
     always_comb begin
       write         = onu_write || onu_scrub_write[copy];
       write_address = onu_write ? onu_write_address : onu_slot_word_r;
-      wdata         = onu_write ? onu_wdata : onu_scrub_data_r;
-      wmask         = onu_write ? onu_wmask : lane_mask(onu_scrub_mask_r[copy]);
-      wraw          = onu_write ? onu_wraw : (onu_slot_inject_r ? onu_scrub_mask_r[copy] : '0);
-      wcode         = onu_write ? onu_wcode : onu_scrub_code_r;
+      wdata         = onu_write ? onu_wdata : onu_scrub_data;
+      wmask         = onu_write ? onu_wmask : lane_mask(onu_scrub_mask[copy]);
+      wraw          = onu_write ? onu_wraw : (onu_scrub_raw ? onu_scrub_mask[copy] : '0);
+      wcode         = onu_write ? onu_wcode : onu_scrub_code;
     end
 
     gdb_ram_1r1w_mask #(
@@ -1055,11 +898,10 @@ module gdb_regs_store
     always_comb begin
       write         = window_write || window_scrub_write[copy];
       write_address = window_write ? window_write_address : window_slot_word_r;
-      wdata         = window_write ? window_wdata : window_scrub_data_r;
-      wmask         = window_write ? window_wmask : window_lane_mask(window_scrub_mask_r[copy]);
-      wraw          = window_write ? window_wraw :
-                      (window_slot_inject_r ? window_scrub_mask_r[copy] : '0);
-      wcode         = window_write ? window_wcode : window_scrub_code_r;
+      wdata         = window_write ? window_wdata : window_scrub_data;
+      wmask         = window_write ? window_wmask : window_lane_mask(window_scrub_mask[copy]);
+      wraw          = window_write ? window_wraw : (window_scrub_raw ? window_scrub_mask[copy] : '0);
+      wcode         = window_write ? window_wcode : window_scrub_code;
     end
 
     gdb_ram_1r1w_mask #(
@@ -1130,10 +972,10 @@ module gdb_regs_store
       end else begin
         write         = scrub_write;
         write_address = onu_slot_word_r[FALLBACK_ADDR_W-1:0];
-        wdata         = onu_scrub_data_r;
-        wmask         = lane_mask(onu_scrub_mask_r[FALLBACK_COPY]);
-        wraw          = onu_slot_inject_r ? onu_scrub_mask_r[FALLBACK_COPY] : '0;
-        wcode         = onu_scrub_code_r;
+        wdata         = onu_scrub_data;
+        wmask         = lane_mask(onu_scrub_mask[FALLBACK_COPY]);
+        wraw          = onu_scrub_raw ? onu_scrub_mask[FALLBACK_COPY] : '0;
+        wcode         = onu_scrub_code;
       end
     end
 
@@ -1354,12 +1196,11 @@ module gdb_regs_store
   end
 
   // Scrub writes and injections count as they reach the arrays
-  assign o_scrub_writes = onu_scrub_landing_inject_r ? '0 :
-                          4'($countones(onu_scrub_landing_copies_r)) +
-                          (window_scrub_landing_inject_r ? '0 :
-                           4'($countones(window_scrub_landing_copies_r)));
-  assign o_inject_done = (onu_scrub_landing_r && onu_scrub_landing_inject_r) ||
-                         (window_scrub_landing_r && window_scrub_landing_inject_r);
+  assign o_scrub_writes = (onu_scrub_landing_inject ? '0 : 4'($countones(onu_scrub_landing))) +
+                          (window_scrub_landing_inject ? '0 :
+                                                         4'($countones(window_scrub_landing)));
+  assign o_inject_done = ((onu_scrub_landing != '0) && onu_scrub_landing_inject) ||
+                         ((window_scrub_landing != '0) && window_scrub_landing_inject);
 
   // ===========================================================================
   // Assertions
