@@ -3203,6 +3203,85 @@ module tb_regs #(
     read_count(GROUP_TABLES, 0, 0, "no error from the meeting");
   endtask
 
+  // Check 24 at a window read after the window step: the command is made
+  // pending while the window step reads window copy 1 in every cycle, so its
+  // slot falls in the gap before the phase step.
+  task automatic test_ecc_later_window_read();
+    int state, error, entry;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(0);
+    write_word(ADDR_ECC_TARGET, ecc_word(56, 0, window_word(0, 1, 1)));
+    write_word(port_base(0) + OFF_COMMIT, 1);
+    while (!(u_dut.u_walk.o_window_read && (u_dut.u_walk.o_window_index == 0))) step();
+    scrub_slot = 1'b1;
+    write_word(ADDR_ECC_INJECT, inject_two_bits(0, 1));
+    while (inject_valid) step();
+    scrub_slot = 1'b0;
+    expect_true((u_dut.u_walk.step_r != u_dut.u_walk.STEP_WINDOW) || !u_dut.u_walk.issuing_r,
+                "later window read: injection made after the window step's reads");
+    wait_commit(0, state, error, entry);
+    expect_equal(state, 3, "later window read: commit rejected");
+    expect_equal(error, 24, "later window read: error code");
+    expect_equal(entry, 1, "later window read: the window as entry");
+  endtask
+
+  // Fallback, wake sweep and host readers: the flag of the lane each uses,
+  // the first error's word and lane, and the repair of a fallback copy
+  task automatic test_ecc_readers();
+    logic [31:0] data;
+    bit error;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(3);
+    set_onu(3, 5, 1, 1, 2, 1);
+    commit_and_check(3, "port 3 configured");
+
+    // Port 3 is active in bank 1. ONU 5 is lane 1 of fallback word {1, 1}.
+    inject(54, 1, 33, inject_two_bits(3, 9), "bad fallback lane");
+    fallback_read_valid[3] = 1'b1;
+    fallback_read_onu[3]   = ONU_W'(4);
+    step();
+    fallback_read_valid[3] = 1'b0;
+    expect_true(!fallback_read_bad[3], "lane of another ONU reads clean");
+    step(2);
+    read_count(GROUP_TABLES, 0, 0, "unused lane not counted");
+    fallback_read_valid[3] = 1'b1;
+    fallback_read_onu[3]   = ONU_W'(5);
+    step();
+    fallback_read_valid[3] = 1'b0;
+    expect_true(fallback_read_bad[3], "fallback read flags its bad lane");
+    step(2);
+    read_count(GROUP_TABLES, 0, 1, "fallback lane counted");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(54, 1, 33), "fallback first error");
+    run_slots(1);
+    read_scrub_writes(1, "fallback lane repaired from another copy");
+    fallback_read_valid[3] = 1'b1;
+    step();
+    fallback_read_valid[3] = 1'b0;
+    expect_true(!fallback_read_bad[3] && (32'(fallback_read_entry[3]) == model[3].onu[5]),
+                "fallback entry after the repair");
+
+    // Wake sweep read of a bad shared lane
+    inject(50, 2, onu_word(3, 1, 6), inject_two_bits(0, 15), "bad shared lane of the active bank");
+    while (!power_read_ready) step();
+    power_read_valid = 1'b1;
+    power_read_port  = PORT_W'(3);
+    power_read_onu   = ONU_W'(6);
+    step();
+    power_read_valid = 1'b0;
+    expect_true(power_read_bad, "wake sweep read flags the bad entry");
+
+    // Host reads of a window word: only the word read is judged
+    inject(55, 0, window_word(3, 0, 2), inject_two_bits(7, 30), "bad shadow window word");
+    read_table(port_base(3) + OFF_WINDOW + 8 * 2, data, error);
+    expect_true(error && (data == 0), "host read of the bad window word");
+    read_table(port_base(3) + OFF_WINDOW + 8 * 2 + 4, data, error);
+    expect_true(!error && (data == model[3].window[2][1]), "other word of the window");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -3489,6 +3568,8 @@ module tb_regs #(
       test_ecc_repairs();
       test_ecc_size_and_copy();
       test_ecc_scrub_skip();
+      test_ecc_later_window_read();
+      test_ecc_readers();
     end else begin
       test_reset_and_sweep();
       test_decoder();
