@@ -831,6 +831,10 @@ module tb_regs #(
   // that the copy stream sends them disabled
   bit copy_word0_bad[P][ALLOCS_PER_PORT];
 
+  // Latency-critical windows whose word was made uncorrectable before the
+  // copy read it, which the copy stream leaves out
+  bit lc_window_bad[P][WINDOWS_PER_PORT];
+
   function automatic int sla_copy_word(int alloc, bit enable, int onu, bit reporting);
     return (alloc << 9) | (int'(enable) << 8) | (onu << 1) | int'(reporting);
   endfunction
@@ -868,7 +872,8 @@ module tb_regs #(
                                               ));
           end
           for (int w = 0; w < WINDOWS_PER_PORT; w++) begin
-            if (model[port].window[w][1][31] && model[port].window[w][1][30]) begin
+            if (model[port].window[w][1][31] && model[port].window[w][1][30] &&
+                !lc_window_bad[port][w]) begin
               lc_copy_expected[port].push_back(model[port].window[w][1][8:0]);
             end
           end
@@ -3282,6 +3287,35 @@ module tb_regs #(
     expect_true(!error && (data == model[3].window[2][1]), "other word of the window");
   endtask
 
+  // A window word that turns bad in the shadow bank after the walk read it:
+  // the copy sends no latency-critical word for it, writes the bad lane into
+  // both copies of the new shadow bank, and the next commit is rejected
+  // until the host rewrites the window.
+  task automatic test_ecc_window_copy();
+    int state, error, entry;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(1);
+    set_window(1, 4, 1, 2000, 100, 1, 1);
+    commit_and_check(1, "latency-critical window configured");
+
+    // Bank 0 is now the shadow bank of port 1.
+    write_word(ADDR_ECC_TARGET, ecc_word(55, 1, window_word(1, 0, 4)));
+    write_word(port_base(1) + OFF_COMMIT, 1);
+    step(2000);
+    lc_window_bad[1][4] = 1;
+    write_word(ADDR_ECC_INJECT, inject_two_bits(2, 35));
+    run_slots(1);
+    expect_true(!inject_valid, "window copy 0 made bad after the walk's reads");
+    wait_commit(1, state, error, entry);
+    expect_equal(state, 2, "commit passes on window copy 1");
+    lc_window_bad[1][4] = 0;
+    commit_expect(1, 24, 4, "bad lane copied into window copy 1");
+    set_window(1, 4, 1, 2000, 100, 1, 1);
+    commit_and_check(1, "host rewrite of the window");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -3570,6 +3604,7 @@ module tb_regs #(
       test_ecc_scrub_skip();
       test_ecc_later_window_read();
       test_ecc_readers();
+      test_ecc_window_copy();
     end else begin
       test_reset_and_sweep();
       test_decoder();
