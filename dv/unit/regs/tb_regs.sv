@@ -3316,6 +3316,51 @@ module tb_regs #(
     commit_and_check(1, "host rewrite of the window");
   endtask
 
+  // Phase table: the solver read's flag, a corrected entry, and the scrub
+  // write of s + 2
+  task automatic test_ecc_phase_table();
+    int write_at;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(0);
+    commit_and_check(0, "port 0 phases written");
+
+    // Port 0 is active in bank 1, whose phase n is word {0, 1, n}.
+    inject(57, 0, 128, inject_two_bits(1, 29), "bad phase entry");
+    inject(57, 0, 129, inject_one(4), "correctable phase entry");
+    phase_read_valid = 1'b1;
+    phase_read_port  = PORT_W'(0);
+    phase_read_frame = PHASE_W'(0);
+    step();
+    expect_true(phase_read_bad, "solver read flags the bad phase entry");
+    phase_read_frame = PHASE_W'(1);
+    step();
+    phase_read_valid = 1'b0;
+    expect_true(!phase_read_bad && (int'(phase_read_free) == active_phase_free[0][1]) &&
+                (int'(phase_read_slots) == active_phase_slots[0][1]),
+                "corrected phase entry");
+    step(2);
+    read_count(GROUP_TABLES, 1, 1, "phase reads counted");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(57, 0, 128), "phase first error");
+
+    // The injections kept the scrub address at 0, so 128 slots read words
+    // 0 to 127. Word 128 cannot be corrected, and word 129 is written back.
+    run_slots(129);
+    read_scrub_writes(0, "uncorrectable phase entry not written");
+    write_at = -1;
+    scrub_slot = 1'b1;
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset == 4) scrub_slot = 1'b0;
+      if (u_dut.u_phases.g_slice[0].u_table.i_write) write_at = offset;
+      step();
+    end
+    step(2);
+    expect_equal(write_at, 2, "phase scrub write in s + 2");
+    read_scrub_writes(1, "one phase scrub write");
+    read_count(GROUP_TABLES, 2, 2, "scrub reads of both phase entries counted");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -3605,6 +3650,7 @@ module tb_regs #(
       test_ecc_later_window_read();
       test_ecc_readers();
       test_ecc_window_copy();
+      test_ecc_phase_table();
     end else begin
       test_reset_and_sweep();
       test_decoder();
