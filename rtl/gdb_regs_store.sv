@@ -202,7 +202,7 @@ module gdb_regs_store
   logic [   NUM_PORTS-1:0][       LANES-1:0] fallback_runcorrectable;
   logic [   NUM_PORTS-1:0][  ONU_CODE_W-1:0] fallback_rcode;
   logic [   NUM_PORTS-1:0][  LANE_SEL_W-1:0] fallback_lane_r;
-  logic [   NUM_PORTS-1:0][FALLBACK_ADDR_W-1:0] fallback_address_r;
+  logic [   NUM_PORTS-1:0][FALLBACK_ADDR_W-1:0] fallback_ram_address;
 
   // Write ports, one schedule per table
   logic                                      onu_write;
@@ -224,10 +224,8 @@ module gdb_regs_store
   logic                                      window_write_r;
   logic [WINDOW_ADDR_W-1:0]                  window_write_address_r;
 
-  // Lane and address of each ONU read
+  // Lane of each ONU read
   logic [  ONU_COPIES-1:0][  LANE_SEL_W-1:0] onu_lane_r;
-  logic [  ONU_COPIES-1:0][  ONU_ADDR_W-1:0] onu_address_r;
-  logic [WINDOW_COPIES-1:0][WINDOW_ADDR_W-1:0] window_address_r;
 
   // Host
   logic                                      host_onu;
@@ -954,6 +952,7 @@ module gdb_regs_store
 
     // Held at zero between reads, as for the solver and placer copies
     assign read = i_fallback_read[port] || fallback_slot_read[port];
+    assign fallback_ram_address[port] = read_address;
     assign read_address = i_fallback_read[port] ?
         {i_active_bank[port], i_fallback_index[port][ONU_W-1:LANE_SEL_W]} :
         fallback_slot_read[port] ? onu_slot_word[FALLBACK_ADDR_W-1:0] : '0;
@@ -1005,11 +1004,9 @@ module gdb_regs_store
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        fallback_lane_r[port]    <= '0;
-        fallback_address_r[port] <= '0;
+        fallback_lane_r[port] <= '0;
       end else if (i_fallback_read[port]) begin
-        fallback_lane_r[port]    <= i_fallback_index[port][LANE_SEL_W-1:0];
-        fallback_address_r[port] <= read_address;
+        fallback_lane_r[port] <= i_fallback_index[port][LANE_SEL_W-1:0];
       end
     end
   end
@@ -1041,159 +1038,132 @@ module gdb_regs_store
   // Counted lanes and repair requests
   // ===========================================================================
 
-  // Each read keeps the lanes that its reader uses, in the cycle its data
-  // leave the RAM. Scrub and repair reads use every lane, injection reads
-  // none.
-  logic [ONU_COPIES-1:0][LANES-1:0]           onu_used_r;
-  logic [NUM_PORTS-1:0][LANES-1:0]            fallback_used_r;
-  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_used_r;
-  logic [ONU_COPIES-1:0]                      onu_repairs_r;
-  logic [NUM_PORTS-1:0]                       fallback_repairs_r;
-  logic [WINDOW_COPIES-1:0]                   window_repairs_r;
+  // Each read names the lanes that its reader uses. Scrub and repair reads
+  // use every lane, injection reads none. The fallback copy's word is named
+  // by its ONU table address.
+  localparam int unsigned ONU_RAMS = ONU_COPIES + NUM_PORTS;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      onu_used_r          <= '0;
-      fallback_used_r     <= '0;
-      window_used_r       <= '0;
-      onu_repairs_r       <= '0;
-      fallback_repairs_r  <= '0;
-      window_repairs_r    <= '0;
-      onu_address_r       <= '0;
-      window_address_r    <= '0;
-    end else begin
-      for (int copy = 0; copy < ONU_COPIES; copy++) begin
-        onu_used_r[copy]    <= '0;
-        onu_repairs_r[copy] <= onu_read[copy];
-        if (onu_read[copy]) begin
-          onu_address_r[copy] <= onu_read_address[copy];
-        end else if (onu_slot_read && onu_slot_copies[copy]) begin
-          onu_address_r[copy] <= onu_slot_word;
-        end
-        if (onu_slot_read && !inject_onu) begin
-          onu_used_r[copy] <= '1;
-        end
-      end
-      for (int read = 0; read < READ_PORTS; read++) begin
-        if (i_onu_read[read]) begin
-          onu_used_r[read] <= LANES'(1) << i_onu_index[read][LANE_SEL_W-1:0];
-        end
-      end
-      if (onu_copy_read) begin
-        onu_used_r[ONU_SHARED] <= '1;
-      end else if (i_walk_onu_read) begin
-        onu_used_r[ONU_SHARED] <= LANES'(1) << i_walk_onu_index[LANE_SEL_W-1:0];
-      end else if (i_power_read) begin
-        onu_used_r[ONU_SHARED] <= LANES'(1) << i_power_index[LANE_SEL_W-1:0];
-      end else if (host_read_onu) begin
-        onu_used_r[ONU_SHARED] <= LANES'(1) << i_request.index[LANE_SEL_W-1:0];
-      end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        fallback_used_r[port]    <= '0;
-        fallback_repairs_r[port] <= i_fallback_read[port];
-        if (i_fallback_read[port]) begin
-          fallback_used_r[port] <= LANES'(1) << i_fallback_index[port][LANE_SEL_W-1:0];
-        end else if (fallback_slot_read[port] && !inject_onu) begin
-          fallback_used_r[port] <= '1;
-        end
-      end
-      for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
-        window_used_r[copy]    <= '0;
-        window_repairs_r[copy] <= window_read[copy];
-        if (window_read[copy]) begin
-          window_address_r[copy] <= window_read_address[copy];
-        end else if (window_slot_read && window_slot_copies[copy]) begin
-          window_address_r[copy] <= window_slot_word;
-        end
-        if (window_read[copy] || (window_slot_read && !inject_window)) begin
-          window_used_r[copy] <= '1;
-        end
-      end
-      if (host_read_window) begin
-        window_used_r[WINDOW_PLACER] <= WINDOW_LANES'(1) << i_request.word[0];
-      end
-    end
-  end
-
-  // A reader that finds a used lane uncorrectable asks for a repair of its
-  // word. The fallback copy's word is named by its ONU table address.
-  always_comb begin
-    onu_repair_request = 1'b0;
-    onu_repair_word    = '0;
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (fallback_repairs_r[port] &&
-          ((fallback_runcorrectable[port] & fallback_used_r[port]) != '0)) begin
-        onu_repair_request = 1'b1;
-        onu_repair_word    = {PORT_W'(port), fallback_address_r[port]};
-      end
-    end
-    for (int copy = ONU_COPIES - 1; copy >= 0; copy--) begin
-      if (onu_repairs_r[copy] && ((onu_runcorrectable[copy] & onu_used_r[copy]) != '0)) begin
-        onu_repair_request = 1'b1;
-        onu_repair_word    = onu_address_r[copy];
-      end
-    end
-    window_repair_request = 1'b0;
-    window_repair_word    = '0;
-    for (int copy = WINDOW_COPIES - 1; copy >= 0; copy--) begin
-      if (window_repairs_r[copy] &&
-          ((window_runcorrectable[copy] & window_used_r[copy]) != '0)) begin
-        window_repair_request = 1'b1;
-        window_repair_word    = window_address_r[copy];
-      end
-    end
-  end
-
-  // Instances in order: ONU copies, fallback copies, window copies
-  localparam int unsigned REPORTED = ONU_COPIES + NUM_PORTS + WINDOW_COPIES;
-
-  logic [REPORTED-1:0][LANES-1:0]      report_corrected;
-  logic [REPORTED-1:0][LANES-1:0]      report_uncorrectable;
-  logic [REPORTED-1:0][ECC_WORD_W-1:0] report_word;
+  logic [ONU_RAMS-1:0][LANES-1:0]             onu_used;
+  logic [ONU_RAMS-1:0]                        onu_repairs;
+  logic [ONU_RAMS-1:0][ONU_ADDR_W-1:0]        onu_table_word;
+  logic [ONU_RAMS-1:0][ECC_WORD_W-1:0]        onu_ecc_word;
+  logic [ONU_RAMS-1:0][LANES-1:0]             onu_flag_corrected;
+  logic [ONU_RAMS-1:0][LANES-1:0]             onu_flag_uncorrectable;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_used;
+  logic [WINDOW_COPIES-1:0][ECC_WORD_W-1:0]   window_ecc_word;
+  logic [$clog2(ONU_RAMS*LANES+1)-1:0]        onu_ecc_corrected;
+  logic [$clog2(ONU_RAMS*LANES+1)-1:0]        onu_ecc_uncorrectable;
+  logic                                       onu_first_valid;
+  logic [INSTANCE_W-1:0]                      onu_first_instance;
+  logic [ECC_WORD_W-1:0]                      onu_first_word;
+  logic [ECC_LANE_W-1:0]                      onu_first_lane;
+  logic [2:0]                                 window_ecc_corrected;
+  logic [2:0]                                 window_ecc_uncorrectable;
+  logic                                       window_first_valid;
+  logic [INSTANCE_W-1:0]                      window_first_instance;
+  logic [ECC_WORD_W-1:0]                      window_first_word;
+  logic [ECC_LANE_W-1:0]                      window_first_lane;
 
   always_comb begin
     for (int copy = 0; copy < ONU_COPIES; copy++) begin
-      report_corrected[copy]     = onu_rcorrected[copy] & onu_used_r[copy];
-      report_uncorrectable[copy] = onu_runcorrectable[copy] & onu_used_r[copy];
-      report_word[copy]          = ECC_WORD_W'(onu_address_r[copy]);
+      onu_used[copy]               = (onu_slot_read && !inject_onu) ? '1 : '0;
+      onu_repairs[copy]            = onu_read[copy];
+      onu_table_word[copy]         = onu_ram_address[copy];
+      onu_ecc_word[copy]           = ECC_WORD_W'(onu_ram_address[copy]);
+      onu_flag_corrected[copy]     = onu_rcorrected[copy];
+      onu_flag_uncorrectable[copy] = onu_runcorrectable[copy];
+    end
+    for (int read = 0; read < READ_PORTS; read++) begin
+      if (i_onu_read[read]) begin
+        onu_used[read] = LANES'(1) << i_onu_index[read][LANE_SEL_W-1:0];
+      end
+    end
+    if (onu_copy_read) begin
+      onu_used[ONU_SHARED] = '1;
+    end else if (i_walk_onu_read) begin
+      onu_used[ONU_SHARED] = LANES'(1) << i_walk_onu_index[LANE_SEL_W-1:0];
+    end else if (i_power_read) begin
+      onu_used[ONU_SHARED] = LANES'(1) << i_power_index[LANE_SEL_W-1:0];
+    end else if (host_read_onu) begin
+      onu_used[ONU_SHARED] = LANES'(1) << i_request.index[LANE_SEL_W-1:0];
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      report_corrected[ONU_COPIES+port]     = fallback_rcorrected[port] & fallback_used_r[port];
-      report_uncorrectable[ONU_COPIES+port] =
-          fallback_runcorrectable[port] & fallback_used_r[port];
-      report_word[ONU_COPIES+port] = fallback_repairs_r[port] ?
-          ECC_WORD_W'(fallback_address_r[port]) :
-          ECC_WORD_W'(onu_slot_word_r[FALLBACK_ADDR_W-1:0]);
+      onu_used[ONU_COPIES+port] = '0;
+      if (i_fallback_read[port]) begin
+        onu_used[ONU_COPIES+port] = LANES'(1) << i_fallback_index[port][LANE_SEL_W-1:0];
+      end else if (fallback_slot_read[port] && !inject_onu) begin
+        onu_used[ONU_COPIES+port] = '1;
+      end
+      onu_repairs[ONU_COPIES+port]            = i_fallback_read[port];
+      onu_table_word[ONU_COPIES+port]         = {PORT_W'(port), fallback_ram_address[port]};
+      onu_ecc_word[ONU_COPIES+port]           = ECC_WORD_W'(fallback_ram_address[port]);
+      onu_flag_corrected[ONU_COPIES+port]     = fallback_rcorrected[port];
+      onu_flag_uncorrectable[ONU_COPIES+port] = fallback_runcorrectable[port];
     end
     for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
-      report_corrected[ONU_COPIES+NUM_PORTS+copy] =
-          LANES'(window_rcorrected[copy] & window_used_r[copy]);
-      report_uncorrectable[ONU_COPIES+NUM_PORTS+copy] =
-          LANES'(window_runcorrectable[copy] & window_used_r[copy]);
-      report_word[ONU_COPIES+NUM_PORTS+copy] = ECC_WORD_W'(window_address_r[copy]);
+      window_used[copy] = (window_read[copy] || (window_slot_read && !inject_window)) ? '1 : '0;
+      window_ecc_word[copy] = ECC_WORD_W'(window_ram_address[copy]);
+    end
+    if (host_read_window) begin
+      window_used[WINDOW_PLACER] = WINDOW_LANES'(1) << i_request.word[0];
     end
   end
 
-  always_comb begin
-    o_ecc_corrected      = '0;
-    o_ecc_uncorrectable  = '0;
-    o_ecc_first_valid    = 1'b0;
-    o_ecc_first_instance = '0;
-    o_ecc_first_word     = '0;
-    o_ecc_first_lane     = '0;
-    for (int ram = REPORTED - 1; ram >= 0; ram--) begin
-      o_ecc_corrected     += 6'($countones(report_corrected[ram]));
-      o_ecc_uncorrectable += 6'($countones(report_uncorrectable[ram]));
-      for (int lane = LANES - 1; lane >= 0; lane--) begin
-        if (report_uncorrectable[ram][lane]) begin
-          o_ecc_first_valid    = 1'b1;
-          o_ecc_first_instance = INSTANCE_W'(INSTANCE_ONU + ram);
-          o_ecc_first_word     = report_word[ram];
-          o_ecc_first_lane     = ECC_LANE_W'(lane);
-        end
-      end
-    end
-  end
+  gdb_regs_table_report #(
+      .RAMS          (ONU_RAMS),
+      .LANES         (LANES),
+      .ADDR_W        (ONU_ADDR_W),
+      .FIRST_INSTANCE(INSTANCE_ONU)
+  ) u_onu_report (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_used          (onu_used),
+      .i_repairs       (onu_repairs),
+      .i_word          (onu_table_word),
+      .i_ecc_word      (onu_ecc_word),
+      .i_corrected     (onu_flag_corrected),
+      .i_uncorrectable (onu_flag_uncorrectable),
+      .o_corrected     (onu_ecc_corrected),
+      .o_uncorrectable (onu_ecc_uncorrectable),
+      .o_first_valid   (onu_first_valid),
+      .o_first_instance(onu_first_instance),
+      .o_first_word    (onu_first_word),
+      .o_first_lane    (onu_first_lane),
+      .o_repair_request(onu_repair_request),
+      .o_repair_word   (onu_repair_word)
+  );
+
+  gdb_regs_table_report #(
+      .RAMS          (WINDOW_COPIES),
+      .LANES         (WINDOW_LANES),
+      .ADDR_W        (WINDOW_ADDR_W),
+      .FIRST_INSTANCE(INSTANCE_WINDOW)
+  ) u_window_report (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_used          (window_used),
+      .i_repairs       (window_read),
+      .i_word          (window_ram_address),
+      .i_ecc_word      (window_ecc_word),
+      .i_corrected     (window_rcorrected),
+      .i_uncorrectable (window_runcorrectable),
+      .o_corrected     (window_ecc_corrected),
+      .o_uncorrectable (window_ecc_uncorrectable),
+      .o_first_valid   (window_first_valid),
+      .o_first_instance(window_first_instance),
+      .o_first_word    (window_first_word),
+      .o_first_lane    (window_first_lane),
+      .o_repair_request(window_repair_request),
+      .o_repair_word   (window_repair_word)
+  );
+
+  // The ONU table's instances come before the window table's.
+  assign o_ecc_corrected      = 6'(onu_ecc_corrected) + 6'(window_ecc_corrected);
+  assign o_ecc_uncorrectable  = 6'(onu_ecc_uncorrectable) + 6'(window_ecc_uncorrectable);
+  assign o_ecc_first_valid    = onu_first_valid || window_first_valid;
+  assign o_ecc_first_instance = onu_first_valid ? onu_first_instance : window_first_instance;
+  assign o_ecc_first_word     = onu_first_valid ? onu_first_word : window_first_word;
+  assign o_ecc_first_lane     = onu_first_valid ? onu_first_lane : window_first_lane;
 
   // Scrub writes and injections count as they reach the arrays
   assign o_scrub_writes = (onu_scrub_landing_inject ? '0 : 4'($countones(onu_scrub_landing))) +

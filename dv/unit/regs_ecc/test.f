@@ -27,6 +27,7 @@ rtl/gdb_regs_commit.sv
 rtl/gdb_regs_copy.sv
 rtl/gdb_regs_local.sv
 rtl/gdb_regs_table_scrub.sv
+rtl/gdb_regs_table_report.sv
 rtl/gdb_regs_store.sv
 rtl/gdb_regs_reads.sv
 rtl/gdb_regs.sv
