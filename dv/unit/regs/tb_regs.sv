@@ -3224,7 +3224,7 @@ module tb_regs #(
     write_word(ADDR_ECC_INJECT, inject_two_bits(0, 1));
     while (inject_valid) step();
     scrub_slot = 1'b0;
-    expect_true((u_dut.u_walk.step_r != u_dut.u_walk.STEP_WINDOW) || !u_dut.u_walk.issuing_r,
+    expect_true(!(u_dut.u_walk.u_window.i_check && u_dut.u_walk.issuing_r),
                 "later window read: injection made after the window step's reads");
     wait_commit(0, state, error, entry);
     expect_equal(state, 3, "later window read: commit rejected");
