@@ -3361,6 +3361,61 @@ module tb_regs #(
     read_count(GROUP_TABLES, 2, 2, "scrub reads of both phase entries counted");
   endtask
 
+  // A host write of the word after the slot's read drops the injection
+  // write, and the command is made again in the next slot, on the new word.
+  task automatic test_ecc_scrub_drop();
+    logic [31:0] data;
+    bit error;
+    bit read_made;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+
+    // SLA column 3 of port 2's shadow bank 1, word 20. The host write is
+    // taken in s + 1.
+    write_word(ADDR_ECC_TARGET, ecc_word(sla_ram(2, 1, 3), 0, 20));
+    write_word(ADDR_ECC_INJECT, inject_one(6));
+    fork
+      write_word(port_base(2) + OFF_SLA + 32 * 20 + 12, 32'h1234_5678);
+      begin
+        scrub_slot = 1'b1;
+        @(posedge clk);
+        read_made = u_dut.g_port[2].u_tables.g_bank[1].g_column[3].inject_read;
+        step(3);
+        scrub_slot = 1'b0;
+      end
+    join
+    expect_true(read_made, "SLA injection read made in s");
+    step(4);
+    expect_true(inject_valid, "SLA injection dropped by the host write");
+    run_slots(1);
+    expect_true(!inject_valid, "SLA injection made in the next slot");
+    read_table(port_base(2) + OFF_SLA + 32 * 20 + 12, data, error);
+    expect_true(!error && (data == (32'h1234_5678 & 32'hFF0F_FFFF)),
+                "host data kept and its flip corrected");
+
+    // ONU copy 1, word {2, 1, 1}: the host write of ONU 5 of port 2 is taken
+    // in s + 1, before the injection write of s + 2.
+    write_word(ADDR_ECC_TARGET, ecc_word(49, 1, onu_word(2, 1, 5)));
+    write_word(ADDR_ECC_INJECT, inject_two_bits(0, 1));
+    fork
+      set_onu(2, 5, 1, 1, 1, 1);
+      begin
+        scrub_slot = 1'b1;
+        @(posedge clk);
+        read_made = u_dut.u_store.onu_slot_read;
+        step(3);
+        scrub_slot = 1'b0;
+      end
+    join
+    expect_true(read_made, "ONU injection read made in s");
+    step(4);
+    expect_true(inject_valid, "ONU injection dropped by the host write");
+    run_slots(1);
+    expect_true(!inject_valid, "ONU injection made in the next slot");
+    read_count(GROUP_TABLES, 1, 0, "only the host read counted");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -3651,6 +3706,7 @@ module tb_regs #(
       test_ecc_readers();
       test_ecc_window_copy();
       test_ecc_phase_table();
+      test_ecc_scrub_drop();
     end else begin
       test_reset_and_sweep();
       test_decoder();
