@@ -34,6 +34,7 @@ module gdb_grant_output
     output logic          [  PORTS-1:0]               o_onu_read,
     output logic          [  PORTS-1:0][   ONU_W-1:0] o_onu_read_index,
     input  onu_entry_t    [  PORTS-1:0]               i_onu_entry,
+    input  logic          [  PORTS-1:0]               i_onu_read_bad,
     input  onu_live_t     [  PORTS-1:0]               i_onu_live,
     // Framer streams
     output logic          [  PORTS-1:0]               o_grant_valid,
@@ -48,22 +49,93 @@ module gdb_grant_output
     output list_entry_t   [  PORTS-1:0]               o_supervisor_entry,
     output list_view_t    [  PORTS-1:0]               o_current,
     output list_view_t    [  PORTS-1:0]               o_previous,
-    output logic                                      o_busy
+    output logic                                      o_busy,
+    // Scrub slot, injection and error report
+    input  logic                                      i_scrub_slot,
+    input  logic                                      i_inject_valid,
+    input  logic          [        6:0]               i_inject_instance,
+    input  logic          [       11:0]               i_inject_word,
+    input  logic          [        1:0]               i_inject_lane,
+    input  logic          [        6:0]               i_inject_first,
+    input  logic          [        6:0]               i_inject_second,
+    input  logic                                      i_inject_two,
+    output logic                                      o_inject_done,
+    output logic          [        4:0]               o_ecc_corrected,
+    output logic          [        4:0]               o_ecc_uncorrectable,
+    output logic                                      o_ecc_first_valid,
+    output logic          [        6:0]               o_ecc_first_instance,
+    output logic          [       11:0]               o_ecc_first_word,
+    output logic          [        1:0]               o_ecc_first_lane,
+    output logic          [        4:0]               o_scrub_writes
 );
 
-  logic [PORTS-1:0] write_ready;
-  logic [PORTS-1:0] busy;
+  localparam int unsigned INDEX_W = (LIST_ENTRIES > 1) ? $clog2(LIST_ENTRIES) : 1;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned INSTANCE_BASE = 84;
+  localparam int unsigned BUFFERS = 2 * PORTS;
+
+  // ===========================================================================
+  // Initialization sweep
+  // ===========================================================================
+
+  logic [INDEX_W:0] init_count_r;
+  logic             init_active;
+
+  assign init_active = init_count_r != (INDEX_W + 1)'(LIST_ENTRIES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_count_r <= '0;
+    end else if (init_active) begin
+      init_count_r <= init_count_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Scrub slot
+  // ===========================================================================
+
+  // Slots may run back to back, so the slot's cycles are counted from its
+  // rising edge modulo the slot length.
+  logic [1:0] slot_cycle_r;
+  logic       slot_start;
+
+  assign slot_start = i_scrub_slot && (slot_cycle_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_cycle_r <= '0;
+    end else if (i_scrub_slot) begin
+      slot_cycle_r <= slot_cycle_r + 1'b1;
+    end else begin
+      slot_cycle_r <= '0;
+    end
+  end
+
+  logic [  PORTS-1:0]              write_ready;
+  logic [  PORTS-1:0]              busy;
+  logic [  PORTS-1:0]              inject_done;
+  logic [BUFFERS-1:0][  LANES-1:0] count_corrected;
+  logic [BUFFERS-1:0][  LANES-1:0] count_uncorrectable;
+  logic [BUFFERS-1:0][INDEX_W-1:0] count_word;
+  logic [BUFFERS-1:0]              scrub_written;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    grant_t grant;
+    grant_t               grant;
+    logic   [  LANES-1:0] corrected    [2];
+    logic   [  LANES-1:0] uncorrectable[2];
+    logic   [INDEX_W-1:0] word         [2];
 
     gdb_grant_output_port #(
-        .LIST_ENTRIES(LIST_ENTRIES)
+        .LIST_ENTRIES (LIST_ENTRIES),
+        .INSTANCE_BASE(INSTANCE_BASE + 2 * port)
     ) u_port (
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
         .i_enable             (i_enable),
         .i_list_sleep         (i_list_sleep),
+        .i_init               (init_active),
+        .i_init_index         (init_count_r[INDEX_W-1:0]),
         .i_frame_status       (i_frame_status[port]),
         .i_eqd_max            (i_port_cfg[port].eqd_max),
         .i_solve_start        (i_solve_start && (i_solve_port == PORT_W'(port))),
@@ -78,7 +150,21 @@ module gdb_grant_output
         .o_onu_read           (o_onu_read[port]),
         .o_onu_read_index     (o_onu_read_index[port]),
         .i_onu_entry          (i_onu_entry[port]),
+        .i_onu_bad            (i_onu_read_bad[port]),
         .i_onu_live           (i_onu_live[port]),
+        .i_slot_start         (slot_start),
+        .i_inject_valid       (i_inject_valid),
+        .i_inject_instance    (i_inject_instance),
+        .i_inject_word        (i_inject_word),
+        .i_inject_lane        (i_inject_lane),
+        .i_inject_first       (i_inject_first),
+        .i_inject_second      (i_inject_second),
+        .i_inject_two         (i_inject_two),
+        .o_inject_done        (inject_done[port]),
+        .o_count_corrected    (corrected),
+        .o_count_uncorrectable(uncorrectable),
+        .o_count_word         (word),
+        .o_scrub_written      (scrub_written[2*port+:2]),
         .o_grant_valid        (o_grant_valid[port]),
         .i_grant_ready        (i_grant_ready[port]),
         .o_grant_data         (grant),
@@ -94,7 +180,40 @@ module gdb_grant_output
     );
 
     assign o_grant_data[port] = grant;
+
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+      assign count_corrected[2*port+buffer]     = corrected[buffer];
+      assign count_uncorrectable[2*port+buffer] = uncorrectable[buffer];
+      assign count_word[2*port+buffer]          = word[buffer];
+    end
   end
+
+  // ===========================================================================
+  // Error report
+  // ===========================================================================
+
+  always_comb begin
+    o_ecc_corrected      = '0;
+    o_ecc_uncorrectable  = '0;
+    o_ecc_first_valid    = 1'b0;
+    o_ecc_first_instance = '0;
+    o_ecc_first_word     = '0;
+    o_ecc_first_lane     = '0;
+    o_scrub_writes       = '0;
+    for (int buffer = BUFFERS - 1; buffer >= 0; buffer--) begin
+      o_ecc_corrected += 5'($countones(count_corrected[buffer]));
+      o_ecc_uncorrectable += 5'($countones(count_uncorrectable[buffer]));
+      o_scrub_writes += 5'(scrub_written[buffer]);
+      if (count_uncorrectable[buffer] != '0) begin
+        o_ecc_first_valid    = 1'b1;
+        o_ecc_first_instance = 7'(INSTANCE_BASE + buffer);
+        o_ecc_first_word     = 12'(count_word[buffer]);
+        o_ecc_first_lane     = count_uncorrectable[buffer][0] ? 2'd0 : 2'd1;
+      end
+    end
+  end
+
+  assign o_inject_done      = |inject_done;
 
   assign o_list_write_ready = write_ready[PORT_SEL_W'(i_list_write_port)];
   assign o_busy             = |busy;

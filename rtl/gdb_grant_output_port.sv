@@ -5,15 +5,21 @@
 module gdb_grant_output_port
   import gdb_pkg::*;
   import gdb_placement_pkg::*;
+  import gdb_ram_code_pkg::*;
 #(
-    parameter  int unsigned LIST_ENTRIES = GRANTS_PER_LIST,
-    localparam int unsigned INDEX_W      = (LIST_ENTRIES > 1) ? $clog2(LIST_ENTRIES) : 1,
-    localparam int unsigned COUNT_W      = $clog2(LIST_ENTRIES + 1)
+    parameter  int unsigned LIST_ENTRIES  = GRANTS_PER_LIST,
+    parameter  int unsigned INSTANCE_BASE = 84,
+    localparam int unsigned INDEX_W       = (LIST_ENTRIES > 1) ? $clog2(LIST_ENTRIES) : 1,
+    localparam int unsigned COUNT_W       = $clog2(LIST_ENTRIES + 1),
+    localparam int unsigned LANES         = 2
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_enable,
     input  logic                        i_list_sleep,
+    // Initialization sweep, one word of both buffers per cycle
+    input  logic                        i_init,
+    input  logic          [INDEX_W-1:0] i_init_index,
     // The cutoff strobe and position are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_status_t               i_frame_status,
@@ -33,7 +39,23 @@ module gdb_grant_output_port
     output logic                        o_onu_read,
     output logic          [  ONU_W-1:0] o_onu_read_index,
     input  onu_entry_t                  i_onu_entry,
+    input  logic                        i_onu_bad,
     input  onu_live_t                   i_onu_live,
+    // Scrub slot and injection
+    input  logic                        i_slot_start,
+    input  logic                        i_inject_valid,
+    input  logic          [        6:0] i_inject_instance,
+    input  logic          [       11:0] i_inject_word,
+    input  logic          [        1:0] i_inject_lane,
+    input  logic          [        6:0] i_inject_first,
+    input  logic          [        6:0] i_inject_second,
+    input  logic                        i_inject_two,
+    output logic                        o_inject_done,
+    // Lanes counted in this cycle, per buffer
+    output logic          [  LANES-1:0] o_count_corrected    [2],
+    output logic          [  LANES-1:0] o_count_uncorrectable[2],
+    output logic          [INDEX_W-1:0] o_count_word         [2],
+    output logic          [        1:0] o_scrub_written,
     // Framer stream
     output logic                        o_grant_valid,
     input  logic                        i_grant_ready,
@@ -51,6 +73,8 @@ module gdb_grant_output_port
 );
 
   localparam int unsigned ENTRY_BITS = $bits(list_entry_t);
+  localparam int unsigned LANE_W = 49;
+  localparam int unsigned CODE_W = code_width(1'b1, ENTRY_BITS, LANE_W);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_W = $bits(grant_t) + 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -182,19 +206,40 @@ module gdb_grant_output_port
   assign supervisor_buffer = supervisor_view.buffer;
 
   assign write_blocked = i_supervisor_read && (supervisor_buffer == build_buffer_r);
-  assign o_list_write_ready = !(build_open_r && write_blocked);
-  assign write_take = i_list_write && build_open_r && !write_blocked;
+  assign o_list_write_ready = !(build_open_r && (write_blocked || i_init));
+  assign write_take = i_list_write && build_open_r && !write_blocked && !i_init;
 
   assign stream_blocked = (i_supervisor_read && (supervisor_buffer == stream_r.buffer))
       || (write_take && (build_buffer_r == stream_r.buffer));
 
   assign credit_ok = (32'(out_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r)
                       + 32'(hold_valid_r)) < OUT_DEPTH;
-  assign stream_read = i_enable && stream_active_r && !stream_stop
+  assign stream_read = i_enable && !i_init && stream_active_r && !stream_stop
       && (read_index_r != stream_r.count[COUNT_W-1:0]) && credit_ok && !stream_blocked;
+
+  logic [      1:0] inject_done;
+  logic [LANES-1:0] ram_uncorrectable[2];
 
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
     logic [ENTRY_BITS-1:0] rdata;
+    logic [     LANES-1:0] corrected;
+    logic [     LANES-1:0] uncorrectable;
+    logic [    CODE_W-1:0] code;
+    logic                  scrub_read;
+    logic [   INDEX_W-1:0] scrub_read_addr;
+    logic                  scrub_write;
+    logic [   INDEX_W-1:0] scrub_write_addr;
+    logic [ENTRY_BITS-1:0] scrub_write_data;
+    logic [     LANES-1:0] scrub_write_raw;
+    logic [    CODE_W-1:0] scrub_write_code;
+    logic                  scrub_counted;
+    logic [   INDEX_W-1:0] scrub_counted_addr;
+    logic                  access;
+    logic                  write;
+    logic [   INDEX_W-1:0] addr;
+    logic                  read_r;
+    logic [   INDEX_W-1:0] read_addr_r;
+    logic [ENTRY_BITS-1:0] write_data;
 
     always_comb begin
       ram_access[buffer] = 1'b0;
@@ -212,27 +257,124 @@ module gdb_grant_output_port
       end
     end
 
-    gdb_ram_sp #(
-        .DEPTH(LIST_ENTRIES),
-        .WIDTH(ENTRY_BITS)
-    ) u_list (
-        .i_clk   (i_clk),
-        .i_sleep (i_list_sleep),
-        .i_enable(ram_access[buffer]),
-        .i_write (ram_write[buffer]),
-        .i_addr  (ram_addr[buffer]),
-        .i_wdata (i_list_write_entry),
-        .o_rdata (rdata)
+    // The sweep comes first, and scrub accesses take the cycles that the
+    // datapath leaves free.
+    assign access = ram_access[buffer] || i_init || scrub_read || scrub_write;
+    assign write  = ram_write[buffer] || i_init || scrub_write;
+    always_comb begin
+      write_data = ENTRY_BITS'(i_list_write_entry);
+      if (i_init) begin
+        write_data = '0;
+      end else if (scrub_write) begin
+        write_data = scrub_write_data;
+      end
+    end
+
+    always_comb begin
+      addr = ram_addr[buffer];
+      if (i_init) begin
+        addr = i_init_index;
+      end else if (scrub_write) begin
+        addr = scrub_write_addr;
+      end else if (scrub_read) begin
+        addr = scrub_read_addr;
+      end
+    end
+
+    gdb_ram_scrub #(
+        .DEPTH      (LIST_ENTRIES),
+        .WIDTH      (ENTRY_BITS),
+        .LANE_W     (LANE_W),
+        .INSTANCE   (INSTANCE_BASE + buffer),
+        .LATENCY    (1),
+        .SINGLE_PORT(1'b1)
+    ) u_scrub (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_slot_start     (i_slot_start),
+        .i_sleep          (i_list_sleep),
+        .i_read           (ram_access[buffer] && !ram_write[buffer]),
+        .i_read_addr      (ram_addr[buffer]),
+        .i_write          (ram_write[buffer] || i_init),
+        .i_write_addr     (i_init ? i_init_index : ram_addr[buffer]),
+        .i_inject_valid   (i_inject_valid),
+        .i_inject_instance(i_inject_instance),
+        .i_inject_word    (i_inject_word),
+        .i_inject_lane    (i_inject_lane),
+        .i_inject_first   (i_inject_first),
+        .i_inject_second  (i_inject_second),
+        .i_inject_two     (i_inject_two),
+        .i_read_data      (rdata),
+        .i_read_corrected (corrected),
+        .i_read_code      (code),
+        .o_read           (scrub_read),
+        .o_read_addr      (scrub_read_addr),
+        .o_write          (scrub_write),
+        .o_write_addr     (scrub_write_addr),
+        .o_write_data     (scrub_write_data),
+        .o_write_raw      (scrub_write_raw),
+        .o_write_code     (scrub_write_code),
+        .o_counted        (scrub_counted),
+        .o_counted_addr   (scrub_counted_addr),
+        .o_scrub_written  (o_scrub_written[buffer]),
+        .o_inject_done    (inject_done[buffer])
     );
 
-    assign ram_rdata[buffer] = rdata;
+    gdb_ram_sp #(
+        .DEPTH (LIST_ENTRIES),
+        .WIDTH (ENTRY_BITS),
+        .SECDED(1'b1),
+        .LANE_W(LANE_W)
+    ) u_list (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_sleep             (i_list_sleep),
+        .i_enable            (access),
+        .i_write             (write),
+        .i_addr              (addr),
+        .i_wdata             (write_data),
+        .i_write_raw         ((scrub_write && !i_init) ? scrub_write_raw : '0),
+        .i_write_code        (scrub_write_code),
+        .o_rdata             (rdata),
+        .o_read_corrected    (corrected),
+        .o_read_uncorrectable(uncorrectable),
+        .o_read_code         (code)
+    );
+
+    // Every stream, supervisor and scrub read counts its lanes
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_r <= 1'b0;
+      end else begin
+        read_r <= ram_access[buffer] && !ram_write[buffer] && !i_init && !i_list_sleep;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      read_addr_r <= ram_addr[buffer];
+    end
+
+    assign o_count_corrected[buffer]     = (read_r || scrub_counted) ? corrected : '0;
+    assign o_count_uncorrectable[buffer] = (read_r || scrub_counted) ? uncorrectable : '0;
+    assign o_count_word[buffer]          = read_r ? read_addr_r : scrub_counted_addr;
+
+    assign ram_rdata[buffer]             = rdata;
+    assign ram_uncorrectable[buffer]     = uncorrectable;
   end
+
+  assign o_inject_done = |inject_done;
 
   // ===========================================================================
   // Stream pipeline
   // ===========================================================================
 
   list_entry_t             stage1_entry;
+  logic                    stage1_bad;
+  logic                    stage2_bad_r;
+  logic                    drop_r;
+  logic                    dropped;
+  logic                    previous_streamed_r;
+  logic                    burst_cut;
   logic                    stage2_granted;
   grant_t                  stage2_grant;
   logic                    stage2_stream;
@@ -244,13 +386,15 @@ module gdb_grant_output_port
   logic                    out_push_ready;
 
   assign stage1_entry     = ram_rdata[stream_r.buffer];
+  assign stage1_bad       = |ram_uncorrectable[stream_r.buffer];
   assign o_onu_read       = i_enable && stage1_valid_r && stream_r.fallback && !stream_stop;
   assign o_onu_read_index = stage1_entry.grant.onu;
 
   always_comb begin
     stage2_granted = (stage2_entry_r.grant.kind == GRANT_WINDOW) && window_reserved(
         stream_count_r[PHASE_W-1:0], stage2_entry_r.period_log2, stage2_entry_r.phase) &&
-        onu_eligible(i_onu_entry, i_onu_live, stream_count_r) && (stage2_entry_r.grant.size != '0);
+        onu_eligible(i_onu_entry, i_onu_live, stream_count_r) &&
+        (stage2_entry_r.grant.size != '0) && !stage2_bad_r && !i_onu_bad;
     stage2_grant = stage2_entry_r.grant;
     if (stream_r.fallback) begin
       stage2_grant.start = transmit_start(stage2_entry_r.rx_position, i_eqd_max - i_onu_live.eqd);
@@ -258,8 +402,14 @@ module gdb_grant_output_port
       stage2_grant.fallback = 1'b1;
     end
     stage2_stream = stage2_valid_r
-        && (stream_r.fallback ? stage2_granted : !stage2_entry_r.placeholder);
+        && (stream_r.fallback ? stage2_granted : (!stage2_entry_r.placeholder && !dropped));
   end
+
+  // A bad entry drops the rest of its burst up to the next readable first
+  // entry, and the entry streamed just before it ends its burst.
+  assign dropped = stage2_bad_r || (drop_r && !stage2_entry_r.grant.first_of_burst);
+  assign burst_cut = stage2_valid_r && !stream_r.fallback && stage2_bad_r && previous_streamed_r
+      && hold_valid_r;
 
   assign stream_end = stream_active_r && !stream_stop
       && (read_index_r == stream_r.count[COUNT_W-1:0]) && !stage1_valid_r && !stage2_valid_r;
@@ -327,6 +477,9 @@ module gdb_grant_output_port
 
   logic supervisor_buffer_r;
   logic supervisor_fallback_r;
+  logic supervisor_bad;
+
+  assign supervisor_bad = |ram_uncorrectable[supervisor_buffer_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,6 +496,9 @@ module gdb_grant_output_port
     if (supervisor_fallback_r) begin
       o_supervisor_entry.grant.fallback = 1'b1;
       o_supervisor_entry.placeholder    = !mask_read_data;
+    end
+    if (supervisor_bad) begin
+      o_supervisor_entry.placeholder = 1'b1;
     end
   end
 
@@ -424,13 +580,15 @@ module gdb_grant_output_port
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stream_active_r <= 1'b0;
-      stream_r        <= '0;
-      stream_count_r  <= '0;
-      read_index_r    <= '0;
-      stage1_valid_r  <= 1'b0;
-      stage2_valid_r  <= 1'b0;
-      hold_valid_r    <= 1'b0;
+      stream_active_r     <= 1'b0;
+      stream_r            <= '0;
+      stream_count_r      <= '0;
+      read_index_r        <= '0;
+      stage1_valid_r      <= 1'b0;
+      stage2_valid_r      <= 1'b0;
+      hold_valid_r        <= 1'b0;
+      drop_r              <= 1'b0;
+      previous_streamed_r <= 1'b0;
     end else if (stream_stop) begin
       stream_active_r <= 1'b0;
       stage1_valid_r  <= 1'b0;
@@ -450,15 +608,26 @@ module gdb_grant_output_port
         hold_valid_r <= 1'b0;
       end
 
+      if (stage2_valid_r) begin
+        previous_streamed_r <= stage2_stream;
+        if (stage2_bad_r) begin
+          drop_r <= !stream_r.fallback;
+        end else if (stage2_entry_r.grant.first_of_burst) begin
+          drop_r <= 1'b0;
+        end
+      end
+
       if (stream_end) begin
         stream_active_r <= 1'b0;
       end
       if (stream_start) begin
-        stream_active_r <= 1'b1;
-        stream_r        <= pending_r;
-        stream_count_r  <= pending_count_r;
-        read_index_r    <= '0;
-        hold_valid_r    <= 1'b0;
+        stream_active_r     <= 1'b1;
+        stream_r            <= pending_r;
+        stream_count_r      <= pending_count_r;
+        read_index_r        <= '0;
+        hold_valid_r        <= 1'b0;
+        drop_r              <= 1'b0;
+        previous_streamed_r <= 1'b0;
       end
     end
   end
@@ -470,10 +639,13 @@ module gdb_grant_output_port
       end
       if (stage1_valid_r) begin
         stage2_entry_r <= stage1_entry;
+        stage2_bad_r   <= stage1_bad;
         stage2_index_r <= stage1_index_r;
       end
       if (stage2_stream) begin
         hold_r <= stage2_grant;
+      end else if (burst_cut) begin
+        hold_r.last_of_burst <= 1'b1;
       end
     end
   end

@@ -126,6 +126,7 @@ module fv_grant_output_progress
       .o_onu_read           (onu_read),
       .o_onu_read_index     (onu_read_index),
       .i_onu_entry          (i_onu_entry),
+      .i_onu_read_bad       ('0),
       .i_onu_live           (i_onu_live),
       .o_grant_valid        (grant_valid),
       .i_grant_ready        (i_grant_ready),
@@ -138,7 +139,23 @@ module fv_grant_output_progress
       .o_supervisor_entry   (supervisor_entry),
       .o_current            (current),
       .o_previous           (previous),
-      .o_busy               (busy)
+      .o_busy               (busy),
+      .i_scrub_slot         (1'b0),
+      .i_inject_valid       (1'b0),
+      .i_inject_instance    ('0),
+      .i_inject_word        ('0),
+      .i_inject_lane        ('0),
+      .i_inject_first       ('0),
+      .i_inject_second      ('0),
+      .i_inject_two         (1'b0),
+      .o_inject_done        (),
+      .o_ecc_corrected      (),
+      .o_ecc_uncorrectable  (),
+      .o_ecc_first_valid    (),
+      .o_ecc_first_instance (),
+      .o_ecc_first_word     (),
+      .o_ecc_first_lane     (),
+      .o_scrub_writes       ()
   );
 
   // ===========================================================================

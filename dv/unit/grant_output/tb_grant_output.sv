@@ -54,8 +54,26 @@ module tb_grant_output;
   list_view_t    [  PORTS-1:0]               current_view;
   list_view_t    [  PORTS-1:0]               previous_view;
   logic                                      busy;
+  logic          [  PORTS-1:0]               onu_read_bad;
+  logic                                      scrub_slot;
+  logic                                      inject_valid;
+  logic          [        6:0]               inject_instance;
+  logic          [       11:0]               inject_word;
+  logic          [        1:0]               inject_lane;
+  logic          [        6:0]               inject_first;
+  logic          [        6:0]               inject_second;
+  logic                                      inject_two;
+  logic                                      inject_done;
+  logic          [        4:0]               ecc_corrected;
+  logic          [        4:0]               ecc_uncorrectable;
+  logic                                      ecc_first_valid;
+  logic          [        6:0]               ecc_first_instance;
+  logic          [       11:0]               ecc_first_word;
+  logic          [        1:0]               ecc_first_lane;
+  logic          [        4:0]               scrub_writes;
 
   onu_entry_t                                onu_table           [PORTS][ONUS];
+  bit                                        onu_bad_table       [PORTS][ONUS];
   onu_live_t                                 live_table          [PORTS][ONUS];
 
   int unsigned                               passed;
@@ -91,6 +109,7 @@ module tb_grant_output;
       .o_onu_read           (onu_read),
       .o_onu_read_index     (onu_read_index),
       .i_onu_entry          (onu_entry),
+      .i_onu_read_bad       (onu_read_bad),
       .i_onu_live           (onu_live),
       .o_grant_valid        (grant_valid),
       .i_grant_ready        (grant_ready),
@@ -103,7 +122,23 @@ module tb_grant_output;
       .o_supervisor_entry   (supervisor_entry),
       .o_current            (current_view),
       .o_previous           (previous_view),
-      .o_busy               (busy)
+      .o_busy               (busy),
+      .i_scrub_slot         (scrub_slot),
+      .i_inject_valid       (inject_valid),
+      .i_inject_instance    (inject_instance),
+      .i_inject_word        (inject_word),
+      .i_inject_lane        (inject_lane),
+      .i_inject_first       (inject_first),
+      .i_inject_second      (inject_second),
+      .i_inject_two         (inject_two),
+      .o_inject_done        (inject_done),
+      .o_ecc_corrected      (ecc_corrected),
+      .o_ecc_uncorrectable  (ecc_uncorrectable),
+      .o_ecc_first_valid    (ecc_first_valid),
+      .o_ecc_first_instance (ecc_first_instance),
+      .o_ecc_first_word     (ecc_first_word),
+      .o_ecc_first_lane     (ecc_first_lane),
+      .o_scrub_writes       (scrub_writes)
   );
 
   initial begin
@@ -120,6 +155,8 @@ module tb_grant_output;
           onu_entry_t'($urandom);
       onu_live[port]  <= onu_read[port] ? live_table[port][onu_read_index[port]] :
           onu_live_t'($urandom);
+      onu_read_bad[port] <= onu_read[port] ? onu_bad_table[port][onu_read_index[port]] :
+          1'($urandom);
     end
   end
 
@@ -922,6 +959,14 @@ module tb_grant_output;
     supervisor_checks = 0;
     rst_n = 1'b0;
     list_sleep = 1'b0;
+    scrub_slot = 1'b0;
+    inject_valid = 1'b0;
+    inject_instance = '0;
+    inject_word = '0;
+    inject_lane = '0;
+    inject_first = '0;
+    inject_second = '0;
+    inject_two = 1'b0;
     timing_on = 0;
     solving_on = 1;
     worker_busy = 0;
