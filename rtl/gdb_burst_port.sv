@@ -5,10 +5,12 @@
 module gdb_burst_port
   import gdb_pkg::*;
   import gdb_placement_pkg::*;
+  import gdb_ram_code_pkg::*;
 #(
     parameter  int unsigned ONUS        = ONUS_PER_PORT,
     parameter  int unsigned PROFILES    = PROFILES_PER_PORT,
     parameter  int unsigned QUEUE_DEPTH = 4,
+    parameter  int unsigned INSTANCE    = 92,
     localparam int unsigned ONU_INDEX_W = (ONUS > 1) ? $clog2(ONUS) : 1
 ) (
     input logic                   i_clk,
@@ -65,6 +67,24 @@ module gdb_burst_port
     input  logic                   i_host_word,
     output logic                   o_host_done,
     output logic [ APB_DATA_W-1:0] o_host_data,
+    output logic                   o_host_error,
+
+    // Scrub slot and injection
+    input  logic        i_slot_start,
+    input  logic        i_inject_valid,
+    input  logic [ 6:0] i_inject_instance,
+    input  logic [11:0] i_inject_word,
+    input  logic [ 1:0] i_inject_lane,
+    input  logic [ 6:0] i_inject_first,
+    input  logic [ 6:0] i_inject_second,
+    input  logic        i_inject_two,
+    output logic        o_inject_done,
+
+    // Counter word lanes counted in this cycle
+    output logic                   o_count_corrected,
+    output logic                   o_count_uncorrectable,
+    output logic [ONU_INDEX_W-1:0] o_count_word,
+    output logic                   o_scrub_written,
 
     // Outcomes
     output logic o_lost,
@@ -78,6 +98,8 @@ module gdb_burst_port
   localparam int unsigned HEADER_W = 10;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned COUNTERS_W = 3 * COUNT_W;
+  localparam int unsigned LANE_W = COUNTERS_W;
+  localparam int unsigned CODE_W = code_width(1'b1, COUNTERS_W, LANE_W);
   localparam int unsigned QUEUE_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned PROFILE_SEL_W = (PROFILES > 1) ? $clog2(PROFILES) : 1;
@@ -632,6 +654,11 @@ module gdb_burst_port
   logic   [ COUNTERS_W-1:0] ram_write_data;
   logic                     host_done_r;
   logic   [ APB_DATA_W-1:0] host_data_r;
+  logic                     host_error_r;
+  logic                     ram_corrected;
+  logic                     ram_uncorrectable;
+  logic                     forwarded;
+  logic                     read_bad;
 
   assign host_issue   = i_enable && !i_init && i_host_valid && !host_busy_r && !op_valid;
   assign update_issue = op_valid || host_issue;
@@ -671,8 +698,10 @@ module gdb_burst_port
     return (count == COUNT_MAX) ? count : count + 1'b1;
   endfunction
 
-  assign old_counters = (forward_valid_r && (forward_onu_r == stage1_onu_r))
-                        ? forward_data_r : ram_read_data;
+  // A bad word reads as zero, so its counters restart at zero.
+  assign forwarded = forward_valid_r && (forward_onu_r == stage1_onu_r);
+  assign read_bad = !forwarded && ram_uncorrectable;
+  assign old_counters = forwarded ? forward_data_r : (read_bad ? '0 : ram_read_data);
 
   always_comb begin
     new_counters = old_counters;
@@ -694,31 +723,100 @@ module gdb_burst_port
 
   always_ff @(posedge i_clk) begin
     if (stage1_valid_r && (stage1_field_r == FIELD_HOST)) begin
-      host_data_r <= stage1_word_r ? {16'h0000, old_counters[2*COUNT_W+:COUNT_W]}
-                                   : old_counters[0+:2*COUNT_W];
+      host_data_r  <= stage1_word_r ? {16'h0000, old_counters[2*COUNT_W+:COUNT_W]}
+                                    : old_counters[0+:2*COUNT_W];
+      host_error_r <= read_bad;
     end
   end
 
   assign o_host_done    = host_done_r;
   assign o_host_data    = host_data_r;
+  assign o_host_error   = host_error_r;
 
   assign ram_write      = i_init ? i_init_write : stage1_valid_r;
   assign ram_write_onu  = i_init ? i_init_index : stage1_onu_r;
   assign ram_write_data = i_init ? '0 : new_counters;
 
-  gdb_ram_1r1w #(
-      .DEPTH(ONUS),
-      .WIDTH(COUNTERS_W)
-  ) u_counters (
-      .i_clk       (i_clk),
-      .i_sleep     (i_sleep),
-      .i_read      (update_issue),
-      .i_read_addr (update_onu),
-      .o_read_data (ram_read_data),
-      .i_write     (ram_write),
-      .i_write_addr(ram_write_onu),
-      .i_write_data(ram_write_data)
+  // Scrub accesses take the cycles that the counters leave free
+  logic                   scrub_read;
+  logic [ONU_INDEX_W-1:0] scrub_read_addr;
+  logic                   scrub_write;
+  logic [ONU_INDEX_W-1:0] scrub_write_addr;
+  logic [ COUNTERS_W-1:0] scrub_write_data;
+  logic                   scrub_write_raw;
+  logic [     CODE_W-1:0] scrub_write_code;
+  logic                   scrub_counted;
+  logic [ONU_INDEX_W-1:0] scrub_counted_addr;
+  logic [     CODE_W-1:0] ram_read_code;
+
+  gdb_ram_scrub #(
+      .DEPTH      (ONUS),
+      .WIDTH      (COUNTERS_W),
+      .LANE_W     (LANE_W),
+      .INSTANCE   (INSTANCE),
+      .LATENCY    (1),
+      .SINGLE_PORT(1'b0)
+  ) u_scrub (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_slot_start     (i_slot_start),
+      .i_sleep          (i_sleep),
+      .i_read           (update_issue),
+      .i_read_addr      (update_onu),
+      .i_write          (ram_write),
+      .i_write_addr     (ram_write_onu),
+      .i_inject_valid   (i_inject_valid),
+      .i_inject_instance(i_inject_instance),
+      .i_inject_word    (i_inject_word),
+      .i_inject_lane    (i_inject_lane),
+      .i_inject_first   (i_inject_first),
+      .i_inject_second  (i_inject_second),
+      .i_inject_two     (i_inject_two),
+      .i_read_data      (ram_read_data),
+      .i_read_corrected (ram_corrected),
+      .i_read_code      (ram_read_code),
+      .o_read           (scrub_read),
+      .o_read_addr      (scrub_read_addr),
+      .o_write          (scrub_write),
+      .o_write_addr     (scrub_write_addr),
+      .o_write_data     (scrub_write_data),
+      .o_write_raw      (scrub_write_raw),
+      .o_write_code     (scrub_write_code),
+      .o_counted        (scrub_counted),
+      .o_counted_addr   (scrub_counted_addr),
+      .o_scrub_written  (o_scrub_written),
+      .o_inject_done    (o_inject_done)
   );
+
+  gdb_ram_1r1w #(
+      .DEPTH (ONUS),
+      .WIDTH (COUNTERS_W),
+      .SECDED(1'b1),
+      .LANE_W(LANE_W)
+  ) u_counters (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sleep             (i_sleep),
+      .i_read              (update_issue || scrub_read),
+      .i_read_addr         (update_issue ? update_onu : scrub_read_addr),
+      .o_read_data         (ram_read_data),
+      .o_read_corrected    (ram_corrected),
+      .o_read_uncorrectable(ram_uncorrectable),
+      .o_read_code         (ram_read_code),
+      .i_write             (ram_write || scrub_write),
+      .i_write_addr        (ram_write ? ram_write_onu : scrub_write_addr),
+      .i_write_data        (ram_write ? ram_write_data : scrub_write_data),
+      .i_write_raw         (!ram_write && scrub_write_raw),
+      .i_write_code        (scrub_write_code)
+  );
+
+  // Update and host reads count unless the forwarded word replaces them
+  logic update_counted;
+
+  assign update_counted = stage1_valid_r && !forwarded;
+  assign o_count_corrected = (update_counted || scrub_counted) && ram_corrected;
+  assign o_count_uncorrectable = (update_counted || scrub_counted) && ram_uncorrectable;
+  assign o_count_word = update_counted ? stage1_onu_r : scrub_counted_addr;
 
   // ===========================================================================
   // Activity

@@ -56,6 +56,7 @@ module gdb_burst_supervisor
     input  logic                  i_host_read_word,
     output logic                  o_host_read_done,
     output logic [APB_DATA_W-1:0] o_host_read_data,
+    output logic                  o_host_read_error,
 
     // Burst-event errors found by the monitor and the discovery unit
     input logic [PORTS-1:0] i_usage_error,
@@ -65,13 +66,32 @@ module gdb_burst_supervisor
     output logic [PORTS-1:0] o_lost,
     output logic [PORTS-1:0] o_late,
     output logic [PORTS-1:0] o_rogue,
-    output logic [PORTS-1:0] o_event_error
+    output logic [PORTS-1:0] o_event_error,
+
+    // Scrub slot, injection and error report
+    input  logic        i_scrub_slot,
+    input  logic        i_inject_valid,
+    input  logic [ 6:0] i_inject_instance,
+    input  logic [11:0] i_inject_word,
+    input  logic [ 1:0] i_inject_lane,
+    input  logic [ 6:0] i_inject_first,
+    input  logic [ 6:0] i_inject_second,
+    input  logic        i_inject_two,
+    output logic        o_inject_done,
+    output logic [ 4:0] o_ecc_corrected,
+    output logic [ 4:0] o_ecc_uncorrectable,
+    output logic        o_ecc_first_valid,
+    output logic [ 6:0] o_ecc_first_instance,
+    output logic [11:0] o_ecc_first_word,
+    output logic [ 1:0] o_ecc_first_lane,
+    output logic [ 4:0] o_scrub_writes
 );
 
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int unsigned FIFO_CNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int unsigned BACKLOG_W = 16;
   localparam int unsigned ERROR_SRC = 4;
+  localparam int unsigned INSTANCE_BASE = 92;
 
   localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
 
@@ -107,12 +127,39 @@ module gdb_burst_supervisor
   end
 
   // ===========================================================================
+  // Scrub slot
+  // ===========================================================================
+
+  // Slots may run back to back, so the slot's cycles are counted from its
+  // rising edge modulo the slot length.
+  logic [1:0] slot_cycle_r;
+  logic       slot_start;
+
+  assign slot_start = i_scrub_slot && (slot_cycle_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_cycle_r <= '0;
+    end else if (i_scrub_slot) begin
+      slot_cycle_r <= slot_cycle_r + 1'b1;
+    end else begin
+      slot_cycle_r <= '0;
+    end
+  end
+
+  // ===========================================================================
   // Ports
   // ===========================================================================
 
-  logic [PORTS-1:0]                 port_active;
-  logic [PORTS-1:0]                 host_done;
-  logic [PORTS-1:0][APB_DATA_W-1:0] host_data;
+  logic [PORTS-1:0]                  port_active;
+  logic [PORTS-1:0]                  host_done;
+  logic [PORTS-1:0][ APB_DATA_W-1:0] host_data;
+  logic [PORTS-1:0]                  host_error;
+  logic [PORTS-1:0]                  inject_done;
+  logic [PORTS-1:0]                  count_corrected;
+  logic [PORTS-1:0]                  count_uncorrectable;
+  logic [PORTS-1:0][ONU_INDEX_W-1:0] count_word;
+  logic [PORTS-1:0]                  scrub_written;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
 
@@ -266,42 +313,57 @@ module gdb_burst_supervisor
 
     gdb_burst_port #(
         .ONUS    (ONUS),
-        .PROFILES(PROFILES)
+        .PROFILES(PROFILES),
+        .INSTANCE(INSTANCE_BASE + port)
     ) u_port (
-        .i_clk               (i_clk),
-        .i_rst_n             (i_rst_n),
-        .i_enable            (i_enable),
-        .i_sleep             (i_sleep),
-        .i_init              (init_active),
-        .i_init_write        (init_write),
-        .i_init_index        (ONU_INDEX_W'(init_count_r)),
-        .i_checking          (checking),
-        .i_forget            (forget),
-        .i_frame_status      (i_frame_status[port]),
-        .i_port_cfg          (i_port_cfg[port]),
-        .i_profiles          (i_profiles[port]),
-        .i_serial_open       (i_serial_open[port]),
-        .i_ranging_open      (i_ranging_open[port]),
-        .i_current           (i_current[port]),
-        .i_previous          (i_previous[port]),
-        .i_event_valid       (fifo_pop_valid),
-        .o_event_ready       (fifo_pop_ready),
-        .i_event             (port_event),
-        .i_event_ahead       (fifo_pop_data.ahead),
-        .o_list_read         (o_list_read[port]),
-        .o_list_read_previous(o_list_read_previous[port]),
-        .o_list_read_index   (o_list_read_index[port]),
-        .i_list_entry        (i_list_entry[port]),
-        .i_host_valid        (i_host_read_valid && (i_host_read_port == PORT_W'(port))),
-        .i_host_onu          (ONU_INDEX_W'(i_host_read_onu)),
-        .i_host_word         (i_host_read_word),
-        .o_host_done         (host_done[port]),
-        .o_host_data         (host_data[port]),
-        .o_lost              (o_lost[port]),
-        .o_late              (o_late[port]),
-        .o_rogue             (o_rogue[port]),
-        .o_error             (port_error),
-        .o_active            (port_active[port])
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_enable             (i_enable),
+        .i_sleep              (i_sleep),
+        .i_init               (init_active),
+        .i_init_write         (init_write),
+        .i_init_index         (ONU_INDEX_W'(init_count_r)),
+        .i_checking           (checking),
+        .i_forget             (forget),
+        .i_frame_status       (i_frame_status[port]),
+        .i_port_cfg           (i_port_cfg[port]),
+        .i_profiles           (i_profiles[port]),
+        .i_serial_open        (i_serial_open[port]),
+        .i_ranging_open       (i_ranging_open[port]),
+        .i_current            (i_current[port]),
+        .i_previous           (i_previous[port]),
+        .i_event_valid        (fifo_pop_valid),
+        .o_event_ready        (fifo_pop_ready),
+        .i_event              (port_event),
+        .i_event_ahead        (fifo_pop_data.ahead),
+        .o_list_read          (o_list_read[port]),
+        .o_list_read_previous (o_list_read_previous[port]),
+        .o_list_read_index    (o_list_read_index[port]),
+        .i_list_entry         (i_list_entry[port]),
+        .i_host_valid         (i_host_read_valid && (i_host_read_port == PORT_W'(port))),
+        .i_host_onu           (ONU_INDEX_W'(i_host_read_onu)),
+        .i_host_word          (i_host_read_word),
+        .o_host_done          (host_done[port]),
+        .o_host_data          (host_data[port]),
+        .o_host_error         (host_error[port]),
+        .i_slot_start         (slot_start),
+        .i_inject_valid       (i_inject_valid),
+        .i_inject_instance    (i_inject_instance),
+        .i_inject_word        (i_inject_word),
+        .i_inject_lane        (i_inject_lane),
+        .i_inject_first       (i_inject_first),
+        .i_inject_second      (i_inject_second),
+        .i_inject_two         (i_inject_two),
+        .o_inject_done        (inject_done[port]),
+        .o_count_corrected    (count_corrected[port]),
+        .o_count_uncorrectable(count_uncorrectable[port]),
+        .o_count_word         (count_word[port]),
+        .o_scrub_written      (scrub_written[port]),
+        .o_lost               (o_lost[port]),
+        .o_late               (o_late[port]),
+        .o_rogue              (o_rogue[port]),
+        .o_error              (port_error),
+        .o_active             (port_active[port])
     );
 
     // =========================================================================
@@ -385,13 +447,41 @@ module gdb_burst_supervisor
   // ===========================================================================
 
   always_comb begin
-    o_host_read_data = '0;
+    o_host_read_data  = '0;
+    o_host_read_error = 1'b0;
     for (int port = 0; port < PORTS; port++) begin
       if (host_done[port]) begin
-        o_host_read_data = host_data[port];
+        o_host_read_data  = host_data[port];
+        o_host_read_error = host_error[port];
       end
     end
   end
+
+  // ===========================================================================
+  // Error report
+  // ===========================================================================
+
+  always_comb begin
+    o_ecc_corrected      = '0;
+    o_ecc_uncorrectable  = '0;
+    o_ecc_first_valid    = 1'b0;
+    o_ecc_first_instance = '0;
+    o_ecc_first_word     = '0;
+    o_ecc_first_lane     = '0;
+    o_scrub_writes       = '0;
+    for (int port = PORTS - 1; port >= 0; port--) begin
+      o_ecc_corrected += 5'(count_corrected[port]);
+      o_ecc_uncorrectable += 5'(count_uncorrectable[port]);
+      o_scrub_writes += 5'(scrub_written[port]);
+      if (count_uncorrectable[port]) begin
+        o_ecc_first_valid    = 1'b1;
+        o_ecc_first_instance = 7'(INSTANCE_BASE + port);
+        o_ecc_first_word     = 12'(count_word[port]);
+      end
+    end
+  end
+
+  assign o_inject_done    = |inject_done;
 
   assign o_host_read_done = |host_done;
   assign o_active         = init_active || (|port_active);

@@ -266,6 +266,23 @@ module tb_burst_supervisor;
   logic           [     PORTS-1:0]               late;
   logic           [     PORTS-1:0]               rogue;
   logic           [     PORTS-1:0]               event_error;
+  logic                                          host_error;
+  logic                                          scrub_slot;
+  logic                                          inject_valid;
+  logic           [           6:0]               inject_instance;
+  logic           [          11:0]               inject_word;
+  logic           [           1:0]               inject_lane;
+  logic           [           6:0]               inject_first;
+  logic           [           6:0]               inject_second;
+  logic                                          inject_two;
+  logic                                          inject_done;
+  logic           [           4:0]               ecc_corrected;
+  logic           [           4:0]               ecc_uncorrectable;
+  logic                                          ecc_first_valid;
+  logic           [           6:0]               ecc_first_instance;
+  logic           [          11:0]               ecc_first_word;
+  logic           [           1:0]               ecc_first_lane;
+  logic           [           4:0]               scrub_writes;
 
   gdb_burst_supervisor #(
       .PORTS(PORTS)
@@ -301,18 +318,35 @@ module tb_burst_supervisor;
       .i_host_read_word    (host_word),
       .o_host_read_done    (host_done),
       .o_host_read_data    (host_data),
+      .o_host_read_error   (host_error),
       .i_usage_error       (usage_error),
       .i_ranging_error     (ranging_error),
       .o_lost              (lost),
       .o_late              (late),
       .o_rogue             (rogue),
-      .o_event_error       (event_error)
+      .o_event_error       (event_error),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done),
+      .o_ecc_corrected     (ecc_corrected),
+      .o_ecc_uncorrectable (ecc_uncorrectable),
+      .o_ecc_first_valid   (ecc_first_valid),
+      .o_ecc_first_instance(ecc_first_instance),
+      .o_ecc_first_word    (ecc_first_word),
+      .o_ecc_first_lane    (ecc_first_lane),
+      .o_scrub_writes      (scrub_writes)
   );
 
   // The power coordinator enables the unit in the cycle it asks, with a few
   // extra enabled cycles, and the counter RAM sleeps otherwise.
   logic extra_enable;
-  assign enable = active || extra_enable;
+  assign enable = active || extra_enable || scrub_slot;
   assign sleep  = !enable;
 
   // ===========================================================================
@@ -328,45 +362,107 @@ module tb_burst_supervisor;
     supervisor_model::frame_t model_frame;
   } list_t;
 
-  supervisor_model model           [PORTS];
-  list_t           lists           [PORTS] [int];
-  int              frame_number    [PORTS];
-  int              next_list       [PORTS];
-  int              current_list    [PORTS];
-  int              previous_list   [PORTS];
-  int unsigned     position        [PORTS];
-  bit              in_sync         [PORTS];
-  int unsigned     sync_off_frames [PORTS];
-  burst_event_t    pending         [PORTS] [$];
-  int unsigned     seen_lost       [PORTS];
-  int unsigned     seen_late       [PORTS];
-  int unsigned     seen_rogue      [PORTS];
-  int unsigned     seen_errors     [PORTS];
-  int unsigned     expected_errors [PORTS];
-  int unsigned     usage_sent      [PORTS];
-  int unsigned     usage_routed    [PORTS];
-  int unsigned     ranging_sent    [PORTS];
-  int unsigned     ranging_routed  [PORTS];
+  supervisor_model model               [PORTS];
+  list_t           lists               [PORTS] [int];
+  int              frame_number        [PORTS];
+  int              next_list           [PORTS];
+  int              current_list        [PORTS];
+  int              previous_list       [PORTS];
+  int unsigned     position            [PORTS];
+  bit              in_sync             [PORTS];
+  int unsigned     sync_off_frames     [PORTS];
+  burst_event_t    pending             [PORTS] [$];
+  int unsigned     seen_lost           [PORTS];
+  int unsigned     seen_late           [PORTS];
+  int unsigned     seen_rogue          [PORTS];
+  int unsigned     seen_errors         [PORTS];
+  int unsigned     expected_errors     [PORTS];
+  int unsigned     usage_sent          [PORTS];
+  int unsigned     usage_routed        [PORTS];
+  int unsigned     ranging_sent        [PORTS];
+  int unsigned     ranging_routed      [PORTS];
   int unsigned     passed;
   int unsigned     failed;
   int unsigned     host_reads;
   bit              traffic;
-  bit              closing_by_tag  [PORTS];
-  bit              shift_pending   [PORTS];
-  bit              force_loss      [PORTS];
-  int unsigned     quick_acquire   [PORTS];
-  int unsigned     acquire_in      [PORTS];
-  bit              acquire_start   [PORTS];
-  int unsigned     cutoff_at       [PORTS];
+  bit              closing_by_tag      [PORTS];
+  bit              shift_pending       [PORTS];
+  bit              force_loss          [PORTS];
+  int unsigned     quick_acquire       [PORTS];
+  int unsigned     acquire_in          [PORTS];
+  bit              acquire_start       [PORTS];
+  int unsigned     cutoff_at           [PORTS];
   bit              directed;
   bit              swap_settings;
   int unsigned     settings_swaps;
   int              directed_bursts;
   int              directed_long;
+  int unsigned     bad_entries;
+
+  // ===========================================================================
+  // Scrub slots, injection and error report
+  // ===========================================================================
+
+  int unsigned     slot_left;
+  bit              random_slots;
+  int unsigned     slot_cycle;
+  int unsigned     total_corrected;
+  int unsigned     total_uncorrectable;
+  int unsigned     total_scrub_writes;
+  int unsigned     inject_done_cycle;
+  int unsigned     cycle_count;
+  bit              first_seen;
+  int unsigned     first_instance;
+  int unsigned     first_word;
+  int unsigned     first_lane;
+  bit              host_error_seen;
+  int unsigned     slot_requests;
+  int unsigned     slots_granted;
+  int unsigned     inject_dones;
 
   initial begin
     clk = 1'b0;
     forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst_n) begin
+      total_corrected     <= total_corrected + ecc_corrected;
+      total_uncorrectable <= total_uncorrectable + ecc_uncorrectable;
+      total_scrub_writes  <= total_scrub_writes + scrub_writes;
+      if (inject_done) begin
+        inject_done_cycle <= cycle_count;
+        inject_dones      <= inject_dones + 1;
+      end
+      if (ecc_first_valid) begin
+        first_seen     <= 1;
+        first_instance <= ecc_first_instance;
+        first_word     <= ecc_first_word;
+        first_lane     <= ecc_first_lane;
+      end
+      if (host_done) host_error_seen <= host_error;
+    end
+  end
+
+  // Slots of four cycles, as the power coordinator grants them
+  always @(negedge clk) begin
+    if (!rst_n || !init_done) begin
+      slot_left  <= 0;
+      scrub_slot <= 1'b0;
+    end else if (slot_left > 0) begin
+      slot_left  <= slot_left - 1;
+      scrub_slot <= 1'b1;
+    end else if ((slot_requests != slots_granted) || (random_slots && ($urandom_range(
+            150
+        ) == 0))) begin
+      if (slot_requests != slots_granted) slots_granted <= slots_granted + 1;
+      slot_left  <= 3;
+      scrub_slot <= 1'b1;
+      slot_cycle <= cycle_count;
+    end else begin
+      scrub_slot <= 1'b0;
+    end
   end
 
   function automatic void check(bit condition, string what);
@@ -519,6 +615,7 @@ module tb_burst_supervisor;
       bit mgmt;
       bit window;
       int header;
+      int bad_grant;
       onu = $urandom_range(ONUS - 1);
       if ($urandom_range(3) == 0) onu = $urandom_range(3);
       profile = $urandom_range(PROFILES - 1);
@@ -543,17 +640,23 @@ module tb_burst_supervisor;
         end
         cursor += 30;
       end else begin
+        // An entry that the grant output reads as uncorrectable comes as a
+        // placeholder. A bad first entry leaves no burst to expect, and the
+        // entries after it belong to none.
         grants = $urandom_range(1, 3);
-        if (!fallback) begin
+        bad_grant = -1;
+        if (!fallback && ($urandom_range(5) == 0)) bad_grant = $urandom_range(grants - 1);
+        if (!fallback && (bad_grant != 0)) begin
           frame.expected.push_back(cursor - overhead_of(port, profile
                                    ) - (mgmt ? int'(port_cfg[port].mgmt_words) : 0));
           frame.owner.push_back(onu);
         end
+        if (bad_grant >= 0) bad_entries++;
         for (int grant = 0; grant < grants; grant++) begin
           int size;
           size = $urandom_range(4, 40);
           add_entry(port, number, GRANT_DYNAMIC, onu, cursor, size, profile, grant == 0,
-                    mgmt && (grant == 0), fallback);
+                    mgmt && (grant == 0), fallback || (grant == bad_grant));
           cursor += size;
         end
       end
@@ -831,15 +934,21 @@ module tb_burst_supervisor;
     // A loss with events of the frame still queued, and a pulse soon after.
     // A start from another ONU late in the frame skips bursts one by one, so
     // the events behind it wait in the FIFO.
-    if ((position[port] == FRAME - 8) && lists[port].exists(number) && !force_loss[port]
-        && ($urandom_range(9) == 0)) begin
+    if ((position[port] == FRAME - 8) && lists[port].exists(
+            number
+        ) && !force_loss[port] && ($urandom_range(
+            9
+        ) == 0)) begin
       size = lists[port][number].model_frame.expected.size();
       if (size > 0) begin
         int first;
         first = $urandom_range(size - 1);
-        push_event(port, make_event(EVENT_START, number & 15,
-                                    (lists[port][number].model_frame.owner[first] + 1) % ONUS,
-                                    lists[port][number].model_frame.expected[first]));
+        push_event(port, make_event(
+                   EVENT_START,
+                   number & 15,
+                   (lists[port][number].model_frame.owner[first] + 1) % ONUS,
+                   lists[port][number].model_frame.expected[first]
+                   ));
         push_frame_events(port, number, first, size);
       end
       force_loss[port]    = 1;
@@ -883,6 +992,68 @@ module tb_burst_supervisor;
     host_reads++;
     @(negedge clk);
     host_valid = 1'b0;
+  endtask
+
+  // One injection into the counter RAM of port 0, made in the first slot in
+  // which the RAM reads. The write reaches the array two cycles after the
+  // slot starts.
+  task automatic inject(int word, int first, int second, bit two);
+    int unsigned dones_before;
+    bit          made;
+    @(negedge clk);
+    inject_valid    = 1'b1;
+    inject_instance = 7'd92;
+    inject_word     = 12'(word);
+    inject_lane     = 2'd0;
+    inject_first    = 7'(first);
+    inject_second   = 7'(second);
+    inject_two      = two;
+    dones_before    = inject_dones;
+    made            = 0;
+    for (int attempt = 0; (attempt < 8) && !made; attempt++) begin
+      slot_requests++;
+      run_cycles(8);
+      made = (inject_dones == dones_before + 1);
+    end
+    check(made && (inject_done_cycle == slot_cycle + 2), $sformatf(
+          "injection into ONU %0d made two cycles after its slot started", word));
+    inject_valid = 1'b0;
+    if (two) begin
+      model[0].lost[word]  = 0;
+      model[0].late[word]  = 0;
+      model[0].rogue[word] = 0;
+    end
+  endtask
+
+  // A host read that checks the error flag and the counted lanes of its read
+  task automatic host_read_checked(int onu, bit word, bit bad, bit single);
+    int unsigned corrected_before;
+    int unsigned uncorrectable_before;
+    corrected_before     = total_corrected;
+    uncorrectable_before = total_uncorrectable;
+    first_seen           = 0;
+    host_read(0, onu, word);
+    check(host_error_seen == bad, $sformatf(
+          "host read of ONU %0d: error flag %0b", onu, host_error_seen));
+    check(
+        (total_corrected - corrected_before == 32'(single))
+            && (total_uncorrectable - uncorrectable_before == 32'(bad)),
+        $sformatf(
+        "host read of ONU %0d: %0d corrected and %0d uncorrectable lanes counted",
+        onu,
+        total_corrected - corrected_before,
+        total_uncorrectable - uncorrectable_before
+        ));
+    if (bad) begin
+      check(first_seen && (first_instance == 92) && (first_word == onu) && (first_lane == 0),
+            $sformatf(
+            "first error %0b instance %0d word %0d lane %0d",
+            first_seen,
+            first_instance,
+            first_word,
+            first_lane
+            ));
+    end
   endtask
 
   task automatic apply_reset();
@@ -989,20 +1160,35 @@ module tb_burst_supervisor;
 
   // Port 0 counts against the model and against the expected change since
   // the snapshot
-  task automatic check_counts(int lost_before, int rogue_before, int errors_before,
-                              int lost_change, int rogue_change, int errors_change,
-                              string what);
-    check((seen_lost[0] - lost_before == lost_change)
+  task automatic check_counts(int lost_before, int rogue_before, int errors_before, int lost_change,
+                              int rogue_change, int errors_change, string what);
+    check(
+        (seen_lost[0] - lost_before == lost_change)
             && (seen_rogue[0] - rogue_before == rogue_change)
-            && (seen_errors[0] - errors_before == errors_change), $sformatf(
-          "%s: lost %0d, rogue %0d, errors %0d, expected %0d, %0d, %0d", what,
-          seen_lost[0] - lost_before, seen_rogue[0] - rogue_before, seen_errors[0] - errors_before,
-          lost_change, rogue_change, errors_change));
-    check((seen_lost[0] == model[0].port_lost) && (seen_rogue[0] == model[0].port_rogue)
-            && (seen_errors[0] == expected_errors[0] + model[0].errors), $sformatf(
-          "%s: port 0 lost %0d, rogue %0d, errors %0d, model %0d, %0d, %0d", what, seen_lost[0],
-          seen_rogue[0], seen_errors[0], model[0].port_lost, model[0].port_rogue,
-          expected_errors[0] + model[0].errors));
+            && (seen_errors[0] - errors_before == errors_change),
+        $sformatf(
+        "%s: lost %0d, rogue %0d, errors %0d, expected %0d, %0d, %0d",
+        what,
+        seen_lost[0] - lost_before,
+        seen_rogue[0] - rogue_before,
+        seen_errors[0] - errors_before,
+        lost_change,
+        rogue_change,
+        errors_change
+        ));
+    check(
+        (seen_lost[0] == model[0].port_lost) && (seen_rogue[0] == model[0].port_rogue)
+            && (seen_errors[0] == expected_errors[0] + model[0].errors),
+        $sformatf(
+        "%s: port 0 lost %0d, rogue %0d, errors %0d, model %0d, %0d, %0d",
+        what,
+        seen_lost[0],
+        seen_rogue[0],
+        seen_errors[0],
+        model[0].port_lost,
+        model[0].port_rogue,
+        expected_errors[0] + model[0].errors
+        ));
   endtask
 
   // Acquisitions that meet a drain, counted for the summary
@@ -1028,21 +1214,37 @@ module tb_burst_supervisor;
   // ===========================================================================
 
   initial begin
-    passed       = 0;
-    failed       = 0;
-    host_reads   = 0;
-    traffic      = 0;
-    host_valid   = 1'b0;
-    host_port    = '0;
-    host_onu     = '0;
-    host_word    = 1'b0;
-    extra_enable = 1'b0;
-    directed     = 0;
-    swap_settings = 0;
-    settings_swaps = 0;
-    port_cfg     = '0;
-    profiles     = '0;
-    list_entry   = '0;
+    passed              = 0;
+    failed              = 0;
+    host_reads          = 0;
+    traffic             = 0;
+    host_valid          = 1'b0;
+    host_port           = '0;
+    host_onu            = '0;
+    host_word           = 1'b0;
+    extra_enable        = 1'b0;
+    directed            = 0;
+    bad_entries         = 0;
+    random_slots        = 0;
+    slot_requests       = 0;
+    slots_granted       = 0;
+    inject_dones        = 0;
+    cycle_count         = 0;
+    total_corrected     = 0;
+    total_uncorrectable = 0;
+    total_scrub_writes  = 0;
+    inject_valid        = 1'b0;
+    inject_instance     = '0;
+    inject_word         = '0;
+    inject_lane         = '0;
+    inject_first        = '0;
+    inject_second       = '0;
+    inject_two          = 1'b0;
+    swap_settings       = 0;
+    settings_swaps      = 0;
+    port_cfg            = '0;
+    profiles            = '0;
+    list_entry          = '0;
     for (int port = 0; port < PORTS; port++) begin
       model[port]                    = new();
       frame_number[port]             = 0;
@@ -1162,8 +1364,8 @@ module tb_burst_supervisor;
     // events behind it leave the FIFO after the frame start. The tag one
     // ahead is stale when it is taken, although the frame it names has
     // started before it is matched.
-    directed        = 1;
-    directed_bursts = 4;
+    directed                    = 1;
+    directed_bursts             = 4;
     run_to_position(0, DEADLINE + 1);
     run_to_position(0, CUTOFF + 300);
     begin
@@ -1314,6 +1516,83 @@ module tb_burst_supervisor;
     directed = 0;
     run_frames(3);
 
+    // Counter words with errors. Every counter of port 0 is read to zero
+    // first, and four bursts lost in one frame then set ONUs 10 to 13 to one.
+    directed        = 1;
+    directed_bursts = 0;
+    run_frames(2);
+    for (int onu = 0; onu < ONUS; onu++) begin
+      host_read(0, onu, 1'b0);
+      host_read(0, onu, 1'b1);
+    end
+    directed_bursts = 4;
+    run_to_position(0, DEADLINE + 1);
+    directed_bursts = 0;
+    run_frames(2);
+    begin
+      int unsigned corrected_before;
+      int unsigned uncorrectable_before;
+      int unsigned writes_before;
+      corrected_before     = total_corrected;
+      uncorrectable_before = total_uncorrectable;
+      writes_before        = total_scrub_writes;
+      for (int onu = 10; onu < 14; onu++) begin
+        check(model[0].lost[onu] == 1, $sformatf("ONU %0d has one lost burst", onu));
+      end
+
+      // A bad word reads 0 with the error flag and is cleared whole
+      inject(10, 3, 50, 1'b1);
+      host_read_checked(10, 1'b0, 1'b1, 1'b0);
+      host_read_checked(10, 1'b1, 1'b0, 1'b0);
+      host_read_checked(10, 1'b0, 1'b0, 1'b0);
+
+      // A bad word restarts its counters at zero on the next update, and a
+      // corrected word keeps its count
+      inject(11, 0, 47, 1'b1);
+      inject(12, 20, 0, 1'b0);
+      directed_bursts = 4;
+      run_to_position(0, DEADLINE + 1);
+      directed_bursts = 0;
+      run_frames(2);
+      check(total_uncorrectable - uncorrectable_before == 2, "update read of the bad word counted");
+      check(total_corrected - corrected_before == 1, "update read of the corrected word counted");
+      host_read_checked(11, 1'b0, 1'b0, 1'b0);
+      host_read_checked(12, 1'b0, 1'b0, 1'b0);
+      check(model[0].lost[11] == 0, "bad counter word restarted at zero");
+
+      // A scrub pass corrects a single flip and writes only that word
+      inject(13, 51, 0, 1'b0);
+      corrected_before = total_corrected;
+      writes_before    = total_scrub_writes;
+      for (int slot = 0; slot < ONUS + 8; slot++) begin
+        slot_requests++;
+        run_cycles(8);
+      end
+      check(total_scrub_writes - writes_before == 1, $sformatf(
+            "scrub pass wrote %0d words", total_scrub_writes - writes_before));
+      check(total_corrected - corrected_before == 1, "scrub read of the single flip counted");
+      host_read_checked(13, 1'b0, 1'b0, 1'b0);
+      host_read_checked(13, 1'b1, 1'b0, 1'b0);
+    end
+    directed = 0;
+    run_frames(2);
+
+    // Random frames, with scrub slots that must change nothing
+    random_slots = 1;
+    begin
+      int unsigned corrected_before;
+      int unsigned uncorrectable_before;
+      int unsigned writes_before;
+      corrected_before     = total_corrected;
+      uncorrectable_before = total_uncorrectable;
+      writes_before        = total_scrub_writes;
+      run_frames(1);
+      check(
+          (total_corrected == corrected_before) && (total_uncorrectable == uncorrectable_before)
+            && (total_scrub_writes == writes_before),
+          "scrub slots on clean words count nothing");
+    end
+
     // Random frames
     traffic = 1;
     for (int round = 0; round < FRAMES; round++) begin
@@ -1344,6 +1623,14 @@ module tb_burst_supervisor;
 
     // Drain and compare
     swap_settings = 0;
+    check(bad_entries > 50, $sformatf("%0d bursts with an entry read as bad", bad_entries));
+    check((total_corrected == 2) && (total_uncorrectable == 2) && (total_scrub_writes == 1),
+          $sformatf(
+          "errors counted over the test: %0d corrected, %0d uncorrectable, %0d writes",
+          total_corrected,
+          total_uncorrectable,
+          total_scrub_writes
+          ));
     check(settings_swaps > 10, "settings swapped while frames were checked");
     traffic = 0;
     run_frames(3);
