@@ -160,6 +160,56 @@ module tb_grant_output;
     end
   end
 
+  // ===========================================================================
+  // Scrub slots, injection and error report
+  // ===========================================================================
+
+  bit          random_slots;
+  int unsigned slot_left;
+  int unsigned slot_requests;
+  int unsigned slots_granted;
+  int unsigned slot_cycle;
+  int unsigned inject_dones;
+  int unsigned inject_done_cycle;
+  int unsigned total_corrected;
+  int unsigned total_uncorrectable;
+  int unsigned total_scrub_writes;
+  int unsigned first_words         [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      total_corrected     <= total_corrected + ecc_corrected;
+      total_uncorrectable <= total_uncorrectable + ecc_uncorrectable;
+      total_scrub_writes  <= total_scrub_writes + scrub_writes;
+      if (inject_done) begin
+        inject_dones      <= inject_dones + 1;
+        inject_done_cycle <= cycle;
+      end
+      if (ecc_first_valid) begin
+        first_words.push_back({ecc_first_instance, ecc_first_lane, ecc_first_word[ENTRY_W-1:0]});
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      slot_left  <= 0;
+      scrub_slot <= 1'b0;
+    end else if (slot_left > 0) begin
+      slot_left  <= slot_left - 1;
+      scrub_slot <= 1'b1;
+    end else if ((slot_requests != slots_granted) || (random_slots && ($urandom_range(
+            199, 0
+        ) == 0))) begin
+      if (slot_requests != slots_granted) slots_granted <= slots_granted + 1;
+      slot_left  <= 3;
+      scrub_slot <= 1'b1;
+      slot_cycle <= cycle;
+    end else begin
+      scrub_slot <= 1'b0;
+    end
+  end
+
   function automatic void expect_true(bit condition, string what);
     if (condition) begin
       passed++;
@@ -212,6 +262,8 @@ module tb_grant_output;
   } transfer_t;
 
   list_entry_t model_buffer       [PORTS] [2] [LIST_ENTRIES];
+  bit          model_bad          [PORTS] [2] [LIST_ENTRIES];
+  list_entry_t model_flips        [PORTS] [2] [LIST_ENTRIES];
   bit          model_mask         [PORTS] [2] [LIST_ENTRIES];
   bit          good_valid         [PORTS];
   bit          good_buffer        [PORTS];
@@ -276,6 +328,12 @@ module tb_grant_output;
       cutoff_seen[port]    = 0;
       expected_streams[port].delete();
       lists_expected[port] = 0;
+      foreach (model_bad[port][buffer]) begin
+        foreach (model_bad[port][buffer][index]) begin
+          model_bad[port][buffer][index]   = 0;
+          model_flips[port][buffer][index] = '0;
+        end
+      end
       lists_received[port] = 0;
     end
   endfunction
@@ -284,7 +342,9 @@ module tb_grant_output;
   function automatic void publish(int port, int n);
     list_view_t view;
     int         streamed;
-    transfer_t  transfers[$];
+    transfer_t  transfers         [$];
+    bit         drop;
+    bit         previous_streamed;
     view = '0;
     view.bank = n[0];
     if (build_complete[port]) begin
@@ -294,16 +354,31 @@ module tb_grant_output;
       view.valid = 1;
       view.buffer = build_buffer[port];
       view.count = (ENTRY_W + 1)'(build_count[port]);
+      // A bad entry is not streamed, nor are the entries after it up to the
+      // next readable first entry, and the entry streamed just before it
+      // ends its burst.
+      drop = 0;
+      previous_streamed = 0;
       for (int i = 0; i < build_count[port]; i++) begin
         list_entry_t entry;
+        bit          streamed;
         entry = model_buffer[port][build_buffer[port]][i];
-        if (!entry.placeholder) begin
+        streamed = 0;
+        if (model_bad[port][build_buffer[port]][i]) begin
+          if (previous_streamed) transfers[transfers.size()-1].grant.last_of_burst = 1'b1;
+          drop = 1;
+        end else begin
+          if (entry.grant.first_of_burst) drop = 0;
+          streamed = !entry.placeholder && !drop;
+        end
+        if (streamed) begin
           transfer_t transfer;
           transfer.grant = entry.grant;
           transfer.last = 0;
           transfer.fallback = entry.grant.fallback;
           transfers.push_back(transfer);
         end
+        previous_streamed = streamed;
       end
       goods[port]++;
     end else begin
@@ -319,7 +394,8 @@ module tb_grant_output;
           entry = model_buffer[port][good_buffer[port]][i];
           granted = (entry.grant.kind == GRANT_WINDOW) &&
               reserved_in(n, entry.period_log2, entry.phase) &&
-              eligible_in(port, entry.grant.onu, n) && (entry.grant.size != 0);
+              eligible_in(port, entry.grant.onu, n) && (entry.grant.size != 0) &&
+              !model_bad[port][good_buffer[port]][i] && !onu_bad_table[port][entry.grant.onu];
           model_mask[port][n[0]][i] = granted;
           if (granted) begin
             transfer_t transfer;
@@ -352,10 +428,14 @@ module tb_grant_output;
         ) && (32'(supervisor_index[port]) < 32'(view.count)) &&
             !(supervisor_previous[port] && cutoff_seen[port])) begin
       supervisor_check[port] = 1;
-      supervisor_expected[port] = model_buffer[port][view.buffer][supervisor_index[port]];
+      supervisor_expected[port] = model_buffer[port][view.buffer][supervisor_index[port]]
+          ^ model_flips[port][view.buffer][supervisor_index[port]];
       if (view.fallback) begin
         supervisor_expected[port].grant.fallback = 1'b1;
         supervisor_expected[port].placeholder = !model_mask[port][view.bank][supervisor_index[port]];
+      end
+      if (model_bad[port][view.buffer][supervisor_index[port]]) begin
+        supervisor_expected[port].placeholder = 1'b1;
       end
     end
   endfunction
@@ -412,6 +492,8 @@ module tb_grant_output;
         if (list_write && list_write_ready && (list_write_port == PORT_W'(port))
             && build_open[port]) begin
           model_buffer[port][build_buffer[port]][list_write_index] = list_write_entry;
+          model_bad[port][build_buffer[port]][list_write_index] = 0;
+          model_flips[port][build_buffer[port]][list_write_index] = '0;
         end
         if (done_now) begin
           build_open[port]     = 0;
@@ -914,6 +996,223 @@ module tb_grant_output;
     solving_on           = 1;
   endtask
 
+  // One injection into a list buffer, made in the first slot in which the
+  // buffer reads. The write reaches the array two cycles after the slot
+  // starts. A data bit of an uncorrectable lane reads as stored.
+  task automatic inject(int port, int buffer, int index, int lane, int first, int second, bit two);
+    int unsigned dones_before;
+    bit          made;
+    inject_valid    = 1'b1;
+    inject_instance = 7'(84 + 2 * port + buffer);
+    inject_word     = 12'(index);
+    inject_lane     = 2'(lane);
+    inject_first    = 7'(first);
+    inject_second   = 7'(second);
+    inject_two      = two;
+    dones_before    = inject_dones;
+    made            = 0;
+    for (int attempt = 0; (attempt < 8) && !made; attempt++) begin
+      slot_requests++;
+      step(8);
+      made = (inject_dones == dones_before + 1);
+    end
+    expect_true(made && (inject_done_cycle == slot_cycle + 2), $sformatf(
+                "injection into entry %0d made two cycles after its slot started", index));
+    inject_valid = 1'b0;
+    if (two) begin
+      model_bad[port][buffer][index] = 1;
+      if (first < 49 - lane) model_flips[port][buffer][index][49*lane+first] ^= 1'b1;
+      if (second < 49 - lane) model_flips[port][buffer][index][49*lane+second] ^= 1'b1;
+    end
+  endtask
+
+  // A good list with bad first, middle and last entries of bursts, two bad
+  // entries in a row, a bad window and a corrected entry, then a fallback
+  // from it and two scrub passes over the buffers.
+  task automatic ecc_case(int port);
+    localparam int ENTRIES = 19;
+    // kind (0 dynamic, 1 window), first, last, bad lane (-1 clean, 2 single)
+    int kind[ENTRIES] = '{0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 1, 0};
+    bit first[ENTRIES] = '{1, 0, 0, 1, 0, 0, 0, 1, 1, 0, 1, 0, 0, 0, 1, 1, 0, 1, 1};
+    bit last[ENTRIES] = '{0, 0, 1, 0, 0, 0, 1, 1, 0, 1, 0, 0, 0, 1, 1, 0, 1, 1, 1};
+    int fault[ENTRIES] = '{0, -1, -1, -1, -1, 1, -1, 0, 2, -1, -1, 1, 0, -1, -1, -1, 1, -1, 0};
+    int buffer;
+    int corrected_before;
+    int uncorrectable_before;
+    int writes_before;
+    int bad_count;
+    transfer_t expected_list[$];
+    transfer_t want;
+    bit ok;
+    int streamed_index[8] = '{3, 4, 8, 9, 10, 14, 15, 17};
+
+    solving_on   = 0;
+    random_slots = 0;
+    while (worker_busy || (jobs.size() > 0)) step();
+    supervisor_percent  = 0;
+    ready_percent[port] = 100;
+    while (busy || !stream_settled(port)) step();
+    step(20);
+    expect_true((total_corrected == 0) && (total_uncorrectable == 0) && (total_scrub_writes == 0),
+                $sformatf(
+                "random slots on clean buffers: %0d, %0d, %0d counted",
+                total_corrected,
+                total_uncorrectable,
+                total_scrub_writes
+                ));
+
+    // Build by hand, then flip bits before the deadline
+    while (!frame_status[port].cutoff) step();
+    step(2);
+    buffer = good_valid[port] ? !good_buffer[port] : 0;
+    solve_start = 1'b1;
+    solve_port = PORT_W'(port);
+    step();
+    solve_start = 1'b0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      list_entry_t entry;
+      entry                      = random_entry();
+      entry.grant.kind           = (kind[index] == 1) ? GRANT_WINDOW : GRANT_DYNAMIC;
+      entry.grant.first_of_burst = first[index];
+      entry.grant.last_of_burst  = last[index];
+      entry.grant.onu            = ONU_W'((index == 17) ? 9 : 8);
+      entry.grant.size           = WORD_W'($urandom_range(500, 1));
+      entry.placeholder          = 1'b0;
+      entry.period_log2          = '0;
+      entry.phase                = '0;
+      list_write                 = 1'b1;
+      list_write_port            = PORT_W'(port);
+      list_write_index           = ENTRY_W'(index);
+      list_write_entry           = entry;
+      do @(posedge clk); while (!list_write_ready);
+      step();
+      list_write = 1'b0;
+    end
+    list_done       = 1'b1;
+    list_done_port  = PORT_W'(port);
+    list_done_count = COUNT_W'(ENTRIES);
+    step();
+    list_done = 1'b0;
+    bad_count = 0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (fault[index] == 2) begin
+        inject(port, buffer, index, 1, 10, 0, 1'b0);
+      end else if (fault[index] >= 0) begin
+        inject(port, buffer, index, fault[index], 2, 50, 1'b1);
+        bad_count++;
+      end
+    end
+    expect_true(build_complete[port] && (build_buffer[port] == buffer),
+                "injections made before the deadline");
+
+    // The good list as the stream must give it
+    corrected_before     = total_corrected;
+    uncorrectable_before = total_uncorrectable;
+    first_words          = {};
+    while (!frame_status[port].deadline) step();
+    step();
+    expected_list = expected_streams[port];
+    while (!stream_settled(port)) step();
+    step(10);
+    ok = (expected_list.size() == 8);
+    for (int i = 0; ok && (i < 8); i++) begin
+      int index;
+      index = streamed_index[i];
+      want = expected_list[i];
+      ok = (want.grant.alloc == model_buffer[port][buffer][index].grant.alloc)
+          && (want.grant.last_of_burst == ((index == 4) || (index == 9) || (index == 10)
+                                           || (index == 14) || (index == 15) || (index == 17)))
+          && (want.last == (index == 17));
+    end
+    expect_true(ok, "model list is the prefixes of the placed bursts");
+    expect_true(
+        (total_uncorrectable - uncorrectable_before == bad_count)
+                && (total_corrected - corrected_before == 1),
+        $sformatf(
+        "stream counted %0d uncorrectable and %0d corrected lanes",
+        total_uncorrectable - uncorrectable_before,
+        total_corrected - corrected_before
+        ));
+    ok = (first_words.size() == bad_count);
+    foreach (first_words[i]) begin
+      int unsigned word;
+      word = first_words[i];
+      ok &= ((word >> (ENTRY_W + 2)) == 84 + 2 * port + buffer)
+          && (fault[word[ENTRY_W-1:0]] == int'(word[ENTRY_W+:2]));
+    end
+    expect_true(ok, "first error instance, word and lane of every bad read");
+
+    // Supervisor reads of the governed list, with bad entries as placeholders
+    while (!frame_status[port].frame_start) step();
+    step(2);
+    supervisor_percent = 100;
+    step(300);
+    supervisor_percent = 0;
+
+    // Missed deadline: the fallback skips the bad window and the window of
+    // the ONU whose fallback entry is bad
+    build_by_hand(port, 0, 0);
+    while (!stream_settled(port)) step();
+    onu_table[port][8].enable  = 1'b1;
+    onu_table[port][9].enable  = 1'b1;
+    live_table[port][8].ranged = 1'b1;
+    live_table[port][9].ranged = 1'b1;
+    live_table[port][8].power  = POWER_ACTIVE;
+    live_table[port][9].power  = POWER_ACTIVE;
+    onu_bad_table[port][9]     = 1;
+    while (!frame_status[port].deadline) step();
+    step();
+    expect_true(
+        (expected_streams[port].size() == 1)
+                && (expected_streams[port][0].grant.alloc
+                    == model_buffer[port][buffer][14].grant.alloc),
+        $sformatf(
+        "fallback of %0d entries from the list with bad entries", expected_streams[port].size()));
+    while (!stream_settled(port)) step();
+    while (!frame_status[port].frame_start) step();
+    step(2);
+    supervisor_percent = 100;
+    step(300);
+    supervisor_percent = 0;
+    onu_bad_table[port][9] = 0;
+
+    // Two scrub passes with every port out of sync, so nothing else reads:
+    // the first rewrites the corrected entry only, the second writes nothing
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int other = 0; other < PORTS; other++) port_in_sync[other] = 0;
+      step(20);
+      while (busy) step();
+      corrected_before     = total_corrected;
+      uncorrectable_before = total_uncorrectable;
+      writes_before        = total_scrub_writes;
+      for (int slot = 0; slot < LIST_ENTRIES; slot++) begin
+        slot_requests++;
+        step(6);
+      end
+      step(10);
+      expect_true(
+          (total_corrected - corrected_before == ((pass == 0) ? 1 : 0))
+                  && (total_uncorrectable - uncorrectable_before == bad_count)
+                  && (total_scrub_writes - writes_before == ((pass == 0) ? 1 : 0)),
+          $sformatf(
+          "scrub pass %0d: %0d corrected, %0d uncorrectable, %0d writes",
+          pass,
+          total_corrected - corrected_before,
+          total_uncorrectable - uncorrectable_before,
+          total_scrub_writes - writes_before
+          ));
+    end
+    for (int other = 0; other < PORTS; other++) begin
+      port_in_sync[other] = 1;
+    end
+    wait_frames(2);
+
+    ready_percent[port] = 70;
+    supervisor_percent  = 30;
+    solving_on          = 1;
+    random_slots        = 1;
+  endtask
+
   // Sync loss with a build open abandons it, and the port publishes nothing
   // until a new frame governs.
   task automatic sync_case();
@@ -967,6 +1266,13 @@ module tb_grant_output;
     inject_first = '0;
     inject_second = '0;
     inject_two = 1'b0;
+    random_slots = 1;
+    slot_requests = 0;
+    slots_granted = 0;
+    inject_dones = 0;
+    total_corrected = 0;
+    total_uncorrectable = 0;
+    total_scrub_writes = 0;
     timing_on = 0;
     solving_on = 1;
     worker_busy = 0;
@@ -1018,6 +1324,7 @@ module tb_grant_output;
     stop_case();
     live_write_case(3, 1);
     live_write_case(3, 0);
+    ecc_case(2);
     miss_percent = 30;
     for (int port = 0; port < PORTS; port++) ready_percent[port] = 40;
     wait_frames(30);
