@@ -36,10 +36,12 @@ module gdb_placer
     output logic           [  PORT_W-1:0]               o_window_read_port,
     output logic           [WINDOW_W-1:0]               o_window_read_index,
     input  window_entry_t                               i_window_entry,
+    input  logic                                        i_window_read_bad,
     output logic                                        o_onu_read,
     output logic           [  PORT_W-1:0]               o_onu_read_port,
     output logic           [   ONU_W-1:0]               o_onu_read_index,
     input  onu_entry_t                                  i_onu_entry,
+    input  logic                                        i_onu_read_bad,
     input  onu_live_t                                   i_onu_live,
     // Latched hints, data in the next cycle
     output logic                                        o_hint_read,
@@ -83,6 +85,7 @@ module gdb_placer
     logic [SIZE_W-1:0]    header;    // overhead plus management words
     logic [EQD_W-1:0]     offset;    // eqd_max - eqd
     logic [PROFILE_W-1:0] profile;
+    logic                 bad;       // ONU entry unreadable, records not placed
   } staged_record_t;
 
   localparam int unsigned RECORD_W = $bits(record_t);
@@ -178,6 +181,8 @@ module gdb_placer
   logic        [SIZE_W-1:0] item_span_start;
   logic        [  SIZE_W:0] item_span_end;
   logic                     item_blocking;
+  logic                     item_entry;
+  logic                     bad_window;
   logic                     items_done;
 
   gdb_placer_windows #(
@@ -203,10 +208,12 @@ module gdb_placer
       .o_window_read      (o_window_read),
       .o_window_read_index(o_window_read_index),
       .i_window_entry     (i_window_entry),
+      .i_window_bad       (i_window_read_bad),
       .o_onu_read_request (window_onu_request),
       .i_onu_read_grant   (window_onu_grant),
       .o_onu_read_index   (window_onu_index),
       .i_onu_entry        (i_onu_entry),
+      .i_onu_bad          (i_onu_read_bad),
       .i_onu_live         (i_onu_live),
       .o_hint_read        (o_hint_read),
       .o_hint_read_alloc  (o_hint_read_alloc),
@@ -217,6 +224,8 @@ module gdb_placer
       .o_item_span_start  (item_span_start),
       .o_item_span_end    (item_span_end),
       .o_item_blocking    (item_blocking),
+      .o_item_entry       (item_entry),
+      .o_bad_window       (bad_window),
       .o_done             (items_done)
   );
 
@@ -284,6 +293,7 @@ module gdb_placer
   logic                               lookup2_valid_r;
   record_t                            lookup2_record_r;
   logic          [     PROFILE_W-1:0] lookup2_profile_r;
+  logic                               lookup2_bad_r;
   logic          [         EQD_W-1:0] lookup2_eqd_r;
   logic          [STAGED_COUNT_W-1:0] staged_count;
   logic                               lookup_credit;
@@ -322,6 +332,7 @@ module gdb_placer
     if (i_enable && lookup1_valid_r) begin
       lookup2_record_r  <= lookup1_record_r;
       lookup2_profile_r <= i_onu_entry.profile;
+      lookup2_bad_r     <= i_onu_read_bad;
       lookup2_eqd_r     <= i_onu_live.eqd;
     end
   end
@@ -330,6 +341,7 @@ module gdb_placer
   logic           [   SIZE_W-1:0] group_overhead_r;
   logic           [    EQD_W-1:0] group_offset_r;
   logic           [PROFILE_W-1:0] group_profile_r;
+  logic                           group_bad_r;
   staged_record_t                 staged;
   logic                           staged_push;
   logic                           staged_push_ready;
@@ -340,10 +352,12 @@ module gdb_placer
       staged.overhead = overhead_r[PROFILE_SEL_W'(lookup2_profile_r)];
       staged.offset   = eqd_max_r - lookup2_eqd_r;
       staged.profile  = lookup2_profile_r;
+      staged.bad      = lookup2_bad_r;
     end else begin
       staged.overhead = group_overhead_r;
       staged.offset   = group_offset_r;
       staged.profile  = group_profile_r;
+      staged.bad      = group_bad_r;
     end
     staged.header = staged.overhead
         + ((lookup2_record_r.onu_first && lookup2_record_r.mgmt) ? mgmt_words_r : '0);
@@ -356,6 +370,7 @@ module gdb_placer
       group_overhead_r <= staged.overhead;
       group_offset_r   <= staged.offset;
       group_profile_r  <= staged.profile;
+      group_bad_r      <= staged.bad;
     end
   end
 
@@ -398,6 +413,7 @@ module gdb_placer
   logic [    SIZE_W-1:0] current_header_r;
   logic [     EQD_W-1:0] current_offset_r;
   logic [ PROFILE_W-1:0] current_profile_r;
+  logic                  current_bad_r;
   logic [POSITION_W-1:0] need_mgmt_r;
   logic [POSITION_W-1:0] need_fresh_r;
   logic [POSITION_W-1:0] least_mgmt_r;
@@ -524,11 +540,15 @@ module gdb_placer
   // ===========================================================================
 
   logic   take_item;
+  logic   item_go;
   logic   place_whole;
   logic   place_cut;
   logic   truncate;
   logic   fault_now;
   state_e state_nxt;
+
+  // A gap item reserves its span and writes no entry
+  assign item_go = emit_ready || !item_entry;
 
   always_comb begin
     state_nxt    = state_r;
@@ -546,7 +566,7 @@ module gdb_placer
           emit      = emit_ready;
           take_item = emit_ready;
         end else if (current_valid_r) begin
-          if ((current_size_r == '0) || dropping_r) begin
+          if ((current_size_r == '0) || dropping_r || current_bad_r) begin
             current_done = 1'b1;
           end else if (decide) begin
             if (fits) begin
@@ -559,8 +579,8 @@ module gdb_placer
               emit_entry = dynamic_entry;
               place_cut  = emit_ready;
             end else if (item_valid) begin
-              emit      = emit_ready;
-              take_item = emit_ready;
+              emit      = emit_ready && item_entry;
+              take_item = item_go;
             end else begin
               truncate     = 1'b1;
               current_done = 1'b1;
@@ -574,16 +594,16 @@ module gdb_placer
         end
       end
       STATE_JUMP: begin
-        emit      = emit_ready;
-        take_item = emit_ready;
-        if (emit_ready) begin
+        emit      = emit_ready && item_entry;
+        take_item = item_go;
+        if (item_go) begin
           state_nxt = STATE_PLACE;
         end
       end
       STATE_FLUSH: begin
         if (item_valid) begin
-          emit      = emit_ready;
-          take_item = emit_ready;
+          emit      = emit_ready && item_entry;
+          take_item = item_go;
         end else if (items_done) begin
           state_nxt = STATE_CLOSE;
         end
@@ -703,6 +723,7 @@ module gdb_placer
         current_header_r <= staged_head.header;
         current_offset_r <= staged_head.offset;
         current_profile_r <= staged_head.profile;
+        current_bad_r <= staged_head.bad;
         need_mgmt_r <= POSITION_W'(staged_head.header) + POSITION_W'(staged_head.record.words);
         need_fresh_r <= POSITION_W'(staged_head.overhead) + POSITION_W'(staged_head.record.words);
         least_mgmt_r <= POSITION_W'(staged_head.header) + POSITION_W'(min_grant_r);
@@ -801,8 +822,9 @@ module gdb_placer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) running |-> i_enable)
   else $error("gdb_placer: unit enable low while a placement runs");
 
+  // A gap of a bad window word takes capacity that the solve counted
   a_no_truncation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !truncate)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !truncate || bad_window)
   else $error("gdb_placer: grant of %0d words past the frame end", current_size_r);
 
   a_no_overflow :
@@ -977,7 +999,7 @@ module gdb_placer
   a_group_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    current_load && !staged_head.record.onu_first && (staged_head.record.words != '0)
-                   && !dropping_r |-> open_r || place_whole)
+                   && !dropping_r && !staged_head.bad |-> open_r || place_whole || truncate)
   else $error("gdb_placer: record continues a group whose burst is closed");
 
   a_group_values :

@@ -31,10 +31,12 @@ module gdb_placer_windows
     output logic                                     o_window_read,
     output logic          [WINDOW_W-1:0]             o_window_read_index,
     input  window_entry_t                            i_window_entry,
+    input  logic                                     i_window_bad,
     output logic                                     o_onu_read_request,
     input  logic                                     i_onu_read_grant,
     output logic          [   ONU_W-1:0]             o_onu_read_index,
     input  onu_entry_t                               i_onu_entry,
+    input  logic                                     i_onu_bad,
     input  onu_live_t                                i_onu_live,
     output logic                                     o_hint_read,
     output logic          [ ALLOC_W-1:0]             o_hint_read_alloc,
@@ -45,21 +47,25 @@ module gdb_placer_windows
     output logic          [  SIZE_W-1:0]             o_item_span_start,
     output logic          [    SIZE_W:0]             o_item_span_end,
     output logic                                     o_item_blocking,
+    output logic                                     o_item_entry,
+    output logic                                     o_bad_window,
     output logic                                     o_done
 );
 
   // A window, placeholder or discovery entry on its way to the list. The span
-  // is the receive interval it reserves when blocking is set.
+  // is the receive interval it reserves when blocking is set. A gap around a
+  // bad window word reserves its span without an entry.
   typedef struct packed {
     list_entry_t       entry;
     logic [SIZE_W-1:0] span_start;
     logic [SIZE_W:0]   span_end;
     logic              blocking;
+    logic              has_entry;
   } item_t;
 
   localparam int unsigned WINDOW_FIFO_DEPTH = 4;
   localparam int unsigned ITEM_FIFO_DEPTH = 8;
-  localparam int unsigned WINDOW_FIFO_W = 1 + WINDOW_W + $bits(window_entry_t);
+  localparam int unsigned WINDOW_FIFO_W = 2 + WINDOW_W + $bits(window_entry_t);
   localparam int unsigned ITEM_FIFO_W = 1 + $bits(item_t);
   localparam int unsigned WINDOW_COUNT_FW = $clog2(WINDOW_FIFO_DEPTH + 1);
   localparam int unsigned ITEM_COUNT_FW = $clog2(ITEM_FIFO_DEPTH + 1);
@@ -98,6 +104,7 @@ module gdb_placer_windows
   logic          [  WINDOW_FIFO_W-1:0] window_pop_data;
   logic          [WINDOW_COUNT_FW-1:0] window_count;
   logic                                window_head_epoch;
+  logic                                window_head_bad;
   logic          [       WINDOW_W-1:0] window_head_index;
   window_entry_t                       window_head;
   logic                                window_head_valid;
@@ -112,8 +119,10 @@ module gdb_placer_windows
   assign o_window_read_index = WINDOW_W'(window_next_r);
 
   assign walk_clear = i_enable && i_start;
-  assign window_push = i_enable && window_wait_r && i_window_entry.enable && !i_start;
-  assign window_push_data = {window_wait_epoch_r, window_wait_index_r, i_window_entry};
+  // A bad word goes on as a marker of a gap, whatever its enable bit holds
+  assign window_push = i_enable && window_wait_r && (i_window_entry.enable || i_window_bad)
+      && !i_start;
+  assign window_push_data = {window_wait_epoch_r, i_window_bad, window_wait_index_r, i_window_entry};
 
   gdb_fifo #(
       .WIDTH(WINDOW_FIFO_W),
@@ -131,7 +140,7 @@ module gdb_placer_windows
       .o_count     (window_count)
   );
 
-  assign {window_head_epoch, window_head_index, window_head} = window_pop_data;
+  assign {window_head_epoch, window_head_bad, window_head_index, window_head} = window_pop_data;
 
   assign window_head_valid = window_pop_valid && running_r && (window_head_epoch == epoch_r);
   assign window_head_stale = window_pop_valid && !window_head_valid;
@@ -154,13 +163,58 @@ module gdb_placer_windows
   logic                     stage3_valid_r;
   logic [ITEM_COUNT_FW-1:0] item_count;
 
-  assign discovery_start = discovery_serial_r[0] ? i_serial_start : i_ranging_start;
-  assign discovery_first = discovery_valid_r[0]
-      && (windows_exhausted
-          || (window_head_valid && (WORD_W'(discovery_start) < window_head.start)));
+  // ===========================================================================
+  // Gaps of bad window words
+  // ===========================================================================
 
-  assign pick_discovery = running_r && discovery_first;
-  assign pick_window = running_r && window_head_valid && !discovery_first;
+  // A gap opens at the end of the last readable window and runs to the start
+  // of the next one, or to the frame end. The open discovery windows in it
+  // keep their entries, and the pieces between them are reserved items.
+  logic                marker_head;
+  logic                readable_head;
+  logic                marker_pop;
+  logic                gap_open_r;
+  logic [  SIZE_W:0]   gap_cursor_r;
+  logic [  SIZE_W:0]   last_end_r;
+  logic                bad_seen_r;
+  logic [  SIZE_W:0]   gap_target;
+  logic                gap_target_known;
+  logic                gap_piece;
+  logic                gap_close;
+  logic                gap_push;
+  logic [  SIZE_W:0]   discovery_end;
+  logic                stages_empty;
+
+  assign marker_head = window_head_valid && window_head_bad;
+  assign readable_head = window_head_valid && !window_head_bad;
+  assign marker_pop = i_enable && marker_head;
+
+  assign discovery_start = discovery_serial_r[0] ? i_serial_start : i_ranging_start;
+  assign discovery_end = discovery_serial_r[0] ? ({1'b0, i_serial_start} + {1'b0, i_serial_size})
+      : ({1'b0, i_ranging_start} + {1'b0, i_ranging_size});
+  assign discovery_first = discovery_valid_r[0] && !marker_head
+      && (windows_exhausted
+          || (readable_head && (WORD_W'(discovery_start) < window_head.start)));
+
+  always_comb begin
+    gap_target = (SIZE_W + 1)'(FRAME);
+    if (discovery_first) begin
+      gap_target = {1'b0, discovery_start};
+    end else if (readable_head) begin
+      gap_target = (SIZE_W + 1)'(window_head.start);
+    end
+  end
+
+  assign gap_target_known = discovery_first || readable_head
+      || (windows_exhausted && !discovery_valid_r[0]);
+  assign gap_piece = gap_open_r && gap_target_known && (gap_cursor_r < gap_target);
+  assign gap_close = gap_open_r && gap_target_known && !gap_piece && !discovery_first;
+  assign stages_empty = !stage1_valid_r && !stage2_valid_r && !stage3_valid_r;
+  assign gap_push = i_enable && running_r && gap_piece && stages_empty
+      && (32'(item_count) < ITEM_FIFO_DEPTH) && !i_start && !i_stop;
+
+  assign pick_discovery = running_r && discovery_first && !gap_piece;
+  assign pick_window = running_r && readable_head && !discovery_first && !gap_piece;
 
   assign pick_needs_onu = pick_window || (pick_discovery && !discovery_serial_r[0]);
 
@@ -176,7 +230,7 @@ module gdb_placer_windows
   assign o_hint_read = take && pick_window;
   assign o_hint_read_alloc = window_head.alloc;
 
-  assign window_pop_ready = i_enable && (window_head_stale || (take && pick_window));
+  assign window_pop_ready = i_enable && (window_head_stale || marker_head || (take && pick_window));
 
   // ===========================================================================
   // Stage 1: table reads in flight
@@ -216,6 +270,7 @@ module gdb_placer_windows
   window_entry_t                stage2_window_r;
   /* verilator lint_on UNUSEDSIGNAL */
   onu_entry_t                   stage2_onu_r;
+  logic                         stage2_onu_bad_r;
   onu_live_t                    stage2_live_r;
   logic          [  WORD_W-1:0] stage2_hint_r;
 
@@ -234,6 +289,7 @@ module gdb_placer_windows
       stage2_index_r  <= stage1_index_r;
       stage2_window_r <= stage1_window_r;
       stage2_onu_r    <= i_onu_entry;
+      stage2_onu_bad_r <= i_onu_bad;
       stage2_live_r   <= i_onu_live;
       stage2_hint_r   <= i_hint_words;
     end
@@ -255,6 +311,7 @@ module gdb_placer_windows
   logic       [  PHASE_W-1:0] stage3_phase_r;
   logic                       stage3_latency_r;
   logic                       stage3_granted_r;
+  logic                       stage3_onu_bad_r;
   logic                       stage3_reserved_r;
   logic       [   SIZE_W-1:0] stage3_room_r;
   logic       [   WORD_W-1:0] stage3_hint_r;
@@ -263,7 +320,11 @@ module gdb_placer_windows
   logic       [   SIZE_W-1:0] stage3_span_start_r;
   logic       [     SIZE_W:0] stage3_span_end_r;
 
-  assign overhead = i_overhead[PROFILE_SEL_W'(stage2_onu_r.profile)];
+  // A bad ONU entry gives a placeholder of size 0 with profile 0
+  logic [PROFILE_W-1:0] stage2_profile;
+
+  assign stage2_profile = stage2_onu_bad_r ? '0 : stage2_onu_r.profile;
+  assign overhead = i_overhead[PROFILE_SEL_W'(stage2_profile)];
   assign window_room = (stage2_window_r.size > WORD_W'(overhead)) ?
       SIZE_W'(stage2_window_r.size) - overhead : '0;
 
@@ -286,6 +347,7 @@ module gdb_placer_windows
       stage3_phase_r    <= '0;
       stage3_latency_r  <= 1'b0;
       stage3_granted_r  <= 1'b1;
+      stage3_onu_bad_r  <= stage2_onu_bad_r;
       stage3_reserved_r <= 1'b1;
       stage3_room_r     <= '0;
       stage3_hint_r     <= stage2_hint_r;
@@ -294,7 +356,7 @@ module gdb_placer_windows
         ITEM_WINDOW: begin
           stage3_alloc_r <= stage2_window_r.alloc;
           stage3_onu_r <= stage2_window_r.onu;
-          stage3_profile_r <= stage2_onu_r.profile;
+          stage3_profile_r <= stage2_profile;
           stage3_period_r <= stage2_window_r.period_log2;
           stage3_phase_r <= stage2_window_r.phase;
           stage3_latency_r <= (stage2_window_r.kind == WINDOW_LC);
@@ -305,8 +367,8 @@ module gdb_placer_windows
               i_count[PHASE_W-1:0], stage2_window_r.period_log2, stage2_window_r.phase
           ) && onu_eligible(
               stage2_onu_r, stage2_live_r, i_count
-          );
-          stage3_room_r <= window_room;
+          ) && !stage2_onu_bad_r;
+          stage3_room_r <= stage2_onu_bad_r ? '0 : window_room;
           stage3_rx_r <= SIZE_W'(stage2_window_r.start) + overhead;
           stage3_offset_r <= i_eqd_max - stage2_live_r.eqd;
           stage3_span_start_r <= SIZE_W'(stage2_window_r.start);
@@ -321,7 +383,7 @@ module gdb_placer_windows
         end
         default: begin
           stage3_onu_r        <= i_ranging_onu;
-          stage3_profile_r    <= stage2_onu_r.profile;
+          stage3_profile_r    <= stage2_profile;
           stage3_room_r       <= i_ranging_size;
           stage3_rx_r         <= i_ranging_start;
           stage3_span_start_r <= i_ranging_start;
@@ -363,6 +425,7 @@ module gdb_placer_windows
     item.span_start                 = stage3_span_start_r;
     item.span_end                   = stage3_span_end_r;
     item.blocking                   = stage3_reserved_r;
+    item.has_entry                  = 1'b1;
     case (stage3_kind_r)
       ITEM_WINDOW: begin
         item.entry.grant.kind  = GRANT_WINDOW;
@@ -375,9 +438,19 @@ module gdb_placer_windows
         item.entry.grant.kind = GRANT_SERIAL;
       end
       default: begin
-        item.entry.grant.kind = GRANT_RANGING;
+        item.entry.grant.kind  = GRANT_RANGING;
+        item.entry.placeholder = stage3_onu_bad_r;
       end
     endcase
+  end
+
+  item_t gap_item;
+
+  always_comb begin
+    gap_item            = '0;
+    gap_item.span_start = SIZE_W'(gap_cursor_r);
+    gap_item.span_end   = gap_target;
+    gap_item.blocking   = 1'b1;
   end
 
   assign item_push = i_enable && stage3_valid_r && running_r && !i_start && !i_stop;
@@ -389,9 +462,9 @@ module gdb_placer_windows
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (walk_clear),
-      .i_push_valid(item_push),
+      .i_push_valid(item_push || gap_push),
       .o_push_ready(item_push_ready),
-      .i_push_data ({epoch_r, item}),
+      .i_push_data ({epoch_r, gap_push ? gap_item : item}),
       .o_pop_valid (item_pop_valid),
       .i_pop_ready (item_pop_ready),
       .o_pop_data  (item_pop_data),
@@ -406,9 +479,11 @@ module gdb_placer_windows
   assign o_item_span_start = item_head.span_start;
   assign o_item_span_end   = item_head.span_end;
   assign o_item_blocking   = item_head.blocking;
+  assign o_item_entry      = item_head.has_entry;
+  assign o_bad_window      = bad_seen_r;
   assign item_pop_ready = i_enable && (item_head_stale || i_item_ready);
 
-  assign o_done = running_r && windows_exhausted && !discovery_valid_r[0]
+  assign o_done = running_r && windows_exhausted && !discovery_valid_r[0] && !gap_open_r
       && !stage1_valid_r && !stage2_valid_r && !stage3_valid_r && (item_count == '0);
 
   // ===========================================================================
@@ -418,6 +493,42 @@ module gdb_placer_windows
   logic serial_first;
 
   assign serial_first = !i_ranging_open || (i_serial_start < i_ranging_start);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_open_r <= 1'b0;
+      bad_seen_r <= 1'b0;
+    end else if (i_enable) begin
+      if (i_start) begin
+        gap_open_r <= 1'b0;
+        bad_seen_r <= 1'b0;
+      end else if (i_stop) begin
+        gap_open_r <= 1'b0;
+      end else if (marker_pop) begin
+        gap_open_r <= 1'b1;
+        bad_seen_r <= 1'b1;
+      end else if (gap_close) begin
+        gap_open_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      if (i_start) begin
+        last_end_r <= '0;
+      end else if (take && pick_window) begin
+        last_end_r <= (SIZE_W + 1)'(window_head.start) + (SIZE_W + 1)'(window_head.size);
+      end
+      if (marker_pop && !gap_open_r) begin
+        gap_cursor_r <= last_end_r;
+      end else if (gap_push) begin
+        gap_cursor_r <= gap_target;
+      end else if (take && pick_discovery) begin
+        gap_cursor_r <= discovery_end;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -477,6 +588,15 @@ module gdb_placer_windows
   a_one_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pick_window && pick_discovery))
   else $error("gdb_placer_windows: window and discovery picked together");
+
+  a_gap_push_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gap_push |-> !item_push)
+  else $error("gdb_placer_windows: gap and item pushed together");
+
+  a_gap_ascending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   gap_push |-> (gap_cursor_r < gap_target) && (gap_target <= (SIZE_W + 1)'(FRAME)))
+  else $error("gdb_placer_windows: gap item from %0d to %0d", gap_cursor_r, gap_target);
 `endif
 
 endmodule

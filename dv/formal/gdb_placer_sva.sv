@@ -30,6 +30,9 @@ module gdb_placer_sva
     input logic                                        o_window_read,
     input logic           [WINDOW_W-1:0]               o_window_read_index,
     input window_entry_t                               i_window_entry,
+    input logic                                        i_window_read_bad,
+    input logic                                        o_onu_read,
+    input logic                                        i_onu_read_bad,
     input logic                                        o_list_write,
     input logic                                        i_list_write_ready,
     input logic           [ ENTRY_W-1:0]               o_list_write_index,
@@ -88,12 +91,29 @@ module gdb_placer_sva
     end else begin
       window_wait_r <= o_window_read;
       if (window_wait_r && (32'(window_wait_index_r) < WINDOWS)) begin
-        windows_enabled_r[window_wait_index_r] <= i_window_entry.enable;
+        windows_enabled_r[window_wait_index_r] <= i_window_entry.enable && !i_window_read_bad;
       end
     end
     window_wait_index_r <= o_window_read_index;
     if (window_wait_r && (32'(window_wait_index_r) < WINDOWS)) begin
       windows_r[window_wait_index_r] <= i_window_entry;
+    end
+  end
+
+  // A solve that reads a bad window word or ONU entry leaves out entries and
+  // records by design (specification, section 18.6).
+  logic onu_wait_r;
+  logic unreadable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin) begin
+      onu_wait_r   <= 1'b0;
+      unreadable_r <= 1'b0;
+    end else begin
+      onu_wait_r <= o_onu_read;
+      if ((window_wait_r && i_window_read_bad) || (onu_wait_r && i_onu_read_bad)) begin
+        unreadable_r <= 1'b1;
+      end
     end
   end
 
@@ -257,13 +277,13 @@ module gdb_placer_sva
   // A solve with a fault has broken the configuration rules, and its list
   // is short by design.
   a_list_complete :
-  assert property (@(posedge i_clk) i_rst_n && o_list_done && !fault_seen_r
+  assert property (@(posedge i_clk) i_rst_n && o_list_done && !fault_seen_r && !unreadable_r
                    |-> (windows_seen_r == windows_enabled_r) && (serial_seen_r == serial_open_r)
                    && (ranging_seen_r == ranging_open_r))
   else $error("gdb_placer_sva: completed list misses a reserved item");
 
   a_words_placed :
-  assert property (@(posedge i_clk) i_rst_n && o_list_done && !fault_seen_r
+  assert property (@(posedge i_clk) i_rst_n && o_list_done && !fault_seen_r && !unreadable_r
                    |-> dynamic_words_r >= record_words_r)
   else
     $error(
@@ -297,6 +317,9 @@ bind gdb_placer gdb_placer_sva #(
     .o_window_read      (o_window_read),
     .o_window_read_index(o_window_read_index),
     .i_window_entry     (i_window_entry),
+    .i_window_read_bad  (i_window_read_bad),
+    .o_onu_read         (o_onu_read),
+    .i_onu_read_bad     (i_onu_read_bad),
     .o_list_write       (o_list_write),
     .i_list_write_ready (i_list_write_ready),
     .o_list_write_index (o_list_write_index),
