@@ -39,10 +39,12 @@ module tb_placer;
   logic           [  PORT_W-1:0]               window_read_port;
   logic           [WINDOW_W-1:0]               window_read_index;
   window_entry_t                               window_entry;
+  logic                                        window_read_bad;
   logic                                        onu_read;
   logic           [  PORT_W-1:0]               onu_read_port;
   logic           [   ONU_W-1:0]               onu_read_index;
   onu_entry_t                                  onu_entry;
+  logic                                        onu_read_bad;
   onu_live_t                                   onu_live;
   logic                                        hint_read;
   logic           [  PORT_W-1:0]               hint_read_port;
@@ -64,6 +66,8 @@ module tb_placer;
   onu_entry_t                                  onu_table            [PORTS][   ONUS];
   onu_live_t                                   live_table           [PORTS][   ONUS];
   logic           [  WORD_W-1:0]               hint_table           [PORTS][ ALLOCS];
+  bit                                          window_bad           [PORTS][WINDOWS];
+  bit                                          onu_bad              [PORTS][   ONUS];
 
   int unsigned                                 passed;
   int                                          cycle;
@@ -73,6 +77,7 @@ module tb_placer;
   int unsigned                                 model_moves;
   int unsigned                                 model_placeholders;
   int unsigned                                 model_entries;
+  int unsigned                                 model_gaps;
   int unsigned                                 record_valid_percent;
 
   // ===========================================================================
@@ -105,10 +110,12 @@ module tb_placer;
       .o_window_read_port (window_read_port),
       .o_window_read_index(window_read_index),
       .i_window_entry     (window_entry),
+      .i_window_read_bad  (window_read_bad),
       .o_onu_read         (onu_read),
       .o_onu_read_port    (onu_read_port),
       .o_onu_read_index   (onu_read_index),
       .i_onu_entry        (onu_entry),
+      .i_onu_read_bad     (onu_read_bad),
       .i_onu_live         (onu_live),
       .o_hint_read        (hint_read),
       .o_hint_read_port   (hint_read_port),
@@ -144,6 +151,8 @@ module tb_placer;
     onu_entry <= onu_read ? onu_table[onu_read_port][onu_read_index] : onu_entry_t'($urandom);
     onu_live <= onu_read ? live_table[onu_read_port][onu_read_index] : onu_live_t'($urandom);
     hint_words <= hint_read ? hint_table[hint_read_port][hint_read_alloc] : WORD_W'($urandom);
+    window_read_bad <= window_read ? window_bad[window_read_port][window_read_index] : 1'($urandom);
+    onu_read_bad <= onu_read ? onu_bad[onu_read_port][onu_read_index] : 1'($urandom);
   end
 
   // ===========================================================================
@@ -213,7 +222,36 @@ module tb_placer;
     int          span_start;
     int          span_end;
     bit          blocking;
+    bit          has_entry;
   } item_t;
+
+  // Reserved items without an entry over a gap of bad window words, split
+  // around the open discovery windows that start in it
+  function automatic void gap_items(int gap_start, int gap_end, ref item_t discovery[$],
+                                    ref item_t items[$]);
+    item_t piece;
+    int    cursor;
+    cursor = gap_start;
+    while ((discovery.size() > 0) && (discovery[0].span_start < gap_end)) begin
+      if (discovery[0].span_start > cursor) begin
+        piece = '{default: 0};
+        piece.span_start = cursor;
+        piece.span_end = discovery[0].span_start;
+        piece.blocking = 1;
+        items.push_back(piece);
+      end
+      cursor = discovery[0].span_end;
+      items.push_back(discovery.pop_front());
+    end
+    if (gap_end > cursor) begin
+      piece = '{default: 0};
+      piece.span_start = cursor;
+      piece.span_end = gap_end;
+      piece.blocking = 1;
+      items.push_back(piece);
+    end
+    model_gaps++;
+  endfunction
 
   // Reserved, placeholder and discovery items of frame n in walk order
   function automatic void walk_items(int port, int n, ref item_t items[$]);
@@ -221,6 +259,10 @@ module tb_placer;
     item_t item;
     int    h;
     int    size;
+    int    profile;
+    bit    gap_open;
+    int    gap_start;
+    int    last_end;
 
     items.delete();
     if (serial_open[port]) begin
@@ -234,6 +276,7 @@ module tb_placer;
       item.span_start = int'(port_cfg[port].serial_start);
       item.span_end = item.span_start + int'(port_cfg[port].serial_size);
       item.blocking = 1;
+      item.has_entry = 1;
       discovery.push_back(item);
     end
     if (ranging_open[port]) begin
@@ -241,7 +284,9 @@ module tb_placer;
       item.entry = '0;
       item.entry.grant.kind = GRANT_RANGING;
       item.entry.grant.onu = ranging_onu[port];
-      item.entry.grant.profile = onu_table[port][ranging_onu[port]].profile;
+      item.entry.grant.profile = onu_bad[port][ranging_onu[port]] ? '0 :
+          onu_table[port][ranging_onu[port]].profile;
+      item.entry.placeholder = onu_bad[port][ranging_onu[port]];
       item.entry.grant.size = port_cfg[port].ranging_size;
       item.entry.grant.start = START_W'(int'(port_cfg[port].ranging_start)
                                         + int'(port_cfg[port].eqd_max));
@@ -249,6 +294,7 @@ module tb_placer;
       item.span_start = int'(port_cfg[port].ranging_start);
       item.span_end = item.span_start + int'(port_cfg[port].ranging_size);
       item.blocking = 1;
+      item.has_entry = 1;
       if ((discovery.size() > 0) && (item.span_start < discovery[0].span_start)) begin
         discovery.push_front(item);
       end else begin
@@ -256,16 +302,31 @@ module tb_placer;
       end
     end
 
+    gap_open  = 0;
+    gap_start = 0;
+    last_end  = 0;
     for (int index = 0; index < WINDOWS; index++) begin
       window_entry_t window;
       window = window_table[port][index];
+      if (window_bad[port][index]) begin
+        if (!gap_open) gap_start = last_end;
+        gap_open = 1;
+        continue;
+      end
       if (!window.enable) continue;
+      if (gap_open) begin
+        gap_items(gap_start, int'(window.start), discovery, items);
+        gap_open = 0;
+      end
       while ((discovery.size() > 0) && (discovery[0].span_start < int'(window.start))) begin
         items.push_back(discovery.pop_front());
       end
-      h = overhead_of(port, onu_table[port][window.onu].profile);
+      last_end = int'(window.start) + int'(window.size);
+      profile = onu_bad[port][window.onu] ? 0 : int'(onu_table[port][window.onu].profile);
+      h = overhead_of(port, profile);
       size = int'(window.size) - h;
       if (size < 0) size = 0;
+      if (onu_bad[port][window.onu]) size = 0;
       if ((window.kind == WINDOW_LC) && (int'(hint_table[port][window.alloc]) < size)) begin
         size = int'(hint_table[port][window.alloc]);
       end
@@ -274,7 +335,7 @@ module tb_placer;
       item.entry.grant.kind = GRANT_WINDOW;
       item.entry.grant.alloc = window.alloc;
       item.entry.grant.onu = window.onu;
-      item.entry.grant.profile = onu_table[port][window.onu].profile;
+      item.entry.grant.profile = PROFILE_W'(profile);
       item.entry.grant.size = WORD_W'(size);
       item.entry.rx_position = WORD_W'(int'(window.start) + h);
       item.entry.grant.start = START_W'(int'(window.start) + h + offset_of(port, window.onu));
@@ -285,8 +346,10 @@ module tb_placer;
       item.entry.placeholder = !(item.blocking && eligible_in(port, window.onu, n) && (size != 0));
       item.span_start = int'(window.start);
       item.span_end = int'(window.start) + int'(window.size);
+      item.has_entry = 1;
       items.push_back(item);
     end
+    if (gap_open) gap_items(gap_start, FRAME, discovery, items);
     while (discovery.size() > 0) items.push_back(discovery.pop_front());
 
     foreach (items[i]) begin
@@ -303,6 +366,7 @@ module tb_placer;
     int    cursor;
     bit    open;
     bit    dropping;
+    bit    group_bad;
     int    h;
     int    offset;
     int    profile;
@@ -311,16 +375,17 @@ module tb_placer;
 
     walk_items(port, n, items);
     expected.delete();
-    faults   = 0;
-    next     = 0;
-    cursor   = 0;
-    open     = 0;
-    dropping = 0;
-    h        = 0;
-    offset   = 0;
-    profile  = 0;
-    m        = int'(port_cfg[port].mgmt_words);
-    minimum  = int'(port_cfg[port].min_grant);
+    faults    = 0;
+    next      = 0;
+    cursor    = 0;
+    open      = 0;
+    dropping  = 0;
+    group_bad = 0;
+    h         = 0;
+    offset    = 0;
+    profile   = 0;
+    m         = int'(port_cfg[port].mgmt_words);
+    minimum   = int'(port_cfg[port].min_grant);
 
     while ((next < items.size()) && !items[next].blocking) begin
       expected.push_back(items[next].entry);
@@ -332,11 +397,12 @@ module tb_placer;
       bit mgmt;
       bit continues;
       if (records[r].onu_first) begin
-        profile = onu_table[port][records[r].onu].profile;
-        h       = overhead_of(port, profile);
-        offset  = offset_of(port, records[r].onu);
+        profile   = onu_table[port][records[r].onu].profile;
+        h         = overhead_of(port, profile);
+        offset    = offset_of(port, records[r].onu);
+        group_bad = onu_bad[port][records[r].onu];
       end
-      if ((records[r].words == 0) || dropping) continue;
+      if ((records[r].words == 0) || dropping || group_bad) continue;
       size      = int'(records[r].words);
       mgmt      = records[r].onu_first && records[r].mgmt;
       continues = open && !records[r].onu_first;
@@ -381,7 +447,7 @@ module tb_placer;
         end else begin
           model_moves++;
         end
-        expected.push_back(items[next].entry);
+        if (items[next].has_entry) expected.push_back(items[next].entry);
         cursor = items[next].span_end;
         next++;
         open      = 0;
@@ -394,7 +460,7 @@ module tb_placer;
     end
 
     while (next < items.size()) begin
-      expected.push_back(items[next].entry);
+      if (items[next].has_entry) expected.push_back(items[next].entry);
       next++;
     end
 
@@ -750,7 +816,9 @@ module tb_placer;
     step(3);
     expect_true(done_events[port] == 1, $sformatf("port %0d: one completion", port));
     compare_list(port, expected);
-    expect_true(faults == expect_faults, $sformatf("model faults %0d", faults));
+    if (expect_faults >= 0) begin
+      expect_true(faults == expect_faults, $sformatf("model faults %0d", faults));
+    end
     expect_true(fault_events[port] == ((faults > 0) ? 1 : 0), $sformatf(
                 "port %0d: %0d fault pulses for %0d faults", port, fault_events[port], faults));
     if (faults == 0) check_layout(port, n, int'(done_count[port]));
@@ -903,6 +971,116 @@ module tb_placer;
     $asserton(0, u_dut.a_no_overflow);
   endtask
 
+  // A bad window word with both discovery windows in its gap, records
+  // carried past every item, and bad ONU entries of a window, of the ranging
+  // ONU and of a record group
+  task automatic ecc_cases();
+    grant_record_t records      [$];
+    int            port;
+    bit            ok;
+    int            windows_seen;
+    port = 2;
+    plain_port(port);
+    window_table[port][0]        = '0;
+    window_table[port][0].enable = 1'b1;
+    window_table[port][0].onu    = 7'd2;
+    window_table[port][0].alloc  = 9'd40;
+    window_table[port][0].start  = 16'd100;
+    window_table[port][0].size   = 16'd20;
+    window_table[port][1]        = window_table[port][0];
+    window_table[port][1].onu    = 7'd3;
+    window_table[port][1].start  = 16'd500;
+    window_table[port][1].size   = 16'd40;
+    window_table[port][2]        = window_table[port][0];
+    window_table[port][2].onu    = 7'd4;
+    window_table[port][2].start  = 16'd900;
+    window_table[port][2].size   = 16'd30;
+    window_bad[port][1]          = 1;
+    serial_open[port]            = 1'b1;
+    port_cfg[port].serial_start  = 16'd300;
+    port_cfg[port].serial_size   = 16'd50;
+    ranging_open[port]           = 1'b1;
+    ranging_onu[port]            = 7'd9;
+    port_cfg[port].ranging_start = 16'd400;
+    port_cfg[port].ranging_size  = 16'd30;
+    records.delete();
+    records.push_back(make_record(1, 5, 50, 1, 0, 1));
+    records.push_back(make_record(2, 6, 200, 1, 0, 1));
+    records.push_back(make_record(3, 7, 100, 1, 0, 1));
+    records[2].last = 1'b1;
+    run_solve(port, 30, records, 5);
+    ok = 1;
+    windows_seen = 0;
+    for (int i = 0; i < int'(done_count[port]); i++) begin
+      list_entry_t entry;
+      int          burst_start;
+      entry = got_list[port][i];
+      if (entry.grant.kind == GRANT_WINDOW) begin
+        windows_seen++;
+        if (entry.window == 1) ok = 0;
+      end
+      if (entry.grant.kind == GRANT_DYNAMIC) begin
+        burst_start = int'(entry.rx_position) - 10;
+        if (!entry.grant.first_of_burst) burst_start = int'(entry.rx_position);
+        if ((burst_start < 930) && (int'(entry.rx_position) + int'(entry.grant.size) > 120)) ok = 0;
+      end
+    end
+    expect_true(ok && (windows_seen == 2) && (done_count[port] >= 7),
+                "no entry of the bad window and no burst from 120 to 930");
+
+    // Gap to the frame end, and two bad words in a row
+    window_bad[port][2] = 1;
+    run_solve(port, 31, records, 5, -1);
+    window_bad[port][0] = 1;
+    run_solve(port, 32, records, 5, -1);
+
+    // Bad ONU entries: window placeholder of size 0, ranging placeholder,
+    // records of the ONU not placed
+    window_bad[port][0] = 0;
+    window_bad[port][1] = 0;
+    window_bad[port][2] = 0;
+    onu_bad[port][2]    = 1;
+    onu_bad[port][9]    = 1;
+    onu_bad[port][6]    = 1;
+    run_solve(port, 33, records, 5);
+    ok = 1;
+    for (int i = 0; i < int'(done_count[port]); i++) begin
+      list_entry_t entry;
+      entry = got_list[port][i];
+      if ((entry.grant.kind == GRANT_WINDOW) && (entry.window == 0)) begin
+        ok &= entry.placeholder && (entry.grant.size == 0);
+      end
+      if (entry.grant.kind == GRANT_RANGING) ok &= entry.placeholder;
+      if ((entry.grant.kind == GRANT_DYNAMIC) && (entry.grant.onu == 6)) ok = 0;
+    end
+    expect_true(ok, "bad ONU entries give placeholders and drop the ONU's records");
+    for (int onu = 0; onu < ONUS; onu++) onu_bad[port][onu] = 0;
+    serial_open[port]  = 1'b0;
+    ranging_open[port] = 1'b0;
+  endtask
+
+  // Random solves with bad window words and ONU entries
+  task automatic random_ecc_cases(int solves);
+    grant_record_t records[$];
+    for (int iteration = 0; iteration < solves; iteration++) begin
+      int port;
+      int n;
+      port = $urandom_range(PORTS - 1, 0);
+      n = $urandom_range(65535, 1);
+      write_ready_percent = ($urandom_range(3, 0) == 0) ? 30 : 90;
+      record_valid_percent = ($urandom_range(3, 0) == 0) ? 40 : 100;
+      random_port(port);
+      for (int index = 0; index < WINDOWS; index++) begin
+        window_bad[port][index] = ($urandom_range(5, 0) == 0);
+      end
+      for (int onu = 0; onu < ONUS; onu++) onu_bad[port][onu] = ($urandom_range(15, 0) == 0);
+      random_records(port, n, $urandom_range(40, 1), 0, records);
+      run_solve(port, n, records, $urandom_range(30, 0), -1);
+      for (int index = 0; index < WINDOWS; index++) window_bad[port][index] = 0;
+      for (int onu = 0; onu < ONUS; onu++) onu_bad[port][onu] = 0;
+    end
+  endtask
+
   // One record per cycle, and the window tail at one entry per cycle
   task automatic throughput_case();
     grant_record_t records[$];
@@ -976,8 +1154,8 @@ module tb_placer;
   // where a leftover would pass for current.
   task automatic stale_case();
     grant_record_t stale_records[$];
-    grant_record_t records[$];
-    list_entry_t   expected[$];
+    grant_record_t records      [$];
+    list_entry_t   expected     [$];
     int            port;
     int            faults;
     int            offered;
@@ -1018,13 +1196,13 @@ module tb_placer;
     expect_true(offered >= 8, $sformatf("%0d records queued before the abandon", offered));
     abandon[port] = 1'b1;
     step();
-    abandon      = '0;
-    record_valid = 1'b0;
+    abandon                  = '0;
+    record_valid             = 1'b0;
 
     // Second solve starts at once and is abandoned in the next cycle
     frame_status[port].count = SFC_W'(40);
-    solve_start = 1'b1;
-    solve_port  = PORT_W'(port);
+    solve_start              = 1'b1;
+    solve_port               = PORT_W'(port);
     step();
     solve_start   = 1'b0;
     abandon[port] = 1'b1;
@@ -1143,6 +1321,14 @@ module tb_placer;
              model_cuts, model_moves, model_placeholders);
     expect_true((model_cuts > 50) && (model_moves > 50) && (model_placeholders > 50),
                 "random solves reach cuts, moves and placeholders");
+    ecc_cases();
+    model_gaps = 0;
+    model_placeholders = 0;
+    random_ecc_cases(200);
+    $display("random solves with bad words: %0d gaps, %0d placeholders", model_gaps,
+             model_placeholders);
+    expect_true((model_gaps > 50) && (model_placeholders > 50),
+                "random solves with bad words reach gaps and placeholders");
     reset_case();
 
     $display("tb_placer: %0d passed, %0d failed", passed, failed);
