@@ -387,7 +387,8 @@ module gdb_grant_output_port
 
   assign stage1_entry     = ram_rdata[stream_r.buffer];
   assign stage1_bad       = |ram_uncorrectable[stream_r.buffer];
-  assign o_onu_read       = i_enable && stage1_valid_r && stream_r.fallback && !stream_stop;
+  assign o_onu_read       = i_enable && stage1_valid_r && stream_r.fallback && !stream_stop
+      && !stage1_bad;
   assign o_onu_read_index = stage1_entry.grant.onu;
 
   always_comb begin
@@ -589,6 +590,7 @@ module gdb_grant_output_port
       hold_valid_r        <= 1'b0;
       drop_r              <= 1'b0;
       previous_streamed_r <= 1'b0;
+      stage2_bad_r        <= 1'b0;
     end else if (stream_stop) begin
       stream_active_r <= 1'b0;
       stage1_valid_r  <= 1'b0;
@@ -597,6 +599,9 @@ module gdb_grant_output_port
     end else if (i_enable) begin
       stage1_valid_r <= stream_read;
       stage2_valid_r <= stage1_valid_r;
+      if (stage1_valid_r) begin
+        stage2_bad_r <= stage1_bad;
+      end
 
       if (stream_read) begin
         read_index_r <= read_index_r + 1'b1;
@@ -639,7 +644,6 @@ module gdb_grant_output_port
       end
       if (stage1_valid_r) begin
         stage2_entry_r <= stage1_entry;
-        stage2_bad_r   <= stage1_bad;
         stage2_index_r <= stage1_index_r;
       end
       if (stage2_stream) begin

@@ -201,6 +201,7 @@ module fv_grant_output_progress
   // writes entries with the fallback mark clear.
   always_comb begin
     assume (!i_solve_start || (32'(i_solve_port) < PORTS));
+    assume (!i_solve_start || !u_grant_output.init_active);
     assume (!i_list_write || (32'(i_list_write_port) < PORTS));
     assume (!i_list_done || (32'(i_list_done_port) < PORTS));
     assume (!i_list_done || (32'(i_list_done_count) <= LIST_ENTRIES));
@@ -262,6 +263,8 @@ module fv_grant_output_progress
       assume (32'(ready_low_r) < READY_GAP - 1 || i_grant_ready[port]);
       assume (!(supervisor_read_r && i_supervisor_read[port]));
       assume (!CHECK_OFFER || !i_supervisor_read[port]);
+      // Every port is disabled during the initialization sweep
+      assume (!u_grant_output.init_active || !i_in_sync[port]);
     end
 
     // =========================================================================
