@@ -332,7 +332,6 @@ module gdb_placer
     if (i_enable && lookup1_valid_r) begin
       lookup2_record_r  <= lookup1_record_r;
       lookup2_profile_r <= i_onu_entry.profile;
-      lookup2_bad_r     <= i_onu_read_bad;
       lookup2_eqd_r     <= i_onu_live.eqd;
     end
   end
@@ -370,7 +369,6 @@ module gdb_placer
       group_overhead_r <= staged.overhead;
       group_offset_r   <= staged.offset;
       group_profile_r  <= staged.profile;
-      group_bad_r      <= staged.bad;
     end
   end
 
@@ -424,6 +422,25 @@ module gdb_placer
   assign current_load = i_enable && staged_pop_valid && !staged_head_stale
       && (!current_valid_r || current_done) && (state_r == STATE_PLACE) && !stop;
   assign staged_pop_ready = i_enable && (staged_head_stale || current_load);
+
+  // The bad flags of the ONU lookup follow a record to its placement
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup2_bad_r <= 1'b0;
+      group_bad_r   <= 1'b0;
+      current_bad_r <= 1'b0;
+    end else if (i_enable) begin
+      if (lookup1_valid_r) begin
+        lookup2_bad_r <= i_onu_read_bad;
+      end
+      if (staged_push && lookup2_record_r.onu_first) begin
+        group_bad_r <= lookup2_bad_r;
+      end
+      if (current_load) begin
+        current_bad_r <= staged_head.bad;
+      end
+    end
+  end
 
   // ===========================================================================
   // Placement step
@@ -723,7 +740,6 @@ module gdb_placer
         current_header_r <= staged_head.header;
         current_offset_r <= staged_head.offset;
         current_profile_r <= staged_head.profile;
-        current_bad_r <= staged_head.bad;
         need_mgmt_r <= POSITION_W'(staged_head.header) + POSITION_W'(staged_head.record.words);
         need_fresh_r <= POSITION_W'(staged_head.overhead) + POSITION_W'(staged_head.record.words);
         least_mgmt_r <= POSITION_W'(staged_head.header) + POSITION_W'(min_grant_r);

@@ -276,10 +276,14 @@ module gdb_placer_windows
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage2_valid_r <= 1'b0;
+      stage2_valid_r   <= 1'b0;
+      stage2_onu_bad_r <= 1'b0;
     end else if (i_enable) begin
       stage2_valid_r <= stage1_valid_r && (stage1_epoch_r == epoch_r) && running_r
           && !i_start && !i_stop;
+      if (stage1_valid_r) begin
+        stage2_onu_bad_r <= i_onu_bad;
+      end
     end
   end
 
@@ -289,7 +293,6 @@ module gdb_placer_windows
       stage2_index_r  <= stage1_index_r;
       stage2_window_r <= stage1_window_r;
       stage2_onu_r    <= i_onu_entry;
-      stage2_onu_bad_r <= i_onu_bad;
       stage2_live_r   <= i_onu_live;
       stage2_hint_r   <= i_hint_words;
     end
@@ -330,9 +333,13 @@ module gdb_placer_windows
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage3_valid_r <= 1'b0;
+      stage3_valid_r   <= 1'b0;
+      stage3_onu_bad_r <= 1'b0;
     end else if (i_enable) begin
       stage3_valid_r <= stage2_valid_r && running_r && !i_start && !i_stop;
+      if (stage2_valid_r) begin
+        stage3_onu_bad_r <= stage2_onu_bad_r;
+      end
     end
   end
 
@@ -347,7 +354,6 @@ module gdb_placer_windows
       stage3_phase_r    <= '0;
       stage3_latency_r  <= 1'b0;
       stage3_granted_r  <= 1'b1;
-      stage3_onu_bad_r  <= stage2_onu_bad_r;
       stage3_reserved_r <= 1'b1;
       stage3_room_r     <= '0;
       stage3_hint_r     <= stage2_hint_r;

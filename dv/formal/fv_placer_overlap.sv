@@ -727,6 +727,7 @@ module fv_placer_overlap
     logic [SIZE_W-1:0]    header;
     logic [EQD_W-1:0]     offset;
     logic [PROFILE_W-1:0] profile;
+    logic                 bad;
   } fv_staged_t;
 
   typedef struct packed {
@@ -734,6 +735,7 @@ module fv_placer_overlap
     logic [SIZE_W-1:0] span_start;
     logic [SIZE_W:0]   span_end;
     logic              blocking;
+    logic              has_entry;
   } fv_item_t;
 
   // One window or discovery item of the walk, in list terms
@@ -861,18 +863,20 @@ module fv_placer_overlap
   logic [WINDOW_DEPTH-1:0][WINDOW_W-1:0]        window_slot_index;
   window_entry_t [WINDOW_DEPTH-1:0]             window_slot_entry;
   logic [WINDOW_DEPTH-1:0]                      window_slot_stale;
+  logic [WINDOW_DEPTH-1:0]                      window_slot_bad;
   logic                                         wait_current;
   logic [WINDOW_W:0]                            upcoming_low;
 
   always_comb begin
     for (int age = 0; age < WINDOW_DEPTH; age++) begin
       logic [1:0] slot;
-      logic [WINDOW_W+$bits(window_entry_t):0] raw;
+      logic [WINDOW_W+$bits(window_entry_t)+1:0] raw;
       slot = 2'(u_placer.u_windows.u_window_fifo.read_index_r) + 2'(age);
       raw = u_placer.u_windows.u_window_fifo.storage[slot];
       {window_slot_index[age], window_slot_entry[age]} = raw[WINDOW_W+$bits(window_entry_t)-1:0];
+      window_slot_bad[age] = raw[WINDOW_W+$bits(window_entry_t)];
       window_slot_valid[age] = (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
-          && walk_running && (raw[WINDOW_W+$bits(window_entry_t)] == walk_epoch);
+          && walk_running && (raw[WINDOW_W+$bits(window_entry_t)+1] == walk_epoch);
       window_slot_stale[age] = (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
           && !window_slot_valid[age];
     end
@@ -999,7 +1003,7 @@ module fv_placer_overlap
       logic [1:0] age;
       age = 2'(slot) - u_placer.u_windows.u_window_fifo.read_index_r;
       if ((32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
-          && (u_placer.u_windows.u_window_fifo.storage[slot][WINDOW_W+$bits(window_entry_t)]
+          && (u_placer.u_windows.u_window_fifo.storage[slot][WINDOW_W+$bits(window_entry_t)+1]
               != walk_epoch)) begin
         alias_windows = 1'b1;
       end
@@ -1191,6 +1195,26 @@ module fv_placer_overlap
           `FV_HELPER((windows_r[port][window].start >> VALUE_W) == '0);
           `FV_HELPER((windows_r[port][window].size >> VALUE_W) == '0);
           `FV_HELPER(32'(windows_r[port][window].onu) < ONUS);
+        end
+      end
+
+      // No read is bad here, so no gap is open and every item has an entry
+      `FV_HELPER(!u_placer.u_windows.gap_open_r);
+      for (int age = 0; age < WINDOW_DEPTH; age++) begin
+        if (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r)) begin
+          `FV_HELPER(!window_slot_bad[age]);
+        end
+      end
+      for (int age = 0; age < ITEM_DEPTH; age++) begin
+        if (32'(age) < 32'(u_placer.u_windows.u_item_fifo.count_r)) begin
+          `FV_HELPER(item_slots[age].has_entry);
+        end
+      end
+      `FV_HELPER(!u_placer.lookup2_bad_r && !u_placer.group_bad_r && !u_placer.current_bad_r);
+      `FV_HELPER(!u_placer.u_windows.stage2_onu_bad_r && !u_placer.u_windows.stage3_onu_bad_r);
+      for (int age = 0; age < STAGED_DEPTH; age++) begin
+        if (32'(age) < 32'(u_placer.u_staged_fifo.count_r)) begin
+          `FV_HELPER(!staged_slots[age].bad);
         end
       end
 
