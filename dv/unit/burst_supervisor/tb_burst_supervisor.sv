@@ -1025,6 +1025,25 @@ module tb_burst_supervisor;
     end
   endtask
 
+  // A command cancelled in the cycle after its slot's read makes no write
+  task automatic inject_cancelled(int word);
+    int unsigned dones_before;
+    @(negedge clk);
+    inject_valid    = 1'b1;
+    inject_instance = 7'd92;
+    inject_word     = 12'(word);
+    inject_lane     = 2'd0;
+    inject_first    = 7'd1;
+    inject_second   = 7'd2;
+    inject_two      = 1'b1;
+    dones_before    = inject_dones;
+    slot_requests++;
+    run_cycles(2);
+    inject_valid = 1'b0;
+    run_cycles(8);
+    check(inject_dones == dones_before, "injection cancelled after its read makes no write");
+  endtask
+
   // A host read that checks the error flag and the counted lanes of its read
   task automatic host_read_checked(int onu, bit word, bit bad, bit single);
     int unsigned corrected_before;
@@ -1573,6 +1592,8 @@ module tb_burst_supervisor;
       check(total_corrected - corrected_before == 1, "scrub read of the single flip counted");
       host_read_checked(13, 1'b0, 1'b0, 1'b0);
       host_read_checked(13, 1'b1, 1'b0, 1'b0);
+      inject_cancelled(20);
+      host_read_checked(20, 1'b0, 1'b0, 1'b0);
     end
     directed = 0;
     run_frames(2);
