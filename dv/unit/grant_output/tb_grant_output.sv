@@ -175,6 +175,10 @@ module tb_grant_output;
   int unsigned total_uncorrectable;
   int unsigned total_scrub_writes;
   int unsigned first_words         [$];
+  bit          drop_armed;
+  bit          drop_next;
+  bit          drop_done;
+  int          drop_port;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -606,6 +610,19 @@ module tb_grant_output;
       if (rst_n && ($urandom_range(99, 0) < supervisor_percent)) begin
         supervisor_read[port] <= 1'b1;
       end
+    end
+
+    // A read of entry 3 in the cycle after the first corrected lane, which
+    // is the cycle of that scrub read's write-back
+    if (drop_armed && drop_next) begin
+      supervisor_read[drop_port]     <= 1'b1;
+      supervisor_previous[drop_port] <= 1'b0;
+      supervisor_index[drop_port]    <= ENTRY_W'(3);
+      drop_next                      <= 1'b0;
+      drop_armed                     <= 1'b0;
+      drop_done                      <= 1'b1;
+    end else if (drop_armed && (ecc_corrected != 0)) begin
+      drop_next <= 1'b1;
     end
   end
 
@@ -1176,10 +1193,28 @@ module tb_grant_output;
     supervisor_percent = 0;
     onu_bad_table[port][9] = 0;
 
-    // Two scrub passes with every port out of sync, so nothing else reads:
-    // the first rewrites the corrected entry only, the second writes nothing
+    // Every port out of sync, so nothing else reads. The scrub write of the
+    // corrected entry is dropped when a supervisor read of the buffer falls
+    // in its cycle, two cycles after the slot starts.
+    for (int other = 0; other < PORTS; other++) port_in_sync[other] = 0;
+    step(20);
+    while (busy) step();
+    writes_before = total_scrub_writes;
+    drop_port     = port;
+    drop_done     = 0;
+    drop_armed    = 1;
+    for (int slot = 0; (slot < LIST_ENTRIES) && !drop_done; slot++) begin
+      slot_requests++;
+      step(6);
+    end
+    step(6);
+    expect_true(drop_done && (total_scrub_writes == writes_before),
+                "scrub write dropped by a supervisor read in its cycle");
+    drop_armed = 0;
+
+    // Two passes: the first rewrites the corrected entry only, the second
+    // writes nothing
     for (int pass = 0; pass < 2; pass++) begin
-      for (int other = 0; other < PORTS; other++) port_in_sync[other] = 0;
       step(20);
       while (busy) step();
       corrected_before     = total_corrected;
