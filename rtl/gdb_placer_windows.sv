@@ -122,7 +122,9 @@ module gdb_placer_windows
   // A bad word goes on as a marker of a gap, whatever its enable bit holds
   assign window_push = i_enable && window_wait_r && (i_window_entry.enable || i_window_bad)
       && !i_start;
-  assign window_push_data = {window_wait_epoch_r, i_window_bad, window_wait_index_r, i_window_entry};
+  assign window_push_data = {
+    window_wait_epoch_r, i_window_bad, window_wait_index_r, i_window_entry
+  };
 
   gdb_fifo #(
       .WIDTH(WINDOW_FIFO_W),
@@ -170,20 +172,20 @@ module gdb_placer_windows
   // A gap opens at the end of the last readable window and runs to the start
   // of the next one, or to the frame end. The open discovery windows in it
   // keep their entries, and the pieces between them are reserved items.
-  logic                marker_head;
-  logic                readable_head;
-  logic                marker_pop;
-  logic                gap_open_r;
-  logic [  SIZE_W:0]   gap_cursor_r;
-  logic [  SIZE_W:0]   last_end_r;
-  logic                bad_seen_r;
-  logic [  SIZE_W:0]   gap_target;
-  logic                gap_target_known;
-  logic                gap_piece;
-  logic                gap_close;
-  logic                gap_push;
-  logic [  SIZE_W:0]   discovery_end;
-  logic                stages_empty;
+  logic                     marker_head;
+  logic                     readable_head;
+  logic                     marker_pop;
+  logic                     gap_open_r;
+  logic [         SIZE_W:0] gap_cursor_r;
+  logic [         SIZE_W:0] last_end_r;
+  logic                     bad_seen_r;
+  logic [         SIZE_W:0] gap_target;
+  logic                     gap_target_known;
+  logic                     gap_piece;
+  logic                     gap_close;
+  logic                     gap_push;
+  logic [         SIZE_W:0] discovery_end;
+  logic                     stages_empty;
 
   assign marker_head = window_head_valid && window_head_bad;
   assign readable_head = window_head_valid && !window_head_bad;
@@ -324,7 +326,7 @@ module gdb_placer_windows
   logic       [     SIZE_W:0] stage3_span_end_r;
 
   // A bad ONU entry gives a placeholder of size 0 with profile 0
-  logic [PROFILE_W-1:0] stage2_profile;
+  logic       [PROFILE_W-1:0] stage2_profile;
 
   assign stage2_profile = stage2_onu_bad_r ? '0 : stage2_onu_r.profile;
   assign overhead = i_overhead[PROFILE_SEL_W'(stage2_profile)];
