@@ -484,7 +484,7 @@ module gdb_burst_supervisor
   assign o_inject_done    = |inject_done;
 
   assign o_host_read_done = |host_done;
-  assign o_active         = init_active || (|port_active);
+  assign o_active         = init_active || (|port_active) || i_scrub_slot;
 
   // ===========================================================================
   // Assertions

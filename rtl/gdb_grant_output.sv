@@ -216,7 +216,8 @@ module gdb_grant_output
   assign o_inject_done      = |inject_done;
 
   assign o_list_write_ready = write_ready[PORT_SEL_W'(i_list_write_port)];
-  assign o_busy             = |busy;
+  // Every scrub slot accesses the list buffers
+  assign o_busy             = (|busy) || i_scrub_slot;
 
   // ===========================================================================
   // Assertions
