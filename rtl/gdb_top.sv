@@ -17,7 +17,7 @@ module gdb_top
   import gdb_regs_pkg::TARGET_SUPERVISOR, gdb_regs_pkg::TARGET_OCCUPANCY;
   import gdb_regs_pkg::TARGET_CREDIT, gdb_regs_pkg::TARGET_ESTIMATE, gdb_regs_pkg::TARGET_ACTIVITY;
   import gdb_regs_pkg::INSTANCE_W, gdb_regs_pkg::ECC_WORD_W, gdb_regs_pkg::ECC_LANE_W;
-  import gdb_regs_pkg::ECC_BIT_W;
+  import gdb_regs_pkg::ECC_BIT_W, gdb_regs_pkg::ECC_LANES_W;
   import gdb_power_pkg::ACTIVITY_INDEX_W;
 #(
     parameter  int unsigned NUM_PORTS         = gdb_pkg::NUM_PORTS,
@@ -96,6 +96,13 @@ module gdb_top
   localparam int unsigned EVENT_FALLBACK = 10;
   localparam int unsigned EVENT_PLACER_FAULT = 11;
 
+  // Owners of protected RAMs that report to the register unit
+  localparam int unsigned ECC_OWNERS = 4;
+  localparam int unsigned OWNER_SOLVER = 0;
+  localparam int unsigned OWNER_CREDIT = 1;
+  localparam int unsigned OWNER_INGRESS = 2;
+  localparam int unsigned OWNER_MONITOR = 3;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
@@ -170,6 +177,7 @@ module gdb_top
   // Credit engine
   entitlement_t                                                entitlement;
   logic                                                        entitle_valid;
+  logic                                                        entitle_bad;
   logic                                                        debit_ready;
   logic                                                        sla_read;
   logic           [         PORT_W-1:0]                        sla_read_port;
@@ -328,6 +336,24 @@ module gdb_top
   logic                                                        credit_read_done;
   logic           [     APB_DATA_W-1:0]                        credit_read_data;
 
+  // Scrub slot, injection command and error reports
+  logic                                                        scrub_slot;
+  logic                                                        inject_valid;
+  logic           [     INSTANCE_W-1:0]                        inject_instance;
+  logic           [     ECC_WORD_W-1:0]                        inject_word;
+  logic           [     ECC_LANE_W-1:0]                        inject_lane;
+  logic           [      ECC_BIT_W-1:0]                        inject_first;
+  logic           [      ECC_BIT_W-1:0]                        inject_second;
+  logic                                                        inject_two;
+  logic           [     ECC_OWNERS-1:0]                        inject_done;
+  logic           [     ECC_OWNERS-1:0][      ECC_LANES_W-1:0] ecc_corrected;
+  logic           [     ECC_OWNERS-1:0][      ECC_LANES_W-1:0] ecc_uncorrectable;
+  logic           [     ECC_OWNERS-1:0]                        ecc_first_valid;
+  logic           [     ECC_OWNERS-1:0][       INSTANCE_W-1:0] ecc_first_instance;
+  logic           [     ECC_OWNERS-1:0][       ECC_WORD_W-1:0] ecc_first_word;
+  logic           [     ECC_OWNERS-1:0][       ECC_LANE_W-1:0] ecc_first_lane;
+  logic           [     ECC_OWNERS-1:0][      ECC_LANES_W-1:0] scrub_writes;
+
   // Outputs without a reader. Each case is given where the signal is driven.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                        regs_init_sweep;
@@ -340,14 +366,9 @@ module gdb_top
   logic           [              P-1:0]                        commit_busy;
   logic           [     APB_DATA_W-1:0]                        scrub_interval;
   logic                                                        scrub_interval_write;
-  logic                                                        scrub_slot;
-  logic                                                        inject_valid;
-  logic           [     INSTANCE_W-1:0]                        inject_instance;
-  logic           [     ECC_WORD_W-1:0]                        inject_word;
-  logic           [     ECC_LANE_W-1:0]                        inject_lane;
-  logic           [      ECC_BIT_W-1:0]                        inject_first;
-  logic           [      ECC_BIT_W-1:0]                        inject_second;
-  logic                                                        inject_two;
+  logic                                                        occupancy_read_error;
+  logic                                                        credit_read_error;
+  logic                                                        estimate_read_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -393,7 +414,10 @@ module gdb_top
     end
   end
 
-  // Host reads of the live windows
+  // Host reads of the live windows. The register unit has no
+  // i_host_read_error yet, so the uncorrectable flags of the occupancy,
+  // credit and estimate answers have no reader, and such a read ends
+  // without PSLVERR.
   assign estimate_read_word = host_read_word ? estimate_read_data[63:32] : estimate_read_data[31:0];
 
   always_comb begin
@@ -516,9 +540,6 @@ module gdb_top
       .i_host_read_done               (host_read_done),
       .i_host_read_data               (host_read_data),
       .o_activity_clear               (activity_clear),
-      // The owners of protected RAMs take the scrub slot and the injection
-      // command once their RAMs carry the code, and report no error, scrub
-      // write or injection until then.
       .o_scrub_interval               (scrub_interval),
       .o_scrub_interval_write         (scrub_interval_write),
       .i_scrub_slot                   (scrub_slot),
@@ -529,38 +550,40 @@ module gdb_top
       .o_inject_first                 (inject_first),
       .o_inject_second                (inject_second),
       .o_inject_two                   (inject_two),
-      .i_solver_inject_done           ('0),
-      .i_solver_ecc_corrected         ('0),
-      .i_solver_ecc_uncorrectable     ('0),
-      .i_solver_ecc_first_valid       ('0),
-      .i_solver_ecc_first_instance    ('0),
-      .i_solver_ecc_first_word        ('0),
-      .i_solver_ecc_first_lane        ('0),
-      .i_solver_scrub_writes          ('0),
-      .i_credit_inject_done           ('0),
-      .i_credit_ecc_corrected         ('0),
-      .i_credit_ecc_uncorrectable     ('0),
-      .i_credit_ecc_first_valid       ('0),
-      .i_credit_ecc_first_instance    ('0),
-      .i_credit_ecc_first_word        ('0),
-      .i_credit_ecc_first_lane        ('0),
-      .i_credit_scrub_writes          ('0),
-      .i_ingress_inject_done          ('0),
-      .i_ingress_ecc_corrected        ('0),
-      .i_ingress_ecc_uncorrectable    ('0),
-      .i_ingress_ecc_first_valid      ('0),
-      .i_ingress_ecc_first_instance   ('0),
-      .i_ingress_ecc_first_word       ('0),
-      .i_ingress_ecc_first_lane       ('0),
-      .i_ingress_scrub_writes         ('0),
-      .i_monitor_inject_done          ('0),
-      .i_monitor_ecc_corrected        ('0),
-      .i_monitor_ecc_uncorrectable    ('0),
-      .i_monitor_ecc_first_valid      ('0),
-      .i_monitor_ecc_first_instance   ('0),
-      .i_monitor_ecc_first_word       ('0),
-      .i_monitor_ecc_first_lane       ('0),
-      .i_monitor_scrub_writes         ('0),
+      .i_solver_inject_done           (inject_done[OWNER_SOLVER]),
+      .i_solver_ecc_corrected         (ecc_corrected[OWNER_SOLVER]),
+      .i_solver_ecc_uncorrectable     (ecc_uncorrectable[OWNER_SOLVER]),
+      .i_solver_ecc_first_valid       (ecc_first_valid[OWNER_SOLVER]),
+      .i_solver_ecc_first_instance    (ecc_first_instance[OWNER_SOLVER]),
+      .i_solver_ecc_first_word        (ecc_first_word[OWNER_SOLVER]),
+      .i_solver_ecc_first_lane        (ecc_first_lane[OWNER_SOLVER]),
+      .i_solver_scrub_writes          (scrub_writes[OWNER_SOLVER]),
+      .i_credit_inject_done           (inject_done[OWNER_CREDIT]),
+      .i_credit_ecc_corrected         (ecc_corrected[OWNER_CREDIT]),
+      .i_credit_ecc_uncorrectable     (ecc_uncorrectable[OWNER_CREDIT]),
+      .i_credit_ecc_first_valid       (ecc_first_valid[OWNER_CREDIT]),
+      .i_credit_ecc_first_instance    (ecc_first_instance[OWNER_CREDIT]),
+      .i_credit_ecc_first_word        (ecc_first_word[OWNER_CREDIT]),
+      .i_credit_ecc_first_lane        (ecc_first_lane[OWNER_CREDIT]),
+      .i_credit_scrub_writes          (scrub_writes[OWNER_CREDIT]),
+      .i_ingress_inject_done          (inject_done[OWNER_INGRESS]),
+      .i_ingress_ecc_corrected        (ecc_corrected[OWNER_INGRESS]),
+      .i_ingress_ecc_uncorrectable    (ecc_uncorrectable[OWNER_INGRESS]),
+      .i_ingress_ecc_first_valid      (ecc_first_valid[OWNER_INGRESS]),
+      .i_ingress_ecc_first_instance   (ecc_first_instance[OWNER_INGRESS]),
+      .i_ingress_ecc_first_word       (ecc_first_word[OWNER_INGRESS]),
+      .i_ingress_ecc_first_lane       (ecc_first_lane[OWNER_INGRESS]),
+      .i_ingress_scrub_writes         (scrub_writes[OWNER_INGRESS]),
+      .i_monitor_inject_done          (inject_done[OWNER_MONITOR]),
+      .i_monitor_ecc_corrected        (ecc_corrected[OWNER_MONITOR]),
+      .i_monitor_ecc_uncorrectable    (ecc_uncorrectable[OWNER_MONITOR]),
+      .i_monitor_ecc_first_valid      (ecc_first_valid[OWNER_MONITOR]),
+      .i_monitor_ecc_first_instance   (ecc_first_instance[OWNER_MONITOR]),
+      .i_monitor_ecc_first_word       (ecc_first_word[OWNER_MONITOR]),
+      .i_monitor_ecc_first_lane       (ecc_first_lane[OWNER_MONITOR]),
+      .i_monitor_scrub_writes         (scrub_writes[OWNER_MONITOR]),
+      // The grant output and the burst supervisor report no error, scrub
+      // write or injection until their RAMs carry the code.
       .i_grant_inject_done            ('0),
       .i_grant_ecc_corrected          ('0),
       .i_grant_ecc_uncorrectable      ('0),
@@ -676,6 +699,7 @@ module gdb_top
       .i_host_read_word    (host_read_word),
       .o_host_read_done    (occupancy_read_done),
       .o_host_read_data    (occupancy_read_data),
+      .o_host_read_error   (occupancy_read_error),
       .o_written_valid     (written_valid),
       .o_written_onu       (written_onu),
       .o_written_occupancy (written_occupancy),
@@ -684,7 +708,23 @@ module gdb_top
       .o_hint_dropped      (hint_dropped),
       .o_active            (ingress_active),
       .o_ram_active        (ingress_ram_active),
-      .o_init_done         (ingress_init_done)
+      .o_init_done         (ingress_init_done),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_INGRESS]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_INGRESS]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_INGRESS]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_INGRESS]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_INGRESS]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_INGRESS]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_INGRESS]),
+      .o_scrub_writes      (scrub_writes[OWNER_INGRESS])
   );
 
   // ===========================================================================
@@ -697,34 +737,54 @@ module gdb_top
       .PORTS (NUM_PORTS),
       .ALLOCS(ALLOCS_PER_PORT)
   ) u_credit (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_enable         (credit_enable),
-      .i_sleep_credit   (sleep_credit),
-      .i_frame_status   (frame_status),
-      .i_lookup_valid   (entitle_request),
-      .i_lookup_port    (PORT_W'(entitle_port)),
-      .i_lookup_alloc   (entitle_alloc),
-      .o_entitle_valid  (entitle_valid),
-      .o_entitle_port   (entitle_answer_port),
-      .o_entitle_alloc  (entitle_answer_alloc),
-      .o_entitle        (entitlement),
-      .i_debit_valid    (debit_valid),
-      .o_debit_ready    (debit_ready),
-      .i_debit_port     (PORT_W'(debit_port)),
-      .i_debit          (debit),
-      .o_sla_read       (sla_read),
-      .o_sla_read_port  (sla_read_port),
-      .o_sla_read_alloc (sla_read_alloc),
-      .i_sla_read_entry (sla_read_data),
-      .i_host_read_valid(host_read_valid && (host_read_target == TARGET_CREDIT)),
-      .i_host_read_port (host_read_port),
-      .i_host_read_alloc(host_read_index),
-      .i_host_read_word (host_read_word),
-      .o_host_read_done (credit_read_done),
-      .o_host_read_data (credit_read_data),
-      .o_active         (credit_active),
-      .o_init_done      (credit_init_done)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_enable            (credit_enable),
+      .i_sleep_credit      (sleep_credit),
+      .i_frame_status      (frame_status),
+      .i_lookup_valid      (entitle_request),
+      .i_lookup_port       (PORT_W'(entitle_port)),
+      .i_lookup_alloc      (entitle_alloc),
+      .o_entitle_valid     (entitle_valid),
+      .o_entitle_port      (entitle_answer_port),
+      .o_entitle_alloc     (entitle_answer_alloc),
+      .o_entitle           (entitlement),
+      .o_entitle_bad       (entitle_bad),
+      .i_debit_valid       (debit_valid),
+      .o_debit_ready       (debit_ready),
+      .i_debit_port        (PORT_W'(debit_port)),
+      .i_debit             (debit),
+      .o_sla_read          (sla_read),
+      .o_sla_read_port     (sla_read_port),
+      .o_sla_read_alloc    (sla_read_alloc),
+      .i_sla_read_entry    (sla_read_data),
+      // The register unit has no o_sla_read_bad yet.
+      .i_sla_read_bad      (1'b0),
+      .i_host_read_valid   (host_read_valid && (host_read_target == TARGET_CREDIT)),
+      .i_host_read_port    (host_read_port),
+      .i_host_read_alloc   (host_read_index),
+      .i_host_read_word    (host_read_word),
+      .o_host_read_done    (credit_read_done),
+      .o_host_read_data    (credit_read_data),
+      .o_host_read_error   (credit_read_error),
+      .o_active            (credit_active),
+      .o_init_done         (credit_init_done),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_CREDIT]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_CREDIT]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_CREDIT]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_CREDIT]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_CREDIT]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_CREDIT]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_CREDIT]),
+      .o_scrub_writes      (scrub_writes[OWNER_CREDIT])
   );
 
   // ===========================================================================
@@ -743,66 +803,86 @@ module gdb_top
       .LIST_SIZE(GRANTS_PER_LIST),
       .PROFILES (PROFILES_PER_PORT)
   ) u_solver (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_enable           (solver_enable),
-      .o_active           (solver_active),
-      .i_frame_status     (frame_status),
-      .i_port_cfg         (port_cfg),
-      .i_profiles         (profiles),
-      .i_assured_allocs   (assured_allocs),
-      .o_phase_read_valid (phase_read),
-      .o_phase_read_port  (phase_read_port),
-      .o_phase_read_frame (phase_read_frame),
-      .i_phase_read_free  (phase_read_free),
-      .i_phase_read_slots (phase_read_slots),
-      .o_onu_read_valid   (solver_onu_read),
-      .o_onu_read_port    (solver_onu_read_port),
-      .o_onu_read_index   (solver_onu_read_index),
-      .i_onu_entry        (onu_read_data[0]),
-      .i_onu_live         (live_read_data[READ_SOLVER]),
-      .i_discovery_open   (discovery_open),
-      .o_walk_start       (walk_start),
-      .o_walk_start_port  (walk_start_port),
-      .i_walk_valid       (walk_valid),
-      .i_walk_entry       (walk_entry),
-      .i_walk_empty       (walk_empty),
-      .o_decision_valid   (decision_valid),
-      .o_decision         (decision),
-      .o_writeback_valid  (writeback_valid),
-      .i_writeback_ready  (writeback_ready),
-      .o_writeback        (writeback),
-      .o_writeback_port   (writeback_port),
-      .o_rotation_valid   (rotation_valid),
-      .i_rotation_ready   (rotation_ready),
-      .o_rotation_port    (rotation_port),
-      .o_rotation_left_out(rotation_left_out),
-      .o_rotation_onu     (rotation_onu),
-      .o_rotation_alloc   (rotation_alloc),
-      .o_entitle_valid    (entitle_request),
-      .o_entitle_port     (entitle_port),
-      .o_entitle_alloc    (entitle_alloc),
-      .i_entitlement      (entitlement),
-      .o_debit_valid      (debit_valid),
-      .i_debit_ready      (debit_ready),
-      .o_debit            (debit),
-      .o_debit_port       (debit_port),
-      .o_estimate_valid   (estimate_valid),
-      .o_estimate_port    (estimate_port),
-      .o_estimate_alloc   (estimate_alloc),
-      .i_estimate         (estimate),
-      .i_settled          (monitor_settled),
-      .o_record_valid     (record_valid),
-      .i_record_ready     (record_ready),
-      .o_record           (record),
-      .o_record_port      (record_port),
-      .i_list_done        (list_done),
-      .i_list_done_port   (PORT_INDEX_W'(list_done_port)),
-      .i_abandon          (abandon),
-      .o_busy             (solver_busy),
-      .o_solve_busy       (solve_busy),
-      .o_gather_busy      (gather_busy),
-      .o_done             (solver_done)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_enable            (solver_enable),
+      .o_active            (solver_active),
+      .i_frame_status      (frame_status),
+      .i_port_cfg          (port_cfg),
+      .i_profiles          (profiles),
+      .i_assured_allocs    (assured_allocs),
+      .o_phase_read_valid  (phase_read),
+      .o_phase_read_port   (phase_read_port),
+      .o_phase_read_frame  (phase_read_frame),
+      .i_phase_read_free   (phase_read_free),
+      .i_phase_read_slots  (phase_read_slots),
+      // The register unit has no o_phase_read_bad or o_onu_read_bad yet.
+      .i_phase_read_bad    (1'b0),
+      .o_onu_read_valid    (solver_onu_read),
+      .o_onu_read_port     (solver_onu_read_port),
+      .o_onu_read_index    (solver_onu_read_index),
+      .i_onu_entry         (onu_read_data[0]),
+      .i_onu_read_bad      (1'b0),
+      .i_onu_live          (live_read_data[READ_SOLVER]),
+      .i_discovery_open    (discovery_open),
+      .o_walk_start        (walk_start),
+      .o_walk_start_port   (walk_start_port),
+      .i_walk_valid        (walk_valid),
+      .i_walk_entry        (walk_entry),
+      .i_walk_empty        (walk_empty),
+      .o_decision_valid    (decision_valid),
+      .o_decision          (decision),
+      .o_writeback_valid   (writeback_valid),
+      .i_writeback_ready   (writeback_ready),
+      .o_writeback         (writeback),
+      .o_writeback_port    (writeback_port),
+      .o_rotation_valid    (rotation_valid),
+      .i_rotation_ready    (rotation_ready),
+      .o_rotation_port     (rotation_port),
+      .o_rotation_left_out (rotation_left_out),
+      .o_rotation_onu      (rotation_onu),
+      .o_rotation_alloc    (rotation_alloc),
+      .o_entitle_valid     (entitle_request),
+      .o_entitle_port      (entitle_port),
+      .o_entitle_alloc     (entitle_alloc),
+      .i_entitlement       (entitlement),
+      .i_entitle_bad       (entitle_bad),
+      .o_debit_valid       (debit_valid),
+      .i_debit_ready       (debit_ready),
+      .o_debit             (debit),
+      .o_debit_port        (debit_port),
+      .o_estimate_valid    (estimate_valid),
+      .o_estimate_port     (estimate_port),
+      .o_estimate_alloc    (estimate_alloc),
+      .i_estimate          (estimate),
+      .i_settled           (monitor_settled),
+      .o_record_valid      (record_valid),
+      .i_record_ready      (record_ready),
+      .o_record            (record),
+      .o_record_port       (record_port),
+      .i_list_done         (list_done),
+      .i_list_done_port    (PORT_INDEX_W'(list_done_port)),
+      .i_abandon           (abandon),
+      .o_busy              (solver_busy),
+      .o_solve_busy        (solve_busy),
+      .o_gather_busy       (gather_busy),
+      .o_done              (solver_done),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_SOLVER]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_SOLVER]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_SOLVER]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_SOLVER]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_SOLVER]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_SOLVER]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_SOLVER]),
+      .o_scrub_writes      (scrub_writes[OWNER_SOLVER])
   );
 
   // ===========================================================================
@@ -1045,7 +1125,24 @@ module gdb_top
       .i_host_read_port    (host_read_port),
       .i_host_read_alloc   (host_read_index),
       .o_host_read_done    (estimate_read_done),
-      .o_host_read_data    (estimate_read_data)
+      .o_host_read_data    (estimate_read_data),
+      .o_host_read_error   (estimate_read_error),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_MONITOR]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_MONITOR]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_MONITOR]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_MONITOR]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_MONITOR]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_MONITOR]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_MONITOR]),
+      .o_scrub_writes      (scrub_writes[OWNER_MONITOR])
   );
 
   // ===========================================================================
