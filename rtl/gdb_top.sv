@@ -97,11 +97,13 @@ module gdb_top
   localparam int unsigned EVENT_PLACER_FAULT = 11;
 
   // Owners of protected RAMs that report to the register unit
-  localparam int unsigned ECC_OWNERS = 4;
+  localparam int unsigned ECC_OWNERS = 6;
   localparam int unsigned OWNER_SOLVER = 0;
   localparam int unsigned OWNER_CREDIT = 1;
   localparam int unsigned OWNER_INGRESS = 2;
   localparam int unsigned OWNER_MONITOR = 3;
+  localparam int unsigned OWNER_GRANT = 4;
+  localparam int unsigned OWNER_SUPERVISOR = 5;
 
   // ===========================================================================
   // Signals
@@ -121,11 +123,14 @@ module gdb_top
   logic           [              P-1:0][            EQD_W-1:0] eqd_limit;
   logic                                                        regs_init_done;
   sla_entry_t                                                  sla_read_data;
+  logic                                                        sla_read_bad;
   logic           [    TABLE_READS-1:0]                        onu_read_valid;
   logic           [    TABLE_READS-1:0][           PORT_W-1:0] onu_read_port;
   logic           [    TABLE_READS-1:0][            ONU_W-1:0] onu_read_index;
   onu_entry_t     [    TABLE_READS-1:0]                        onu_read_data;
+  logic           [    TABLE_READS-1:0]                        onu_read_bad;
   window_entry_t                                               window_read_data;
+  logic                                                        window_read_bad;
   logic           [LIVE_READ_PORTS-1:0]                        live_read_valid;
   logic           [LIVE_READ_PORTS-1:0][           PORT_W-1:0] live_read_port;
   logic           [LIVE_READ_PORTS-1:0][            ONU_W-1:0] live_read_onu;
@@ -193,6 +198,7 @@ module gdb_top
   logic           [        PHASE_W-1:0]                        phase_read_frame;
   logic           [         WORD_W-1:0]                        phase_read_free;
   logic           [                7:0]                        phase_read_slots;
+  logic                                                        phase_read_bad;
   logic                                                        solver_onu_read;
   logic           [   PORT_INDEX_W-1:0]                        solver_onu_read_port;
   logic           [          ONU_W-1:0]                        solver_onu_read_index;
@@ -255,6 +261,7 @@ module gdb_top
   logic           [              P-1:0][            ONU_W-1:0] grant_onu_index;
   onu_live_t      [              P-1:0]                        grant_onu_live;
   onu_entry_t     [              P-1:0]                        grant_onu_entry;
+  logic           [              P-1:0]                        grant_onu_bad;
   list_entry_t    [              P-1:0]                        supervisor_entry;
   list_view_t     [              P-1:0]                        list_current;
   list_view_t     [              P-1:0]                        list_previous;
@@ -286,6 +293,7 @@ module gdb_top
   logic           [          ONU_W-1:0]                        power_onu_index;
   onu_entry_t                                                  power_onu_entry;
   onu_live_t                                                   power_onu_live;
+  logic                                                        power_onu_bad;
   logic                                                        solver_enable;
   logic                                                        credit_enable;
   logic                                                        monitor_enable;
@@ -369,6 +377,7 @@ module gdb_top
   logic                                                        occupancy_read_error;
   logic                                                        credit_read_error;
   logic                                                        estimate_read_error;
+  logic                                                        supervisor_read_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -415,8 +424,8 @@ module gdb_top
   end
 
   // Host reads of the live windows. The register unit has no
-  // i_host_read_error yet, so the uncorrectable flags of the occupancy,
-  // credit and estimate answers have no reader, and such a read ends
+  // i_host_read_error, so the uncorrectable flags of the occupancy, credit,
+  // estimate and supervisor answers have no reader, and such a read ends
   // without PSLVERR.
   assign estimate_read_word = host_read_word ? estimate_read_data[63:32] : estimate_read_data[31:0];
 
@@ -491,22 +500,27 @@ module gdb_top
       .i_sla_read_port                (sla_read_port),
       .i_sla_read_alloc               (sla_read_alloc),
       .o_sla_read_data                (sla_read_data),
+      .o_sla_read_bad                 (sla_read_bad),
       .i_onu_read_valid               (onu_read_valid),
       .i_onu_read_port                (onu_read_port),
       .i_onu_read_index               (onu_read_index),
       .o_onu_read_data                (onu_read_data),
+      .o_onu_read_bad                 (onu_read_bad),
       .i_window_read_valid            (placer_window_read),
       .i_window_read_port             (placer_window_port),
       .i_window_read_index            (placer_window_index),
       .o_window_read_data             (window_read_data),
+      .o_window_read_bad              (window_read_bad),
       .i_phase_read_valid             (phase_read),
       .i_phase_read_port              (PORT_W'(phase_read_port)),
       .i_phase_read_frame             (phase_read_frame),
       .o_phase_read_free              (phase_read_free),
       .o_phase_read_slots             (phase_read_slots),
+      .o_phase_read_bad               (phase_read_bad),
       .i_fallback_read_valid          (grant_onu_read),
       .i_fallback_read_onu            (grant_onu_index),
       .o_fallback_read_entry          (grant_onu_entry),
+      .o_fallback_read_bad            (grant_onu_bad),
       .i_live_read_valid              (live_read_valid),
       .i_live_read_port               (live_read_port),
       .i_live_read_onu                (live_read_onu),
@@ -525,6 +539,7 @@ module gdb_top
       .i_power_read_port              (power_onu_port),
       .i_power_read_onu               (power_onu_index),
       .o_power_read_entry             (power_onu_entry),
+      .o_power_read_bad               (power_onu_bad),
       .o_power_read_live              (power_onu_live),
       .o_ranging_command_valid        (ranging_command_valid),
       .i_ranging_command_ready        (command_ready),
@@ -582,24 +597,22 @@ module gdb_top
       .i_monitor_ecc_first_word       (ecc_first_word[OWNER_MONITOR]),
       .i_monitor_ecc_first_lane       (ecc_first_lane[OWNER_MONITOR]),
       .i_monitor_scrub_writes         (scrub_writes[OWNER_MONITOR]),
-      // The grant output and the burst supervisor report no error, scrub
-      // write or injection until their RAMs carry the code.
-      .i_grant_inject_done            ('0),
-      .i_grant_ecc_corrected          ('0),
-      .i_grant_ecc_uncorrectable      ('0),
-      .i_grant_ecc_first_valid        ('0),
-      .i_grant_ecc_first_instance     ('0),
-      .i_grant_ecc_first_word         ('0),
-      .i_grant_ecc_first_lane         ('0),
-      .i_grant_scrub_writes           ('0),
-      .i_supervisor_inject_done       ('0),
-      .i_supervisor_ecc_corrected     ('0),
-      .i_supervisor_ecc_uncorrectable ('0),
-      .i_supervisor_ecc_first_valid   ('0),
-      .i_supervisor_ecc_first_instance('0),
-      .i_supervisor_ecc_first_word    ('0),
-      .i_supervisor_ecc_first_lane    ('0),
-      .i_supervisor_scrub_writes      ('0)
+      .i_grant_inject_done            (inject_done[OWNER_GRANT]),
+      .i_grant_ecc_corrected          (ecc_corrected[OWNER_GRANT]),
+      .i_grant_ecc_uncorrectable      (ecc_uncorrectable[OWNER_GRANT]),
+      .i_grant_ecc_first_valid        (ecc_first_valid[OWNER_GRANT]),
+      .i_grant_ecc_first_instance     (ecc_first_instance[OWNER_GRANT]),
+      .i_grant_ecc_first_word         (ecc_first_word[OWNER_GRANT]),
+      .i_grant_ecc_first_lane         (ecc_first_lane[OWNER_GRANT]),
+      .i_grant_scrub_writes           (scrub_writes[OWNER_GRANT]),
+      .i_supervisor_inject_done       (inject_done[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_corrected     (ecc_corrected[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_uncorrectable (ecc_uncorrectable[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_valid   (ecc_first_valid[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_instance(ecc_first_instance[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_word    (ecc_first_word[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_lane    (ecc_first_lane[OWNER_SUPERVISOR]),
+      .i_supervisor_scrub_writes      (scrub_writes[OWNER_SUPERVISOR])
   );
 
   // ===========================================================================
@@ -758,8 +771,7 @@ module gdb_top
       .o_sla_read_port     (sla_read_port),
       .o_sla_read_alloc    (sla_read_alloc),
       .i_sla_read_entry    (sla_read_data),
-      // The register unit has no o_sla_read_bad yet.
-      .i_sla_read_bad      (1'b0),
+      .i_sla_read_bad      (sla_read_bad),
       .i_host_read_valid   (host_read_valid && (host_read_target == TARGET_CREDIT)),
       .i_host_read_port    (host_read_port),
       .i_host_read_alloc   (host_read_index),
@@ -816,13 +828,12 @@ module gdb_top
       .o_phase_read_frame  (phase_read_frame),
       .i_phase_read_free   (phase_read_free),
       .i_phase_read_slots  (phase_read_slots),
-      // The register unit has no o_phase_read_bad or o_onu_read_bad yet.
-      .i_phase_read_bad    (1'b0),
+      .i_phase_read_bad    (phase_read_bad),
       .o_onu_read_valid    (solver_onu_read),
       .o_onu_read_port     (solver_onu_read_port),
       .o_onu_read_index    (solver_onu_read_index),
       .i_onu_entry         (onu_read_data[0]),
-      .i_onu_read_bad      (1'b0),
+      .i_onu_read_bad      (onu_read_bad[0]),
       .i_onu_live          (live_read_data[READ_SOLVER]),
       .i_discovery_open    (discovery_open),
       .o_walk_start        (walk_start),
@@ -915,10 +926,12 @@ module gdb_top
       .o_window_read_port (placer_window_port),
       .o_window_read_index(placer_window_index),
       .i_window_entry     (window_read_data),
+      .i_window_read_bad  (window_read_bad),
       .o_onu_read         (placer_onu_read),
       .o_onu_read_port    (placer_onu_port),
       .o_onu_read_index   (placer_onu_index),
       .i_onu_entry        (onu_read_data[1]),
+      .i_onu_read_bad     (onu_read_bad[1]),
       .i_onu_live         (live_read_data[READ_PLACER]),
       .o_hint_read        (hint_read),
       .o_hint_read_port   (hint_read_port),
@@ -971,6 +984,7 @@ module gdb_top
       .o_onu_read           (grant_onu_read),
       .o_onu_read_index     (grant_onu_index),
       .i_onu_entry          (grant_onu_entry),
+      .i_onu_read_bad       (grant_onu_bad),
       .i_onu_live           (grant_onu_live),
       .o_grant_valid        (o_grant_valid),
       .i_grant_ready        (i_grant_ready),
@@ -983,7 +997,23 @@ module gdb_top
       .o_supervisor_entry   (supervisor_entry),
       .o_current            (list_current),
       .o_previous           (list_previous),
-      .o_busy               (grant_busy)
+      .o_busy               (grant_busy),
+      .i_scrub_slot         (scrub_slot),
+      .i_inject_valid       (inject_valid),
+      .i_inject_instance    (inject_instance),
+      .i_inject_word        (inject_word),
+      .i_inject_lane        (inject_lane),
+      .i_inject_first       (inject_first),
+      .i_inject_second      (inject_second),
+      .i_inject_two         (inject_two),
+      .o_inject_done        (inject_done[OWNER_GRANT]),
+      .o_ecc_corrected      (ecc_corrected[OWNER_GRANT]),
+      .o_ecc_uncorrectable  (ecc_uncorrectable[OWNER_GRANT]),
+      .o_ecc_first_valid    (ecc_first_valid[OWNER_GRANT]),
+      .o_ecc_first_instance (ecc_first_instance[OWNER_GRANT]),
+      .o_ecc_first_word     (ecc_first_word[OWNER_GRANT]),
+      .o_ecc_first_lane     (ecc_first_lane[OWNER_GRANT]),
+      .o_scrub_writes       (scrub_writes[OWNER_GRANT])
   );
 
   // ===========================================================================
@@ -1063,7 +1093,7 @@ module gdb_top
       .i_shadow_access       (shadow_access),
       .i_scrub_interval      (scrub_interval),
       .i_scrub_interval_write(scrub_interval_write),
-      .i_onu_read_bad        (1'b0),
+      .i_onu_read_bad        (power_onu_bad),
       .o_scrub_slot          (scrub_slot),
       .o_solver_enable       (solver_enable),
       .o_credit_enable       (credit_enable),
@@ -1186,12 +1216,29 @@ module gdb_top
       .i_host_read_word    (host_read_word),
       .o_host_read_done    (supervisor_read_done),
       .o_host_read_data    (supervisor_read_data),
+      .o_host_read_error   (supervisor_read_error),
       .i_usage_error       (usage_error),
       .i_ranging_error     (ranging_error),
       .o_lost              (burst_lost),
       .o_late              (burst_late),
       .o_rogue             (burst_rogue),
-      .o_event_error       (burst_event_error)
+      .o_event_error       (burst_event_error),
+      .i_scrub_slot        (scrub_slot),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_SUPERVISOR]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_SUPERVISOR]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_SUPERVISOR]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_SUPERVISOR]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_SUPERVISOR]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_SUPERVISOR]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_SUPERVISOR]),
+      .o_scrub_writes      (scrub_writes[OWNER_SUPERVISOR])
   );
 
   // ===========================================================================
