@@ -255,7 +255,10 @@ module gdb_ingress_lists
 
   assign kept_write               = i_decision_valid && !i_decision_unlink;
   assign kept_write_data.first    = !decision_onu_kept;
-  assign kept_write_data.previous = last_kept_alloc_r;
+  // The first kept entry of an ONU has no previous allocation, and the
+  // register holding it has no reset, so 0 is written to keep the stored
+  // check bits defined for the scrub.
+  assign kept_write_data.previous = decision_onu_kept ? last_kept_alloc_r : '0;
   assign kept_write_data.onu      = decision.onu;
 
   // ===========================================================================
