@@ -123,6 +123,26 @@ module gdb_solver
   localparam int unsigned WORK_LANES = gdb_ram_code_pkg::lane_count(WORK_W, WORK_LANE_W);
   localparam int unsigned WORK_CODE_W = gdb_ram_code_pkg::code_width(1'b1, WORK_W, WORK_LANE_W);
   localparam int unsigned WORK_INSTANCE = 83;
+  localparam int unsigned INIT_W = $clog2(LIST_SIZE + 1);
+
+  // ===========================================================================
+  // Work RAM initialization sweep
+  // ===========================================================================
+
+  logic [INIT_W-1:0] init_count_r;
+  logic              init_active;
+  logic              init_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_count_r <= '0;
+    end else if (i_enable && init_active) begin
+      init_count_r <= init_count_r + 1'b1;
+    end
+  end
+
+  assign init_active = (init_count_r != INIT_W'(LIST_SIZE));
+  assign init_write  = init_active && i_enable;
 
   // ===========================================================================
   // Cutoffs and per-port status
@@ -437,7 +457,7 @@ module gdb_solver
   assign o_solve_busy  = solve_busy_r | cutoff;
   assign o_gather_busy = gather_busy_r | cutoff;
   assign o_done        = done_r;
-  assign o_active      = (|pending_r) || (|cutoff) || i_scrub_slot;
+  assign o_active      = (|pending_r) || (|cutoff) || i_scrub_slot || init_active;
 
   // ===========================================================================
   // Gather
@@ -658,11 +678,21 @@ module gdb_solver
   logic                          work_read;
   logic        [WORK_ADDR_W-1:0] work_read_addr;
 
-  assign work_write      = gather_work_write || grant_work_write;
-  assign work_write_addr = grant_work_write ? grant_work_write_addr : gather_work_addr;
-  assign work_write_data = grant_work_write ? grant_work_write_data : gather_work_data;
-  assign work_read       = grant_work_read || back_work_read;
-  assign work_read_addr  = back_work_read ? back_work_read_addr : grant_work_read_addr;
+  always_comb begin
+    work_write      = gather_work_write || grant_work_write || init_write;
+    work_write_addr = gather_work_addr;
+    work_write_data = gather_work_data;
+    if (init_active) begin
+      work_write_addr = WORK_ADDR_W'(init_count_r);
+      work_write_data = '0;
+    end else if (grant_work_write) begin
+      work_write_addr = grant_work_write_addr;
+      work_write_data = grant_work_write_data;
+    end
+  end
+
+  assign work_read      = grant_work_read || back_work_read;
+  assign work_read_addr = back_work_read ? back_work_read_addr : grant_work_read_addr;
 
   logic                          scrub_read;
   logic        [WORK_ADDR_W-1:0] scrub_read_addr;
@@ -796,6 +826,11 @@ module gdb_solver
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(gather_work_write && grant_work_write) && !(grant_work_read && back_work_read))
   else $error("gdb_solver: two phases on one work RAM port");
+
+  a_no_pass_during_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   init_active |-> !(gather_work_write || grant_work_write || work_read))
+  else $error("gdb_solver: work RAM pass during the initialization sweep");
 
   a_list_done_after_records :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
