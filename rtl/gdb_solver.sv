@@ -457,7 +457,7 @@ module gdb_solver
   assign o_solve_busy  = solve_busy_r | cutoff;
   assign o_gather_busy = gather_busy_r | cutoff;
   assign o_done        = done_r;
-  assign o_active      = (|pending_r) || (|cutoff) || i_scrub_slot || init_active;
+  assign o_active      = (|pending_r) || (|cutoff) || i_scrub_slot;
 
   // ===========================================================================
   // Gather
