@@ -302,6 +302,31 @@ module tb_ingress_ecc (
   end
 
   // ===========================================================================
+  // Kept entry writes
+  // ===========================================================================
+
+  // A kept entry is written with every field known, the previous allocation
+  // of an ONU's first entry included, so the stored check bits are defined
+  // when a scrub or a rotation reads the word.
+  int seen_first_kept;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_kept_write
+    always @(posedge i_clk) begin
+      if (rst_n && dut.g_port[port].u_port.u_lists.kept_port_write) begin
+        check(!$isunknown(dut.g_port[port].u_port.u_lists.kept_port_data), $sformatf(
+              "port %0d kept entry write of word %0d not known",
+              port,
+              dut.g_port[port].u_port.u_lists.kept_port_addr
+              ));
+        if (dut.g_port[port].u_port.u_lists.kept_write
+            && dut.g_port[port].u_port.u_lists.kept_write_data.first) begin
+          seen_first_kept++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Stimulus helpers
   // ===========================================================================
 
@@ -1047,6 +1072,7 @@ module tb_ingress_ecc (
           ));
 
     step(10);
+    check(seen_first_kept > 0, "no first kept entry of an ONU written");
     $display("tb_ingress_ecc: %0d landing reads, rebuild of %0d cycles", seen_landing_reads,
              rebuild_cycles);
     o_done = 1'b1;

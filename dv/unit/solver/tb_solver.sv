@@ -1440,6 +1440,8 @@ module tb_solver;
     apply_setups();
     clear_log();
     rst_n <= 1'b1;
+    wait_sweep();
+    @(posedge clk);
     cutoff_now <= 4'b1111;
     @(posedge clk);
     cutoff_now <= '0;
@@ -1556,6 +1558,17 @@ module tb_solver;
         last_first_word     <= ecc_first_word;
         last_first_lane     <= ecc_first_lane;
       end
+    end
+  end
+
+  // Error outputs are known in every cycle after reset
+  int unsigned ecc_unknown_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(
+            {ecc_corrected, ecc_uncorrectable, ecc_first_valid, scrub_writes, inject_done}
+        )) begin
+      ecc_unknown_cycles <= ecc_unknown_cycles + 1;
     end
   end
 
@@ -1776,6 +1789,42 @@ module tb_solver;
     setup[0].count = (setup[0].count + 1) % 65536;
   endtask
 
+  // The initialization sweep of section 17.2 writes every work entry. The
+  // ports are disabled during it, so no cutoff comes until it ends.
+  task automatic wait_sweep();
+    @(negedge clk);
+    enable_override = 1'b1;
+    repeat (gdb_pkg::GRANTS_PER_LIST + 2) @(negedge clk);
+    enable_override = 1'b0;
+  endtask
+
+  // One scrub pass over the work RAM right after the sweep finds every word
+  // a valid codeword. The pass has as many slots as words, so the scrub
+  // address is 0 again when it ends.
+  task automatic test_sweep_scrub();
+    string name;
+    name = "scrub after the sweep";
+    clear_ecc_totals();
+    ecc_unknown_cycles = 0;
+    @(negedge clk);
+    enable_override = 1'b1;
+    scrub_slot      = 1'b1;
+    repeat (4 * gdb_pkg::GRANTS_PER_LIST) @(negedge clk);
+    scrub_slot = 1'b0;
+    repeat (4) @(negedge clk);
+    enable_override = 1'b0;
+    check(ecc_unknown_cycles == 0, $sformatf(
+          "%s: error outputs unknown in %0d cycles", name, ecc_unknown_cycles));
+    check(ecc_corrected_total == 0 && ecc_uncorrectable_total == 0 && scrub_write_total == 0,
+          $sformatf(
+          "%s: %0d corrected, %0d uncorrectable lanes and %0d scrub writes",
+          name,
+          ecc_corrected_total,
+          ecc_uncorrectable_total,
+          scrub_write_total
+          ));
+  endtask
+
   // Reports of each cycle while a check records them
   bit          ecc_recording;
   int unsigned ecc_cycle;
@@ -1899,6 +1948,8 @@ module tb_solver;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    wait_sweep();
+    test_sweep_scrub();
     repeat (5) @(posedge clk);
 
     test_examples();
@@ -1931,6 +1982,8 @@ module tb_solver;
     test_bad_work_entry(0);
     test_bad_work_entry(1);
     test_work_scrub();
+    check(ecc_unknown_cycles == 0, $sformatf(
+          "error outputs unknown in %0d cycles", ecc_unknown_cycles));
     check(grant_alone > 0 && grant_alone < grant_passes, $sformatf(
           "Grant passes without Count %0d of %0d", grant_alone, grant_passes));
     $display("tb_solver: Grant passes without Count %0d of %0d, with left-out entries %0d",
