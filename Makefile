@@ -103,11 +103,11 @@ SIZED_TESTS := test_burst_event_onu_out_of_range
 TEST_ARGS_test_burst_event_onu_out_of_range := -G DUT_ONUS_PER_PORT=16
 
 # Tests that fail on a listed known issue (README, Known issues). They still
-# run, and each failure is printed, but it does not fail the target. The
-# SECDED tests wait for the units' SECDED RTL, which is not built yet.
-KNOWN_FAILING := test_ecc_error_reporting test_ecc_inject_scrub test_ecc_table_copy_repair \
-                 test_ecc_link_rebuild test_ecc_window_gap test_ecc_phase_entry \
-                 test_ecc_cold_start test_ecc_ranging_onu
+# run, and each failure is printed, but it does not fail the target. The two
+# SECDED tests fail on the register unit's first-error word of the SLA
+# columns, its clear of ECC_FIRST, its idle cancel and its missing host read
+# error input.
+KNOWN_FAILING := test_ecc_error_reporting test_ecc_inject_scrub
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))
