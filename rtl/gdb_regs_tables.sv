@@ -462,6 +462,8 @@ module gdb_regs_tables
 
           if (access && !access_write) begin
             read_address_r <= access_address;
+          end else if (scrub_read) begin
+            read_address_r <= scrub_address_r;
           end
 
           if (i_sweep) begin

@@ -3008,6 +3008,32 @@ module tb_regs #(
     read_expect(ADDR_ECC_FIRST, 0, "clear empties the first error");
   endtask
 
+  // A double error that only the scrub finds is reported at the word the
+  // scrub read, in an SLA column of the active and of the shadow bank and in
+  // a size column. No host or datapath read of these columns comes first.
+  task automatic test_ecc_sla_scrub_first();
+    int ram  [3];
+    int word [3];
+    int first[3];
+    ram   = '{sla_ram(0, 0, 0), sla_ram(1, 1, 3), sla_ram(3, 1, 5)};
+    word  = '{49, 200, 511};
+    first = '{0, 3, 20};
+    foreach (ram[index]) begin
+      do_reset(3);
+      inject(ram[index], 0, word[index], inject_two_bits(first[index], first[index] + 1),
+             $sformatf("double error in SLA instance %0d", ram[index]));
+      read_count(GROUP_TABLES, 0, 0, "injection counts nothing");
+      read_expect(ADDR_ECC_FIRST, 0, "no first error before the scrub");
+
+      // The injection slot left the scrub address at 0.
+      run_slots(word[index] + 1);
+      read_count(GROUP_TABLES, 0, 1, "scrub read counts the uncorrectable lane");
+      read_scrub_writes(0, "an uncorrectable word is not written back");
+      read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(ram[index], 0, word[index]),
+                  $sformatf("first error of the scrub in SLA instance %0d", ram[index]));
+    end
+  endtask
+
   // Checks 22 to 24 on disabled and enabled entries, the repair of a table
   // lane from a clean copy, and a host rewrite of an SLA entry
   task automatic test_ecc_commit_checks();
@@ -3698,6 +3724,7 @@ module tb_regs #(
     if (ECC_TABLES) begin
       test_reset_and_sweep();
       test_ecc_sla_scrub();
+      test_ecc_sla_scrub_first();
       test_ecc_commit_checks();
       test_ecc_repairs();
       test_ecc_size_and_copy();
