@@ -443,8 +443,11 @@ class gdb_ref_ecc;
         uncorrectable[g] = 0;
         count_open[g] = 0;
       end
-      scrub_writes = 0;
-      first_valid  = 0;
+      scrub_writes   = 0;
+      first_valid    = 0;
+      first_instance = 0;
+      first_word     = 0;
+      first_lane     = 0;
     end
 
     foreach (actions[i]) begin
