@@ -600,8 +600,8 @@ A write of 1 to ``ACTIVITY_CLEAR`` bit 0 clears all activity counters in
 one cycle, so they always cover the same cycles. The reset value of
 ``SCRUB_INTERVAL`` is 75,937 cycles, and that of ``GLOBAL_IRQ_MASK``
 enables the uncorrectable error interrupt alone. ``ECC_TARGET`` and bits
-16:0 of ``ECC_INJECT`` read back as written, except that a cancel stores
-nothing. The activity window
+16:0 of ``ECC_INJECT`` read back as written, except that a write with bit
+30 set stores nothing. The activity window
 holds the counters in the order of the table of section 14.5, from the
 cycles counter at 0x00100 to the supervisor group at 0x00144.
 
@@ -5362,9 +5362,10 @@ in the next slot.
 A write of ``ECC_INJECT`` with bit 30 set cancels a pending command and
 stores nothing else. ``ECC_INJECT`` bit 31 reads 0 from the next cycle. An
 injection write that the RAM's write port takes in the cycle of the cancel
-or before it is made, and no later one is. With no command pending, bit 30 does
-nothing. A command that cannot complete, because N is 0 or because its
-RAM skips every slot, is ended this way.
+or before it is made, and no later one is. A command that cannot complete,
+because N is 0 or because its RAM skips every slot, is ended this way. With
+no command pending, a write with bit 30 set stores nothing and starts no
+command, whatever its other bits hold.
 
 The RAM instances are numbered as given in the following table, where p is
 the port and b the bank or buffer. The bank is the RAM's own bank 0 or 1,

@@ -148,6 +148,7 @@ module gdb_regs_ecc
   logic                                         clear;
   logic                                         target_write;
   logic                                         inject_write;
+  logic                                         cancel_write;
   logic                                         cancel;
   logic                                         start;
   logic                                         busy;
@@ -221,11 +222,12 @@ module gdb_regs_ecc
   assign target_write = writing && (word_index == GLOBAL_ECC_TARGET);
   assign inject_write = writing && (word_index == GLOBAL_ECC_INJECT);
 
-  // Bit 30 cancels only a pending command, and bit 31 starts only when none
-  // is pending. Any other write while a command is pending is refused.
+  // A write with bit 30 set stores and starts nothing, and ends the command
+  // if one is pending. Any other write while a command is pending is refused.
   assign inject_image = ((inject_r & ~byte_mask) | write_bits) & INJECT_MASK;
-  assign cancel = inject_write && pending_r && write_bits[INJECT_CANCEL];
-  assign start = inject_write && !pending_r && write_bits[INJECT_START];
+  assign cancel_write = inject_write && write_bits[INJECT_CANCEL];
+  assign cancel = cancel_write && pending_r;
+  assign start = inject_write && !cancel_write && !pending_r && write_bits[INJECT_START];
   assign busy = (target_write || inject_write) && pending_r && !cancel;
   assign refused = start && !command_ok;
   assign accept = start && command_ok;
@@ -282,7 +284,7 @@ module gdb_regs_ecc
       if (target_write && !pending_r) begin
         target_r <= ((target_r & ~byte_mask) | write_bits) & TARGET_MASK;
       end
-      if (inject_write && !pending_r && !refused) begin
+      if (inject_write && !cancel_write && !pending_r && !refused) begin
         inject_r <= inject_image;
       end
       if (accept) begin

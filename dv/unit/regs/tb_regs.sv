@@ -2577,8 +2577,10 @@ module tb_regs #(
     read_expect(ADDR_ECC_TARGET, 32'h007F_3FFF, "target fields");
     apb(1, ADDR_ECC_TARGET, 32'h0, 4'h2, data, error, waits);
     read_expect(ADDR_ECC_TARGET, 32'h007F_00FF, "target byte 1 written alone");
-    write_word(ADDR_ECC_INJECT, 32'h7FFF_FFFF);
-    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "command fields, cancel without a command");
+    write_word(ADDR_ECC_INJECT, 32'h3FFF_FFFF);
+    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "command fields");
+    write_word(ADDR_ECC_INJECT, 32'h7FFF_0000);
+    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "fields kept by a cancel without a command");
     expect_true(!inject_valid, "bit 30 alone starts nothing");
     write_word(ADDR_ECC_TARGET, 0);
     write_word(ADDR_ECC_INJECT, 0);
@@ -2884,6 +2886,11 @@ module tb_regs #(
     read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "a cancel stores nothing else");
     write_word(ADDR_ECC_INJECT, 32'h4000_0000);
     expect_true(!inject_valid, "cancel without a command does nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "cancel without a command stores nothing");
+    write_word(ADDR_ECC_TARGET, ecc_word(75, 0, 4));
+    write_word(ADDR_ECC_INJECT, 32'hC000_0307);
+    expect_true(!inject_valid, "start and cancel together start nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "start and cancel together store nothing");
 
     // Reset ends a pending command
     write_word(ADDR_ECC_INJECT, inject_one(5));
