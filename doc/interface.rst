@@ -5580,3 +5580,18 @@ and drives the injection inputs of every unit from one set of outputs,
 ``o_inject_valid`` to ``o_inject_two``. It counts the errors of its own
 table RAMs in the same way, and takes its own scrub slot on
 ``i_scrub_slot`` (section 5.8).
+
+The register unit also takes the error flag of every live window answer
+(section 5.6), as given in the following table.
+
+.. table:: Live window read error of the register unit
+
+   ==========================  =====  ======  ==================================================================
+   Port                        Dir    Width   Meaning
+   ==========================  =====  ======  ==================================================================
+   ``i_host_read_error``       in     1 each  ``o_host_read_error`` of the occupancy, credit, estimate and
+                                              supervisor window owners, high only with the owner's
+                                              ``o_host_read_done``. A read answered with it high ends with
+                                              ``PSLVERR`` and reads 0 (section 18.6). The activity window
+                                              has none
+   ==========================  =====  ======  ==================================================================

@@ -154,6 +154,7 @@ module gdb_regs
     output logic                                o_host_read_word,
     input  logic [HOST_TARGETS-1:0]             i_host_read_done,
     input  logic [HOST_TARGETS-1:0][DATA_W-1:0] i_host_read_data,
+    input  logic [HOST_TARGETS-1:0]             i_host_read_error,
     output logic                                o_activity_clear,
 
     // Scrub interval and slot
@@ -1065,6 +1066,7 @@ module gdb_regs
       .o_host_read_word       (o_host_read_word),
       .i_host_read_done       (i_host_read_done),
       .i_host_read_data       (i_host_read_data),
+      .i_host_read_error      (i_host_read_error),
       .o_timeout_event        (timeout_event),
       .o_activity_clear       (o_activity_clear)
   );

@@ -50,6 +50,7 @@ module gdb_regs_local
     output logic                                o_host_read_word,
     input  logic [HOST_TARGETS-1:0]             i_host_read_done,
     input  logic [HOST_TARGETS-1:0][DATA_W-1:0] i_host_read_data,
+    input  logic [HOST_TARGETS-1:0]             i_host_read_error,
     output logic [   NUM_PORTS-1:0]             o_timeout_event,
     output logic                                o_activity_clear
 );
@@ -63,6 +64,7 @@ module gdb_regs_local
   logic                 host_read_timeout;
   logic                 host_read_done;
   logic [   DATA_W-1:0] host_read_data;
+  logic                 host_read_error;
   logic                 activity_clear_r;
 
   // ===========================================================================
@@ -73,12 +75,14 @@ module gdb_regs_local
   // withdrawn, so a stuck owner cannot hang the bus.
   assign host_read_request = i_request_valid && (region_e'(i_request.region) == REGION_HOST_READ);
   always_comb begin
-    host_read_done = 1'b0;
-    host_read_data = '0;
+    host_read_done  = 1'b0;
+    host_read_data  = '0;
+    host_read_error = 1'b0;
     for (int target = 0; target < HOST_TARGETS; target++) begin
       if (32'(i_request.target) == target) begin
-        host_read_done = i_host_read_done[target];
-        host_read_data = i_host_read_data[target];
+        host_read_done  = i_host_read_done[target];
+        host_read_data  = i_host_read_data[target];
+        host_read_error = i_host_read_error[target];
       end
     end
   end
@@ -166,7 +170,7 @@ module gdb_regs_local
       end
       REGION_HOST_READ: begin
         o_response.done  = host_read_answer || host_read_timeout;
-        o_response.error = host_read_timeout;
+        o_response.error = host_read_timeout || (host_read_answer && host_read_error);
         o_response.rdata = host_read_data;
       end
       default: ;
@@ -206,6 +210,10 @@ module gdb_regs_local
   a_host_answer_held :
   assert property (@(posedge i_clk) i_rst_n && (|i_host_read_done) |-> host_read_valid_r)
   else $error("gdb_regs_local: host read answered without a request");
+
+  a_host_error_with_answer :
+  assert property (@(posedge i_clk) i_rst_n |-> ((i_host_read_error & ~i_host_read_done) == '0))
+  else $error("gdb_regs_local: host read error without its answer");
 `endif
 
 endmodule

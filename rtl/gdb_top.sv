@@ -147,6 +147,7 @@ module gdb_top
   logic                                                        host_read_word;
   logic           [   HOST_TARGETS-1:0]                        host_read_done;
   logic           [   HOST_TARGETS-1:0][       APB_DATA_W-1:0] host_read_data;
+  logic           [   HOST_TARGETS-1:0]                        host_read_error;
   logic                                                        activity_clear;
   logic                                                        commit_active;
   logic                                                        shadow_access;
@@ -423,25 +424,27 @@ module gdb_top
     end
   end
 
-  // Host reads of the live windows. The register unit has no
-  // i_host_read_error, so the uncorrectable flags of the occupancy, credit,
-  // estimate and supervisor answers have no reader, and such a read ends
-  // without PSLVERR.
+  // Host reads of the live windows
   assign estimate_read_word = host_read_word ? estimate_read_data[63:32] : estimate_read_data[31:0];
 
   always_comb begin
-    host_read_done                    = '0;
-    host_read_data                    = '0;
-    host_read_done[TARGET_SUPERVISOR] = supervisor_read_done;
-    host_read_data[TARGET_SUPERVISOR] = supervisor_read_data;
-    host_read_done[TARGET_OCCUPANCY]  = occupancy_read_done;
-    host_read_data[TARGET_OCCUPANCY]  = occupancy_read_data;
-    host_read_done[TARGET_CREDIT]     = credit_read_done;
-    host_read_data[TARGET_CREDIT]     = credit_read_data;
-    host_read_done[TARGET_ESTIMATE]   = estimate_read_done;
-    host_read_data[TARGET_ESTIMATE]   = estimate_read_word;
-    host_read_done[TARGET_ACTIVITY]   = activity_read_done;
-    host_read_data[TARGET_ACTIVITY]   = activity_read_data;
+    host_read_done                     = '0;
+    host_read_data                     = '0;
+    host_read_error                    = '0;
+    host_read_done[TARGET_SUPERVISOR]  = supervisor_read_done;
+    host_read_data[TARGET_SUPERVISOR]  = supervisor_read_data;
+    host_read_error[TARGET_SUPERVISOR] = supervisor_read_error;
+    host_read_done[TARGET_OCCUPANCY]   = occupancy_read_done;
+    host_read_data[TARGET_OCCUPANCY]   = occupancy_read_data;
+    host_read_error[TARGET_OCCUPANCY]  = occupancy_read_error;
+    host_read_done[TARGET_CREDIT]      = credit_read_done;
+    host_read_data[TARGET_CREDIT]      = credit_read_data;
+    host_read_error[TARGET_CREDIT]     = credit_read_error;
+    host_read_done[TARGET_ESTIMATE]    = estimate_read_done;
+    host_read_data[TARGET_ESTIMATE]    = estimate_read_word;
+    host_read_error[TARGET_ESTIMATE]   = estimate_read_error;
+    host_read_done[TARGET_ACTIVITY]    = activity_read_done;
+    host_read_data[TARGET_ACTIVITY]    = activity_read_data;
   end
 
   gdb_regs #(
@@ -554,6 +557,7 @@ module gdb_top
       .o_host_read_word               (host_read_word),
       .i_host_read_done               (host_read_done),
       .i_host_read_data               (host_read_data),
+      .i_host_read_error              (host_read_error),
       .o_activity_clear               (activity_clear),
       .o_scrub_interval               (scrub_interval),
       .o_scrub_interval_write         (scrub_interval_write),

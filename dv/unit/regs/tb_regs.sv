@@ -453,6 +453,7 @@ module tb_regs #(
   logic host_read_word;
   logic [4:0] host_read_done;
   logic [4:0][31:0] host_read_data;
+  logic [4:0] host_read_error;
   logic activity_clear;
 
   logic [31:0] scrub_interval;
@@ -579,6 +580,7 @@ module tb_regs #(
       .o_host_read_word       (host_read_word),
       .i_host_read_done       (host_read_done),
       .i_host_read_data       (host_read_data),
+      .i_host_read_error      (host_read_error),
       .o_activity_clear       (activity_clear),
       .o_scrub_interval       (scrub_interval),
       .o_scrub_interval_write (scrub_interval_write),
@@ -650,6 +652,7 @@ module tb_regs #(
   regs_port_model model[P];
   int host_read_delay;
   int host_read_wait;
+  bit host_read_bad;
   int swap_cycle[P];
   int live_delay_seen;
   int active_eqd_max[P];
@@ -707,14 +710,16 @@ module tb_regs #(
   endtask
 
   // Owners of the host read windows answer after host_read_delay cycles, or
-  // never when it is negative.
+  // never when it is negative, with the error flag when host_read_bad is set.
   always @(negedge clk) begin
-    host_read_done = '0;
+    host_read_done  = '0;
+    host_read_error = '0;
     if (!rst_n || !host_read_valid) begin
       host_read_wait = 0;
     end else begin
       if ((host_read_delay >= 0) && (host_read_wait == host_read_delay)) begin
-        host_read_done[host_read_target] = 1'b1;
+        host_read_done[host_read_target]  = 1'b1;
+        host_read_error[host_read_target] = host_read_bad;
       end
       host_read_wait++;
     end
@@ -3467,6 +3472,30 @@ module tb_regs #(
     apb(0, ADDR_ACTIVITY + 4 * 18, 0, 0, data, error, waits);
     expect_true(error, "activity past the last counter");
     write_word(ADDR_ACTIVITY_CLEAR, 1);
+
+    // An answer with the owner's error flag ends with PSLVERR and reads 0,
+    // and is no time-out.
+    host_read_bad = 1;
+    host_read_delay = 0;
+    apb(0, port_base(0) + OFF_OCCUPANCY + 8 * 17, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable occupancy read");
+    expect_equal(waits, 2, "uncorrectable read answered at once");
+    host_read_delay = 7;
+    apb(0, port_base(1) + 'h2000 + 8 * 511 + 4, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable credit read");
+    expect_equal(waits, 9, "uncorrectable read waits for the owner");
+    apb(0, port_base(2) + 'h3000 + 8 * 40, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable estimate read");
+    apb(0, port_base(3) + OFF_SUPERVISOR + 8 * 127 + 4, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable supervisor read");
+    host_read_bad = 0;
+    for (int port = 0; port < P; port++) begin
+      read_expect(port_base(port) + OFF_EVENT_COUNT + 4 * 3, 0,
+                  $sformatf("uncorrectable read of port %0d is no time-out", port));
+    end
+    apb(0, port_base(2) + 'h3000 + 8 * 40, 0, 0, data, error, waits);
+    expect_true(!error && (data == {8'd3, 5'd2, 9'd40, 8'h5A, 1'b0, 1'b0}),
+                "clean estimate read after the error");
     host_read_delay = -1;
     apb(0, port_base(3) + 'h3000, 0, 0, data, error, waits);
     expect_true(error && (data == 0), "host read timed out");

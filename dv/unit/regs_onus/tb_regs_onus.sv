@@ -110,6 +110,7 @@ module tb_regs_onus;
   logic host_read_word;
   logic [4:0] host_read_done;
   logic [4:0][31:0] host_read_data;
+  logic [4:0] host_read_error;
   logic activity_clear;
   logic inject_valid;
 
@@ -218,6 +219,7 @@ module tb_regs_onus;
       .o_host_read_word       (host_read_word),
       .i_host_read_done       (host_read_done),
       .i_host_read_data       (host_read_data),
+      .i_host_read_error      (host_read_error),
       .o_activity_clear       (activity_clear),
       .o_inject_valid         (inject_valid),
       // No RAM of another unit reports an error here.
@@ -284,6 +286,7 @@ module tb_regs_onus;
 
   assign host_read_done = '0;
   assign host_read_data = '0;
+  assign host_read_error = '0;
 
   task automatic expect_equal(longint actual, longint expected, string what);
     if (actual == expected) begin
