@@ -103,11 +103,8 @@ SIZED_TESTS := test_burst_event_onu_out_of_range
 TEST_ARGS_test_burst_event_onu_out_of_range := -G DUT_ONUS_PER_PORT=16
 
 # Tests that fail on a listed known issue (README, Known issues). They still
-# run, and each failure is printed, but it does not fail the target. The two
-# SECDED tests fail on the register unit's first-error word of the SLA
-# columns, its idle cancel and its missing host read error input, and on the
-# reference model's ECC_FIRST after a clear.
-KNOWN_FAILING := test_ecc_error_reporting test_ecc_inject_scrub
+# run, and each failure is printed, but it does not fail the target.
+KNOWN_FAILING :=
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/unit/,$(addsuffix .result,$(UNIT_TESTS))) \
                 $(addprefix $(BUILD)/test/top/,$(addsuffix .result,$(TESTS)))
