@@ -453,6 +453,7 @@ module tb_regs #(
   logic host_read_word;
   logic [4:0] host_read_done;
   logic [4:0][31:0] host_read_data;
+  logic [4:0] host_read_error;
   logic activity_clear;
 
   logic [31:0] scrub_interval;
@@ -579,6 +580,7 @@ module tb_regs #(
       .o_host_read_word       (host_read_word),
       .i_host_read_done       (host_read_done),
       .i_host_read_data       (host_read_data),
+      .i_host_read_error      (host_read_error),
       .o_activity_clear       (activity_clear),
       .o_scrub_interval       (scrub_interval),
       .o_scrub_interval_write (scrub_interval_write),
@@ -650,6 +652,7 @@ module tb_regs #(
   regs_port_model model[P];
   int host_read_delay;
   int host_read_wait;
+  bit host_read_bad;
   int swap_cycle[P];
   int live_delay_seen;
   int active_eqd_max[P];
@@ -707,14 +710,16 @@ module tb_regs #(
   endtask
 
   // Owners of the host read windows answer after host_read_delay cycles, or
-  // never when it is negative.
+  // never when it is negative, with the error flag when host_read_bad is set.
   always @(negedge clk) begin
-    host_read_done = '0;
+    host_read_done  = '0;
+    host_read_error = '0;
     if (!rst_n || !host_read_valid) begin
       host_read_wait = 0;
     end else begin
       if ((host_read_delay >= 0) && (host_read_wait == host_read_delay)) begin
-        host_read_done[host_read_target] = 1'b1;
+        host_read_done[host_read_target]  = 1'b1;
+        host_read_error[host_read_target] = host_read_bad;
       end
       host_read_wait++;
     end
@@ -2577,8 +2582,10 @@ module tb_regs #(
     read_expect(ADDR_ECC_TARGET, 32'h007F_3FFF, "target fields");
     apb(1, ADDR_ECC_TARGET, 32'h0, 4'h2, data, error, waits);
     read_expect(ADDR_ECC_TARGET, 32'h007F_00FF, "target byte 1 written alone");
-    write_word(ADDR_ECC_INJECT, 32'h7FFF_FFFF);
-    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "command fields, cancel without a command");
+    write_word(ADDR_ECC_INJECT, 32'h3FFF_FFFF);
+    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "command fields");
+    write_word(ADDR_ECC_INJECT, 32'h7FFF_0000);
+    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "fields kept by a cancel without a command");
     expect_true(!inject_valid, "bit 30 alone starts nothing");
     write_word(ADDR_ECC_TARGET, 0);
     write_word(ADDR_ECC_INJECT, 0);
@@ -2884,6 +2891,11 @@ module tb_regs #(
     read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "a cancel stores nothing else");
     write_word(ADDR_ECC_INJECT, 32'h4000_0000);
     expect_true(!inject_valid, "cancel without a command does nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "cancel without a command stores nothing");
+    write_word(ADDR_ECC_TARGET, ecc_word(75, 0, 4));
+    write_word(ADDR_ECC_INJECT, 32'hC000_0307);
+    expect_true(!inject_valid, "start and cancel together start nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "start and cancel together store nothing");
 
     // Reset ends a pending command
     write_word(ADDR_ECC_INJECT, inject_one(5));
@@ -3006,6 +3018,32 @@ module tb_regs #(
     write_word(ADDR_ECC_CLEAR, 1);
     read_scrub_writes(0, "clear empties the scrub writes");
     read_expect(ADDR_ECC_FIRST, 0, "clear empties the first error");
+  endtask
+
+  // A double error that only the scrub finds is reported at the word the
+  // scrub read, in an SLA column of the active and of the shadow bank and in
+  // a size column. No host or datapath read of these columns comes first.
+  task automatic test_ecc_sla_scrub_first();
+    int ram  [3];
+    int word [3];
+    int first[3];
+    ram   = '{sla_ram(0, 0, 0), sla_ram(1, 1, 3), sla_ram(3, 1, 5)};
+    word  = '{49, 200, 511};
+    first = '{0, 3, 20};
+    foreach (ram[index]) begin
+      do_reset(3);
+      inject(ram[index], 0, word[index], inject_two_bits(first[index], first[index] + 1),
+             $sformatf("double error in SLA instance %0d", ram[index]));
+      read_count(GROUP_TABLES, 0, 0, "injection counts nothing");
+      read_expect(ADDR_ECC_FIRST, 0, "no first error before the scrub");
+
+      // The injection slot left the scrub address at 0.
+      run_slots(word[index] + 1);
+      read_count(GROUP_TABLES, 0, 1, "scrub read counts the uncorrectable lane");
+      read_scrub_writes(0, "an uncorrectable word is not written back");
+      read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(ram[index], 0, word[index]),
+                  $sformatf("first error of the scrub in SLA instance %0d", ram[index]));
+    end
   endtask
 
   // Checks 22 to 24 on disabled and enabled entries, the repair of a table
@@ -3434,6 +3472,30 @@ module tb_regs #(
     apb(0, ADDR_ACTIVITY + 4 * 18, 0, 0, data, error, waits);
     expect_true(error, "activity past the last counter");
     write_word(ADDR_ACTIVITY_CLEAR, 1);
+
+    // An answer with the owner's error flag ends with PSLVERR and reads 0,
+    // and is no time-out.
+    host_read_bad = 1;
+    host_read_delay = 0;
+    apb(0, port_base(0) + OFF_OCCUPANCY + 8 * 17, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable occupancy read");
+    expect_equal(waits, 2, "uncorrectable read answered at once");
+    host_read_delay = 7;
+    apb(0, port_base(1) + 'h2000 + 8 * 511 + 4, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable credit read");
+    expect_equal(waits, 9, "uncorrectable read waits for the owner");
+    apb(0, port_base(2) + 'h3000 + 8 * 40, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable estimate read");
+    apb(0, port_base(3) + OFF_SUPERVISOR + 8 * 127 + 4, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable supervisor read");
+    host_read_bad = 0;
+    for (int port = 0; port < P; port++) begin
+      read_expect(port_base(port) + OFF_EVENT_COUNT + 4 * 3, 0,
+                  $sformatf("uncorrectable read of port %0d is no time-out", port));
+    end
+    apb(0, port_base(2) + 'h3000 + 8 * 40, 0, 0, data, error, waits);
+    expect_true(!error && (data == {8'd3, 5'd2, 9'd40, 8'h5A, 1'b0, 1'b0}),
+                "clean estimate read after the error");
     host_read_delay = -1;
     apb(0, port_base(3) + 'h3000, 0, 0, data, error, waits);
     expect_true(error && (data == 0), "host read timed out");
@@ -3698,6 +3760,7 @@ module tb_regs #(
     if (ECC_TABLES) begin
       test_reset_and_sweep();
       test_ecc_sla_scrub();
+      test_ecc_sla_scrub_first();
       test_ecc_commit_checks();
       test_ecc_repairs();
       test_ecc_size_and_copy();
