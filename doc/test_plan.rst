@@ -667,10 +667,17 @@ following table, where h is the overhead of the window ONU's profile.
                         eligible, or grants a window that is not due
    ===================  =====================================================================
 
-The test also fails when a port sees fewer lists than frames less one,
-when a list differs from the model, or when no fixed or no latency-critical
-window was due in the whole run. It prints the windows due per port and
-the figure as the sum of missed, moved, resized and unexpected windows. A
+A list with no entry to stream gives no transfer (specification, section
+11.2), so a frame in which nothing is streamed passes only when the
+model's list of its deadline is empty, and otherwise fails in the
+scoreboard. The windows of a frame whose complete list the model expects
+empty are judged by the same rules, as those of a list with no entry. The
+test also fails when the lists streamed on a port and its frames with an
+empty list together number fewer than the frames less one, when a list
+differs from the model, or when no fixed or no latency-critical window was
+due in the whole run. It prints for each port the lists streamed and
+matched, the frames with an empty list and the windows due, and the figure
+as the sum of missed, moved, resized and unexpected windows. A
 probe on a copy of the test wrote a new delay to the ONU of one window in
 the fifth frame of a 10-frame run. The block and the model moved the grant
 alike, and the test failed on each of the five grants after the write,

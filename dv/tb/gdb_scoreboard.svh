@@ -5,6 +5,11 @@
 // A test that wants to see every list extends this class and registers
 virtual class gdb_list_observer;
   pure virtual function void observe_list(gdb_grant_list list, gdb_ref_list expected);
+
+  // A frame that started with no list streamed, where the model's list of
+  // the deadline before it is empty. tick is that frame start.
+  virtual function void observe_empty(int unsigned port, longint tick, gdb_ref_list expected);
+  endfunction
 endclass
 
 class gdb_scoreboard;
@@ -241,31 +246,42 @@ class gdb_scoreboard;
 
   // A port that expects lists must start one in every frame once armed
   function void frame_sync_seen(int unsigned p);
+    gdb_ref_list empty;
     model.frame_sync(p, sample_cycle);
     sampler.frame_start(p);
     sync_ticks[p].push_back(sample_tick);
     if (sync_ticks[p].size() > 8) void'(sync_ticks[p].pop_front());
-    if (expect_lists[p] && armed[p] && !started_in_frame[p] && building[p] == null &&
-        empty_list_expected(p)) begin
-      lists_empty[p]++;
-    end else if (expect_lists[p] && armed[p] && !started_in_frame[p] && building[p] == null) begin
-      lists_missing[p]++;
-      tally.fail($sformatf(
-                 "port %0d: no list published in the frame before cycle %0d", p, sample_cycle));
+    if (expect_lists[p] && armed[p] && !started_in_frame[p] && building[p] == null) begin
+      empty = empty_list_expected(p);
+      if (empty != null) begin
+        lists_empty[p]++;
+        if (verbose) begin
+          $display("[%0d] port %0d frame %0d: the model's list is empty and none was streamed",
+                   sample_cycle, p, empty.frame_count);
+        end
+        foreach (observers[i]) observers[i].observe_empty(p, sample_tick, empty);
+      end else begin
+        lists_missing[p]++;
+        tally.fail($sformatf(
+                   "port %0d: no list published in the frame before cycle %0d", p, sample_cycle));
+      end
     end
     armed[p] = expect_lists[p];
     started_in_frame[p] = 0;
   endfunction
 
   // A list with no entry to stream gives no transfer, so a frame without a
-  // list passes when the model's list of that deadline is empty
-  function bit empty_list_expected(int unsigned p);
+  // list passes when the model's list of that deadline is empty. The empty
+  // list is returned, or null.
+  function gdb_ref_list empty_list_expected(int unsigned p);
     gdb_ref_build item;
+    gdb_ref_list  list;
     item = model.build[p];
-    if (item == null || !item.deadline_seen) return 0;
-    if (!item.resolved) return item.has_solve && item.complete_list.grants.size() == 0;
-    if (item.published_fallback) return item.fallback_list.grants.size() == 0;
-    return item.complete_list.grants.size() == 0;
+    if (item == null || !item.deadline_seen) return null;
+    if (!item.resolved && !item.has_solve) return null;
+    list = (item.resolved && item.published_fallback) ? item.fallback_list : item.complete_list;
+    if (list == null || list.grants.size() != 0) return null;
+    return list;
   endfunction
 
   // Where the port's frame stands at this edge

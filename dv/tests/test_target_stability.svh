@@ -31,6 +31,7 @@ class test_target_stability extends gdb_test_base;
   longint              moved;
   longint              resized;
   longint              unexpected;
+  longint              empty_judged     [NUM_PORTS];
 
   function new();
     super.new("test_target_stability");
@@ -122,16 +123,26 @@ class test_target_stability extends gdb_test_base;
   // position and the unchanged delay give, at the model's start and where
   // it was first granted.
   virtual function void observe_list(gdb_grant_list list, gdb_ref_list expected);
-    gdb_port_setup setup;
-    int unsigned   port;
-    int unsigned   frame;
-    longint        frame_tick;
-
     if (expected == null || list.fallback || !env.scoreboard.expect_lists[list.port]) return;
-    port       = list.port;
-    setup      = env.setups[port];
-    frame      = expected.frame_count;
-    frame_tick = list_frame(list);
+    judge_windows(list.port, list_frame(list), list.grants, expected);
+  endfunction
+
+  // A frame whose complete list the model expects empty streams nothing, and
+  // its windows are judged as those of a list with no entry
+  virtual function void observe_empty(int unsigned port, longint tick, gdb_ref_list expected);
+    grant_t none[$];
+    if (expected.fallback) return;
+    empty_judged[port]++;
+    judge_windows(port, tick - env.framers[port].frame_words, none, expected);
+  endfunction
+
+  function void judge_windows(int unsigned port, longint frame_tick, grant_t grants[$],
+                              gdb_ref_list expected);
+    gdb_port_setup setup;
+    int unsigned   frame;
+
+    setup = env.setups[port];
+    frame = expected.frame_count;
     foreach (setup.active.window[w]) begin
       window_entry_t window;
       standing_e     onu_standing;
@@ -152,7 +163,7 @@ class test_target_stability extends gdb_test_base;
       reserved     = (frame & ((1 << window.period_log2) - 1)) == window.phase;
       allowed      = reserved && (onu_standing == ONU_ALWAYS || (onu_standing == ONU_IF_AWAKE &&
                                                                 expected.view.onu_eligible[onu]));
-      found        = find_window(list.grants, window.alloc);
+      found        = find_window(grants, window.alloc);
       modelled     = find_window(expected.grants, window.alloc);
       overhead     = setup.overhead(onu);
       size         = window.size - overhead;
@@ -207,7 +218,7 @@ class test_target_stability extends gdb_test_base;
              ));
       end else if (found >= 0) begin
         grant_t grant;
-        grant = list.grants[found];
+        grant = grants[found];
         if (first_start[port][w] < 0) first_start[port][w] = grant.start;
         if (grant.start != start || grant.start != first_start[port][w] ||
             (modelled >= 0 && grant.start != expected.grants[modelled].start)) begin
@@ -250,6 +261,42 @@ class test_target_stability extends gdb_test_base;
       end
     end
     forget_hints(port, frame_tick);
+  endfunction
+
+  // Every frame from the arming on either streams a list that matches the
+  // model, or streams nothing where the model's list is empty (specification,
+  // section 11.2). A frame that streams nothing against a list with entries
+  // fails in the scoreboard as it ends.
+  function void check_frames(int unsigned port);
+    longint streamed;
+    longint matched;
+    longint empty;
+    longint missing;
+    streamed = env.scoreboard.lists_seen[port];
+    matched  = env.scoreboard.lists_matched[port];
+    empty    = env.scoreboard.lists_empty[port];
+    missing  = env.scoreboard.lists_missing[port];
+    $display("%s", $sformatf(
+             {"port %0d: %0d lists streamed and %0d matched, %0d frames with an empty list ",
+              "and nothing streamed (%0d complete, judged window by window), %0d frames ",
+              "missing their list, in a run of %0d frames"},
+             port,
+             streamed,
+             matched,
+             empty,
+             empty_judged[port],
+             missing,
+             frames
+             ));
+    check(streamed + empty >= frames - 1, $sformatf(
+          "port %0d: %0d lists streamed and %0d empty, at least %0d frames expected",
+          port,
+          streamed,
+          empty,
+          frames - 1
+          ));
+    check(matched == streamed, $sformatf(
+          "port %0d: %0d of %0d lists matched the model", port, matched, streamed));
   endfunction
 
   // ===========================================================================
@@ -439,7 +486,7 @@ class test_target_stability extends gdb_test_base;
     fixed_total = 0;
     lc_total = 0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      check_lists(p, frames - 1);
+      check_frames(p);
       $display("port %0d: %0d fixed and %0d LC windows due over %0d frames", p, fixed_due[p],
                lc_due[p], frames);
       fixed_total += fixed_due[p];
