@@ -729,9 +729,19 @@ The first run of the split, on commit 500dafe, shared the machine with
 layout and other simulations at a load average of 15 to 38. The ten seeds
 of test 3.45 were stopped after 69 to 178 frames to make room, with no
 failed check. The six seeds of test 4.4 took about 60 to 115 minutes. Five
-passed, and seed 4 failed only its count of streamed lists on port 1
-(README, Known issues), with no window missed, moved, resized or
-unexpected in any seed.
+passed, and seed 4 failed only its count of streamed lists on port 1,
+with no window missed, moved, resized or unexpected in any seed. Port 1
+of that seed has frames whose complete list the model expects empty, and
+such a frame streams nothing. The first of them was frame 11, in which
+none of the three fixed windows is reserved and the two latency-critical
+windows had no hint for the cutoff, so no window was due, and the model's
+solve granted no traffic. The count then took in the frames whose list
+the model expects empty. Seed 4 of 1,667 frames passed
+on commit 1886938 with 32,005 checks in 38 minutes, beside one other seed
+at a load average of 16 to 21. Port 1 streamed 1,528 lists, all matched,
+and had 146 frames with an empty complete list, in none of which a window
+was due. Seed 1 of 300 frames passed on the same commit with 7,358
+checks. The other four seeds were not run again.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
