@@ -668,10 +668,17 @@ following table, where h is the overhead of the window ONU's profile.
                         eligible, or grants a window that is not due
    ===================  =====================================================================
 
-The test also fails when a port sees fewer lists than frames less one,
-when a list differs from the model, or when no fixed or no latency-critical
-window was due in the whole run. It prints the windows due per port and
-the figure as the sum of missed, moved, resized and unexpected windows. A
+A list with no entry to stream gives no transfer (specification, section
+11.2), so a frame in which nothing is streamed passes only when the
+model's list of its deadline is empty, and otherwise fails in the
+scoreboard. The windows of a frame whose complete list the model expects
+empty are judged by the same rules, as those of a list with no entry. The
+test also fails when the lists streamed on a port and its frames with an
+empty list together number fewer than the frames less one, when a list
+differs from the model, or when no fixed or no latency-critical window was
+due in the whole run. It prints for each port the lists streamed and
+matched, the frames with an empty list and the windows due, and the figure
+as the sum of missed, moved, resized and unexpected windows. A
 probe on a copy of the test wrote a new delay to the ONU of one window in
 the fifth frame of a 10-frame run. The block and the model moved the grant
 alike, and the test failed on each of the five grants after the write,
@@ -723,9 +730,19 @@ The first run of the split, on commit 500dafe, shared the machine with
 layout and other simulations at a load average of 15 to 38. The ten seeds
 of test 3.45 were stopped after 69 to 178 frames to make room, with no
 failed check. The six seeds of test 4.4 took about 60 to 115 minutes. Five
-passed, and seed 4 failed only its count of streamed lists on port 1
-(README, Known issues), with no window missed, moved, resized or
-unexpected in any seed.
+passed, and seed 4 failed only its count of streamed lists on port 1,
+with no window missed, moved, resized or unexpected in any seed. Port 1
+of that seed has frames whose complete list the model expects empty, and
+such a frame streams nothing. The first of them was frame 11, in which
+none of the three fixed windows is reserved and the two latency-critical
+windows had no hint for the cutoff, so no window was due, and the model's
+solve granted no traffic. The count then took in the frames whose list
+the model expects empty. Seed 4 of 1,667 frames passed
+on commit 1886938 with 32,005 checks in 38 minutes, beside one other seed
+at a load average of 16 to 21. Port 1 streamed 1,528 lists, all matched,
+and had 146 frames with an empty complete list, in none of which a window
+was due. Seed 1 of 300 frames passed on the same commit with 7,358
+checks. The other four seeds were not run again.
 
 5. Formal proofs, coverage and mutants
 --------------------------------------
