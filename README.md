@@ -103,7 +103,7 @@ this tree. Each names the make target that measured it.
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.66% | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.27% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
-| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected, 275,141 checks passed and 1 failed (seed 4 saw 1,528 lists on port 1 where the test asks for 1,666, see Known issues). A seventh seed of 767 frames, run while seed 3 seemed stalled, also passed (22,417 checks). The run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, at one simulator thread per seed. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
+| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4367 of 4373), branches 99.4% (1411 of 1420). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. The slowest proof took 180 s of its 900 s in this tree's runs on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +44.4 ps (path reports +210.1 ps, second timing run: setup +670.0 ps, hold +29.8 ps) | `make synth` |
@@ -391,5 +391,4 @@ check that is not run and every weakness that is known. CI passes with them.
 | Seven units keep layout figures from before the slew, capacitance and skew checks | `gdb_discovery`, `gdb_burst_supervisor`, `gdb_placer`, `gdb_power`, `gdb_credit_engine` and `gdb_solver` were not laid out again under the new criteria, and the supervisor and placer rows predate their changes of this tree. The equivalence figure of `gdb_frame_timer` is from its earlier layout |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
 | `make power` has run on two units only | It takes any unit and `gdb_top`, and has run on `gdb_power` and `gdb_solver`. The flat `gdb_top` was not ready in time for it |
-| `test_target_stability` fails its own count of lists on one seed | In the 1,667 frames of seed 4 under `make stability`, port 1 streamed 1,528 lists where the test asks for at least one per frame less one. Every streamed list matched the reference model and no window was missed or moved. A list with no entry to stream gives no transfer at all (specification, section 11.2), and the test counts only streamed lists, so the count is thought to miss the frames whose list is empty, which the model does not count for the test. This was not traced to the frame. The seed stays failing in `make stability` |
-| `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen, and a frame whose list the model expects empty is not judged window by window |
+| `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
