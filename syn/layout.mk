@@ -44,13 +44,6 @@ LAYOUT_FIXED_MACROS := fakeregfile_128x64
 # common utilization its edge holds 1,296 pin positions, and at 25% 1,704.
 LAYOUT_FLOORPLAN_gdb_discovery := LAYOUT_UTILIZATION=20
 
-# The register unit holds 122 macros, about two thirds of its area, and 7,325
-# ports, most of them outputs of its active tables. At the common utilization
-# and density its first layout overflowed global routing by 113,779 tracks,
-# behind 42,745 hold buffers at its ports, so it is given the room of gdb_top
-# for its port edge and the channels between its macros.
-LAYOUT_FLOORPLAN_gdb_regs := LAYOUT_UTILIZATION=35 LAYOUT_DENSITY=0.50
-
 # At the common utilization and density the global routes of gdb_top kept an
 # overflow of 2,256 tracks after the router's 30 extra iterations, which left
 # the detailed router to clear it, so the whole block is given more room.
