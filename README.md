@@ -104,10 +104,10 @@ this tree. Each names the make target that measured it.
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.27% | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4367 of 4373), branches 99.4% (1411 of 1420). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. The slowest proof took 180 s of its 900 s in this tree's runs on a loaded machine | `make formal` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4360 of 4366), branches 99.4% (1401 of 1410). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. The slowest proof took 252 s of its 900 s in the CI run of this tree on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +44.4 ps (path reports +210.1 ps, second timing run: setup +670.0 ps, hold +29.8 ps) | `make synth` |
-| Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +160.4 ps, hold +19.3 ps, BC setup +519.0 ps, hold +9.7 ps, 709,863 of 709,863 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the tree of commit e4d122e, which predates the placer's and the Gather's changes of this tree (see Layout) | `make pnr UNITS=gdb_top` |
+| Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL of this tree (see Layout) | `make pnr UNITS=gdb_top` |
 | Size of `gdb_top` after synthesis | none | 585,286 cells, 112,564 flops, 266 RAM macros, 159,510 um2 | `make synth` |
 | Power of `gdb_solver` after layout, typical corner (TT, 0.7 V, 25 C), all allocations active | none | 11.08 mW: internal 9.73, switching 0.83, leakage 0.52, of which the four register files 7.21 mW (65.0%), all 161,994 pins annotated from the run. A tenth active: 11.07 mW | `make power UNITS=gdb_solver` |
 | Power of `gdb_power` after layout, typical corner, all allocations active | none | 0.907 mW: internal 0.719, switching 0.187, leakage 0.002, no RAM macros, all 45,191 pins annotated. A tenth active: 0.905 mW | `make power UNITS=gdb_power` |
@@ -166,9 +166,8 @@ flops. Before the change the ONU and window tables took 24 flop arrays of
 
 ## Layout
 
-`gdb_top` is laid out whole and flat, and the units are laid out on their
-own at full size, with every RAM in the macro that the product uses. The
-layout of `gdb_regs` on its own did not complete (Known issues).
+`gdb_top` is laid out whole and flat, and every unit is laid out on its own
+at full size, with every RAM in the macro that the product uses.
 `make pnr` synthesizes each block of `UNITS` as `make synth` does, takes
 the netlist through the stock OpenROAD flow scripts for ASAP7 with
 `syn/config.mk`, and fails the block on any miss that `syn/check_layout.py`
@@ -178,8 +177,9 @@ out the whole block. One configuration and one constraint file
 hold are timed at the slow (WC) and fast (BC) corners of the platform at
 3,215 ps, and every port that a path reaches has its own minimum and
 maximum delay. From the floorplan on, the virtual clock of the port delays
-follows the built tree. The tools of each step are listed in
-`tools/README.rst`.
+follows the built tree, and from global routing on each corner is timed in
+a timing mode of its own, so that the virtual clock follows the tree of
+that corner. The tools of each step are listed in `tools/README.rst`.
 
 A block passes when every net is routed, the router leaves no DRC or
 antenna violation, no setup or hold slack is negative at either corner, and
@@ -203,6 +203,30 @@ steps `gdb_grant_output` ended with 14 pins over the slew limit, all at
 small hold buffers before macro data pins, and the first flat layout of
 `gdb_top`, with a tenth of each limit in hand, with 73 pins at up to 446 ps
 against 320 ps.
+
+In one timing mode the virtual clock takes a single latency for both
+corners, from the soonest arrival of the fast tree to the last early
+arrival of the slow one, and every port then pays the gap between the two
+trees as hold. After clock tree synthesis of `gdb_regs` its tree reached
+the registers between 280 and 337 ps at BC and between 457 and 533 ps at
+WC. In one mode 6,905 endpoints missed hold before repair, 6,204 of them
+output ports, with a worst of -195.1 ps. With a mode for each corner 55
+endpoints missed, none of them an output, with a worst of -18.8 ps. A
+neighbouring block meets the unit at the same corner, so the modes time the
+ports as the product does. The flow loads the slow corner alone, and the
+steps before global routing time that corner only. The repair at the end of
+clock tree synthesis would see one mode, so it is skipped, and the first
+timing repair is that of global routing.
+
+The first layout of `gdb_regs`, in one mode, stopped its hold repair at
+-202.8 ps on its ports after 42,745 buffers and left a global routing
+overflow of 113,779 tracks. With the modes, at the common 45% utilization
+and 0.60 density, the repair after global routing added 5,910 buffers, and
+the global routes ended 223 tracks over the adjusted capacity with free
+tracks left, so the overflow came from the hold buffers. A layout at the
+35% and 0.50 of `gdb_top` also met every criterion (WC +273.4 and +50.6 ps,
+BC +848.5 and +17.6 ps), with less setup slack and more skew, so the unit
+keeps the common floorplan.
 
 `gdb_top` is drawn at 35% utilization and placed at a density of 0.50
 (`LAYOUT_FLOORPLAN_gdb_top`), where the units take 45% and 0.60. At 45% and
@@ -233,78 +257,68 @@ the table.
 
 | Block | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Router DRC | Routed nets | Slew, capacitance and fan-out | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gdb_top` | 703,579 | 266 | +160.4 | +19.3 | +519.0 | +9.7 | 117.7 | 65.2 | 0 | 709,863 of 709,863 | 0, 0, 0 (largest fan-out 64) | not run |
+| `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
 | `gdb_report_ingress` | 329,518 | 96 | +128.7 | +28.7 | +550.0 | +14.9 | 40.8 | 31.7 | 0 | 333,317 of 333,317 | 0, 0, 0 (64) | Equivalent (272 s) |
+| `gdb_regs` | 202,974 | 122 | +484.5 | +48.7 | +859.4 | +8.8 | 53.4 | 39.2 | 0 | 207,008 of 207,008 | 0, 0, 0 (64) | Equivalent (292 s) |
 | `gdb_traffic_monitor` | 50,741 | 16 | +512.9 | +24.4 | +828.2 | +16.7 | 27.0 | 17.8 | 0 | 51,131 of 51,131 | 0, 0, 0 (64) | Equivalent (99 s) |
+| `gdb_solver` | 40,401 | 4 | +448.5 | +38.1 | +870.8 | +18.8 | 21.4 | 18.2 | 0 | 42,391 of 42,391 | 0, 0, 0 (64) | Equivalent (97 s) |
 | `gdb_grant_output` | 29,481 | 24 | +477.2 | +32.9 | +780.3 | +19.5 | 21.4 | 21.3 | 0 | 30,591 of 30,591 | 0, 0, 0 (64) | Equivalent (26 s) |
-| `gdb_regs` | not completed | | | | | | | | | | | not run |
-| `gdb_frame_timer` | 315 | 0 | +1553.0 | +43.7 | +1845.9 | +20.2 | 2.5 | 2.7 | 0 | 349 of 349 | 0, 0, 0 (39) | Equivalent (6 s), earlier layout |
-| `gdb_discovery` | 4,401 | 0 | +463.1 | +25.0 | +809.9 | +20.1 | not reported | not reported | 0 | 4,662 of 4,662 | not checked | Equivalent (9 s) |
-| `gdb_burst_supervisor` | 26,535 | 4 | +463.1 | +31.2 | +801.4 | +19.1 | not reported | not reported | 0 | 28,130 of 28,130 | not checked | Equivalent (21 s) |
-| `gdb_placer` | 13,244 | 0 | +479.9 | +25.4 | +816.2 | +18.9 | not reported | not reported | 0 | 14,510 of 14,510 | not checked | Equivalent (36 s) |
-| `gdb_power` | 11,486 | 0 | +141.2 | +30.0 | +714.9 | +20.2 | not reported | not reported | 0 | 11,759 of 11,759 | not checked | Equivalent (42 s) |
-| `gdb_credit_engine` | 8,708 | 16 | +562.9 | +27.2 | +846.4 | +20.3 | not reported | not reported | 0 | 10,221 of 10,221 | not checked | Equivalent (25 s) |
-| `gdb_solver` | 41,253 | 4 | +438.6 | +35.2 | +805.2 | +18.0 | not reported | not reported | 0 | 43,243 of 43,243 | not checked | Equivalent (156 s) |
+| `gdb_burst_supervisor` | 24,092 | 4 | +634.8 | +33.5 | +914.3 | +19.3 | 20.1 | 12.1 | 0 | 25,589 of 25,589 | 0, 0, 0 (55) | Equivalent (35 s) |
+| `gdb_placer` | 12,847 | 0 | +675.6 | +41.8 | +933.5 | +18.6 | 17.2 | 10.8 | 0 | 14,186 of 14,186 | 0, 0, 0 (51) | Equivalent (15 s) |
+| `gdb_power` | 11,275 | 0 | +261.3 | +56.1 | +787.7 | +23.2 | 13.7 | 6.9 | 0 | 11,548 of 11,548 | 0, 0, 0 (64) | Equivalent (15 s) |
+| `gdb_credit_engine` | 7,545 | 16 | +630.8 | +47.6 | +931.9 | +20.3 | 20.0 | 16.2 | 0 | 9,058 of 9,058 | 0, 0, 0 (59) | Equivalent (10 s) |
+| `gdb_discovery` | 3,307 | 0 | +583.8 | +43.8 | +896.6 | +19.4 | 13.4 | 8.5 | 0 | 3,575 of 3,575 | 0, 0, 0 (46) | Equivalent (7 s) |
+| `gdb_frame_timer` | 315 | 0 | +1407.7 | +57.4 | +1796.9 | +20.2 | 1.2 | 1.3 | 0 | 349 of 349 | 0, 0, 0 (39) | Equivalent (3 s) |
 
-The rows were measured as follows.
+The rows were measured as follows. Every equivalence run takes no x of the
+reference as free.
 
-- `gdb_top`: on the tree that merged the main line up to its supervisor
-  drain and ingress activity fixes, with the registered walk settings
-  (commit e4d122e, whose RTL is that of b7ce634). It has neither the
-  placer's frame-derived widths, the single Gather charge sum nor the
-  removal of the clock gate wrapper, which landed later. The layout ran
-  with the repair after global routing of this tree. The repair round after
-  detailed routing was then applied to its routed database in the form
-  that `tools/layout_route_repair.tcl` now runs, and the fill, final report
-  and GDS steps were run again behind it. Before that round the layout held
-  +160.4 and -6.6 ps at WC and +519.0 and +1.4 ps at BC, with two pins at
-  up to 328.6 ps against the 320 ps slew limit. The worst hold path ran
-  from the input port `i_burst_event_data[201]` into the supervisor's
-  event FIFO. The round rerouted 11 nets, and the router's DRC count after
-  it was 0. The flow took 4,108 s on two cores and at most 9.6 GB.
-- `gdb_report_ingress`: on the same RTL (b7ce634), with the repair after
-  global routing and without the round after detailed routing, on three
-  cores.
-- `gdb_traffic_monitor`: on the RTL of this release (db01d7d), whose
-  monitor RTL is unchanged since, without either repair step.
-- `gdb_grant_output`: on the RTL of this release, with the repair after
-  global routing and without the round after detailed routing.
-- `gdb_frame_timer`: on the RTL of this release, without either repair
-  step. Its equivalence figure is from the earlier layout.
-- `gdb_solver`: after the Gather kept one ONU charge sum, under the earlier
-  check, before the repair steps.
-- The other units keep the figures of the earlier layout, under the
-  earlier check, which did not fail on slew, capacitance or fan-out and
-  reported no skew. None of them was laid out after this tree's changes
-  to the supervisor's drain, the placer's widths and FIFO clear.
-
-The first flat layout of `gdb_top` ran on the RTL of this release, before
-the walk settings were registered, at 45% utilization and 0.60 density, on
-four cores. It took 5,853 s and at most 10.4 GB, routed all 707,871 nets
-with no DRC violation, and met setup and hold at both corners (WC +86.5
-and +20.6 ps, BC +490.9 and +4.5 ps), but ended with 73 pins over the slew
-limit, which led to the repairs above.
+- `gdb_top`: on commit 08ec48e, with the placer's parallel fit tests, the
+  timing modes and both repair steps, on four cores. Later commits add
+  only assertions to the RTL, so their netlist is the same. The flow took
+  5,513 s after synthesis and at most 13.6 GB, in detailed routing. Its
+  clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
+  flat layout in one timing mode, and the cause was not traced.
+- `gdb_regs`: on commit faeec3d, with the modes and both repair steps, on
+  three cores. The flow took 1,512 s after synthesis and at most 5.7 GB.
+  Its worst hold (+8.8 ps at BC) is internal, from a write-data flop of a
+  window table register file into the macro.
+- `gdb_frame_timer`, `gdb_discovery`, `gdb_credit_engine`, `gdb_power`,
+  `gdb_burst_supervisor` and `gdb_solver`: on commit e1553c8, with the
+  modes and both repair steps, on one core each. Their RTL and settings are
+  those of the final tree.
+- `gdb_placer`: on commit 24246bb, after its parallel fit tests and the
+  removal of its intake epoch tags, with the modes, on one core.
+- `gdb_report_ingress`: on commit b7ce634, in one timing mode for both
+  corners, with the repair after global routing and without the round after
+  detailed routing, on three cores. The ingress RTL has since gained only
+  assertions of the poll sweep.
+- `gdb_traffic_monitor`: on the RTL of release 1.0 (db01d7d), whose
+  monitor RTL is unchanged since, in one timing mode, without either
+  repair step.
+- `gdb_grant_output`: on the RTL of release 1.0, in one timing mode, with
+  the repair after global routing and without the round after detailed
+  routing.
 
 ### Timing of the whole block
 
-The flat layout times the paths between units, the reset tree and the
-ports of the block. The following table gives the worst slack in ps of
-each kind of path in the final flat layout, read from its timing reports.
+The flat layout times every path of the block at once: the paths between
+units, those within each unit, the reset tree from `i_rst_n` and the ports.
+The worst paths that the flow's final report gives are listed in the
+following table, in ps.
 
-| Path kind | Setup WC | Hold |
+| Check | Slack | Path |
 | --- | --- | --- |
-| Between units | +495.1 | +64.8 WC, +19.5 BC |
-| Within one unit | +429.3 | +9.7 BC |
-| Reset input to flops | +801.8 | +94.2 WC |
-| Reset input to outputs (`o_prdata`) | +172.7 | not reported |
-| Worst setup of the block (`i_burst_event_data` to `o_burst_event_ready`) | +160.4 | |
-| Worst hold at a port (an input into the traffic monitor's FIFO) | | +19.3 WC |
+| Setup WC | +253.3 | `i_burst_event_data` into a delay register of the discovery unit |
+| Setup BC | +724.6 | `i_burst_event_data` to `o_burst_event_ready` |
+| Hold WC | +38.8 | `i_burst_event_data` into the traffic monitor's usage FIFO |
+| Hold BC | +15.9 | A write-data flop of a fallback ONU register file into the macro, in the register unit |
 
-The routed flat netlist of `gdb_top` (commit e4d122e) left reset with the
-same three data outputs unknown as the RTL (`make gate-level
-GATE_FROM=routed UNITS=gdb_top`), and `top_smoke` passed on it (15
-checks). `test_end_to_end` did not finish on it in the time of this run,
-and `test_random` was not run on it.
+The earlier flat layout of commit e4d122e, in one timing mode, was read by
+path kind: between units +495.1 ps setup and +19.5 ps hold at BC, within
+one unit +429.3 ps and +9.7 ps, from `i_rst_n` to flops +801.8 ps and
++94.2 ps, and from `i_rst_n` to `o_prdata` +172.7 ps. This layout was not
+read by path kind.
 
 ### Gate level
 
@@ -370,7 +384,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | Item | Reason |
 | --- | --- |
 | Timing margin of `gdb_top` after synthesis is thin on the layout estimate | `make synth` on this tree gives +44.4 ps on the layout estimate and +210.1 ps in the synthesis path reports (second timing run: setup +670.0 ps, hold +29.8 ps). The worst estimated path runs from the allocation register of the ingress write stage into its demand RAM write data, and the worst reported path from the solver's work RAM row register into the Grant stage's product register. The placer's worst reported path, which missed by 23.4 ps from its open flag into its fresh-entry register before its fit tests were split by burst length, now has +439.5 ps. The flat layout gives the block's timing after layout (Layout) |
-| Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree. From `i_rst_n`, WC setup slack is +801.8 ps to flops and +172.7 ps to outputs, and hold is +94.2 ps. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
+| Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
 | The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
@@ -380,15 +394,15 @@ check that is not run and every weakness that is known. CI passes with them.
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
-| Port timing of the laid-out blocks rests on a virtual clock | The flat layout times the paths between units (worst WC setup +495.1 ps, hold +19.5 ps at BC). The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree with one latency for both corners. The worst hold of `gdb_top` before the repair round after detailed routing was at an input port (-6.6 ps), and that round was applied to the routed database by hand, in the form that `make pnr` now runs, so the final figure is not from one uninterrupted `make pnr`, and the DRC report on disk predates the round, after which the router reported 0 violations |
+| Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. The rows of `gdb_report_ingress`, `gdb_traffic_monitor` and `gdb_grant_output` were measured in one mode, with one latency for both corners, which is stricter at the ports. A neighbouring block is not modelled beyond its port delays |
 | Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of `gdb_top`, which is the netlist of synthesis. The routed flat netlist is covered in the section on the timing of the whole block. `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
 | The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. The window walk's FIFOs keep their epoch tags |
-| `gdb_regs` has no full-size layout of its own | At unit level its hold repair stopped at -202.8 ps on its ports after 42,745 buffers, global routing overflowed 113,779 tracks, and the run was killed after 64 minutes, most likely for memory, while the flat `gdb_top` ran beside it. Its logic is laid out only inside the flat `gdb_top`, so no routed register unit has an equivalence proof. Two real attempts were not made at unit level |
-| The flat `gdb_top` has no equivalence proof, and its netlist tests are partial | `make equivalence UNITS=gdb_top` was not run. On the routed netlist the reset check and `top_smoke` passed, `test_end_to_end` did not finish in the session and `test_random` on seed 1 was not run |
-| Seven units keep layout figures from before the slew, capacitance and skew checks | `gdb_discovery`, `gdb_burst_supervisor`, `gdb_placer`, `gdb_power`, `gdb_credit_engine` and `gdb_solver` were not laid out again under the new criteria, and the supervisor and placer rows predate their changes of this tree. The equivalence figure of `gdb_frame_timer` is from its earlier layout |
+| The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
+| Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for the layouts of this tree, except the three rows of the Layout table measured in one mode |
+| CI takes longer than its half-hour aim on a loaded machine | `.ci/run` on a fresh clone of this tree with an empty HOME passed in 6,591 s, of which the coverage step took 4,240 s, while the flat layout, the netlist tests and other simulations shared the eight cores (load 20 to 50). The run of the previous tree took 2,430 s. The longest simulation of the test step took 505 s of its 1,800 s, the Verilator build of the top-level testbench for coverage about 770 s of its 3,600 s, and the slowest proof 252 s of its 900 s. The times of the single coverage runs against their limit of 1,800 s were not read |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
-| `make power` has run on two units only | It takes any unit and `gdb_top`, and has run on `gdb_power` and `gdb_solver`. The flat `gdb_top` was not ready in time for it |
+| `make power` has run on two units only | It takes any unit and `gdb_top`, and has run on `gdb_power` and `gdb_solver`. On the flat `gdb_top` of this tree it was started and stopped before its netlist run of `test_target_activity`, to leave the machine to the netlist tests and the CI run, so the block has no power figure |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
