@@ -4760,16 +4760,17 @@ sweep clears the tables.
 
 The sweep starts in the first cycle in which ``i_rst_n`` is high, called
 cycle 0 here, and lasts ``INIT_SWEEP_CYCLES`` cycles, the larger of
-``ALLOCS_PER_PORT`` and ``2 * GRANTS_PER_LIST`` (512). In cycle c of the
-sweep every protected RAM writes the all-zero codeword into word c of every
-row of its macros that is deeper than c, in all rows at once, and every
-port at once. A RAM held in flops writes zero into its entry c when it is
-deeper than c. No macro row is deeper than ``INIT_SWEEP_CYCLES``, so every
-word of every protected RAM is written. The deepest rows at the product's
-sizes are the 512-word macros of the SLA columns, and the deep RAMs that
-are built of shorter rows are swept in parallel slices: the phase table in
-its 8 rows of 128 words and the hint RAM in its 32 rows of 128 words, both
-in the first 128 cycles. The register unit clears both banks of the SLA,
+``ALLOCS_PER_PORT`` and ``2 * GRANTS_PER_LIST`` (512). A protected RAM is
+swept in slices, each of which has its own write port. In cycle c of the
+sweep every slice that is deeper than c writes the all-zero codeword into
+its word c, in all slices and every port at once. A RAM held in flops
+writes zero into its entry c when it is deeper than c. No slice is deeper
+than ``INIT_SWEEP_CYCLES``, so every word of every protected RAM is
+written. Most RAMs are one slice. The deep RAMs are swept in parallel
+slices: the phase table in its 8 rows of 128 words, in the first 128
+cycles, and the hint RAM in its 8 banks of 512 words, one for each port
+and cutoff slot (section 7.10), in all 512 cycles. Each hint bank is a
+column of 4 macros of 128 words, so its sweep writes one macro at a time. The register unit clears both banks of the SLA,
 ONU and window tables of every port in the same way, so every table entry
 reads as disabled after the sweep. The sweep
 uses no RAM read, so it takes the same number of cycles in every case.

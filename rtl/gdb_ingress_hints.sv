@@ -241,6 +241,12 @@ module gdb_ingress_hints
   localparam int unsigned HINT_CODE_W = code_width(1'b1, WORD_W, WORD_W);
   localparam bit HINT_CODED = BANK_DEPTH * WORD_W > RAM_FLOP_MAX_BITS;
 
+  // The sweep writes bank words 0 to ALLOCS - 1, and the scrub reads every
+  // word of every bank, so a bank must hold exactly ALLOCS words
+  if (BANK_DEPTH != ALLOCS) begin : g_depth_check
+    $error("gdb_ingress_hints: bank depth %0d differs from ALLOCS %0d", BANK_DEPTH, ALLOCS);
+  end
+
   function automatic logic [ERROR_WORD_W-1:0] error_word(logic [ADDR_W-1:0] addr);
     logic [PORT_W-1:0] port;
     logic              slot;
@@ -376,6 +382,7 @@ module gdb_ingress_hints
       .i_write_busy          (hint_store || i_init_write),
       .i_land_valid          (hint_store),
       .i_land_addr           (write_addr),
+      .i_land_read           (1'b0),
       .o_read                (scrub_read),
       .o_read_addr           (scrub_read_addr),
       .i_read_data           (read_data),

@@ -95,13 +95,14 @@ module gdb_ingress_occupancy
 
   // The write stage holds each write for its landing cycle. A read of that
   // word in the landing cycle is not made, and the read answer is taken from
-  // the staged word, or for a staged scrub write from the word as the scrub
-  // read it.
+  // the staged word. A staged scrub or injection write is withdrawn by such
+  // a read, which is answered with the word as the scrub read it.
   logic                              stage_valid_r;
   logic                              stage_scrub_r;
   logic          [      INDEX_W-1:0] stage_addr_r;
   demand_entry_t                     stage_data_r;
   logic                              landing_hit;
+  logic                              scrub_landing_read;
   logic                              landed_r;
   demand_entry_t                     landed_data_r;
   logic                              landed_corrected_r;
@@ -142,6 +143,8 @@ module gdb_ingress_occupancy
   assign landing_hit = i_read_demand && stage_valid_r && (stage_addr_r == entry_index(
       i_read_alloc
   ));
+
+  assign scrub_landing_read = landing_hit && stage_scrub_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,7 +192,8 @@ module gdb_ingress_occupancy
       .i_write_addr        (demand_port_addr),
       .i_write_data        (demand_write ? demand_write_data : demand_scrub_data),
       .i_write_raw         (!demand_write && demand_scrub_raw),
-      .i_write_code        (demand_scrub_code)
+      .i_write_code        (demand_scrub_code),
+      .i_write_cancel      (scrub_landing_read)
   );
 
   gdb_ingress_scrub #(
@@ -212,6 +216,7 @@ module gdb_ingress_occupancy
       .i_write_busy(demand_write),
       .i_land_valid(stage_valid_r && !stage_scrub_r),
       .i_land_addr(stage_addr_r),
+      .i_land_read(scrub_landing_read),
       .o_read(demand_scrub_read),
       .o_read_addr(demand_scrub_addr),
       .i_read_data(demand_array_data),
@@ -316,6 +321,7 @@ module gdb_ingress_occupancy
       .i_write_busy(flight_write),
       .i_land_valid(flight_write),
       .i_land_addr(entry_index(flight_write_alloc)),
+      .i_land_read(1'b0),
       .o_read(flight_scrub_read),
       .o_read_addr(flight_scrub_addr),
       .i_read_data(flight_array_data),

@@ -787,6 +787,29 @@ module gdb_ingress_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_swap |-> !copy_wait_r)
   else $error("gdb_ingress_port: bank swap before the SLA copy of the last swap ended");
 
+  // Rebuild length, counted from its first cycle as cycle 0
+  localparam int unsigned REBUILD_BOUND = ALLOCS + ALLOCS / 32 + 1;
+
+  int unsigned rebuild_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rebuild_start) begin
+      rebuild_cycle_r <= 1;
+    end else if (rebuild_active) begin
+      rebuild_cycle_r <= rebuild_cycle_r + 1;
+    end
+  end
+
+  a_rebuild_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rebuild_active && !rebuild_start |-> (rebuild_cycle_r <= REBUILD_BOUND))
+  else $error("gdb_ingress_port: rebuild still runs %0d cycles after its start", rebuild_cycle_r);
+
+  a_rebuild_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rebuild_start |-> !rebuild_running && !rebuild_insert_r && !walk_active_r)
+  else $error("gdb_ingress_port: rebuild started while a rebuild or a walk runs");
+
   a_rotation_after_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rotation_valid |-> !walk_active_r && frozen_r)

@@ -25,6 +25,7 @@ module gdb_ingress_scrub
     input  logic                  i_write_busy,
     input  logic                  i_land_valid,
     input  logic [    ADDR_W-1:0] i_land_addr,
+    input  logic                  i_land_read,
     output logic                  o_read,
     output logic [    ADDR_W-1:0] o_read_addr,
     input  logic [     WIDTH-1:0] i_read_data,
@@ -116,7 +117,8 @@ module gdb_ingress_scrub
 
   // A newer write of the word, a write taken by the port or a read of the
   // word in the cycle the write reaches the array drops it. A staged RAM
-  // serves a read in that cycle from the word as it was read instead.
+  // learns of that read only in the landing cycle, so the owner withdraws
+  // the staged write there and serves the read from the word as it was read.
   logic [CODE_W-1:0] flip;
   logic              wanted;
   logic              dropped;
@@ -156,11 +158,18 @@ module gdb_ingress_scrub
       end
     end
 
-    assign o_scrub_write = landing_r && !landing_inject_r;
-    assign o_inject_done = landing_r && landing_inject_r;
+    assign o_scrub_write = landing_r && !landing_inject_r && !i_land_read;
+    assign o_inject_done = landing_r && landing_inject_r && !i_land_read;
   end else begin : g_direct
     assign o_scrub_write = o_write && !inject_r;
     assign o_inject_done = o_write && inject_r;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A direct write sees its read in the write cycle through i_read_busy
+    logic unused_land_read;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_land_read = i_land_read;
   end
 
   assign o_before_data          = data_r;
@@ -175,6 +184,12 @@ module gdb_ingress_scrub
   a_slot_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_read |-> !read_r && !write_due_r)
   else $error("gdb_ingress_scrub: slot read while the last slot still runs");
+
+  if (STAGED) begin : g_staged_checks
+    a_land_read_staged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_read |-> g_staged.landing_r)
+    else $error("gdb_ingress_scrub: landing read without a staged scrub write");
+  end
 
   a_inject_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,7 +30,9 @@ module gdb_ram_1r1w
     input  logic [ WIDTH-1:0] i_write_data,
     // Lanes taken from i_write_code as they are, without encoding
     input  logic [ LANES-1:0] i_write_raw = '0,
-    input  logic [CODE_W-1:0] i_write_code = '0
+    input  logic [CODE_W-1:0] i_write_code = '0,
+    // Withdraws a staged write in its landing cycle
+    input  logic              i_write_cancel = 1'b0
 );
 
   // ===========================================================================
@@ -146,7 +148,7 @@ module gdb_ram_1r1w
       write_raw_r  <= i_write_raw;
     end
 
-    assign array_write      = write_r;
+    assign array_write      = write_r && !i_write_cancel;
     assign array_write_addr = write_addr_r;
     assign array_write_word = write_word_r;
     assign array_write_raw  = write_raw_r;
@@ -155,6 +157,13 @@ module gdb_ram_1r1w
     assign array_write_addr = i_write_addr;
     assign array_write_word = write_word;
     assign array_write_raw  = i_write_raw;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A direct write has no landing cycle to withdraw
+    logic unused_cancel;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_cancel = i_write_cancel;
   end
 
   // ===========================================================================
@@ -439,6 +448,12 @@ module gdb_ram_1r1w
     a_flags_zero :
     assert property (@(posedge i_clk) $countones({o_read_corrected, o_read_uncorrectable}) == 0)
     else $error("gdb_ram_1r1w: error flag without stored check bits");
+  end
+
+  if (!WRITE_STAGE) begin : g_direct_cancel
+    a_no_cancel_direct :
+    assert property (@(posedge i_clk) !i_write_cancel)
+    else $error("gdb_ram_1r1w: write cancel without a write stage");
   end
 
   if (WRITE_STAGE) begin : g_staged_reads

@@ -428,6 +428,7 @@ module tb_ingress_ecc (
   int cmd_ram;
   int meet_host_s;
   int meet_host_s2;
+  int meet_host_s3;
   int meet_report;
   int seen_hint_slots;
   int cmd_word;
@@ -486,7 +487,8 @@ module tb_ingress_ecc (
         // demand write landing in s + 1 drops the scrub write and encodes
         // the word again.
         kept = ((ram == FLIGHT_FIRST) && (meet_host_s2 == word))
-            || ((ram == DEMAND_FIRST) && (meet_report == word));
+            || ((ram == DEMAND_FIRST) && (meet_report == word))
+            || ((ram == DEMAND_FIRST) && (meet_host_s3 == word));
         if ((ram == DEMAND_FIRST) && (meet_report == word)) begin
           flips[ram][word] = 0;
         end
@@ -573,9 +575,16 @@ module tb_ingress_ecc (
     step();
     host_read_valid = 1'b0;
 
-    // Cycle s + 3: writes of the demand RAMs, through their write stage
+    // Cycle s + 3: writes of the demand RAMs, through their write stage. A
+    // host read of the word in this landing cycle drops the demand write.
     if (cancel_after == 2) begin
       inject_valid = 1'b0;
+      #1;
+    end
+    if (meet_host_s3 >= 0) begin
+      host_read_valid = 1'b1;
+      host_read_alloc = ALLOC_W'(meet_host_s3);
+      host_read_word  = 1'b0;
       #1;
     end
     check(scrub_writes == 5'(expect_demand_writes), $sformatf(
@@ -586,8 +595,10 @@ module tb_ingress_ecc (
     end
     scrub_slot = keep_high;
     step();
+    host_read_valid = 1'b0;
     meet_host_s  = -1;
     meet_host_s2 = -1;
+    meet_host_s3 = -1;
     meet_report  = -1;
   endtask
 
@@ -712,6 +723,7 @@ module tb_ingress_ecc (
     seen_hint_slots     = 0;
     meet_host_s         = -1;
     meet_host_s2        = -1;
+    meet_host_s3        = -1;
     meet_report         = -1;
     seen_pop_in_rebuild = 0;
     rebuild_cycles      = 0;
@@ -852,6 +864,29 @@ module tb_ingress_ecc (
     host_read(250, 0, read_data, read_error);
     check(!read_error && read_data[23:0] == 24'(demand_of[250]) && sum_corrected == 0,
           "demand word not rewritten by the report that dropped the scrub write");
+
+    // A host read of the demand scrub word in the landing cycle of the scrub
+    // write drops the write. The read returns the word before the scrub,
+    // corrected and counted, and the word keeps its flip.
+    while (scrub_addr[DEMAND_FIRST] != 260) begin
+      run_slot(1'b0);
+      step(2);
+    end
+    inject_now(DEMAND_FIRST, 260, 3, 0, 1'b0);
+    clear_sums();
+    meet_host_s3 = 260;
+    run_slot(1'b0);
+    step(4);
+    check(sum_scrub_writes == 0, $sformatf(
+          "%0d scrub writes with a read in the demand landing cycle, expected 0",
+          sum_scrub_writes));
+    check(sum_corrected == 2, $sformatf(
+          "%0d corrected lanes for the scrub read and the landing read, expected 2",
+          sum_corrected));
+    clear_sums();
+    host_read(260, 0, read_data, read_error);
+    check(!read_error && read_data[23:0] == 24'(demand_of[260]) && sum_corrected == 1,
+          "demand word lost its flip, so the dropped scrub write was made");
 
     // -------------------------------------------------------------------------
     // Link cut and rebuild
