@@ -339,8 +339,10 @@ module gdb_ingress_lists
   logic rotate_write;
 
   assign insert_write = insert && !insert_new_onu;
-  assign unlink_write = i_decision_valid && i_decision_unlink && decision_onu_kept
-                        && !decision.onu_last;
+  // A removed tail also writes its predecessor's link. That link is not
+  // used, but the word is then written by every unlink with a kept
+  // predecessor.
+  assign unlink_write = i_decision_valid && i_decision_unlink && decision_onu_kept;
   assign rotate_write = rotate_apply && !kept_read_data.first;
   assign next_write = insert_write || unlink_write || rotate_write;
 
@@ -349,8 +351,10 @@ module gdb_ingress_lists
       next_write_alloc = ALLOC_W'(i_init_index);
       next_write_data  = '0;
     end else if (i_decision_valid) begin
+      // The link of an entry that ends the walk read uncorrectable, so it is
+      // not passed on
       next_write_alloc = last_kept_alloc_r;
-      next_write_data  = decision.next;
+      next_write_data  = decision.cut ? '0 : decision.next;
     end else if (rotate_r) begin
       next_write_alloc = alloc_tail_r[onu_index(rotate_onu)];
       next_write_data  = alloc_head_r[onu_index(rotate_onu)];

@@ -259,6 +259,7 @@ module tb_ingress_ecc (
   walk_entry_t walk_seen   [$];
   int          decision_at [$];
   int          decision_for[$];
+  bit          unlink_of   [ALLOCS];
 
   always @(posedge i_clk) begin
     if (rst_n && walk_valid) begin
@@ -274,7 +275,7 @@ module tb_ingress_ecc (
     if ((decision_at.size() != 0) && (decision_at[0] == cycle)) begin
       decision_valid  <= 1'b1;
       decision.alloc  <= ALLOC_W'(decision_for[0]);
-      decision.unlink <= 1'b0;
+      decision.unlink <= unlink_of[decision_for[0]];
       decision.clear  <= 1'b0;
       void'(decision_at.pop_front());
       void'(decision_for.pop_front());
@@ -323,6 +324,22 @@ module tb_ingress_ecc (
           seen_first_kept++;
         end
       end
+    end
+  end
+
+  // Link writes of allocation 2's word on port 0 during a decision, and
+  // corrected lanes counted in that word
+  int seen_link_writes;
+  int seen_link_corrected;
+
+  always @(posedge i_clk) begin
+    if (rst_n && decision_valid && dut.g_port[0].u_port.u_lists.link_port_write
+        && (dut.g_port[0].u_port.u_lists.link_port_addr == 2)) begin
+      seen_link_writes++;
+    end
+    if (rst_n && dut.g_port[0].u_port.u_lists.o_link_report.corrected
+        && (dut.g_port[0].u_port.u_lists.o_link_report.word == 2)) begin
+      seen_link_corrected++;
     end
   end
 
@@ -1105,6 +1122,33 @@ module tb_ingress_ecc (
           first_instance,
           first_word
           ));
+
+    // -------------------------------------------------------------------------
+    // Unlink of an ONU's last entry
+    // -------------------------------------------------------------------------
+
+    // Allocation 3 is the tail of ONU 5's list 1, 2, 3. Its unlink writes the
+    // link of its predecessor 2, as every unlink with a kept predecessor
+    // does, so a flip left in that word is cleared.
+    inject_now(LINK_FIRST, 2, 3, 0, 1'b0);
+    busy[0] = 1'b0;
+    step(4);
+    seen_link_writes = 0;
+    seen_link_corrected = 0;
+    unlink_of[3] = 1'b1;
+    cutoff();
+    step(3);
+    run_walk(entries);
+    unlink_of[3] = 1'b0;
+    linked_of[3] = 1'b0;
+    check(seen_link_corrected == 1, $sformatf(
+          "walk counted %0d corrected lanes in link word 2, expected 1", seen_link_corrected));
+    check(seen_link_writes == 1, $sformatf(
+          "unlink of the tail wrote the predecessor's link %0d times, expected 1",
+          seen_link_writes));
+    flips[LINK_FIRST][2] = 0;
+    busy[0] = 1'b0;
+    step(4);
 
     step(10);
     check(seen_first_kept > 0, "no first kept entry of an ONU written");
