@@ -2074,9 +2074,13 @@ The host reads the occupancy window of a port (section 5.2), two words per
 allocation, with the fields of the following table. The register unit
 names the port, the allocation and the word (``i_host_read_word``) and
 holds the request until ``o_host_read_done``. A read is taken in a cycle in
-which the port's demand and flight RAMs have no other read, and
-``o_host_read_done`` is high with the 32-bit word 2 cycles after that
-cycle.
+which the port makes no walk step and applies no FIFO word, poll link or
+write-back word, and ``o_host_read_done`` is high with the 32-bit word 2
+cycles after that cycle. Both window words hold fields of both RAMs, so
+every host read reads and judges the allocation's demand and flight words.
+When either is uncorrectable the answer is 0 with ``o_host_read_error``
+(section 18.6). The linked flag and the poll mark come from flops, which
+carry no code.
 
 .. table:: Occupancy window entry
 
@@ -2216,7 +2220,9 @@ sweep, freeze, walk request or hint slot flops accesses no RAM.
    ===============================================================  ==============================================
    The initialization sweep writes an entry                         Demand, flight and ONU copy RAM writes
    An SLA copy word of any port                                     ONU copy RAM write
-   A report, activation, poll link or write-back word is applied    Demand, flight and ONU copy RAM reads
+   A report is applied                                              Flight and ONU copy RAM reads
+   An activation or poll link is applied                            ONU copy RAM read
+   A write-back word is applied                                     Demand RAM read
    A word in its write stage                                        Demand, flight and link RAM writes
    A demand word in its landing cycle (section 18.5)                Demand RAM write reaching the array
    A walk step                                                      Link, demand and flight RAM reads
@@ -2226,6 +2232,7 @@ sweep, freeze, walk request or hint slot flops accesses no RAM.
    A host read is taken                                             Demand and flight RAM read
    A hint is stored                                                 Hint RAM write
    A placer hint read                                               Hint RAM read
+   A list rebuild visits an allocation                              ONU copy RAM read
    A list rebuild links an allocation                               Link RAM write
    A cycle of a scrub slot (section 18.7)                           Scrub or injection read and write of each RAM
    ===============================================================  ==============================================
@@ -4766,13 +4773,13 @@ sweep every slice that is deeper than c writes the all-zero codeword into
 its word c, in all slices and every port at once. A RAM held in flops
 writes zero into its entry c when it is deeper than c. No slice is deeper
 than ``INIT_SWEEP_CYCLES``, so every word of every protected RAM is
-written. Most RAMs are one slice. The deep RAMs are swept in parallel
-slices: the phase table in its 8 rows of 128 words, in the first 128
-cycles, and the hint RAM in its 8 banks of 512 words, one for each port
-and cutoff slot (section 7.10), in all 512 cycles. Each hint bank is a
-column of 4 macros of 128 words, so its sweep writes one macro at a time. The register unit clears both banks of the SLA,
-ONU and window tables of every port in the same way, so every table entry
-reads as disabled after the sweep. The sweep
+written. The deep RAMs are swept in parallel slices: the phase table in
+its 8 rows of 128 words, in the first 128 cycles, and the hint RAM in its
+8 banks of 512 words, one for each port and cutoff slot (section 7.10), in
+all 512 cycles. Each hint bank is a stack of 4 macros of 128 words, so its
+sweep writes one macro of the stack at a time. The register unit clears
+both banks of the SLA, ONU and window tables of every port in the same
+way, so every table entry reads as disabled after the sweep. The sweep
 uses no RAM read, so it takes the same number of cycles in every case.
 The register unit's sweep also writes entry 0 in every cycle of reset after
 the first, so both table sleep inputs must be low from the second reset
@@ -4844,7 +4851,7 @@ selection rule give them.
    Fallback copy         Register  4      64 x 64      Fallback of the port              Host, background copy                  1 x ``fakeregfile_64x64``       2 x ``fakeregfile_64x64``
    Window copy 0, 1      Register  2      512 x 64     Section 6.11                      Host, background copy                  4 x ``fakeregfile_128x64``      8 x ``fakeregfile_128x64``
    Phase table           Register  1      1,024 x 24   Solver                            Commit walk                            8 x ``fakeregfile_128x64``      8 x ``fakeregfile_128x64``
-   Demand                Ingress   4      512 x 40     Report, walk, host                Report, decision, write-back           4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
+   Demand                Ingress   4      512 x 40     Write-back, walk, host            Report, decision, write-back           4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
    Flight                Ingress   4      512 x 20     Report, walk, host                Report, decision, write-back           4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
    Link                  Ingress   4      512 x 9      Walk                              Insert, decision, rotation, rebuild    4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
    Kept entry            Ingress   4      512 x 17     Rotation                          Decision                               4 x ``fakeregfile_128x64``      4 x ``fakeregfile_128x64``
@@ -5052,26 +5059,68 @@ uncorrectable, the rotation is taken and not applied, and the port's lists
 are rebuilt.
 
 A rebuild of port p starts in the cycle after the decision of the walk's
-last entry, or in the cycle after the rotation is taken. In its first cycle
-it empties p's ring and every ONU list, and keeps the ``linked`` flags and
-poll marks as they are. It then links every allocation whose ``linked``
-flag is set, in ascending index order, one per cycle, at the tail of its
-ONU's list under the ONU of the ingress copy (section 7.12), with the find
-of the poll sweep (section 7.7). Like the sweep it can spend a cycle
-without a link, which the ports do not show, at most one for each group of
-32 allocations. With m allocations linked and n such cycles, its last link
-is made in cycle ``m + n`` of the rebuild, counting its first cycle as 0,
-so it ends at most ``ALLOCS_PER_PORT + ALLOCS_PER_PORT / 32 + 1`` (529)
-cycles after it starts.
+last entry, or, after a bad kept entry, in the second cycle after the
+rotation is taken, which is the cycle in which a rotation to a left-out
+allocation would be applied (section 7.9). In its first cycle it empties
+p's ring and every ONU list, keeps the ``linked`` flags and poll marks as
+they are, and finds the lowest linked allocation with the find of the
+poll sweep (section 7.7). It visits that allocation in the next cycle, and
+in each cycle of a visit it finds the next linked allocation above it. An
+allocation visited in cycle t is linked in cycle t + 1, at the tail of its
+ONU's list under the ONU that the ingress copy (section 7.12) holds in
+cycle t. Like the sweep it can spend a cycle without a visit, which the
+ports do not show, at most one for each group of 32 allocations. With m
+allocations linked and n such cycles, its last visit falls in cycle
+``m + n`` of the rebuild, counting its first cycle as 0, and it ends with
+its last link in cycle ``m + n + 1``, or in cycle 0 when no allocation is
+linked. It therefore ends at most
+``ALLOCS_PER_PORT + ALLOCS_PER_PORT / 32 + 1`` (529) cycles after it
+starts. Because no allocation is linked or unlinked while it runs, no
+group found by the find is empty when it is searched, so n is 0 in every
+rebuild of the port.
 
 While the rebuild runs, p's FIFO is not emptied (section 7.1), its poll
 sweep does not start and its walk start waits, and the bounds of sections
-7.7 and 7.12 count from its end. The rotation of the solve whose walk ended
-early, and any rotation of p taken while the rebuild runs, is taken and not
-applied, because its kept entries describe the old lists. Write-back words
-of p are applied as usual, because they write no link. The new walk order
-is the ascending order of the allocations, from the ONU of the lowest
+7.7 and 7.12 count from its end. Nothing else pauses it. Write-back words
+of p are applied beside it as usual, because they write no link and read
+no ONU. A bank swap and SLA copy of p do not pause it either, so an
+allocation visited during the copy is linked under the ONU of the old or
+the new bank, as its copy word has or has not arrived. One linked under an
+ONU that its new entry does not name is unlinked by the walk's ONU check
+(section 8.3.3), as after a swap (section 7.12). The rotation of the solve
+whose walk ended early is taken and not applied, because its kept entries
+describe the old lists. No other rotation of p comes while the rebuild
+runs, because p's next walk waits for its end. The new walk order is the
+ascending order of the allocations within each ONU, with the ONUs in the
+order of their lowest linked allocations, from the ONU of the lowest
 linked allocation.
+
+The link RAM of a port is written only by the port's own lists. The words
+written by each operation are given in the following table. A link word
+that no row writes keeps its contents, and with them any error, until the
+scrub or a later write reaches it.
+
+.. table:: Link RAM writes
+
+   ================================================  ===============================================================
+   Operation                                         Link word written
+   ================================================  ===============================================================
+   Link of an allocation at the tail of a list that  The old tail's word, with the new allocation. The first
+   is not empty (report, activation, poll, rebuild)  allocation of an ONU writes no word
+   Decision with ``unlink`` of an entry that has a   The predecessor's word, with the link read for the removed
+   kept predecessor in its ONU                       entry, or 0 when that read was uncorrectable. When the
+                                                     removed entry is its ONU's last, the predecessor becomes the
+                                                     tail and the value is not used
+   Rotation to an allocation that is not the first   The old tail's word, with the old head
+   kept entry of its ONU
+   Initialization sweep                              Every word, with 0
+   Scrub, repair or injection write                  The word that the slot read
+   ================================================  ===============================================================
+
+A rebuild therefore writes the word of every linked allocation that is not
+the last of its ONU in the new lists. The words of the other allocations
+are neither read by a walk nor written by the rebuild, so an error left in
+one of them is found by the scrub.
 
 18.5 Bypasses
 -------------
@@ -5084,11 +5133,26 @@ and forwards the corrected data that its stage holds, never a raw
 codeword, and its own flags go with it. A word that the bypass serves
 counts no error, because the RAM read it replaces is not used.
 
+Each demand and flight RAM of the ingress has one bypass register. It
+holds the last word that a datapath write (a report, a write-back, a
+decision or the initialization sweep) put into the RAM, with its
+allocation, until the next datapath write of that RAM replaces it. A
+report or write-back of that allocation takes its old word from the
+register however many cycles later it comes, not only when it follows at
+once. A scrub, repair or injection write to any word of the RAM empties
+the register in the cycle in which the RAM's write port takes it, so the
+next update of every allocation reads the RAM and judges the word it
+reads, the flipped word after an injection included.
+
 The demand RAM's write stage (section 18.3) adds one cycle, the landing
 cycle, in which a written word is on its way to the array. Every read of
 that word in its landing cycle takes the staged data through the bypass,
 whether the reader is a report or activation, a walk step or a host read,
-so no reader meets the write in the macro. A scrub or injection read does
+so no reader meets the write in the macro. When the staged write is a
+scrub, repair or injection write, such a read withdraws it, so the word
+stays in the array as it was (section 18.7). The read then takes the
+word as the scrub read it, corrected, with the flags of that read, and
+counts them like a read of the array. A scrub or injection read does
 not read a word in its landing cycle (section 18.7). ``o_ram_active`` is
 high in the landing cycle (section 7.15), so the occupancy group is awake
 when the word reaches the array.
@@ -5145,7 +5209,13 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                                                  0 or less and X is 0 (section 8.3.1). It gives no catch-up,
                                                  share, fill or extra-only grant, and gives the assured and poll
                                                  grants of section 8.3 as usual
-   Demand or flight      Report, write-back      The word reads as zero, and the result is written whole
+   Flight                Report                  The in-flight words and tag read as 0, so the demand is written
+                                                 as R (section 7.3) and the flight word is written whole with 0.
+                                                 A report reads no demand word, because it replaces the demand
+                                                 and the stamp
+   Demand                Write-back              The demand and stamp read as 0, so both are written as 0, and
+                                                 the flight word is written as usual. A write-back reads no
+                                                 flight word, because it replaces the words and the tag
    Demand or flight      Walk                    The entry's ``demand`` is 0
    Link                  Walk                    The walk ends at the entry, and the lists are rebuilt
                                                  (section 18.4)
@@ -5334,6 +5404,17 @@ takes it, or one cycle later for the masked table RAMs and the demand RAM,
 which register their writes, so every scrub write reaches the array by
 cycle ``s + 3``. A scrub write goes to the copy, bank and port that it
 read, and the scrub reads active and shadow words alike.
+
+The report ingress applies these rules as follows. The hint RAM is one RAM
+for the scrub, with one scrub address over its 4,096 words, although it is
+built of 8 banks (section 17.2). A placer read of any bank in cycle s
+therefore makes it skip the slot, and a hint store to any bank in the
+cycle of its scrub write drops the write. The demand RAM's write port
+takes the scrub write in cycle ``s + 2`` and the word reaches the array in
+``s + 3``. A read of that word in ``s + 3`` is known only in that cycle, so
+the demand RAM withdraws the staged write then (section 18.5), and it is
+not counted in ``SCRUB_WRITES``. A scrub, repair or injection write of the
+demand or flight RAM empties that RAM's bypass register (section 18.5).
 
 ``SCRUB_WRITES`` (section 5.3) adds one for every RAM instance that a scrub
 or repair write reaches, so a repair of two copies adds two. Injection
