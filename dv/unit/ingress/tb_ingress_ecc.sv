@@ -259,6 +259,7 @@ module tb_ingress_ecc (
   walk_entry_t walk_seen   [$];
   int          decision_at [$];
   int          decision_for[$];
+  bit          unlink_of   [ALLOCS];
 
   always @(posedge i_clk) begin
     if (rst_n && walk_valid) begin
@@ -274,7 +275,7 @@ module tb_ingress_ecc (
     if ((decision_at.size() != 0) && (decision_at[0] == cycle)) begin
       decision_valid  <= 1'b1;
       decision.alloc  <= ALLOC_W'(decision_for[0]);
-      decision.unlink <= 1'b0;
+      decision.unlink <= unlink_of[decision_for[0]];
       decision.clear  <= 1'b0;
       void'(decision_at.pop_front());
       void'(decision_for.pop_front());
@@ -323,6 +324,22 @@ module tb_ingress_ecc (
           seen_first_kept++;
         end
       end
+    end
+  end
+
+  // Link writes of allocation 2's word on port 0 during a decision, and
+  // corrected lanes counted in that word
+  int seen_link_writes;
+  int seen_link_corrected;
+
+  always @(posedge i_clk) begin
+    if (rst_n && decision_valid && dut.g_port[0].u_port.u_lists.link_port_write
+        && (dut.g_port[0].u_port.u_lists.link_port_addr == 2)) begin
+      seen_link_writes++;
+    end
+    if (rst_n && dut.g_port[0].u_port.u_lists.o_link_report.corrected
+        && (dut.g_port[0].u_port.u_lists.o_link_report.word == 2)) begin
+      seen_link_corrected++;
     end
   end
 
@@ -428,6 +445,7 @@ module tb_ingress_ecc (
   int cmd_ram;
   int meet_host_s;
   int meet_host_s2;
+  int meet_host_s3;
   int meet_report;
   int seen_hint_slots;
   int cmd_word;
@@ -486,7 +504,8 @@ module tb_ingress_ecc (
         // demand write landing in s + 1 drops the scrub write and encodes
         // the word again.
         kept = ((ram == FLIGHT_FIRST) && (meet_host_s2 == word))
-            || ((ram == DEMAND_FIRST) && (meet_report == word));
+            || ((ram == DEMAND_FIRST) && (meet_report == word))
+            || ((ram == DEMAND_FIRST) && (meet_host_s3 == word));
         if ((ram == DEMAND_FIRST) && (meet_report == word)) begin
           flips[ram][word] = 0;
         end
@@ -573,9 +592,16 @@ module tb_ingress_ecc (
     step();
     host_read_valid = 1'b0;
 
-    // Cycle s + 3: writes of the demand RAMs, through their write stage
+    // Cycle s + 3: writes of the demand RAMs, through their write stage. A
+    // host read of the word in this landing cycle drops the demand write.
     if (cancel_after == 2) begin
       inject_valid = 1'b0;
+      #1;
+    end
+    if (meet_host_s3 >= 0) begin
+      host_read_valid = 1'b1;
+      host_read_alloc = ALLOC_W'(meet_host_s3);
+      host_read_word  = 1'b0;
       #1;
     end
     check(scrub_writes == 5'(expect_demand_writes), $sformatf(
@@ -586,8 +612,10 @@ module tb_ingress_ecc (
     end
     scrub_slot = keep_high;
     step();
+    host_read_valid = 1'b0;
     meet_host_s  = -1;
     meet_host_s2 = -1;
+    meet_host_s3 = -1;
     meet_report  = -1;
   endtask
 
@@ -712,6 +740,7 @@ module tb_ingress_ecc (
     seen_hint_slots     = 0;
     meet_host_s         = -1;
     meet_host_s2        = -1;
+    meet_host_s3        = -1;
     meet_report         = -1;
     seen_pop_in_rebuild = 0;
     rebuild_cycles      = 0;
@@ -852,6 +881,29 @@ module tb_ingress_ecc (
     host_read(250, 0, read_data, read_error);
     check(!read_error && read_data[23:0] == 24'(demand_of[250]) && sum_corrected == 0,
           "demand word not rewritten by the report that dropped the scrub write");
+
+    // A host read of the demand scrub word in the landing cycle of the scrub
+    // write drops the write. The read returns the word before the scrub,
+    // corrected and counted, and the word keeps its flip.
+    while (scrub_addr[DEMAND_FIRST] != 260) begin
+      run_slot(1'b0);
+      step(2);
+    end
+    inject_now(DEMAND_FIRST, 260, 3, 0, 1'b0);
+    clear_sums();
+    meet_host_s3 = 260;
+    run_slot(1'b0);
+    step(4);
+    check(sum_scrub_writes == 0, $sformatf(
+          "%0d scrub writes with a read in the demand landing cycle, expected 0",
+          sum_scrub_writes));
+    check(sum_corrected == 2, $sformatf(
+          "%0d corrected lanes for the scrub read and the landing read, expected 2",
+          sum_corrected));
+    clear_sums();
+    host_read(260, 0, read_data, read_error);
+    check(!read_error && read_data[23:0] == 24'(demand_of[260]) && sum_corrected == 1,
+          "demand word lost its flip, so the dropped scrub write was made");
 
     // -------------------------------------------------------------------------
     // Link cut and rebuild
@@ -1070,6 +1122,33 @@ module tb_ingress_ecc (
           first_instance,
           first_word
           ));
+
+    // -------------------------------------------------------------------------
+    // Unlink of an ONU's last entry
+    // -------------------------------------------------------------------------
+
+    // Allocation 3 is the tail of ONU 5's list 1, 2, 3. Its unlink writes the
+    // link of its predecessor 2, as every unlink with a kept predecessor
+    // does, so a flip left in that word is cleared.
+    inject_now(LINK_FIRST, 2, 3, 0, 1'b0);
+    busy[0] = 1'b0;
+    step(4);
+    seen_link_writes = 0;
+    seen_link_corrected = 0;
+    unlink_of[3] = 1'b1;
+    cutoff();
+    step(3);
+    run_walk(entries);
+    unlink_of[3] = 1'b0;
+    linked_of[3] = 1'b0;
+    check(seen_link_corrected == 1, $sformatf(
+          "walk counted %0d corrected lanes in link word 2, expected 1", seen_link_corrected));
+    check(seen_link_writes == 1, $sformatf(
+          "unlink of the tail wrote the predecessor's link %0d times, expected 1",
+          seen_link_writes));
+    flips[LINK_FIRST][2] = 0;
+    busy[0] = 1'b0;
+    step(4);
 
     step(10);
     check(seen_first_kept > 0, "no first kept entry of an ONU written");
