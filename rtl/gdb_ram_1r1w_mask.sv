@@ -31,7 +31,9 @@ module gdb_ram_1r1w_mask
     input  logic [ WIDTH-1:0] i_write_mask,
     // Lanes taken from i_write_code as they are, without encoding
     input  logic [ LANES-1:0] i_write_raw = '0,
-    input  logic [CODE_W-1:0] i_write_code = '0
+    input  logic [CODE_W-1:0] i_write_code = '0,
+    // Drops the staged write in the cycle in which it would reach the array
+    input  logic              i_write_cancel = 1'b0
 );
 
   // ===========================================================================
@@ -149,12 +151,16 @@ module gdb_ram_1r1w_mask
   // equal bits of a mask. A write taken while awake completes whatever the
   // sleep input does in the next cycle. The encoder sits after the stage.
   // The raw lane selects are not kept, so that synthesis removes them from a
-  // RAM that never writes raw.
+  // RAM that never writes raw. A cancel drops the staged write, so that a
+  // scrub write yields to a read of its word in the cycle it would land.
   (* keep *)logic              write_r;
   (* keep *)logic [ADDR_W-1:0] write_addr_r;
   (* keep *)logic [CODE_W-1:0] write_word_r;
   (* keep *)logic [CODE_W-1:0] write_mask_r;
   logic [ LANES-1:0] write_raw_r;
+  logic              array_write;
+
+  assign array_write = write_r && !i_write_cancel;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,7 +213,7 @@ module gdb_ram_1r1w_mask
     // Write port
     always_ff @(posedge i_clk) begin
       for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-        if (write_r && write_mask[bit_index]) begin
+        if (array_write && write_mask[bit_index]) begin
           memory[write_addr_r][bit_index] <= write_data[bit_index];
         end
       end
@@ -243,14 +249,14 @@ module gdb_ram_1r1w_mask
     localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
     logic [       ROW_W-1:0] read_row;
-    logic [       ROW_W-1:0] read_row_r;
+    logic [        ROWS-1:0] read_rows_r;
     logic [       ROW_W-1:0] write_row;
     logic [MACRO_ADDR_W-1:0] macro_read_addr;
     logic [MACRO_ADDR_W-1:0] macro_write_addr;
     logic [      CODE_W-1:0] write_code;
     logic [    PADDED_W-1:0] padded_write_data;
     logic [    PADDED_W-1:0] padded_write_mask;
-    logic [    PADDED_W-1:0] row_read_data     [2**ROW_W];
+    logic [    PADDED_W-1:0] row_read_data     [ROWS];
 
     // Address split
     if (ROWS > 1) begin : g_rows
@@ -279,10 +285,12 @@ module gdb_ram_1r1w_mask
     assign padded_write_data = PADDED_W'(write_code);
     assign padded_write_mask = PADDED_W'(write_mask_r);
 
-    // Read row select
+    // Read row select, one bit per row. The select is kept decoded so that
+    // the read data path to the decoder starts at the flops, and a row past
+    // the last tile selects nothing and reads as zero.
     always_ff @(posedge i_clk) begin
       if (read_access) begin
-        read_row_r <= read_row;
+        read_rows_r <= ROWS'(1) << read_row;
       end
     end
 
@@ -291,7 +299,13 @@ module gdb_ram_1r1w_mask
     logic [PADDED_W-1:0] read_word;
     /* verilator lint_on UNUSED */
 
-    assign read_word = row_read_data[read_row_r];
+    always_comb begin
+      read_word = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        read_word = read_word | (row_read_data[row] & {PADDED_W{read_rows_r[row]}});
+      end
+    end
+
     assign read_code = read_word[CODE_W-1:0];
 
     // Decoder
@@ -306,19 +320,13 @@ module gdb_ram_1r1w_mask
         .o_uncorrectable(decoded_uncorrectable)
     );
 
-    // Rows past the last tile read as zero, so the read mux has no index
-    // past the end of the array.
-    for (genvar spare = ROWS; spare < 2 ** ROW_W; spare++) begin : g_spare
-      assign row_read_data[spare] = '0;
-    end
-
     // Tiles
     for (genvar tile_row = 0; tile_row < ROWS; tile_row++) begin : g_row
       logic read_enable;
       logic write_enable;
 
       assign read_enable  = read_access && (read_row == ROW_W'(tile_row));
-      assign write_enable = write_r && (write_row == ROW_W'(tile_row));
+      assign write_enable = array_write && (write_row == ROW_W'(tile_row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic [MACRO_WIDTH-1:0] write_data;
@@ -470,8 +478,12 @@ module gdb_ram_1r1w_mask
 
   a_no_read_of_staged_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   read_access && write_r |-> (i_read_addr != write_addr_r))
+                   read_access && array_write |-> (i_read_addr != write_addr_r))
   else $error("gdb_ram_1r1w_mask: read of word %0d in the cycle it is written", i_read_addr);
+
+  a_cancel_of_staged_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_cancel |-> write_r)
+  else $error("gdb_ram_1r1w_mask: cancel without a staged write");
 `endif
 
 endmodule

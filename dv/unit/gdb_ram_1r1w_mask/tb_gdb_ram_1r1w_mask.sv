@@ -351,6 +351,144 @@ module tb_gdb_ram_1r1w_mask;
   end
 
   // ===========================================================================
+  // Cancel of a staged write
+  // ===========================================================================
+
+  // A window copy in macros and a flop array. A write is cancelled in the
+  // cycle in which it would reach the array, once with a read of its word in
+  // that cycle and once alone, and a write that is not cancelled lands.
+  localparam int unsigned CANCEL_RUNS = 2;
+  localparam int unsigned CANCEL_DEPTH[CANCEL_RUNS] = '{512, 32};
+  localparam int unsigned CANCEL_CHECKS = 6;
+
+  wire [31:0] cancel_passed[CANCEL_RUNS];
+  wire [31:0] cancel_failed[CANCEL_RUNS];
+  wire        cancel_done  [CANCEL_RUNS];
+
+  for (genvar run = 0; run < CANCEL_RUNS; run++) begin : g_cancel
+    localparam int unsigned DEPTH = CANCEL_DEPTH[run];
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+    logic              read;
+    logic [ADDR_W-1:0] read_addr;
+    logic [      63:0] read_data;
+    logic [       1:0] read_corrected;
+    logic [       1:0] read_uncorrectable;
+    logic              write;
+    logic [ADDR_W-1:0] write_addr;
+    logic [      63:0] write_data;
+    logic              cancel;
+    int unsigned       passed;
+    int unsigned       failed;
+    bit                done;
+
+    gdb_ram_1r1w_mask #(
+        .DEPTH (DEPTH),
+        .WIDTH (64),
+        .SECDED(1'b1),
+        .LANE_W(32)
+    ) u_dut (
+        .i_clk               (clk),
+        .i_rst_n             (rst_n),
+        .i_sleep             (1'b0),
+        .i_read              (read),
+        .i_read_addr         (read_addr),
+        .o_read_data         (read_data),
+        .o_read_corrected    (read_corrected),
+        .o_read_uncorrectable(read_uncorrectable),
+        .o_read_code         (),
+        .i_write             (write),
+        .i_write_addr        (write_addr),
+        .i_write_data        (write_data),
+        .i_write_mask        ('1),
+        .i_write_cancel      (cancel)
+    );
+
+    function automatic void check(input bit ok, input string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        $display("ERROR cancel run %0d cycle %0d: %s", run, cycle, what);
+      end
+    endfunction
+
+    task automatic put(input int address, input logic [63:0] data);
+      write      <= 1'b1;
+      write_addr <= ADDR_W'(address);
+      write_data <= data;
+      @(posedge clk);
+      write <= 1'b0;
+    endtask
+
+    task automatic get(input int address, input logic [63:0] expected, input string what);
+      read      <= 1'b1;
+      read_addr <= ADDR_W'(address);
+      @(posedge clk);
+      read <= 1'b0;
+      @(posedge clk);
+      check((read_data === expected) && (read_corrected === '0) && (read_uncorrectable === '0),
+            $sformatf("%s: read %h, expected %h", what, read_data, expected));
+    endtask
+
+    initial begin
+      read       = 1'b0;
+      read_addr  = '0;
+      write      = 1'b0;
+      write_addr = '0;
+      write_data = '0;
+      cancel     = 1'b0;
+      passed     = 0;
+      failed     = 0;
+      done       = 1'b0;
+      wait (rst_n);
+      @(posedge clk);
+      put(5, 64'h0123_4567_89AB_CDEF);
+      put(6, 64'h1111_2222_3333_4444);
+      put(7, 64'h5555_6666_7777_8888);
+      @(posedge clk);
+
+      // Cancel with a read of the word in the landing cycle, which returns
+      // the word as stored before
+      put(5, 64'hDEAD_BEEF_0000_0001);
+      cancel    <= 1'b1;
+      read      <= 1'b1;
+      read_addr <= ADDR_W'(5);
+      @(posedge clk);
+      cancel <= 1'b0;
+      read   <= 1'b0;
+      @(posedge clk);
+      check(read_data === 64'h0123_4567_89AB_CDEF, "read in the landing cycle returns the old word");
+      get(5, 64'h0123_4567_89AB_CDEF, "cancelled write with a read dropped");
+
+      // Cancel alone
+      put(6, 64'hDEAD_BEEF_0000_0002);
+      cancel <= 1'b1;
+      @(posedge clk);
+      cancel <= 1'b0;
+      get(6, 64'h1111_2222_3333_4444, "cancelled write dropped");
+
+      // A cancel drops only the write staged in its own cycle
+      put(7, 64'hDEAD_BEEF_0000_0003);
+      put(6, 64'hDEAD_BEEF_0000_0004);
+      cancel <= 1'b1;
+      @(posedge clk);
+      cancel <= 1'b0;
+      get(7, 64'hDEAD_BEEF_0000_0003, "write before the cancelled one lands");
+      get(6, 64'h1111_2222_3333_4444, "write staged in the cancel cycle dropped");
+      put(6, 64'hDEAD_BEEF_0000_0005);
+      @(posedge clk);
+      get(6, 64'hDEAD_BEEF_0000_0005, "write after a cancel lands");
+      check(passed == CANCEL_CHECKS, $sformatf("%0d cancel checks made", passed));
+      done = 1'b1;
+    end
+
+    assign cancel_passed[run] = passed;
+    assign cancel_failed[run] = failed;
+    assign cancel_done[run]   = done;
+  end
+
+  // ===========================================================================
   // End of test
   // ===========================================================================
 
@@ -362,6 +500,9 @@ module tb_gdb_ram_1r1w_mask;
     end
     for (int run = 0; run < CODE_RUNS; run++) begin
       sum += of_failed ? code_failed[run] : code_passed[run];
+    end
+    for (int run = 0; run < CANCEL_RUNS; run++) begin
+      sum += of_failed ? cancel_failed[run] : cancel_passed[run];
     end
     return sum;
   endfunction
@@ -388,8 +529,10 @@ module tb_gdb_ram_1r1w_mask;
   initial begin
     int unsigned passed;
     int unsigned failed;
+    int unsigned failed_early;
     bit          finished;
     cycle = 0;
+    failed_early = 0;
     if (!$value$plusargs("cycles=%d", cycles)) begin
       cycles = DEFAULT_CYCLES;
     end
@@ -405,9 +548,15 @@ module tb_gdb_ram_1r1w_mask;
     join_any
     finished = all_done();
     wait (all_code_done());
+    for (int run = 0; run < CANCEL_RUNS; run++) begin
+      if (!cancel_done[run]) begin
+        $display("ERROR cancel run %0d did not finish", run);
+        failed_early++;
+      end
+    end
     repeat (2) @(posedge clk);
     passed = total(1'b0);
-    failed = total(1'b1);
+    failed = total(1'b1) + failed_early;
     if (!finished) begin
       $display("ERROR watchdog expired at cycle %0d", cycle);
       failed++;
