@@ -828,6 +828,27 @@ module gdb_regs_store
     end
   end
 
+  // A scrub write is dropped when its word is read in the cycle in which it
+  // would reach the array, so the read returns the word as stored before.
+  logic [     ONU_COPIES-1:0] onu_cancel;
+  logic [  WINDOW_COPIES-1:0] window_cancel;
+  logic [      NUM_PORTS-1:0] fallback_cancel;
+  logic [ONU_TABLE_COPIES-1:0] onu_landed;
+  logic [  WINDOW_COPIES-1:0] window_landed;
+
+  always_comb begin
+    for (int copy = 0; copy < ONU_COPIES; copy++) begin
+      onu_cancel[copy] = onu_scrub_landing[copy] && onu_ram_read[copy] &&
+                         (onu_ram_address[copy] == onu_slot_word_r);
+    end
+    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+      window_cancel[copy] = window_scrub_landing[copy] && window_ram_read[copy] &&
+                            (window_ram_address[copy] == window_slot_word_r);
+    end
+    onu_landed    = onu_scrub_landing & ~{|fallback_cancel, onu_cancel};
+    window_landed = window_scrub_landing & ~window_cancel;
+  end
+
   function automatic logic [WORD_W-1:0] lane_mask(logic [LANES-1:0] lanes);
     logic [WORD_W-1:0] mask;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -881,7 +902,8 @@ module gdb_regs_store
         .i_write_data        (wdata),
         .i_write_mask        (wmask),
         .i_write_raw         (wraw),
-        .i_write_code        (wcode)
+        .i_write_code        (wcode),
+        .i_write_cancel      (onu_cancel[copy])
     );
   end
 
@@ -922,7 +944,8 @@ module gdb_regs_store
         .i_write_data        (wdata),
         .i_write_mask        (wmask),
         .i_write_raw         (wraw),
-        .i_write_code        (wcode)
+        .i_write_code        (wcode),
+        .i_write_cancel      (window_cancel[copy])
     );
   end
 
@@ -949,6 +972,9 @@ module gdb_regs_store
     assign scrub_write = onu_scrub_write[FALLBACK_COPY] &&
                          (onu_slot_word_r[ONU_ADDR_W-1-:PORT_W] == PORT_W'(port));
     assign port_write = onu_write && (onu_write_address[ONU_ADDR_W-1-:PORT_W] == PORT_W'(port));
+    assign fallback_cancel[port] = onu_scrub_landing[FALLBACK_COPY] &&
+                                   (onu_write_port == PORT_W'(port)) && read &&
+                                   (read_address == onu_slot_word_r[FALLBACK_ADDR_W-1:0]);
 
     // Held at zero between reads, as for the solver and placer copies
     assign read = i_fallback_read[port] || fallback_slot_read[port];
@@ -999,7 +1025,8 @@ module gdb_regs_store
         .i_write_data        (wdata),
         .i_write_mask        (wmask),
         .i_write_raw         (wraw),
-        .i_write_code        (wcode)
+        .i_write_code        (wcode),
+        .i_write_cancel      (fallback_cancel[port])
     );
 
     always_ff @(posedge i_clk) begin
@@ -1166,11 +1193,10 @@ module gdb_regs_store
   assign o_ecc_first_lane     = onu_first_valid ? onu_first_lane : window_first_lane;
 
   // Scrub writes and injections count as they reach the arrays
-  assign o_scrub_writes = (onu_scrub_landing_inject ? '0 : 4'($countones(onu_scrub_landing))) +
-                          (window_scrub_landing_inject ? '0 :
-                                                         4'($countones(window_scrub_landing)));
-  assign o_inject_done = ((onu_scrub_landing != '0) && onu_scrub_landing_inject) ||
-                         ((window_scrub_landing != '0) && window_scrub_landing_inject);
+  assign o_scrub_writes = (onu_scrub_landing_inject ? '0 : 4'($countones(onu_landed))) +
+                          (window_scrub_landing_inject ? '0 : 4'($countones(window_landed)));
+  assign o_inject_done = ((onu_landed != '0) && onu_scrub_landing_inject) ||
+                         ((window_landed != '0) && window_scrub_landing_inject);
 
   // ===========================================================================
   // Assertions
