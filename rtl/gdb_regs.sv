@@ -367,9 +367,9 @@ module gdb_regs
   logic [ECC_WORD_W-1:0] phase_ecc_word;
   logic phase_scrub_write;
   logic phase_inject_done;
-  logic [7:0] tables_corrected;
-  logic [7:0] tables_uncorrectable;
-  logic [7:0] tables_scrub_writes;
+  logic [NUM_PORTS+1:0][TABLE_LANES_W-1:0] tables_corrected;
+  logic [NUM_PORTS+1:0][TABLE_LANES_W-1:0] tables_uncorrectable;
+  logic [NUM_PORTS+1:0][TABLE_LANES_W-1:0] tables_scrub_writes;
   logic tables_first_valid;
   logic [INSTANCE_W-1:0] tables_first_instance;
   logic [ECC_WORD_W-1:0] tables_first_word;
@@ -883,13 +883,15 @@ module gdb_regs
   // ===========================================================================
 
   // The table group gathers the SLA columns of every port, then the ONU,
-  // window and phase tables, in instance order. The group's input is as wide
-  // as the other units' ports, so a cycle with more lanes than it holds adds
-  // the most it can hold.
+  // window and phase tables, in instance order. Their counts go to the error
+  // registers apart, which add them.
   always_comb begin
-    tables_corrected      = 8'(store_ecc_corrected) + 8'(phase_ecc_corrected);
-    tables_uncorrectable  = 8'(store_ecc_uncorrectable) + 8'(phase_ecc_uncorrectable);
-    tables_scrub_writes   = 8'(store_scrub_writes) + 8'(phase_scrub_write);
+    tables_corrected[NUM_PORTS]       = TABLE_LANES_W'(store_ecc_corrected);
+    tables_uncorrectable[NUM_PORTS]   = TABLE_LANES_W'(store_ecc_uncorrectable);
+    tables_scrub_writes[NUM_PORTS]    = TABLE_LANES_W'(store_scrub_writes);
+    tables_corrected[NUM_PORTS+1]     = TABLE_LANES_W'(phase_ecc_corrected);
+    tables_uncorrectable[NUM_PORTS+1] = TABLE_LANES_W'(phase_ecc_uncorrectable);
+    tables_scrub_writes[NUM_PORTS+1]  = TABLE_LANES_W'(phase_scrub_write);
     tables_first_valid    = 1'b0;
     tables_first_instance = '0;
     tables_first_word     = '0;
@@ -906,9 +908,9 @@ module gdb_regs
       tables_first_lane     = store_ecc_first_lane;
     end
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      tables_corrected     += 8'(sla_ecc_corrected[port]);
-      tables_uncorrectable += 8'(sla_ecc_uncorrectable[port]);
-      tables_scrub_writes  += 8'(sla_scrub_writes[port]);
+      tables_corrected[port]     = TABLE_LANES_W'(sla_ecc_corrected[port]);
+      tables_uncorrectable[port] = TABLE_LANES_W'(sla_ecc_uncorrectable[port]);
+      tables_scrub_writes[port]  = TABLE_LANES_W'(sla_scrub_writes[port]);
       if (sla_ecc_first_valid[port]) begin
         tables_first_valid    = 1'b1;
         tables_first_instance = sla_ecc_first_instance[port];
@@ -918,10 +920,6 @@ module gdb_regs
     end
   end
 
-  function automatic logic [ECC_LANES_W-1:0] saturate(logic [7:0] count);
-    return (count > 8'((1 << ECC_LANES_W) - 1)) ? '1 : ECC_LANES_W'(count);
-  endfunction
-
   // Each counting group has one owner.
   always_comb begin
     ecc_corrected[ECC_GROUP_OCCUPANCY]       = i_ingress_ecc_corrected;
@@ -930,7 +928,7 @@ module gdb_regs
     ecc_corrected[ECC_GROUP_WORK]            = i_solver_ecc_corrected;
     ecc_corrected[ECC_GROUP_LISTS]           = i_grant_ecc_corrected;
     ecc_corrected[ECC_GROUP_SUPERVISOR]      = i_supervisor_ecc_corrected;
-    ecc_corrected[ECC_GROUP_TABLES]          = saturate(tables_corrected);
+    ecc_corrected[ECC_GROUP_TABLES]          = '0;
 
     ecc_uncorrectable[ECC_GROUP_OCCUPANCY]   = i_ingress_ecc_uncorrectable;
     ecc_uncorrectable[ECC_GROUP_CREDIT]      = i_credit_ecc_uncorrectable;
@@ -938,7 +936,7 @@ module gdb_regs
     ecc_uncorrectable[ECC_GROUP_WORK]        = i_solver_ecc_uncorrectable;
     ecc_uncorrectable[ECC_GROUP_LISTS]       = i_grant_ecc_uncorrectable;
     ecc_uncorrectable[ECC_GROUP_SUPERVISOR]  = i_supervisor_ecc_uncorrectable;
-    ecc_uncorrectable[ECC_GROUP_TABLES]      = saturate(tables_uncorrectable);
+    ecc_uncorrectable[ECC_GROUP_TABLES]      = '0;
 
     ecc_first_valid[ECC_GROUP_OCCUPANCY]     = i_ingress_ecc_first_valid;
     ecc_first_valid[ECC_GROUP_CREDIT]        = i_credit_ecc_first_valid;
@@ -978,7 +976,7 @@ module gdb_regs
     ecc_scrub_writes[ECC_GROUP_WORK]         = i_solver_scrub_writes;
     ecc_scrub_writes[ECC_GROUP_LISTS]        = i_grant_scrub_writes;
     ecc_scrub_writes[ECC_GROUP_SUPERVISOR]   = i_supervisor_scrub_writes;
-    ecc_scrub_writes[ECC_GROUP_TABLES]       = saturate(tables_scrub_writes);
+    ecc_scrub_writes[ECC_GROUP_TABLES]       = '0;
 
     ecc_inject_done[ECC_GROUP_OCCUPANCY]     = i_ingress_inject_done;
     ecc_inject_done[ECC_GROUP_CREDIT]        = i_credit_inject_done;
@@ -1009,6 +1007,9 @@ module gdb_regs
       .i_first_word          (ecc_first_word),
       .i_first_lane          (ecc_first_lane),
       .i_scrub_writes        (ecc_scrub_writes),
+      .i_table_corrected     (tables_corrected),
+      .i_table_uncorrectable (tables_uncorrectable),
+      .i_table_scrub_writes  (tables_scrub_writes),
       .i_inject_done         (ecc_inject_done),
       .i_scrub_slot          (i_scrub_slot),
       .o_corrected_added     (ecc_corrected_added),

@@ -10,7 +10,8 @@ module gdb_regs_ecc
     parameter  int unsigned ONUS_PER_PORT    = gdb_pkg::ONUS_PER_PORT,
     parameter  int unsigned GRANTS_PER_LIST  = gdb_pkg::GRANTS_PER_LIST,
     parameter  int unsigned WINDOWS_PER_PORT = gdb_pkg::WINDOWS_PER_PORT,
-    localparam int unsigned DATA_W           = gdb_pkg::APB_DATA_W
+    localparam int unsigned DATA_W           = gdb_pkg::APB_DATA_W,
+    localparam int unsigned TABLE_SOURCES    = NUM_PORTS + 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,6 +32,12 @@ module gdb_regs_ecc
     input logic [ECC_GROUPS-1:0][ ECC_WORD_W-1:0] i_first_word,
     input logic [ECC_GROUPS-1:0][ ECC_LANE_W-1:0] i_first_lane,
     input logic [ECC_GROUPS-1:0][ECC_LANES_W-1:0] i_scrub_writes,
+
+    // Table group: the SLA columns of each port, the ONU and window tables
+    // and the phase table, added to the group's own input
+    input logic [TABLE_SOURCES-1:0][TABLE_LANES_W-1:0] i_table_corrected,
+    input logic [TABLE_SOURCES-1:0][TABLE_LANES_W-1:0] i_table_uncorrectable,
+    input logic [TABLE_SOURCES-1:0][TABLE_LANES_W-1:0] i_table_scrub_writes,
     input logic [ECC_GROUPS-1:0]                  i_inject_done,
     // Only the assertions look at the slot.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -55,7 +62,7 @@ module gdb_regs_ecc
     output logic              o_scrub_interval_write
 );
 
-  localparam int unsigned SUM_W = ECC_LANES_W + $clog2(ECC_GROUPS);
+  localparam int unsigned SUM_W = TABLE_LANES_W + $clog2(ECC_GROUPS + TABLE_SOURCES);
   localparam logic [ECC_COUNT_W-1:0] COUNT_MAX = '1;
 
   // Stored bits of ECC_TARGET and ECC_INJECT
@@ -178,9 +185,14 @@ module gdb_regs_ecc
   logic      [ ECC_GROUPS-1:0][ ECC_WORD_W-1:0] report_word_r;
   logic      [ ECC_GROUPS-1:0][ ECC_LANE_W-1:0] report_lane_r;
   logic      [ ECC_GROUPS-1:0][ECC_LANES_W-1:0] scrub_writes_r;
+  logic      [TABLE_SOURCES-1:0][TABLE_LANES_W-1:0] table_corrected_r;
+  logic      [TABLE_SOURCES-1:0][TABLE_LANES_W-1:0] table_uncorrectable_r;
+  logic      [TABLE_SOURCES-1:0][TABLE_LANES_W-1:0] table_scrub_writes_r;
 
   // Adds
   logic      [      SUM_W-1:0]                  scrub_sum;
+  logic      [ ECC_GROUPS-1:0][     SUM_W-1:0] corrected_sum;
+  logic      [ ECC_GROUPS-1:0][     SUM_W-1:0] uncorrectable_sum;
   logic                                         first_found;
   logic      [ INSTANCE_W-1:0]                  first_instance;
   logic      [ ECC_WORD_W-1:0]                  first_word;
@@ -494,21 +506,29 @@ module gdb_regs_ecc
   // ===========================================================================
 
   // The owners report in the cycle in which the corrected data leave their
-  // wrappers, and the counts are added at the end of the next cycle.
+  // wrappers, and the counts are added at the end of the next cycle. The
+  // sources of the table group are added after the register, because they
+  // come late in their cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      corrected_r       <= '0;
-      uncorrectable_r   <= '0;
-      report_valid_r    <= '0;
-      report_instance_r <= '0;
-      report_word_r     <= '0;
-      report_lane_r     <= '0;
-      scrub_writes_r    <= '0;
+      corrected_r           <= '0;
+      uncorrectable_r       <= '0;
+      report_valid_r        <= '0;
+      report_instance_r     <= '0;
+      report_word_r         <= '0;
+      report_lane_r         <= '0;
+      scrub_writes_r        <= '0;
+      table_corrected_r     <= '0;
+      table_uncorrectable_r <= '0;
+      table_scrub_writes_r  <= '0;
     end else begin
-      corrected_r     <= i_corrected;
-      uncorrectable_r <= i_uncorrectable;
-      report_valid_r  <= i_first_valid;
-      scrub_writes_r  <= i_scrub_writes;
+      corrected_r           <= i_corrected;
+      uncorrectable_r       <= i_uncorrectable;
+      report_valid_r        <= i_first_valid;
+      scrub_writes_r        <= i_scrub_writes;
+      table_corrected_r     <= i_table_corrected;
+      table_uncorrectable_r <= i_table_uncorrectable;
+      table_scrub_writes_r  <= i_table_scrub_writes;
       for (int group = 0; group < ECC_GROUPS; group++) begin
         if (i_first_valid[group]) begin
           report_instance_r[group] <= i_first_instance[group];
@@ -529,7 +549,14 @@ module gdb_regs_ecc
   always_comb begin
     scrub_sum = '0;
     for (int group = 0; group < ECC_GROUPS; group++) begin
-      scrub_sum = scrub_sum + SUM_W'(scrub_writes_r[group]);
+      scrub_sum                = scrub_sum + SUM_W'(scrub_writes_r[group]);
+      corrected_sum[group]     = SUM_W'(corrected_r[group]);
+      uncorrectable_sum[group] = SUM_W'(uncorrectable_r[group]);
+    end
+    for (int source = 0; source < TABLE_SOURCES; source++) begin
+      scrub_sum = scrub_sum + SUM_W'(table_scrub_writes_r[source]);
+      corrected_sum[ECC_GROUP_TABLES] += SUM_W'(table_corrected_r[source]);
+      uncorrectable_sum[ECC_GROUP_TABLES] += SUM_W'(table_uncorrectable_r[source]);
     end
   end
 
@@ -545,18 +572,18 @@ module gdb_regs_ecc
     end else begin
       for (int group = 0; group < ECC_GROUPS; group++) begin
         corrected_count_r[group] <= add_saturating(
-            corrected_count_r[group], SUM_W'(corrected_r[group]), clear
+            corrected_count_r[group], corrected_sum[group], clear
         );
         uncorrectable_count_r[group] <= add_saturating(
-            uncorrectable_count_r[group], SUM_W'(uncorrectable_r[group]), clear
+            uncorrectable_count_r[group], uncorrectable_sum[group], clear
         );
       end
       scrub_count_r <= add_saturating(scrub_count_r, scrub_sum, clear);
     end
   end
 
-  assign o_corrected_added     = |corrected_r;
-  assign o_uncorrectable_added = |uncorrectable_r;
+  assign o_corrected_added     = (|corrected_r) || (|table_corrected_r);
+  assign o_uncorrectable_added = (|uncorrectable_r) || (|table_uncorrectable_r);
 
   // ===========================================================================
   // First uncorrectable lane
@@ -645,7 +672,8 @@ module gdb_regs_ecc
 
     a_first_with_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_first_valid[group] == (i_uncorrectable[group] != '0))
+        i_first_valid[group] == ((i_uncorrectable[group] != '0) ||
+                                 ((group == ECC_GROUP_TABLES) && (i_table_uncorrectable != '0))))
     else $error("gdb_regs_ecc: first error and uncorrectable count of group %0d disagree", group);
   end
 `endif

@@ -214,6 +214,7 @@ package gdb_regs_pkg;
   localparam int unsigned ECC_GROUPS = 7;
   localparam int unsigned ECC_COUNT_W = 16;
   localparam int unsigned ECC_LANES_W = 5;  // lanes or scrub writes of one unit in one cycle
+  localparam int unsigned TABLE_LANES_W = 6;  // the same of one source of the table group
   localparam int unsigned RAM_INSTANCES = 96;
   localparam int unsigned INSTANCE_W = 7;
   localparam int unsigned ECC_WORD_W = 12;
