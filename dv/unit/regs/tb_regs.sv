@@ -295,10 +295,14 @@ endclass
 // Testbench
 // =============================================================================
 
-// The register test runs its tests of the table RAMs' code on their own
-// when ECC_TABLES is set, so that each run keeps within its watchdog.
+// The register test is split into runs so that each needs at most half of
+// its watchdog. ECC_TABLES runs the tests of the table RAMs' code, and
+// otherwise PART selects the directed tests (0) or one half of the random
+// commits (1 and 2), the second half followed by the tests that come after
+// the random commits.
 module tb_regs #(
     parameter bit    ECC_TABLES = 1'b0,
+    parameter int    PART       = 0,
     parameter string NAME       = "tb_regs"
 );
 
@@ -307,6 +311,7 @@ module tb_regs #(
   localparam int P = NUM_PORTS;
   localparam int LIVE_READS = 4;
   localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int RANDOM_COMMITS = 100;
   localparam int SWEEP = 512;
   localparam int TIMEOUT = 8192;
 
@@ -3454,6 +3459,86 @@ module tb_regs #(
     read_count(GROUP_TABLES, 1, 0, "only the host read counted");
   endtask
 
+  // A scrub write of a table copy is dropped when a reader takes its word in
+  // the cycle in which the write would reach the array, and an injection
+  // dropped this way is made in the next slot.
+  task automatic test_ecc_landing_read();
+    onu_entry_t entry;
+    window_entry_t window;
+    bit cancelled;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+
+    // ONU 1 of port 0 is lane 1 of word {0, 0, 0}, the ONU scrub address
+    // after the injection slot. The solver reads it in s + 3.
+    inject(48, 1, onu_word(0, 0, 1), inject_one(4), "flip in ONU copy 0");
+    scrub_slot = 1'b1;
+    step(3);
+    onu_read_valid[0] = 1'b1;
+    onu_read_port[0]  = PORT_W'(0);
+    onu_read_index[0] = ONU_W'(1);
+    #0.5 cancelled = u_dut.u_store.onu_cancel[0];
+    step();
+    onu_read_valid[0] = 1'b0;
+    entry             = onu_read_data[0];
+    scrub_slot        = 1'b0;
+    step(4);
+    expect_true(cancelled, "ONU scrub write cancelled by the read of its word");
+    expect_true(entry == '0, "landing-cycle read returns the stored entry, corrected");
+    read_scrub_writes(0, "dropped ONU scrub write not counted");
+    read_count(GROUP_TABLES, 2, 0, "scrub read and solver read counted");
+    onu_read_valid[0] = 1'b1;
+    step();
+    onu_read_valid[0] = 1'b0;
+    entry             = onu_read_data[0];
+    expect_true(entry == '0, "ONU entry still corrected");
+    step(2);
+    read_count(GROUP_TABLES, 3, 0, "flip still stored after the dropped write");
+
+    // Window 3 of port 0 in window copy 0, read by the placer in s + 3 of
+    // the injection slot
+    write_word(ADDR_ECC_TARGET, ecc_word(55, 1, window_word(0, 0, 3)));
+    write_word(ADDR_ECC_INJECT, inject_one(2));
+    scrub_slot = 1'b1;
+    step(3);
+    window_read_valid = 1'b1;
+    window_read_port  = PORT_W'(0);
+    window_read_index = WINDOW_W'(3);
+    #0.5 cancelled = u_dut.u_store.window_cancel[0];
+    step();
+    window_read_valid = 1'b0;
+    scrub_slot        = 1'b0;
+    step(4);
+    expect_true(cancelled, "window injection write cancelled by the placer read");
+    expect_true(inject_valid, "cancelled injection still pending");
+    run_slots(1);
+    expect_true(!inject_valid, "cancelled injection made in the next slot");
+    read_active_window(0, 3, window);
+    expect_true(window == '0, "window entry corrected after the injection");
+    read_scrub_writes(0, "injection writes not counted");
+  endtask
+
+  // Forty SLA columns read a corrected lane in one slot. Each injected
+  // column keeps its scrub address in its own injection slot while the
+  // others advance, so after forty slots all of them are at word 39.
+  task automatic test_ecc_table_lanes();
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    for (int port = 0; port < P; port++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int column = 0; column < 5; column++) begin
+          inject(sla_ram(port, bank, column), 0, 39, inject_one(column + 3),
+                 $sformatf("flip in SLA instance %0d", sla_ram(port, bank, column)));
+        end
+      end
+    end
+    read_count(GROUP_TABLES, 0, 0, "injections count nothing");
+    run_slots(1);
+    read_count(GROUP_TABLES, 40, 0, "forty corrected lanes of one cycle counted");
+    read_scrub_writes(40, "forty scrub writes of one cycle counted");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -3747,6 +3832,13 @@ module tb_regs #(
   // Test sequence
   // ===========================================================================
 
+  int phase_start_cycle = 0;
+
+  function automatic void phase_end(string name);
+    $display("%s: %s took %0d cycles, %0d in all", NAME, name, cycle - phase_start_cycle, cycle);
+    phase_start_cycle = cycle;
+  endfunction
+
   initial begin
     passed          = 0;
     failed          = 0;
@@ -3759,30 +3851,42 @@ module tb_regs #(
 
     if (ECC_TABLES) begin
       test_reset_and_sweep();
+      phase_end("reset and sweep");
       test_ecc_sla_scrub();
       test_ecc_sla_scrub_first();
       test_ecc_commit_checks();
       test_ecc_repairs();
       test_ecc_size_and_copy();
+      phase_end("SLA and commit checks");
       test_ecc_scrub_skip();
       test_ecc_later_window_read();
       test_ecc_readers();
       test_ecc_window_copy();
       test_ecc_phase_table();
       test_ecc_scrub_drop();
-    end else begin
+      test_ecc_landing_read();
+      test_ecc_table_lanes();
+      phase_end("readers, drops and counts");
+    end else if (PART == 0) begin
       test_reset_and_sweep();
       test_decoder();
       test_commit_basic();
       test_rejections();
       test_write_during_commit();
+      phase_end("commits and rejections");
       test_live();
       test_power_reads();
       test_events();
       test_host_reads();
+      phase_end("live state, events and host reads");
       test_walk_length();
       test_commit_slot();
       test_copy_streams();
+      phase_end("walk length, commit slot and copies");
+    end else begin
+      // Each half draws its own commits from the run's seed.
+      void'($urandom(32'(PART) ^ $urandom()));
+      test_reset_and_sweep();
 
       // Wake sweep reads of random ports share the walk's ONU RAM throughout
       // the random commits.
@@ -3798,22 +3902,30 @@ module tb_regs #(
           power_read_valid = 1'b0;
         end
         begin
-          test_random(200);
+          test_random(RANDOM_COMMITS);
           sweep_noise = 0;
         end
       join
-      test_reset_in_traffic();
-      test_port_reads();
-      test_shared_storage();
-      test_window_copy_last();
-      test_ecc_registers();
-      test_ecc_counts();
-      test_ecc_injection();
-
+      phase_end("random commits");
+      if (PART == 2) begin
+        test_reset_in_traffic();
+        test_port_reads();
+        test_shared_storage();
+        test_window_copy_last();
+        phase_end("reset in traffic, port reads and shared storage");
+        test_ecc_registers();
+        test_ecc_counts();
+        test_ecc_injection();
+        phase_end("error registers, counts and injection");
+      end
+    end
+    if (!ECC_TABLES) begin
       expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
       expect_true(shadow_cycles > 1000, "shadow accesses seen");
     end
     expect_equal(commit_active_orphans, 0, "commit activity only with a busy commit");
+    expect_true(cycle <= WATCHDOG_CYCLES / 2, $sformatf(
+                "run took %0d cycles, at most half of its watchdog", cycle));
 
     $display("%s: %0d passed, %0d failed", NAME, passed, failed);
     if (failed > 0) $fatal(1, "%s: failures", NAME);
