@@ -964,8 +964,8 @@ module tb_regs #(
   int window_copy_holds;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_store.onu_copy_blocked) onu_copy_holds++;
-    if (rst_n && u_dut.u_store.window_copy_blocked) window_copy_holds++;
+    if (rst_n && u_dut.u_store.u_copy.onu_copy_blocked) onu_copy_holds++;
+    if (rst_n && u_dut.u_store.u_copy.window_copy_blocked) window_copy_holds++;
   end
 
   // ===========================================================================
@@ -3085,7 +3085,7 @@ module tb_regs #(
     scrub_slot = 1'b1;
     for (int offset = 0; offset < 6; offset++) begin
       if (offset == 4) scrub_slot = 1'b0;
-      if (u_dut.u_store.g_onu[2].u_ram.i_write) write_at = offset;
+      if (u_dut.u_store.u_rams.g_onu[2].u_ram.i_write) write_at = offset;
       step();
     end
     step(2);
@@ -3229,7 +3229,7 @@ module tb_regs #(
         scrub_slot = 1'b1;
         @(posedge clk);
         landing = u_dut.u_store.onu_write_r;
-        skipped = !u_dut.u_store.g_onu[0].u_ram.i_read;
+        skipped = !u_dut.u_store.u_rams.g_onu[0].u_ram.i_read;
         step(3);
         scrub_slot = 1'b0;
       end
@@ -3240,8 +3240,8 @@ module tb_regs #(
     reads = 0;
     scrub_slot = 1'b1;
     @(posedge clk);
-    if (u_dut.u_store.g_onu[0].u_ram.i_read &&
-        (u_dut.u_store.g_onu[0].u_ram.i_read_addr == onu_word(0, 1, 0))) begin
+    if (u_dut.u_store.u_rams.g_onu[0].u_ram.i_read &&
+        (u_dut.u_store.u_rams.g_onu[0].u_ram.i_read_addr == onu_word(0, 1, 0))) begin
       reads++;
     end
     step(3);
@@ -3478,7 +3478,7 @@ module tb_regs #(
     onu_read_valid[0] = 1'b1;
     onu_read_port[0]  = PORT_W'(0);
     onu_read_index[0] = ONU_W'(1);
-    #0.5 cancelled = u_dut.u_store.onu_cancel[0];
+    #0.5 cancelled = u_dut.u_store.u_rams.onu_cancel[0];
     step();
     onu_read_valid[0] = 1'b0;
     entry             = onu_read_data[0];
@@ -3505,7 +3505,7 @@ module tb_regs #(
     window_read_valid = 1'b1;
     window_read_port  = PORT_W'(0);
     window_read_index = WINDOW_W'(3);
-    #0.5 cancelled = u_dut.u_store.window_cancel[0];
+    #0.5 cancelled = u_dut.u_store.u_rams.window_cancel[0];
     step();
     window_read_valid = 1'b0;
     scrub_slot        = 1'b0;

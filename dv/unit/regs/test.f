@@ -28,6 +28,9 @@ rtl/gdb_regs_copy.sv
 rtl/gdb_regs_local.sv
 rtl/gdb_regs_table_scrub.sv
 rtl/gdb_regs_table_report.sv
+rtl/gdb_regs_store_copy.sv
+rtl/gdb_regs_store_rams.sv
+rtl/gdb_regs_store_scrub.sv
 rtl/gdb_regs_store.sv
 rtl/gdb_regs_reads.sv
 rtl/gdb_regs.sv
