@@ -476,6 +476,11 @@ wait longer.
                          waits for the owning unit's answer or its time-out (section 5.6)
    ====================  ==========================================================================
 
+A write takes effect at the end of the cycle before the one in which
+``PREADY`` ends it, which is the first cycle of the access phase when the
+write has no extra wait state. The other units see the new value, and a
+read returns it, from the cycle in which ``PREADY`` is high.
+
 ``PPROT`` is ignored, so every access is served whatever its protection
 type. ``PSTRB`` is honoured byte by byte on register writes. A write with
 no strobe set is a completed write that changes nothing. Table and
@@ -601,7 +606,8 @@ one cycle, so they always cover the same cycles. The reset value of
 ``SCRUB_INTERVAL`` is 75,937 cycles, and that of ``GLOBAL_IRQ_MASK``
 enables the uncorrectable error interrupt alone. ``ECC_TARGET`` and bits
 16:0 of ``ECC_INJECT`` read back as written, except that a write with bit
-30 set stores nothing. The activity window
+30 set stores nothing. A write with bits 31 and 30 both set is a cancel
+and starts no command (section 18.8). The activity window
 holds the counters in the order of the table of section 14.5, from the
 cycles counter at 0x00100 to the supervisor group at 0x00144.
 
@@ -1039,7 +1045,12 @@ A commit of port p runs the following steps. ``COMMIT_STATUS`` (section
    in port order, lowest first, in the cycle in which the slot is freed.
 3. The outcome is shown when the slot ends. If a check failed, the status
    reads rejected with the error code and entry of the first failing
-   check. Both banks are left as they were.
+   check. Every table and register that the host reads is left as it was
+   in both banks. The walk has still written the size words of the
+   allocations whose entries it read (section 6.5) and, when it failed at
+   a frame phase, the phase entries of the phases before that one
+   (section 6.10). These words are in the shadow bank, no host access
+   reaches them, and the next walk that passes writes them again.
 4. If every check passes, the status reads swap wait. The banks swap in
    the first cycle from the end of the slot on in which ``i_solve_busy``
    of p is low and either the frame start strobe of p is high or p is not
@@ -1161,7 +1172,24 @@ Checks 22 to 24 are made for every entry that the walk reads, enabled or
 not, because an entry that cannot be read cannot be known to be disabled.
 The walk also makes check 24 at each later read of a window, for the
 placement and for each frame phase, and rejects the commit at the first
-such read that fails, with the window as entry. Check 23 covers the five
+such read that fails, with the window as entry.
+
+The walk reads the ONU entry of each enabled allocation again in the SLA
+step, and the SLA entry and ONU entry of each enabled window's allocation
+in the window step. A lane that reads as uncorrectable there rejects the
+commit with code 22 and the ONU, or code 23 and the allocation, as entry.
+On one allocation code 23 comes before 22. On one window the window's own
+words are judged first, so code 24 comes before 23 and 23 before 22, and
+all three come before checks 11 to 18, because the allocation and its ONU
+are known only from readable window words.
+
+The walk reads one entry per cycle and judges it one cycle after its read
+in the ONU step, two in the SLA step and four in the window step. It issues
+no read after the cycle in which a check fails, so a rejected walk has also
+read the one, two or four entries after the failing one, with the ONU and
+SLA reads that go with them. Each of these reads counts the lanes that it
+uses (section 18.9), and one that finds a lane of the shared ONU copy or
+window copy 1 uncorrectable requests a repair (section 18.7). Check 23 covers the five
 SLA words that the walk reads. The size column is written by the walk and
 not read by it. The walk writes the size word of allocation a as 0 in the
 cycle after it reads a's entry, and writes ``ce_words`` over it when it
@@ -1263,7 +1291,9 @@ the new active bank:
   ``enable``, ``onu`` and ``reporting`` at 0, so that no receiver takes a
   field of a bad word (section 18.6).
 - the latency-critical stream carries one word for every enabled window of
-  kind latency-critical, in window order.
+  kind latency-critical, in window order. A window that reads as
+  uncorrectable in either of its two lanes sends no word, because its
+  ``enable``, ``kind`` and ``alloc`` cannot be trusted (section 18.6).
 
 The outputs of the register unit that carry the streams and the count A
 are given in the following table. P is ``NUM_PORTS``.
@@ -1519,7 +1549,10 @@ while p is busy, and host reads of p wait while p's walk or copy runs.
 Every RAM registers its write port, so a write reaches the macros in the
 cycle after the write port serves it, in every copy alike, and a write
 taken while the RAM is awake completes whatever its sleep input is then.
-No word is read in that later cycle either. A host read waits for one
+No word is read in that later cycle either, except by a reader that meets
+a scrub, repair or injection write of its word there. The RAM then drops
+that write in that cycle, and the read returns the word as stored before
+(section 18.7). A host read waits for one
 cycle when its word was written in the cycle before, which can happen only
 after the last word of the initialization sweep or of a copy. The walk,
 the copy and the datapath never read a word in the cycle after its write.
@@ -5170,7 +5203,8 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                                                  grouped (section 15.2)
    Burst counters        Counter update          The word reads as zero, so its counters restart at zero
    Table or live RAM     Host read               The read ends with ``PSLVERR`` and reads 0 (section 5.1). A
-                                                 supervisor read still clears its word
+                                                 supervisor read still clears its counter word, all three
+                                                 counters of the ONU, since none of them can be trusted
    ====================  ======================  ================================================================
 
 The placer's gap rule for a window whose word is uncorrectable in window
@@ -5328,7 +5362,10 @@ word is corrected on the next pass or the next request:
   reach the array.
 
 A scrub write therefore never blocks a datapath read and never undoes a
-newer value. A write reaches the array in the cycle in which the write port
+newer value. The masked table RAMs register their writes, so they meet
+the last case in the cycle after their write port took the scrub write,
+and withdraw it from the array in that cycle. A withdrawn write reaches
+no copy, and ``SCRUB_WRITES`` does not count it. A write reaches the array in the cycle in which the write port
 takes it, or one cycle later for the masked table RAMs and the demand RAM,
 which register their writes, so every scrub write reaches the array by
 cycle ``s + 3``. A scrub write goes to the copy, bank and port that it
@@ -5355,8 +5392,9 @@ other lanes and bits are written as they were stored. An injection into
 one copy of a table reads and writes that copy only, and the other copies
 of the table skip the slot. The injection read counts no error and
 corrects nothing, and no scrub address advances. The command stays pending
-until its write reaches the array, and ``ECC_INJECT`` bit 31 reads 1 until
-then. A write that is dropped by the rules of section 18.7 is made again
+until its write reaches the array. ``ECC_INJECT`` bit 31 reads 1 up to
+that cycle, the cycle of the owner's done pulse (section 18.11), and 0 from
+the next cycle. A write that is dropped by the rules of section 18.7 is made again
 in the next slot.
 
 A write of ``ECC_INJECT`` with bit 30 set cancels a pending command and
@@ -5453,7 +5491,8 @@ the register unit adds it at the end of the next cycle.
 The register unit keeps a corrected and an uncorrectable counter for each
 of the counting groups of the following table, in ``ECC_COUNT[g]``
 (section 5.3). Each is 16 bits and saturates at 65,535, and every lane of a
-cycle is added. A counter is cleared only by ``ECC_CLEAR`` and by reset.
+cycle is added. The 58 instances of the table group hold 81 lanes, and every
+lane that the group counts in a cycle is added, however many there are. A counter is cleared only by ``ECC_CLEAR`` and by reset.
 The table RAMs hold both banks, so the active and shadow table groups of
 section 14.4 count together.
 
@@ -5479,7 +5518,9 @@ cycle that sets it, the lowest instance is taken, then the lowest lane.
 
 ``GLOBAL_IRQ`` bit 1 is set in every cycle in which a corrected count is
 added, and bit 2 in every cycle in which an uncorrectable count is added,
-whether or not the counter has saturated. Bit 1 is masked at reset and bit
+whether or not the counter has saturated. A write of 1 that clears one of
+these bits in such a cycle leaves it set, as for every interrupt status
+bit (section 5.7). Bit 1 is masked at reset and bit
 2 is not (section 5.3).
 
 ``ECC_CLEAR`` clears every ``ECC_COUNT``, ``SCRUB_WRITES`` and
