@@ -17,7 +17,8 @@ module gdb_regs_store_copy #(
     localparam int unsigned WINDOW_ADDR_W    = PORT_W + 1 + WINDOW_W,
     localparam int unsigned WINDOW_LANES     = 2,
     localparam int unsigned WINDOW_LANE_W    = gdb_regs_pkg::WINDOW_LANE_W,
-    localparam int unsigned ONU_CODE_W       = LANES * (LANE_W + gdb_secded_pkg::check_width(LANE_W)),
+    localparam int unsigned ONU_CODE_W       =
+        LANES * (LANE_W + gdb_secded_pkg::check_width(LANE_W)),
     localparam int unsigned WINDOW_CODE_W    =
         WINDOW_LANES * (WINDOW_LANE_W + gdb_secded_pkg::check_width(WINDOW_LANE_W))
 ) (
@@ -96,6 +97,10 @@ module gdb_regs_store_copy #(
   logic [WINDOW_CODE_W-1:0]                  window_copy_code;
   logic                                      copy_running;
 
+
+  // ===========================================================================
+  // Copy
+  // ===========================================================================
 
   // A copy reads a whole word of the active bank and writes it to the shadow
   // bank of every copy in the next cycle. A host write takes the write port
@@ -210,6 +215,10 @@ module gdb_regs_store_copy #(
       o_lc_copy_alloc[port] = copy_window.alloc;
     end
   end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
 
   assign o_onu_read             = onu_copy_read;
   assign o_onu_read_address     = {copy_port_r, copy_bank, onu_copy_address_r};

@@ -22,7 +22,8 @@ module gdb_regs_store_rams #(
     localparam int unsigned WINDOW_COPIES    = 2,
     localparam int unsigned WINDOW_LANES     = 2,
     localparam int unsigned WINDOW_LANE_W    = gdb_regs_pkg::WINDOW_LANE_W,
-    localparam int unsigned ONU_CODE_W       = LANES * (LANE_W + gdb_secded_pkg::check_width(LANE_W)),
+    localparam int unsigned ONU_CODE_W       =
+        LANES * (LANE_W + gdb_secded_pkg::check_width(LANE_W)),
     localparam int unsigned WINDOW_CODE_W    =
         WINDOW_LANES * (WINDOW_LANE_W + gdb_secded_pkg::check_width(WINDOW_LANE_W))
 ) (
@@ -117,6 +118,10 @@ module gdb_regs_store_rams #(
   assign onu_slot_port  = i_onu_slot_word[ONU_ADDR_W-1-:PORT_W];
   assign onu_write_port = i_onu_scrub_word[ONU_ADDR_W-1-:PORT_W];
 
+  // ===========================================================================
+  // Reads and landing-cycle drops
+  // ===========================================================================
+
   // A slot reads the copies that no reader takes in s.
   always_comb begin
     for (int copy = 0; copy < ONU_COPIES; copy++) begin
@@ -150,6 +155,11 @@ module gdb_regs_store_rams #(
     o_window_landed = i_window_scrub_landing & ~window_cancel;
   end
 
+  // ===========================================================================
+  // ONU and window copies
+  // ===========================================================================
+
+  // Write mask of whole lanes
   function automatic logic [WORD_W-1:0] lane_mask(logic [LANES-1:0] lanes);
     logic [WORD_W-1:0] mask;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -220,8 +230,10 @@ module gdb_regs_store_rams #(
       write         = i_window_write || i_window_scrub_write[copy];
       write_address = i_window_write ? i_window_write_address : i_window_scrub_word;
       wdata         = i_window_write ? i_window_wdata : i_window_scrub_data;
-      wmask         = i_window_write ? i_window_wmask : window_lane_mask(i_window_scrub_lanes[copy]);
-      wraw          = i_window_write ? i_window_wraw : (i_window_scrub_raw ? i_window_scrub_lanes[copy] : '0);
+      wmask         = i_window_write ? i_window_wmask :
+                                       window_lane_mask(i_window_scrub_lanes[copy]);
+      wraw          = i_window_write ? i_window_wraw :
+                      (i_window_scrub_raw ? i_window_scrub_lanes[copy] : '0);
       wcode         = i_window_write ? i_window_wcode : i_window_scrub_code;
     end
 
@@ -249,6 +261,10 @@ module gdb_regs_store_rams #(
         .i_write_cancel      (window_cancel[copy])
     );
   end
+
+  // ===========================================================================
+  // Fallback copies
+  // ===========================================================================
 
   // The fallbacks of all ports stream in the same cycles and cannot wait, so
   // each port has its own copy of the ONU table, which takes the ONU writes

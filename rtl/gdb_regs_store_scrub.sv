@@ -141,6 +141,7 @@ module gdb_regs_store_scrub
   // the word of every copy in s, decides each lane in s + 1 and writes in
   // s + 2, and the RAM's write stage lands it in s + 3. A repair request
   // replaces the scrub word, and an injection replaces both in its own copy.
+
   // Injection target
   logic                       inject_onu;
   logic [ONU_TABLE_COPIES-1:0] inject_onu_copy;

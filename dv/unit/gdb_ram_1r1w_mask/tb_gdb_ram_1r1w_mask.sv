@@ -458,7 +458,8 @@ module tb_gdb_ram_1r1w_mask;
       cancel <= 1'b0;
       read   <= 1'b0;
       @(posedge clk);
-      check(read_data === 64'h0123_4567_89AB_CDEF, "read in the landing cycle returns the old word");
+      check(read_data === 64'h0123_4567_89AB_CDEF,
+            "read in the landing cycle returns the old word");
       get(5, 64'h0123_4567_89AB_CDEF, "cancelled write with a read dropped");
 
       // Cancel alone
