@@ -276,6 +276,10 @@ module gdb_regs_store
   logic                                       window_scrub_raw;
   logic [WINDOW_COPIES-1:0]                   window_scrub_landing;
 
+  // Reads of the word of the last scrub write, as it reaches the copies
+  logic [   ONU_COPIES-1:0]                   onu_scrub_word_read;
+  logic [WINDOW_COPIES-1:0]                   window_scrub_word_read;
+
   // Lanes that each reader uses, zero for a copy that no reader takes
   logic [ONU_COPIES+NUM_PORTS-1:0][LANES-1:0] onu_read_lanes;
   logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_read_lanes;
@@ -525,6 +529,38 @@ module gdb_regs_store
   end
 
   // ===========================================================================
+  // Reads of the scrub word in its landing cycle
+  // ===========================================================================
+
+  // Each reader's address is matched on its own, and only then qualified by
+  // its read, whose arbitration comes late in the cycle. No slot reads in
+  // the landing cycle, and a host read never takes a landing word.
+  always_comb begin
+    for (int read = 0; read < READ_PORTS; read++) begin
+      onu_scrub_word_read[read] = i_onu_read[read] && (onu_slot_word_r == onu_address(
+          i_onu_port[read], i_active_bank[i_onu_port[read]], i_onu_index[read]));
+    end
+    onu_scrub_word_read[ONU_SHARED] =
+        (i_walk_onu_read && (onu_slot_word_r == onu_address(
+             i_walk_port, !i_active_bank[i_walk_port], i_walk_onu_index))) ||
+        (onu_copy_read && (onu_slot_word_r == onu_copy_read_address)) ||
+        (i_power_read && (onu_slot_word_r == onu_address(
+             i_power_port, i_active_bank[i_power_port], i_power_index))) ||
+        (host_read_onu && (onu_slot_word_r == onu_address(
+             host_port, host_bank, ONU_W'(i_request.index))));
+
+    window_scrub_word_read[WINDOW_PLACER] =
+        (i_window_read && (window_slot_word_r == window_address(
+             i_window_port, i_active_bank[i_window_port], i_window_index))) ||
+        (window_copy_read && (window_slot_word_r == window_copy_read_address)) ||
+        (host_read_window && (window_slot_word_r == window_address(
+             host_port, host_bank, WINDOW_W'(i_request.index))));
+    window_scrub_word_read[WINDOW_WALK] =
+        i_walk_window_read && (window_slot_word_r == window_address(
+            i_walk_port, !i_active_bank[i_walk_port], i_walk_window_index));
+  end
+
+  // ===========================================================================
   // Scrub slot, repair and injection
   // ===========================================================================
 
@@ -653,6 +689,7 @@ module gdb_regs_store
       .i_onu_scrub_code         (onu_scrub_code),
       .i_onu_scrub_raw          (onu_scrub_raw),
       .i_onu_scrub_landing      (onu_scrub_landing),
+      .i_onu_scrub_word_read    (onu_scrub_word_read),
       .i_window_scrub_word      (window_slot_word_r),
       .i_window_scrub_write     (window_scrub_write),
       .i_window_scrub_lanes     (window_scrub_mask),
@@ -660,6 +697,7 @@ module gdb_regs_store
       .i_window_scrub_code      (window_scrub_code),
       .i_window_scrub_raw       (window_scrub_raw),
       .i_window_scrub_landing   (window_scrub_landing),
+      .i_window_scrub_word_read (window_scrub_word_read),
       .o_onu_ram_address        (onu_ram_address),
       .o_onu_rdata              (onu_rdata),
       .o_onu_rcorrected         (onu_rcorrected),

@@ -72,6 +72,7 @@ module gdb_regs_store_rams #(
     input logic [      ONU_CODE_W-1:0]                   i_onu_scrub_code,
     input logic                                          i_onu_scrub_raw,
     input logic [ONU_TABLE_COPIES-1:0]                   i_onu_scrub_landing,
+    input logic [      ONU_COPIES-1:0]                   i_onu_scrub_word_read,
     input logic [   WINDOW_ADDR_W-1:0]                   i_window_scrub_word,
     input logic [   WINDOW_COPIES-1:0]                   i_window_scrub_write,
     input logic [   WINDOW_COPIES-1:0][WINDOW_LANES-1:0] i_window_scrub_lanes,
@@ -79,6 +80,7 @@ module gdb_regs_store_rams #(
     input logic [   WINDOW_CODE_W-1:0]                   i_window_scrub_code,
     input logic                                          i_window_scrub_raw,
     input logic [   WINDOW_COPIES-1:0]                   i_window_scrub_landing,
+    input logic [   WINDOW_COPIES-1:0]                   i_window_scrub_word_read,
 
     // Read data, one cycle after the read
     output logic [   ONU_COPIES-1:0][   ONU_ADDR_W-1:0] o_onu_ram_address,
@@ -138,22 +140,16 @@ module gdb_regs_store_rams #(
 
   // A scrub write is dropped when its word is read in the cycle in which it
   // would reach the array, so the read returns the word as stored before.
+  // The readers' own address matches come in, because the read selects come
+  // late in the cycle and the cancel drives the macros' write enables.
   logic [   ONU_COPIES-1:0] onu_cancel;
   logic [WINDOW_COPIES-1:0] window_cancel;
   logic [    NUM_PORTS-1:0] fallback_cancel;
 
-  always_comb begin
-    for (int copy = 0; copy < ONU_COPIES; copy++) begin
-      onu_cancel[copy] = i_onu_scrub_landing[copy] && onu_ram_read[copy] &&
-                         (o_onu_ram_address[copy] == i_onu_scrub_word);
-    end
-    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
-      window_cancel[copy] = i_window_scrub_landing[copy] && window_ram_read[copy] &&
-                            (o_window_ram_address[copy] == i_window_scrub_word);
-    end
-    o_onu_landed    = i_onu_scrub_landing & ~{|fallback_cancel, onu_cancel};
-    o_window_landed = i_window_scrub_landing & ~window_cancel;
-  end
+  assign onu_cancel      = i_onu_scrub_landing[ONU_COPIES-1:0] & i_onu_scrub_word_read;
+  assign window_cancel   = i_window_scrub_landing & i_window_scrub_word_read;
+  assign o_onu_landed    = i_onu_scrub_landing & ~{|fallback_cancel, onu_cancel};
+  assign o_window_landed = i_window_scrub_landing & ~window_cancel;
 
   // ===========================================================================
   // ONU and window copies
