@@ -10,7 +10,6 @@ rtl/gdb_ram_sp.sv
 rtl/gdb_ram_1r1w.sv
 rtl/gdb_ram_scrub.sv
 rtl/gdb_ram_1r1w_mask.sv
-rtl/gdb_ram_scrub_slot.sv
 rtl/gdb_ecc_report.sv
 rtl/gdb_fifo.sv
 rtl/gdb_divider.sv

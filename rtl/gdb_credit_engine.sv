@@ -43,6 +43,7 @@ module gdb_credit_engine
     output logic                           o_init_done,
     // Scrub slot, injection and error report
     input  logic                           i_scrub_slot,
+    input  logic                           i_scrub_start,
     input  logic                           i_inject_valid,
     input  logic          [           6:0] i_inject_instance,
     input  logic          [          11:0] i_inject_word,
@@ -199,6 +200,15 @@ module gdb_credit_engine
   logic          [ PORTS-1:0]              ram_read_corrected;
   logic          [ PORTS-1:0]              counted_r;
   logic          [ PORTS-1:0][INDEX_W-1:0] counted_index_r;
+  logic          [ PORTS-1:0]              count_wait_r;
+  logic          [ PORTS-1:0]              count_lookup_r;
+  logic          [ PORTS-1:0][INDEX_W-1:0] count_wait_index_r;
+  logic          [ PORTS-1:0]              count_wait_corrected_r;
+  logic          [ PORTS-1:0]              count_wait_bad_r;
+  logic          [ PORTS-1:0]              count_report_r;
+  logic          [ PORTS-1:0][INDEX_W-1:0] count_index_r;
+  logic          [ PORTS-1:0]              count_corrected_r;
+  logic          [ PORTS-1:0]              count_bad_r;
   logic          [ PORTS-1:0]              scrub_write;
   logic          [ PORTS-1:0]              inject_done;
 
@@ -213,6 +223,7 @@ module gdb_credit_engine
     logic                         scrub_read;
     logic          [ INDEX_W-1:0] scrub_read_index;
     logic                         scrub_counted;
+    logic          [ INDEX_W-1:0] scrub_counted_index;
     logic                         scrub_ram_write;
     logic          [ INDEX_W-1:0] scrub_write_index;
     logic          [CREDIT_W-1:0] scrub_write_data;
@@ -272,7 +283,8 @@ module gdb_credit_engine
     ) u_scrub (
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
-        .i_scrub_slot        (i_scrub_slot),
+        .i_slot_start        (i_scrub_start),
+        .i_sleep             (1'b0),
         .i_inject_valid      (i_inject_valid),
         .i_inject_instance   (i_inject_instance),
         .i_inject_word       (i_inject_word),
@@ -290,12 +302,13 @@ module gdb_credit_engine
         .i_read_code         (read_code),
         .o_read              (scrub_read),
         .o_read_addr         (scrub_read_index),
-        .o_read_counted      (scrub_counted),
         .o_write             (scrub_ram_write),
         .o_write_addr        (scrub_write_index),
         .o_write_data        (scrub_write_data),
         .o_write_raw         (scrub_write_raw),
         .o_write_code        (scrub_write_code),
+        .o_counted           (scrub_counted),
+        .o_counted_addr      (scrub_counted_index),
         .o_scrub_write       (scrub_write[port]),
         .o_inject_done       (inject_done[port])
     );
@@ -328,13 +341,39 @@ module gdb_credit_engine
       if (!i_rst_n) begin
         counted_r[port] <= 1'b0;
       end else if (i_enable) begin
-        counted_r[port] <= read || (scrub_read && scrub_counted);
+        counted_r[port] <= read;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_enable && (read || scrub_read)) begin
-        counted_index_r[port] <= read ? read_index : scrub_read_index;
+      if (i_enable && read) begin
+        counted_index_r[port] <= read_index;
+      end
+    end
+
+    // A lookup's credit lanes are counted only when its SLA lanes read
+    // clean or corrected, which is known one stage later. Every count of
+    // the port waits two cycles so that counts never meet.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        count_wait_r[port]   <= 1'b0;
+        count_report_r[port] <= 1'b0;
+      end else if (i_enable) begin
+        count_wait_r[port]   <= counted_r[port] || scrub_counted;
+        count_report_r[port] <= count_wait_r[port] && !(count_lookup_r[port] && i_sla_read_bad);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable) begin
+        count_lookup_r[port]         <= counted_r[port] && lookup_stage_valid_r[1]
+                                        && (lookup_stage_port_r[1] == PORT_W'(port));
+        count_wait_index_r[port] <= counted_r[port] ? counted_index_r[port] : scrub_counted_index;
+        count_wait_corrected_r[port] <= ram_read_corrected[port];
+        count_wait_bad_r[port] <= ram_read_bad[port];
+        count_index_r[port] <= count_wait_index_r[port];
+        count_corrected_r[port] <= count_wait_corrected_r[port];
+        count_bad_r[port] <= count_wait_bad_r[port];
       end
     end
 
@@ -543,10 +582,10 @@ module gdb_credit_engine
       .ADDR_W       (INDEX_W),
       .INSTANCE_BASE(CREDIT_INSTANCE)
   ) u_report (
-      .i_counted           (counted_r),
-      .i_addr              (counted_index_r),
-      .i_corrected         (ram_read_corrected),
-      .i_uncorrectable     (ram_read_bad),
+      .i_counted           (count_report_r),
+      .i_addr              (count_index_r),
+      .i_corrected         (count_corrected_r),
+      .i_uncorrectable     (count_bad_r),
       .i_scrub_write       (scrub_write),
       .o_ecc_corrected     (o_ecc_corrected),
       .o_ecc_uncorrectable (o_ecc_uncorrectable),
@@ -567,7 +606,8 @@ module gdb_credit_engine
   // strobe taken, a stage in flight, a waiting host read or the sweep
   assign o_active = init_active || lookup_take || debit_take || (|lookup_stage_valid_r)
                     || (|debit_stage_valid_r) || i_host_read_valid || host_pending_r
-                    || host_answer_r || (|cutoff) || i_scrub_slot;
+                    || host_answer_r || (|cutoff) || i_scrub_slot || (|count_wait_r)
+                    || (|count_report_r);
 
   // ===========================================================================
   // Assertions

@@ -9,7 +9,7 @@ rtl/gdb_ram_code_encode.sv
 rtl/gdb_ram_code_decode.sv
 rtl/gdb_ram_sp.sv
 rtl/gdb_ram_1r1w.sv
-rtl/gdb_ram_scrub_slot.sv
+rtl/gdb_ram_scrub.sv
 rtl/gdb_fifo.sv
 rtl/gdb_grant_output_port.sv
 rtl/gdb_grant_output.sv

@@ -52,6 +52,7 @@ module gdb_grant_output
     output logic                                      o_busy,
     // Scrub slot, injection and error report
     input  logic                                      i_scrub_slot,
+    input  logic                                      i_scrub_start,
     input  logic                                      i_inject_valid,
     input  logic          [        6:0]               i_inject_instance,
     input  logic          [       11:0]               i_inject_word,
@@ -88,27 +89,6 @@ module gdb_grant_output
       init_count_r <= '0;
     end else if (init_active) begin
       init_count_r <= init_count_r + 1'b1;
-    end
-  end
-
-  // ===========================================================================
-  // Scrub slot
-  // ===========================================================================
-
-  // Slots may run back to back, so the slot's cycles are counted from its
-  // rising edge modulo the slot length.
-  logic [1:0] slot_cycle_r;
-  logic       slot_start;
-
-  assign slot_start = i_scrub_slot && (slot_cycle_r == '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_cycle_r <= '0;
-    end else if (i_scrub_slot) begin
-      slot_cycle_r <= slot_cycle_r + 1'b1;
-    end else begin
-      slot_cycle_r <= '0;
     end
   end
 
@@ -152,7 +132,7 @@ module gdb_grant_output
         .i_onu_entry          (i_onu_entry[port]),
         .i_onu_bad            (i_onu_read_bad[port]),
         .i_onu_live           (i_onu_live[port]),
-        .i_slot_start         (slot_start),
+        .i_slot_start         (i_scrub_start),
         .i_inject_valid       (i_inject_valid),
         .i_inject_instance    (i_inject_instance),
         .i_inject_word        (i_inject_word),

@@ -281,7 +281,7 @@ module gdb_grant_output_port
       end
     end
 
-    gdb_ram_scrub_slot #(
+    gdb_ram_scrub #(
         .DEPTH      (LIST_ENTRIES),
         .WIDTH      (ENTRY_BITS),
         .LANE_W     (LANE_W),
@@ -289,35 +289,36 @@ module gdb_grant_output_port
         .LATENCY    (1),
         .SINGLE_PORT(1'b1)
     ) u_scrub (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_slot_start     (i_slot_start),
-        .i_sleep          (i_list_sleep),
-        .i_read           (ram_access[buffer] && !ram_write[buffer]),
-        .i_read_addr      (ram_addr[buffer]),
-        .i_write          (ram_write[buffer] || i_init),
-        .i_write_addr     (i_init ? i_init_index : ram_addr[buffer]),
-        .i_inject_valid   (i_inject_valid),
-        .i_inject_instance(i_inject_instance),
-        .i_inject_word    (i_inject_word),
-        .i_inject_lane    (i_inject_lane),
-        .i_inject_first   (i_inject_first),
-        .i_inject_second  (i_inject_second),
-        .i_inject_two     (i_inject_two),
-        .i_read_data      (rdata),
-        .i_read_corrected (corrected),
-        .i_read_code      (code),
-        .o_read           (scrub_read),
-        .o_read_addr      (scrub_read_addr),
-        .o_write          (scrub_write),
-        .o_write_addr     (scrub_write_addr),
-        .o_write_data     (scrub_write_data),
-        .o_write_raw      (scrub_write_raw),
-        .o_write_code     (scrub_write_code),
-        .o_counted        (scrub_counted),
-        .o_counted_addr   (scrub_counted_addr),
-        .o_scrub_written  (o_scrub_written[buffer]),
-        .o_inject_done    (inject_done[buffer])
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_slot_start        (i_slot_start),
+        .i_sleep             (i_list_sleep),
+        .i_read              (ram_access[buffer] && !ram_write[buffer]),
+        .i_read_addr         (ram_addr[buffer]),
+        .i_write             (ram_write[buffer] || i_init),
+        .i_write_addr        (i_init ? i_init_index : ram_addr[buffer]),
+        .i_inject_valid      (i_inject_valid),
+        .i_inject_instance   (i_inject_instance),
+        .i_inject_word       (i_inject_word),
+        .i_inject_lane       (i_inject_lane),
+        .i_inject_first      (i_inject_first),
+        .i_inject_second     (i_inject_second),
+        .i_inject_two        (i_inject_two),
+        .i_read_data         (rdata),
+        .i_read_corrected    (corrected),
+        .i_read_uncorrectable(uncorrectable),
+        .i_read_code         (code),
+        .o_read              (scrub_read),
+        .o_read_addr         (scrub_read_addr),
+        .o_write             (scrub_write),
+        .o_write_addr        (scrub_write_addr),
+        .o_write_data        (scrub_write_data),
+        .o_write_raw         (scrub_write_raw),
+        .o_write_code        (scrub_write_code),
+        .o_counted           (scrub_counted),
+        .o_counted_addr      (scrub_counted_addr),
+        .o_scrub_write       (o_scrub_written[buffer]),
+        .o_inject_done       (inject_done[buffer])
     );
 
     gdb_ram_sp #(
@@ -385,8 +386,8 @@ module gdb_grant_output_port
   logic        [OUT_W-1:0] out_pop_data;
   logic                    out_push_ready;
 
-  assign stage1_entry     = ram_rdata[stream_r.buffer];
-  assign stage1_bad       = |ram_uncorrectable[stream_r.buffer];
+  assign stage1_entry = ram_rdata[stream_r.buffer];
+  assign stage1_bad = |ram_uncorrectable[stream_r.buffer];
   assign o_onu_read       = i_enable && stage1_valid_r && stream_r.fallback && !stream_stop
       && !stage1_bad;
   assign o_onu_read_index = stage1_entry.grant.onu;

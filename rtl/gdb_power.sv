@@ -74,6 +74,7 @@ module gdb_power
     input  logic          [SCRUB_INTERVAL_W-1:0]            i_scrub_interval,
     input  logic                                            i_scrub_interval_write,
     output logic                                            o_scrub_slot,
+    output logic                                            o_scrub_start,
     // Activity counters
     input  logic                                            i_activity_clear,
     input  logic                                            i_host_read_valid,
@@ -323,6 +324,7 @@ module gdb_power
   logic                        scrub_due;
   logic [SCRUB_INTERVAL_W-1:0] scrub_timer_r;
   logic                        scrub_slot_r;
+  logic                        scrub_start_r;
   logic [   SCRUB_CYCLE_W-1:0] scrub_cycle_r;
 
   // Intervals shorter than a slot act as one slot length
@@ -347,21 +349,28 @@ module gdb_power
     end
   end
 
-  // Slot of four cycles, restarted by a slot that follows at once
+  // Slot of four cycles, restarted by a slot that follows at once. The
+  // start is sent on its own, because back-to-back slots leave the slot
+  // level high.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_slot_r  <= 1'b0;
+      scrub_start_r <= 1'b0;
       scrub_cycle_r <= '0;
-    end else if (scrub_due) begin
-      scrub_slot_r  <= 1'b1;
-      scrub_cycle_r <= '0;
-    end else if (scrub_slot_r) begin
-      scrub_slot_r  <= (scrub_cycle_r != LAST_SLOT_CYCLE);
-      scrub_cycle_r <= scrub_cycle_r + 1'b1;
+    end else begin
+      scrub_start_r <= scrub_due;
+      if (scrub_due) begin
+        scrub_slot_r  <= 1'b1;
+        scrub_cycle_r <= '0;
+      end else if (scrub_slot_r) begin
+        scrub_slot_r  <= (scrub_cycle_r != LAST_SLOT_CYCLE);
+        scrub_cycle_r <= scrub_cycle_r + 1'b1;
+      end
     end
   end
 
-  assign o_scrub_slot = scrub_slot_r;
+  assign o_scrub_slot  = scrub_slot_r;
+  assign o_scrub_start = scrub_start_r;
 
   // ===========================================================================
   // Unit enables and RAM sleep
@@ -563,6 +572,11 @@ module gdb_power
       o_scrub_slot
   ) |-> o_scrub_slot [* SCRUB_SLOT_CYCLES])
   else $error("gdb_power: scrub slot shorter than its four cycles");
+
+  a_start_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_scrub_start |-> o_scrub_slot && (scrub_cycle_r == '0))
+  else $error("gdb_power: slot start outside the first cycle of a slot");
 
   a_no_slot_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_running |-> !o_scrub_slot)

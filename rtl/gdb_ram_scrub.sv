@@ -10,6 +10,7 @@ module gdb_ram_scrub
     parameter  int unsigned LANE_W      = 64,
     parameter  int unsigned LATENCY     = 1,
     parameter  int unsigned INSTANCE    = 0,
+    parameter  bit          SINGLE_PORT = 1'b0,
     localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned LANES       = lane_count(WIDTH, LANE_W),
     localparam int unsigned CODE_W      = code_width(1'b1, WIDTH, LANE_W),
@@ -20,7 +21,9 @@ module gdb_ram_scrub
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
-    input  logic                   i_scrub_slot,
+    // First cycle of a scrub slot
+    input  logic                   i_slot_start,
+    input  logic                   i_sleep,
     // Injection command
     input  logic                   i_inject_valid,
     input  logic [ INSTANCE_W-1:0] i_inject_instance,
@@ -42,39 +45,21 @@ module gdb_ram_scrub
     // Own accesses
     output logic                   o_read,
     output logic [     ADDR_W-1:0] o_read_addr,
-    output logic                   o_read_counted,
     output logic                   o_write,
     output logic [     ADDR_W-1:0] o_write_addr,
     output logic [      WIDTH-1:0] o_write_data,
     output logic [      LANES-1:0] o_write_raw,
     output logic [     CODE_W-1:0] o_write_code,
+    // Outcomes
+    output logic                   o_counted,
+    output logic [     ADDR_W-1:0] o_counted_addr,
     output logic                   o_scrub_write,
     output logic                   o_inject_done
 );
 
   localparam int unsigned AGE_W = 2;
-  localparam int unsigned WRITE_AGE = LATENCY + 1;
-
-  // ===========================================================================
-  // Slot start
-  // ===========================================================================
-
-  // Slots can run back to back, so the start is counted from the rising
-  // edge modulo the slot length.
-  logic [1:0] slot_cycle_r;
-  logic       slot_start;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_cycle_r <= '0;
-    end else if (i_scrub_slot) begin
-      slot_cycle_r <= slot_cycle_r + 1'b1;
-    end else begin
-      slot_cycle_r <= '0;
-    end
-  end
-
-  assign slot_start = i_scrub_slot && (slot_cycle_r == '0);
+  localparam logic [AGE_W-1:0] DATA_AGE = AGE_W'(LATENCY);
+  localparam logic [AGE_W-1:0] WRITE_AGE = AGE_W'(LATENCY + 1);
 
   // ===========================================================================
   // Read in the slot's first cycle
@@ -83,18 +68,20 @@ module gdb_ram_scrub
   logic [ADDR_W-1:0] scrub_addr_r;
   logic              inject_here;
   logic [ADDR_W-1:0] target_addr;
+  logic              other_access;
   logic              take;
 
-  assign inject_here    = i_inject_valid && (i_inject_instance == INSTANCE_W'(INSTANCE));
-  assign target_addr    = inject_here ? ADDR_W'(i_inject_word) : scrub_addr_r;
+  assign inject_here = i_inject_valid && (i_inject_instance == INSTANCE_W'(INSTANCE));
+  assign target_addr = inject_here ? ADDR_W'(i_inject_word) : scrub_addr_r;
+  assign other_access = SINGLE_PORT ? (i_read || i_write) : i_read;
 
-  // Every other reader comes first, and a word is never read in the cycle
-  // in which it is written.
-  assign take           = slot_start && !i_read && !(i_write && (i_write_addr == target_addr));
+  // Every other access comes first, and a word is never read in the cycle in
+  // which it is written.
+  assign take = i_slot_start && !i_sleep && !other_access
+                && !(i_write && (i_write_addr == target_addr));
 
-  assign o_read         = take;
-  assign o_read_addr    = target_addr;
-  assign o_read_counted = !inject_here;
+  assign o_read = take;
+  assign o_read_addr = target_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,8 +105,8 @@ module gdb_ram_scrub
   logic              write_cycle;
 
   assign same_word_write = i_write && (i_write_addr == addr_r);
-  assign capture = busy_r && (age_r == AGE_W'(LATENCY));
-  assign write_cycle = busy_r && (age_r == AGE_W'(WRITE_AGE));
+  assign capture = busy_r && (age_r == DATA_AGE);
+  assign write_cycle = busy_r && (age_r == WRITE_AGE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -146,6 +133,10 @@ module gdb_ram_scrub
       dropped_r <= 1'b1;
     end
   end
+
+  // Scrub reads count their lanes, injection reads do not
+  assign o_counted = capture && !inject_r;
+  assign o_counted_addr = addr_r;
 
   // ===========================================================================
   // Write-back word
@@ -202,10 +193,15 @@ module gdb_ram_scrub
     end
   end
 
-  // The write-back gives way to any other write and to a read of its word,
-  // and a cancelled injection writes nothing.
-  assign o_write = write_cycle && needed_r && !dropped_r && !i_write
-                   && !(i_read && (i_read_addr == addr_r)) && (!inject_r || i_inject_valid);
+  // The write-back gives way to any other write, to a read of its word, to
+  // any access of a single-port RAM and to sleep, and a cancelled injection
+  // writes nothing.
+  logic write_blocked;
+
+  assign write_blocked = i_sleep || i_write || (i_read && (SINGLE_PORT || (i_read_addr == addr_r)));
+
+  assign o_write = write_cycle && needed_r && !dropped_r && !write_blocked
+                   && (!inject_r || i_inject_valid);
   assign o_write_addr = addr_r;
   assign o_write_raw = raw_r;
   assign o_write_code = word_r;
@@ -225,12 +221,14 @@ module gdb_ram_scrub
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_write_in_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write |-> i_scrub_slot)
-  else $error("gdb_ram_scrub: write-back outside a scrub slot");
+  a_write_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_write |-> $past(
+      i_slot_start, LATENCY + 1
+  ))
+  else $error("gdb_ram_scrub: write-back not in the slot of its read");
 
   a_one_operation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_start |-> !busy_r)
   else $error("gdb_ram_scrub: slot starts while a write-back is pending");
 
   // The register unit refuses a command that names a lane or bit the RAM

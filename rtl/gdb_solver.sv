@@ -73,6 +73,7 @@ module gdb_solver
     output logic           [PORT_INDEX_W-1:0]               o_estimate_port,
     output logic           [     ALLOC_W-1:0]               o_estimate_alloc,
     input  logic           [       OCC_W-1:0]               i_estimate,
+    output logic                                            o_estimate_used,
     input  logic           [       PORTS-1:0]               i_settled,
     // Placer and grant output
     output logic                                            o_record_valid,
@@ -89,6 +90,7 @@ module gdb_solver
     output logic           [       PORTS-1:0]               o_done,
     // Scrub slot, injection and error report
     input  logic                                            i_scrub_slot,
+    input  logic                                            i_scrub_start,
     input  logic                                            i_inject_valid,
     input  logic           [             6:0]               i_inject_instance,
     input  logic           [            11:0]               i_inject_word,
@@ -506,6 +508,7 @@ module gdb_solver
       .o_estimate_valid  (o_estimate_valid),
       .o_estimate_alloc  (o_estimate_alloc),
       .i_estimate        (i_estimate),
+      .o_estimate_used   (o_estimate_used),
       .o_onu_read_valid  (o_onu_read_valid),
       .o_onu_read_index  (o_onu_read_index),
       .i_onu_entry       (i_onu_entry),
@@ -697,6 +700,7 @@ module gdb_solver
   logic                          scrub_read;
   logic        [WORK_ADDR_W-1:0] scrub_read_addr;
   logic                          scrub_counted;
+  logic        [WORK_ADDR_W-1:0] scrub_counted_addr;
   logic                          scrub_write;
   logic        [WORK_ADDR_W-1:0] scrub_write_addr;
   work_entry_t                   scrub_write_data;
@@ -715,7 +719,8 @@ module gdb_solver
   ) u_scrub (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_scrub_slot        (i_scrub_slot),
+      .i_slot_start        (i_scrub_start),
+      .i_sleep             (1'b0),
       .i_inject_valid      (i_inject_valid),
       .i_inject_instance   (i_inject_instance),
       .i_inject_word       (i_inject_word),
@@ -733,12 +738,13 @@ module gdb_solver
       .i_read_code         (work_read_code),
       .o_read              (scrub_read),
       .o_read_addr         (scrub_read_addr),
-      .o_read_counted      (scrub_counted),
       .o_write             (scrub_write),
       .o_write_addr        (scrub_write_addr),
       .o_write_data        (scrub_write_data),
       .o_write_raw         (scrub_write_raw),
       .o_write_code        (scrub_write_code),
+      .o_counted           (scrub_counted),
+      .o_counted_addr      (scrub_counted_addr),
       .o_scrub_write       (scrub_write_made),
       .o_inject_done       (o_inject_done)
   );
@@ -772,26 +778,19 @@ module gdb_solver
   // Error report
   // ===========================================================================
 
-  logic [            1:0] scrub_counted_r;
-  logic [WORK_ADDR_W-1:0] read_addr_r     [2];
+  logic [WORK_ADDR_W-1:0] read_addr_r       [2];
   logic                   work_counted;
+  logic [WORK_ADDR_W-1:0] work_counted_addr;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_counted_r <= '0;
-    end else begin
-      scrub_counted_r <= {scrub_counted_r[0], scrub_read && scrub_counted};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    read_addr_r[0] <= work_read ? work_read_addr : scrub_read_addr;
+    read_addr_r[0] <= work_read_addr;
     read_addr_r[1] <= read_addr_r[0];
   end
 
   // A pass counts the entries whose data it takes, so an aborted pass
   // counts none of the reads it drops
-  assign work_counted = grant_work_used || back_work_used || scrub_counted_r[1];
+  assign work_counted = grant_work_used || back_work_used || scrub_counted;
+  assign work_counted_addr = scrub_counted ? scrub_counted_addr : read_addr_r[1];
 
   gdb_ecc_report #(
       .RAMS         (1),
@@ -800,7 +799,7 @@ module gdb_solver
       .INSTANCE_BASE(WORK_INSTANCE)
   ) u_report (
       .i_counted           (work_counted),
-      .i_addr              (read_addr_r[1]),
+      .i_addr              (work_counted_addr),
       .i_corrected         (work_read_corrected),
       .i_uncorrectable     (work_read_bad),
       .i_scrub_write       (scrub_write_made),

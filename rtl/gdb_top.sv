@@ -223,6 +223,7 @@ module gdb_top
   debit_t                                                      debit;
   logic           [   PORT_INDEX_W-1:0]                        debit_port;
   logic                                                        estimate_valid;
+  logic                                                        estimate_used;
   logic           [   PORT_INDEX_W-1:0]                        estimate_port;
   logic           [        ALLOC_W-1:0]                        estimate_alloc;
   logic                                                        record_valid;
@@ -347,6 +348,7 @@ module gdb_top
 
   // Scrub slot, injection command and error reports
   logic                                                        scrub_slot;
+  logic                                                        scrub_start;
   logic                                                        inject_valid;
   logic           [     INSTANCE_W-1:0]                        inject_instance;
   logic           [     ECC_WORD_W-1:0]                        inject_word;
@@ -786,6 +788,7 @@ module gdb_top
       .o_active            (credit_active),
       .o_init_done         (credit_init_done),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -870,6 +873,7 @@ module gdb_top
       .o_estimate_port     (estimate_port),
       .o_estimate_alloc    (estimate_alloc),
       .i_estimate          (estimate),
+      .o_estimate_used     (estimate_used),
       .i_settled           (monitor_settled),
       .o_record_valid      (record_valid),
       .i_record_ready      (record_ready),
@@ -883,6 +887,7 @@ module gdb_top
       .o_gather_busy       (gather_busy),
       .o_done              (solver_done),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -1003,6 +1008,7 @@ module gdb_top
       .o_previous           (list_previous),
       .o_busy               (grant_busy),
       .i_scrub_slot         (scrub_slot),
+      .i_scrub_start        (scrub_start),
       .i_inject_valid       (inject_valid),
       .i_inject_instance    (inject_instance),
       .i_inject_word        (inject_word),
@@ -1099,6 +1105,7 @@ module gdb_top
       .i_scrub_interval_write(scrub_interval_write),
       .i_onu_read_bad        (power_onu_bad),
       .o_scrub_slot          (scrub_slot),
+      .o_scrub_start         (scrub_start),
       .o_solver_enable       (solver_enable),
       .o_credit_enable       (credit_enable),
       .o_ingress_enable      (ingress_enable),
@@ -1151,6 +1158,7 @@ module gdb_top
       .i_lookup_port       (PORT_W'(estimate_port)),
       .i_lookup_alloc      (estimate_alloc),
       .o_lookup_estimate   (estimate),
+      .i_lookup_used       (estimate_used),
       .o_activate_valid    (activate_valid),
       .i_activate_ready    (activate_ready),
       .o_activate_port     (activate_port),
@@ -1162,6 +1170,7 @@ module gdb_top
       .o_host_read_data    (estimate_read_data),
       .o_host_read_error   (estimate_read_error),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -1228,6 +1237,7 @@ module gdb_top
       .o_rogue             (burst_rogue),
       .o_event_error       (burst_event_error),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),

@@ -42,6 +42,7 @@ module gdb_traffic_monitor
     input  logic          [   PORT_W-1:0]               i_lookup_port,
     input  logic          [  ALLOC_W-1:0]               i_lookup_alloc,
     output logic          [    OCC_W-1:0]               o_lookup_estimate,
+    input  logic                                        i_lookup_used,
     // Activations to the report ingress
     output logic                                        o_activate_valid,
     input  logic                                        i_activate_ready,
@@ -56,6 +57,7 @@ module gdb_traffic_monitor
     output logic                                        o_host_read_error,
     // Scrub slot, injection and error report
     input  logic                                        i_scrub_slot,
+    input  logic                                        i_scrub_start,
     input  logic                                        i_inject_valid,
     input  logic          [          6:0]               i_inject_instance,
     input  logic          [         11:0]               i_inject_word,
@@ -81,6 +83,7 @@ module gdb_traffic_monitor
   localparam int unsigned FRACTION_W = 4;
   localparam int unsigned CODE_W = gdb_ram_code_pkg::code_width(1'b1, ESTIMATE_W, 64);
   localparam int unsigned ESTIMATE_INSTANCE = 79;
+  localparam int unsigned COUNT_WAIT = 3;
 
   // A well-formed event never uses more than it was granted, so the used
   // words fit the width of the granted ones.
@@ -113,19 +116,28 @@ module gdb_traffic_monitor
   // Port lanes
   // ===========================================================================
 
-  logic [NUM_PORTS-1:0][     ESTIMATE_W-1:0] read_data;
-  logic [NUM_PORTS-1:0]                      read_bad;
-  logic [NUM_PORTS-1:0]                      read_corrected;
-  logic [NUM_PORTS-1:0]                      counted;
-  logic [NUM_PORTS-1:0][     RAM_ADDR_W-1:0] counted_addr_r;
-  logic [NUM_PORTS-1:0]                      scrub_write;
-  logic [NUM_PORTS-1:0]                      inject_done;
-  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0] activate_set;
-  logic [NUM_PORTS-1:0]                      lane_active;
-  logic [NUM_PORTS-1:0]                      hold_change;
-  logic [NUM_PORTS-1:0]                      host_issue;
-  logic                                      host_inflight_r;
-  logic [   PORT_W-1:0]                      host_port_r;
+  logic [NUM_PORTS-1:0][     ESTIMATE_W-1:0]                 read_data;
+  logic [NUM_PORTS-1:0]                                      read_bad;
+  logic [NUM_PORTS-1:0]                                      read_corrected;
+  logic [NUM_PORTS-1:0]                                      counted;
+  logic [NUM_PORTS-1:0][     RAM_ADDR_W-1:0]                 counted_addr_r;
+  logic [NUM_PORTS-1:0][     COUNT_WAIT-1:0]                 count_valid_r;
+  logic [NUM_PORTS-1:0][     COUNT_WAIT-1:0]                 count_lookup_r;
+  logic [NUM_PORTS-1:0][     COUNT_WAIT-1:0]                 count_corrected_r;
+  logic [NUM_PORTS-1:0][     COUNT_WAIT-1:0]                 count_bad_r;
+  logic [NUM_PORTS-1:0][     COUNT_WAIT-1:0][RAM_ADDR_W-1:0] count_addr_r;
+  logic [NUM_PORTS-1:0]                                      report_counted;
+  logic [NUM_PORTS-1:0][     RAM_ADDR_W-1:0]                 report_addr;
+  logic [NUM_PORTS-1:0]                                      report_corrected;
+  logic [NUM_PORTS-1:0]                                      report_bad;
+  logic [NUM_PORTS-1:0]                                      scrub_write;
+  logic [NUM_PORTS-1:0]                                      inject_done;
+  logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0]                 activate_set;
+  logic [NUM_PORTS-1:0]                                      lane_active;
+  logic [NUM_PORTS-1:0]                                      hold_change;
+  logic [NUM_PORTS-1:0]                                      host_issue;
+  logic                                                      host_inflight_r;
+  logic [   PORT_W-1:0]                                      host_port_r;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_lane
 
@@ -276,6 +288,7 @@ module gdb_traffic_monitor
     logic                  scrub_read;
     logic [RAM_ADDR_W-1:0] scrub_read_addr;
     logic                  scrub_counted;
+    logic [RAM_ADDR_W-1:0] scrub_counted_addr;
     logic                  scrub_ram_write;
     logic [RAM_ADDR_W-1:0] scrub_write_addr;
     logic [ESTIMATE_W-1:0] scrub_write_data;
@@ -284,7 +297,6 @@ module gdb_traffic_monitor
     logic [    CODE_W-1:0] read_code;
     logic                  lookup_read_r;
     logic                  host_read_r;
-    logic                  scrub_read_r;
 
     // Read stage
     assign lookup_here    = i_lookup_valid && (i_lookup_port == PORT_W'(port));
@@ -421,7 +433,8 @@ module gdb_traffic_monitor
     ) u_scrub (
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
-        .i_scrub_slot        (i_scrub_slot),
+        .i_slot_start        (i_scrub_start),
+        .i_sleep             (1'b0),
         .i_inject_valid      (i_inject_valid),
         .i_inject_instance   (i_inject_instance),
         .i_inject_word       (i_inject_word),
@@ -439,12 +452,13 @@ module gdb_traffic_monitor
         .i_read_code         (read_code),
         .o_read              (scrub_read),
         .o_read_addr         (scrub_read_addr),
-        .o_read_counted      (scrub_counted),
         .o_write             (scrub_ram_write),
         .o_write_addr        (scrub_write_addr),
         .o_write_data        (scrub_write_data),
         .o_write_raw         (scrub_write_raw),
         .o_write_code        (scrub_write_code),
+        .o_counted           (scrub_counted),
+        .o_counted_addr      (scrub_counted_addr),
         .o_scrub_write       (scrub_write[port]),
         .o_inject_done       (inject_done[port])
     );
@@ -477,32 +491,59 @@ module gdb_traffic_monitor
       if (!i_rst_n) begin
         lookup_read_r <= 1'b0;
         host_read_r   <= 1'b0;
-        scrub_read_r  <= 1'b0;
       end else if (i_enable) begin
         lookup_read_r <= lookup_here;
         host_read_r   <= host_issue[port];
-        scrub_read_r  <= scrub_read && scrub_counted;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_enable && (ram_read || scrub_read)) begin
-        counted_addr_r[port] <= ram_read ? ram_read_addr : scrub_read_addr;
+      if (i_enable && ram_read) begin
+        counted_addr_r[port] <= ram_read_addr;
       end
     end
 
     assign load_served = (write_valid_r && (write_alloc_r == load_alloc_r))
                          || (written_valid_r && (written_alloc_r == load_alloc_r))
                          || (update_valid_r && (update_alloc_r == load_alloc_r));
-    assign counted[port] = lookup_read_r || host_read_r || scrub_read_r
+    assign counted[port] = lookup_read_r || host_read_r || scrub_counted
                            || (load_valid_r && !load_served);
+
+    // A lookup counts only when the solver takes its estimate, which the
+    // solver tells COUNT_WAIT cycles after the read data. Every count of the
+    // port waits as long, so two counts of a port never meet.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        count_valid_r[port] <= '0;
+      end else if (i_enable) begin
+        count_valid_r[port] <= {count_valid_r[port][COUNT_WAIT-2:0], counted[port]};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable) begin
+        count_lookup_r[port]    <= {count_lookup_r[port][COUNT_WAIT-2:0], lookup_read_r};
+        count_corrected_r[port] <= {count_corrected_r[port][COUNT_WAIT-2:0], read_corrected[port]};
+        count_bad_r[port]       <= {count_bad_r[port][COUNT_WAIT-2:0], read_bad[port]};
+        count_addr_r[port][0]   <= scrub_counted ? scrub_counted_addr : counted_addr_r[port];
+        for (int stage = 1; stage < COUNT_WAIT; stage++) begin
+          count_addr_r[port][stage] <= count_addr_r[port][stage-1];
+        end
+      end
+    end
+
+    assign report_counted[port] = count_valid_r[port][COUNT_WAIT-1]
+                                  && !(count_lookup_r[port][COUNT_WAIT-1] && !i_lookup_used);
+    assign report_addr[port] = count_addr_r[port][COUNT_WAIT-1];
+    assign report_corrected[port] = count_corrected_r[port][COUNT_WAIT-1];
+    assign report_bad[port] = count_bad_r[port][COUNT_WAIT-1];
 
     assign o_settled[port] = held && !cutoff && (before_cutoff_r == '0) && !load_valid_r
                              && !update_valid_r && !write_valid_r;
 
     assign lane_active[port] = accept || work_available || load_valid_r || update_valid_r
                                || write_valid_r || written_valid_r || error_r || cutoff
-                               || hold_change[port] || lookup_read_r;
+                               || hold_change[port] || lookup_read_r || (|count_valid_r[port]);
 
     // -------------------------------------------------------------------------
     // Assertions
@@ -600,10 +641,10 @@ module gdb_traffic_monitor
       .ADDR_W       (RAM_ADDR_W),
       .INSTANCE_BASE(ESTIMATE_INSTANCE)
   ) u_report (
-      .i_counted           (counted),
-      .i_addr              (counted_addr_r),
-      .i_corrected         (read_corrected),
-      .i_uncorrectable     (read_bad),
+      .i_counted           (report_counted),
+      .i_addr              (report_addr),
+      .i_corrected         (report_corrected),
+      .i_uncorrectable     (report_bad),
       .i_scrub_write       (scrub_write),
       .o_ecc_corrected     (o_ecc_corrected),
       .o_ecc_uncorrectable (o_ecc_uncorrectable),

@@ -22,10 +22,10 @@ stream1: abc orpos; pdr -l
 offer: abc orpos; pdr -l
 
 [script]
-build: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub_slot.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_STREAM=0
-stream0: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub_slot.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G PROOF_PORT=0
-stream1: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub_slot.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G PROOF_PORT=1
-offer: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub_slot.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G CHECK_STREAM=0 -G CHECK_OFFER=1 -G READY_GAP=1 -G DEADLINE_GAP=8
+build: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_STREAM=0
+stream0: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G PROOF_PORT=0
+stream1: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G PROOF_PORT=1
+offer: read_slang -D SYNTHESIS gdb_pkg.sv gdb_placement_pkg.sv gdb_secded_pkg.sv gdb_ram_code_pkg.sv gdb_secded_encode.sv gdb_secded_decode.sv gdb_ram_code_merge.sv gdb_ram_code_encode.sv gdb_ram_code_decode.sv gdb_ram_sp.sv gdb_ram_1r1w.sv gdb_ram_scrub.sv gdb_fifo.sv gdb_grant_output_port.sv gdb_grant_output.sv fv_grant_output_progress.sv --top fv_grant_output_progress -G CHECK_BUILD=0 -G CHECK_STREAM=0 -G CHECK_OFFER=1 -G READY_GAP=1 -G DEADLINE_GAP=8
 prep -top fv_grant_output_progress
 offer: memory_map
 offer: opt -fast
@@ -42,7 +42,7 @@ rtl/gdb_ram_code_encode.sv
 rtl/gdb_ram_code_decode.sv
 rtl/gdb_ram_sp.sv
 rtl/gdb_ram_1r1w.sv
-rtl/gdb_ram_scrub_slot.sv
+rtl/gdb_ram_scrub.sv
 rtl/gdb_fifo.sv
 rtl/gdb_grant_output_port.sv
 rtl/gdb_grant_output.sv

@@ -141,6 +141,7 @@ module fv_grant_output_progress
       .o_previous           (previous),
       .o_busy               (busy),
       .i_scrub_slot         (1'b0),
+      .i_scrub_start        (1'b0),
       .i_inject_valid       (1'b0),
       .i_inject_instance    ('0),
       .i_inject_word        ('0),

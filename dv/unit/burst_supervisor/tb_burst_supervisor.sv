@@ -268,6 +268,7 @@ module tb_burst_supervisor;
   logic           [     PORTS-1:0]               event_error;
   logic                                          host_error;
   logic                                          scrub_slot;
+  logic                                          scrub_start;
   logic                                          inject_valid;
   logic           [           6:0]               inject_instance;
   logic           [          11:0]               inject_word;
@@ -326,6 +327,7 @@ module tb_burst_supervisor;
       .o_rogue             (rogue),
       .o_event_error       (event_error),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -448,20 +450,24 @@ module tb_burst_supervisor;
   // Slots of four cycles, as the power coordinator grants them
   always @(negedge clk) begin
     if (!rst_n || !init_done) begin
-      slot_left  <= 0;
-      scrub_slot <= 1'b0;
+      slot_left   <= 0;
+      scrub_slot  <= 1'b0;
+      scrub_start <= 1'b0;
     end else if (slot_left > 0) begin
-      slot_left  <= slot_left - 1;
-      scrub_slot <= 1'b1;
+      slot_left   <= slot_left - 1;
+      scrub_slot  <= 1'b1;
+      scrub_start <= 1'b0;
     end else if ((slot_requests != slots_granted) || (random_slots && ($urandom_range(
             150
         ) == 0))) begin
       if (slot_requests != slots_granted) slots_granted <= slots_granted + 1;
-      slot_left  <= 3;
-      scrub_slot <= 1'b1;
-      slot_cycle <= cycle_count;
+      slot_left   <= 3;
+      scrub_slot  <= 1'b1;
+      scrub_start <= 1'b1;
+      slot_cycle  <= cycle_count;
     end else begin
-      scrub_slot <= 1'b0;
+      scrub_slot  <= 1'b0;
+      scrub_start <= 1'b0;
     end
   end
 

@@ -10,7 +10,7 @@ rtl/gdb_ram_code_merge.sv
 rtl/gdb_ram_code_encode.sv
 rtl/gdb_ram_code_decode.sv
 rtl/gdb_ram_1r1w.sv
-rtl/gdb_ram_scrub_slot.sv
+rtl/gdb_ram_scrub.sv
 rtl/gdb_burst_port.sv
 rtl/gdb_burst_supervisor.sv
 dv/unit/burst_supervisor/tb_burst_supervisor.sv

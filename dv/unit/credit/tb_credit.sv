@@ -73,6 +73,7 @@ module tb_credit;
   logic                        entitle_bad;
   logic                        host_read_error;
   logic                        scrub_slot;
+  logic                        scrub_start;
   logic                        inject_done;
   logic          [        4:0] ecc_corrected;
   logic          [        4:0] ecc_uncorrectable;
@@ -119,6 +120,7 @@ module tb_credit;
       .o_active            (active),
       .o_init_done         (init_done),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (1'b0),
       .i_inject_instance   ('0),
       .i_inject_word       ('0),
@@ -148,7 +150,8 @@ module tb_credit;
     end
   end
 
-  assign scrub_slot = init_done && (slot_timer >= SCRUB_INTERVAL - 4);
+  assign scrub_slot  = init_done && (slot_timer >= SCRUB_INTERVAL - 4);
+  assign scrub_start = init_done && (slot_timer == SCRUB_INTERVAL - 4);
 
   // Scrub reads made and slots skipped for another access, seen inside the
   // engine, so the random traffic is known to meet the scrub
@@ -157,7 +160,7 @@ module tb_credit;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_scrub_seen
     always @(posedge clk) begin
-      if (rst_n && dut.g_port[port].u_scrub.slot_start) begin
+      if (rst_n && scrub_start) begin
         if (dut.g_port[port].scrub_read) scrub_reads++;
         else scrub_skips++;
       end
@@ -382,11 +385,12 @@ module tb_credit;
       end
 
       // Active in the sweep, for a request or strobe taken, for the three
-      // cycles of each operation in flight and while a host read waits
+      // cycles of each operation in flight and while a host read waits. A
+      // host read's error count leaves three cycles after it is taken.
       if (rst_n) begin
         bit expected_active;
         bit taken;
-        taken = lookup_valid || (debit_valid && debit_ready);
+        taken = lookup_valid || (debit_valid && debit_ready) || (dut.host_take != '0);
         expected_active = !init_done || taken || host_read_valid;
         for (port = 0; port < PORTS; port++) begin
           expected_active |= frame_status[port].cutoff;
@@ -628,6 +632,8 @@ module tb_credit;
   logic                        e_active;
   logic                        e_init_done;
   logic                        e_scrub_slot;
+  logic                        e_scrub_start;
+  logic          [        1:0] e_slot_cycle;
   logic                        e_inject_valid;
   logic          [        6:0] e_inject_instance;
   logic          [       11:0] e_inject_word;
@@ -681,6 +687,7 @@ module tb_credit;
       .o_active            (e_active),
       .o_init_done         (e_init_done),
       .i_scrub_slot        (e_scrub_slot),
+      .i_scrub_start       (e_scrub_start),
       .i_inject_valid      (e_inject_valid),
       .i_inject_instance   (e_inject_instance),
       .i_inject_word       (e_inject_word),
@@ -697,6 +704,14 @@ module tb_credit;
       .o_ecc_first_lane    (e_first_lane),
       .o_scrub_writes      (e_scrub_writes)
   );
+
+  // Slot starts as the power coordinator sends them, every fourth cycle
+  // while slots follow each other
+  always @(posedge clk) begin
+    e_slot_cycle <= e_scrub_slot ? e_slot_cycle + 1'b1 : 2'd0;
+  end
+
+  assign e_scrub_start = e_scrub_slot && (e_slot_cycle == 2'd0);
 
   // SLA entries of the second engine, with the bad flag of columns 0 to 4
   sla_entry_t e_table     [PORTS][ALLOCS];
@@ -743,9 +758,15 @@ module tb_credit;
     log[when] = (log.exists(when) ? log[when] : 0) + value;
   endfunction
 
-  // A counted read of word w of port p whose data leave the RAM in cycle c
-  function automatic void e_expect_read(int port, int word, int unsigned when);
+  // A counted read of word w of port p whose data leave the RAM in cycle c.
+  // The engine reports it E_COUNT_DELAY cycles later, once a lookup's SLA
+  // lanes are judged.
+  localparam int unsigned E_COUNT_DELAY = 2;
+
+  function automatic void e_expect_read(int port, int word, int unsigned data_cycle);
     int unsigned first;
+    int unsigned when;
+    when = data_cycle + E_COUNT_DELAY;
     if (e_flips[port][word] == 1) e_add(e_exp_corrected, when, 1);
     if (e_flips[port][word] >= 2) begin
       e_add(e_exp_uncorrectable, when, 1);
@@ -786,7 +807,8 @@ module tb_credit;
     e_lookup_alloc = ALLOC_W'(alloc);
     e_table_bad    = bad;
     taken          = e_cycle;
-    e_expect_read(port, alloc, taken + 1);
+    // A lookup whose SLA word is bad uses nothing of its credit word
+    if (!bad) e_expect_read(port, alloc, taken + 1);
     if (!bad) e_flips[port][alloc] = 0;
     e_tick();
     e_lookup_valid = 1'b0;
@@ -976,6 +998,11 @@ module tb_credit;
     words = e_words(1, 0, 900, 2800);
     e_host_check(2, 25, 1, words[63:32], 0, "bad SLA entry writes nothing");
     e_host_check(2, 25, 0, words[31:0], 0, "bad SLA entry writes nothing");
+    // A credit word with a flip under a bad SLA word is not used, so its
+    // lane counts nothing and the flip stays
+    e_inject(2, 25, 5, 0, 0);
+    e_lookup_check(2, 25, 1, 0, 0, "bad SLA entry over a corrected credit word");
+    e_host_check(2, 25, 0, words[31:0], 0, "corrected credit word kept under a bad SLA entry");
     e_lookup_check(2, 25, 0, 940, 2880, "lookup after the bad SLA entry refills 4 frames");
     words = e_words(1, 4, 940, 2880);
     e_host_check(2, 25, 1, words[63:32], 0, "lookup after the bad SLA entry writes");
@@ -1002,7 +1029,8 @@ module tb_credit;
     e_inject(1, scrub_words[1], 1, 9, 1);
     e_slots(4, start);
     check(e_exp_scrub_writes.exists(start + 2) && e_exp_scrub_writes.exists(start + 10
-          ) && (e_exp_uncorrectable.exists(start + 9)), "model scrubs the flipped words in turn");
+          ) && (e_exp_uncorrectable.exists(start + 9 + E_COUNT_DELAY)),
+          "model scrubs the flipped words in turn");
     words = e_words(0, 0, 0, 0);
     e_host_check(0, scrub_words[0], 0, words[31:0], 0, "scrubbed word of port 0");
     e_host_check(2, scrub_words[2], 0, words[31:0], 0, "scrubbed word of port 2");
@@ -1053,7 +1081,7 @@ module tb_credit;
     check(e_cycle == taken + 2, "slot starts two cycles after the lookup");
     start = e_cycle;
     e_expect_slot(start, 3);
-    e_add(e_exp_corrected, start + 1, 1);
+    e_add(e_exp_corrected, start + 1 + E_COUNT_DELAY, 1);
     e_scrub_addr[3] = (e_scrub_addr[3] + 1) % ALLOCS;
     e_scrub_slot = 1'b1;
     repeat (4) e_tick();

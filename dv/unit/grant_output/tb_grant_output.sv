@@ -56,6 +56,7 @@ module tb_grant_output;
   logic                                      busy;
   logic          [  PORTS-1:0]               onu_read_bad;
   logic                                      scrub_slot;
+  logic                                      scrub_start;
   logic                                      inject_valid;
   logic          [        6:0]               inject_instance;
   logic          [       11:0]               inject_word;
@@ -124,6 +125,7 @@ module tb_grant_output;
       .o_previous           (previous_view),
       .o_busy               (busy),
       .i_scrub_slot         (scrub_slot),
+      .i_scrub_start        (scrub_start),
       .i_inject_valid       (inject_valid),
       .i_inject_instance    (inject_instance),
       .i_inject_word        (inject_word),
@@ -197,20 +199,24 @@ module tb_grant_output;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      slot_left  <= 0;
-      scrub_slot <= 1'b0;
+      slot_left   <= 0;
+      scrub_slot  <= 1'b0;
+      scrub_start <= 1'b0;
     end else if (slot_left > 0) begin
-      slot_left  <= slot_left - 1;
-      scrub_slot <= 1'b1;
+      slot_left   <= slot_left - 1;
+      scrub_slot  <= 1'b1;
+      scrub_start <= 1'b0;
     end else if ((slot_requests != slots_granted) || (random_slots && ($urandom_range(
             199, 0
         ) == 0))) begin
       if (slot_requests != slots_granted) slots_granted <= slots_granted + 1;
-      slot_left  <= 3;
-      scrub_slot <= 1'b1;
-      slot_cycle <= cycle;
+      slot_left   <= 3;
+      scrub_slot  <= 1'b1;
+      scrub_start <= 1'b1;
+      slot_cycle  <= cycle;
     end else begin
-      scrub_slot <= 1'b0;
+      scrub_slot  <= 1'b0;
+      scrub_start <= 1'b0;
     end
   end
 
@@ -1294,6 +1300,7 @@ module tb_grant_output;
     rst_n = 1'b0;
     list_sleep = 1'b0;
     scrub_slot = 1'b0;
+    scrub_start = 1'b0;
     inject_valid = 1'b0;
     inject_instance = '0;
     inject_word = '0;

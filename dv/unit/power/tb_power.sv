@@ -202,6 +202,7 @@ module tb_power;
   logic            [      31:0]            scrub_interval;
   logic                                    scrub_interval_write;
   logic                                    scrub_slot;
+  logic                                    scrub_start;
   logic            [       8:0]            activity_in;
   logic                                    ingress_ram_active;
   logic            [       6:0]            enable_out;
@@ -328,6 +329,7 @@ module tb_power;
       .i_scrub_interval      (scrub_interval),
       .i_scrub_interval_write(scrub_interval_write),
       .o_scrub_slot          (scrub_slot),
+      .o_scrub_start         (scrub_start),
       .i_activity_clear      (activity_clear),
       .i_host_read_valid     (host_valid),
       .i_host_read_index     (host_index),
@@ -413,6 +415,7 @@ module tb_power;
         check(enable_out == '1, $sformatf("enables %b during reset", enable_out));
         check(sleep_out == '0, $sformatf("sleep %b during reset", sleep_out));
         check(!scrub_slot, "scrub slot during reset");
+        check(!scrub_start, "scrub slot start during reset");
         reset_cycles++;
       end else if (ever_released) begin
         // Reset is synchronous, so its first cycle still shows the slot flop
@@ -422,6 +425,8 @@ module tb_power;
         end
         check(scrub_slot == (slots.offset(cycles_since_reset) >= 0), $sformatf(
               "scrub slot %0d in the first reset cycle", scrub_slot));
+        check(scrub_start == (slots.offset(cycles_since_reset) == 0), $sformatf(
+              "scrub slot start %0d in the first reset cycle", scrub_start));
       end
       if (slots != null) begin
         slots.restart(SWEEP_CYCLES, SCRUB_RESET);
@@ -446,6 +451,9 @@ module tb_power;
       if (slots.offset(cycles_since_reset) >= 0) begin
         slot_cycles_seen++;
       end
+      // The start marks every slot, also one that follows another at once
+      check(scrub_start == (slots.offset(cycles_since_reset) == 0), $sformatf(
+            "scrub slot start %0d, model %0d", scrub_start, slots.offset(cycles_since_reset) == 0));
       slot_expected = slots.step(cycles_since_reset);
       check(scrub_slot == slot_expected, $sformatf(
             "scrub slot %0d, model %0d (interval %0d from cycle %0d)",

@@ -655,6 +655,8 @@ module tb_solver;
   logic                                                onu_read_bad;
   logic                                                entitle_bad;
   logic                                                scrub_slot;
+  logic                                                scrub_start;
+  logic                                                estimate_used;
   logic                                                inject_valid;
   logic           [        6:0]                        inject_instance;
   logic           [       11:0]                        inject_word;
@@ -670,6 +672,16 @@ module tb_solver;
   logic           [       11:0]                        ecc_first_word;
   logic           [        1:0]                        ecc_first_lane;
   logic           [        4:0]                        scrub_writes;
+
+  // Slot starts as the power coordinator sends them, every fourth cycle
+  // while slots follow each other
+  logic           [        1:0]                        slot_cycle;
+
+  always @(posedge clk) begin
+    slot_cycle <= scrub_slot ? slot_cycle + 1'b1 : 2'd0;
+  end
+
+  assign scrub_start = scrub_slot && (slot_cycle == 2'd0);
 
   gdb_solver u_dut (
       .i_clk               (clk),
@@ -723,6 +735,7 @@ module tb_solver;
       .o_estimate_port     (estimate_port),
       .o_estimate_alloc    (estimate_alloc),
       .i_estimate          (estimate),
+      .o_estimate_used     (estimate_used),
       .i_settled           (settled),
       .o_record_valid      (record_valid),
       .i_record_ready      (record_ready),
@@ -736,6 +749,7 @@ module tb_solver;
       .o_gather_busy       (gather_busy),
       .o_done              (done),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),

@@ -141,6 +141,8 @@ module tb_traffic_monitor;
   logic          [       63:0]               host_data;
   logic                                      host_error;
   logic                                      scrub_slot;
+  logic                                      scrub_start;
+  logic                                      lookup_used;
   logic                                      inject_valid;
   logic          [        6:0]               inject_instance;
   logic          [       11:0]               inject_word;
@@ -219,6 +221,7 @@ module tb_traffic_monitor;
       .i_lookup_port       (lookup_port),
       .i_lookup_alloc      (lookup_alloc),
       .o_lookup_estimate   (lookup_estimate),
+      .i_lookup_used       (lookup_used),
       .o_activate_valid    (activate_valid),
       .i_activate_ready    (activate_ready),
       .o_activate_port     (activate_port),
@@ -230,6 +233,7 @@ module tb_traffic_monitor;
       .o_host_read_data    (host_data),
       .o_host_read_error   (host_error),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -272,6 +276,27 @@ module tb_traffic_monitor;
   end
 
   assign scrub_slot = manual_slot || (slots_on && (slot_timer >= SCRUB_INTERVAL - 4));
+
+  // Slot starts as the power coordinator sends them, every fourth cycle
+  // while slots follow each other
+  logic [1:0] slot_cycle;
+
+  always @(posedge clk) begin
+    slot_cycle <= scrub_slot ? slot_cycle + 1'b1 : 2'd0;
+  end
+
+  assign scrub_start = scrub_slot && (slot_cycle == 2'd0);
+
+  // The solver tells four cycles after a lookup whether it takes the
+  // estimate, which it does for an enabled allocation that does not report
+  bit         lookup_use = 1'b1;
+  logic [3:0] lookup_use_delay;
+
+  always @(posedge clk) begin
+    lookup_use_delay <= {lookup_use_delay[2:0], lookup_valid && lookup_use};
+  end
+
+  assign lookup_used = lookup_use_delay[3];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -324,7 +349,9 @@ module tb_traffic_monitor;
     repeat (2) @(negedge clk);
   endtask
 
+  // Counts leave the monitor three cycles after the read data
   task automatic check_counts(int unsigned corrected, int unsigned uncorrectable, string what);
+    repeat (3) @(negedge clk);
     check((corrected_total == corrected) && (uncorrectable_total == uncorrectable), $sformatf(
           "%s: %0d corrected and %0d uncorrectable lanes counted, expected %0d and %0d",
           what,
@@ -1011,6 +1038,26 @@ module tb_traffic_monitor;
     gather_busy_r = '0;
     pulse_deadline(1);
     check_counts(0, 4, "solver lookup of a bad estimate");
+
+    // A lookup whose estimate the solver does not take counts nothing
+    @(negedge clk);
+    cutoff        = 4'b0010;
+    gather_busy_r = 4'b0010;
+    @(negedge clk);
+    cutoff = '0;
+    while (!settled[1]) @(negedge clk);
+    model.snapshot[1][1] = 0;
+    lookup_use = 1'b0;
+    lookup_valid = 1'b1;
+    lookup_port = PORT_W'(1);
+    lookup_alloc = ALLOC_W'(1);
+    @(negedge clk);
+    lookup_valid = 1'b0;
+    repeat (5) @(negedge clk);
+    lookup_use    = 1'b1;
+    gather_busy_r = '0;
+    pulse_deadline(1);
+    check_counts(0, 4, "lookup of a bad estimate for a reporting allocation");
 
     // One flip is corrected on every read, and a scrub pass writes it back
     inject(2, 1, 9, 0, 0);
