@@ -233,15 +233,15 @@ module gdb_solver_gather
   assign demand_zero = (demand == '0);
   assign demand_min = (!demand_zero && (demand < i_min_grant)) ? i_min_grant : demand;
 
-  // The monitor counts the errors of a lookup whose estimate is taken as
-  // the demand of an enabled allocation that does not report
+  // The monitor counts the errors of a lookup only when its estimate is
+  // taken as the demand, for an entry that matches and does not report
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_decision_valid <= 1'b0;
       o_estimate_used  <= 1'b0;
     end else begin
       o_decision_valid <= s4_valid_r;
-      o_estimate_used  <= s4_valid_r && !i_entitle_bad && sla.enable && !sla.reporting;
+      o_estimate_used  <= s4_valid_r && !mismatch && !sla.reporting;
     end
   end
 
