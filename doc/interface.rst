@@ -2735,14 +2735,17 @@ request, without a handshake.
    Rotation                Report ingress       Valid and ready, once after the last write-back word: left-out
                                                 flag, ONU and allocation of the new start
    Entitlement             Credit engine        Request with port and allocation, answer after 3 cycles, with
-                                                ``o_entitle_bad`` for an uncorrectable SLA entry
+                                                ``i_entitle_bad`` (the engine's ``o_entitle_bad``) for an
+                                                uncorrectable SLA entry
    Debits                  Credit engine        Valid and ready, in walk order
-   Estimate                Traffic monitor      Request with port and allocation, answer E (section 12.2) after
-                                                1 cycle
-   ONU entry and live      Register unit        Request with port and ONU, answer after 1 cycle, with an
-                                                uncorrectable flag
-   Phase entry             Register unit        Request with port and frame phase, answer after 1 cycle, with an
-                                                uncorrectable flag
+   Estimate                Traffic monitor      Request with port and allocation for every walk entry, answer E
+                                                (section 12.2) after 1 cycle. ``o_estimate_used`` is high 4
+                                                cycles after the request when the solver takes E as the demand
+                                                (section 12.3)
+   ONU entry and live      Register unit        Request with port and ONU, answer after 1 cycle, with the
+                                                uncorrectable flag ``i_onu_read_bad``
+   Phase entry             Register unit        Request with port and frame phase, answer after 1 cycle, with the
+                                                uncorrectable flag ``i_phase_read_bad``
    Settled                 Traffic monitor      Level per port. The walk of p starts only while it is high
    Discovery windows       Discovery unit       Serial-number and ranging open flags per port, valid from the
                                                 cycle after the cutoff until the deadline
@@ -3069,6 +3072,8 @@ flops and on its inputs in the same cycle, never on ``i_enable``.
    A cutoff strobe of any port                        Frame n of the port
    ``i_host_read_valid`` is high                      Credit RAM read and answer
    A cycle of a scrub slot (section 18.7)             Scrub or injection read and write
+   One of the 2 cycles after the data of a counted    Error report stages (section 18.9)
+   read leave a credit RAM
    =================================================  ================================================
 
 ``i_enable`` must be high in every cycle in which ``o_active`` is high, and
@@ -3375,7 +3380,12 @@ number of entries, no later than the deadline cycle. A completion in the
 deadline cycle counts.
 
 The list buffers are protected RAMs (section 18), so the grant output has
-the scrub slot, injection and error report ports of section 18.11.
+the scrub slot, injection and error report ports of section 18.11. The
+grant output sweeps its buffers in the first 256 cycles of the
+initialization sweep, one entry of every buffer per cycle, and holds
+``o_list_write_ready`` low while an open build would write during it, so a
+list write waits for the sweep's end. A build cannot open during the
+block's sweep, so this matters only for the grant output on its own.
 
 11.2 Publish and stream
 -----------------------
@@ -3637,10 +3647,10 @@ The solver starts the walk of p only while ``o_settled[p]`` is high
 (section 8.1).
 
 The ports do not show the cycle in which the hold ends, but it is bounded.
-The Gather phase reads the estimate of every walk entry whose allocation is
-enabled, does not report and names the ONU it is walked under (section
-8.3.3), whether or not that ONU is eligible, and it reads it in the cycle
-in which the entry arrives or later. The walk starts 2 cycles after the
+The Gather phase reads the estimate of every walk entry, including each
+entry whose allocation is enabled, does not report and names the ONU it is
+walked under (section 8.3.3), whether or not that ONU is eligible, and it
+reads it in the cycle in which the entry arrives or later. The walk starts 2 cycles after the
 cutoff at the earliest, when the free capacity is formed (section 8.1), and
 its first entry arrives 3 cycles after the start at the earliest (section
 7.8), so entry i of the walk, counted from 0, arrives in cycle ``c + 5 + i``
@@ -3674,7 +3684,14 @@ four ports are applied in the same cycles. Access to a port's estimate RAM
 has the priority solver, then monitor, then host. Because the monitor is held while its port's Gather phase runs, the
 solver and the monitor never contend for one RAM. A solver lookup names the
 port and the allocation, and the estimate E (all 24 bits) is on
-``o_lookup_estimate`` in the next cycle. A host read waits for a cycle in
+``o_lookup_estimate`` in the next cycle, or 0 when the estimate reads as
+uncorrectable. The solver looks up the estimate of every walk entry, and
+takes E as the demand only for an entry whose SLA entry reads clean or
+corrected, is enabled, does not report and names the ONU that the entry is
+walked under. It tells the monitor so on ``i_lookup_used``, 4 cycles after
+the lookup, and only such a lookup counts its errors (section 18.9). The
+monitor is active in the cycle after every lookup, which clears its
+lookup stage. A host read waits for a cycle in
 which the port's RAM has no other read, and is answered in the next cycle
 (section 12.6). An estimate that reads as uncorrectable is taken as 0 by
 the solver and by the event being applied, which writes its new estimate
@@ -3786,7 +3803,10 @@ The ports of ``gdb_traffic_monitor`` are given in the following table. P is
    ``i_lookup_valid``           in     1                   Solver estimate lookup
    ``i_lookup_port``            in     2                   Its port
    ``i_lookup_alloc``           in     9                   Its allocation
-   ``o_lookup_estimate``        out    24                  Estimate E, the cycle after the lookup
+   ``o_lookup_estimate``        out    24                  Estimate E, the cycle after the lookup, 0 when it
+                                                           reads as uncorrectable
+   ``i_lookup_used``            in     1                   The solver took E of the lookup 4 cycles earlier
+                                                           (section 12.3)
    ``o_activate_valid``         out    1                   Activation offer
    ``i_activate_ready``         in     1                   Activation taken by the ingress
    ``o_activate_port``          out    2                   Its port
@@ -4199,8 +4219,10 @@ conditions are given in the following table.
                         runs, or a host read waits (section 7.15)
    Traffic monitor      A usage event is taken, a usage FIFO that is not held holds an event,
                         an event is being applied, an activation waits, a solver lookup or
-                        a copy word arrives, a host read waits, or a cutoff, a deadline or a
-                        loss of sync starts or ends a port's activation hold (section 12.4)
+                        a copy word arrives or was taken in the previous cycle, a counted
+                        error waits to be reported (section 18.9), a host read waits, or a
+                        cutoff, a deadline or a loss of sync starts or ends a port's
+                        activation hold (section 12.4)
    Grant output         A list is being published, streamed or re-evaluated for a fallback
    Burst supervisor     Its event FIFO holds an event, or a frame close, list walk, counter
                         update or host read is in progress (section 15)
@@ -4208,10 +4230,13 @@ conditions are given in the following table.
 
 Every unit that owns a protected RAM (section 18.1) is active in the four
 cycles of each scrub slot (section 18.7), which the power coordinator
-announces to them with ``o_scrub_slot``, so the solver, credit engine,
-traffic monitor, grant output and burst supervisor are enabled in those
-cycles, and the placer with the solver. No unit keeps a scrub timer, so no
-unit is enabled between slots for scrubbing.
+announces to them with ``o_scrub_slot`` and ``o_scrub_start``, so the
+solver, credit engine, traffic monitor, grant output and burst supervisor
+are enabled in those cycles, and the placer with the solver. The power
+coordinator also raises every enable and wakes every RAM group in those
+cycles from its own slot flop, so no enable depends on a unit seeing the
+slot. No unit keeps a scrub timer, so no unit is enabled between slots for
+scrubbing.
 
 The report ingress takes no enable input (section 7.15). Its enable is
 counted by its activity counter. The occupancy group is woken by the
@@ -4340,10 +4365,13 @@ The ports of ``gdb_power`` are given in the following table. P is
    ``o_<unit>_enable``          out    1 each              Unit enables, same seven units
    ``o_sleep_<group>``          out    1 each              Sleep of the eight groups of section 14.4
    ``i_scrub_interval``         in     32                  ``SCRUB_INTERVAL`` (section 18.7)
-   ``i_scrub_interval_write``   in     1                   A host write of ``SCRUB_INTERVAL`` takes effect in
-                                                           this cycle
+   ``i_scrub_interval_write``   in     1                   A host write of ``SCRUB_INTERVAL`` is taken in this
+                                                           cycle. The new value is read from the next cycle
+                                                           (section 18.7)
    ``o_scrub_slot``             out    1                   High in the four cycles of each scrub slot, to the
                                                            register unit and every unit of section 18.11
+   ``o_scrub_start``            out    1                   High in the first cycle of each scrub slot, also
+                                                           when slots follow each other without a gap
    ``i_activity_clear``         in     1                   ``ACTIVITY_CLEAR`` pulse
    ``i_host_read_valid``        in     1                   Activity window read, held until answered
    ``i_host_read_index``        in     5                   Counter word
@@ -4355,8 +4383,13 @@ The ports of ``gdb_power`` are given in the following table. P is
 ----------
 
 Reset clears the activity counters and every solve, sweep and drain in
-progress, and ends any scrub slot. The scrub timer starts again after the
-initialization sweep (section 18.7). No awake clear of a solve that was running is made afterwards.
+progress, and ends any scrub slot. Because reset is synchronous, the first
+reset cycle still shows ``o_scrub_slot`` and ``o_scrub_start`` as the slot
+timing of the cycle before left them, a slot start included. Both are low
+from the second reset cycle until the first slot after the sweep. The
+units are in reset in that first cycle too, so a slot shown there counts
+and writes nothing. The scrub timer starts again after the initialization
+sweep, and the first slot starts in cycle ``512 + N`` (section 18.7). No awake clear of a solve that was running is made afterwards.
 Every enable is high and every RAM group is awake in every cycle of reset
 after the first and of the initialization sweep, because the register
 unit's sweep writes table entry 0 in those reset cycles (section 17.2).
@@ -5170,7 +5203,8 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                                                  grouped (section 15.2)
    Burst counters        Counter update          The word reads as zero, so its counters restart at zero
    Table or live RAM     Host read               The read ends with ``PSLVERR`` and reads 0 (section 5.1). A
-                                                 supervisor read still clears its word
+                                                 supervisor read still clears its word, writing zero counters
+                                                 with their check bits
    ====================  ======================  ================================================================
 
 The placer's gap rule for a window whose word is uncorrectable in window
@@ -5256,12 +5290,27 @@ coordinator times the scrub interval, ``SCRUB_INTERVAL`` (section 5.3),
 and grants a scrub slot to every protected RAM at once when it expires.
 No unit keeps a timer of its own, so no unit is enabled between slots.
 
-Let e be the first cycle after the initialization sweep, or the cycle
-after a write of ``SCRUB_INTERVAL``, and N the register's value. Slots
-start in cycles ``e + N``, ``e + 2N`` and onward. N = 0 grants no slot, so
-no scrub, repair or injection is made until the register is written again.
-Values 1 to 3 act as 4, the slot length ``SCRUB_SLOT_CYCLES``. The reset
-value scrubs every protected word about once a second: the hint RAM, the
+Let e be the first cycle after the initialization sweep (cycle 512 of
+section 17.3), or the cycle after a write of ``SCRUB_INTERVAL``, and N the
+register's value. Slots start in cycles ``e + N``, ``e + 2N`` and onward,
+so the first slot after reset starts in cycle ``512 + N``. The write cycle
+is the cycle in which the register unit takes the write and raises
+``i_scrub_interval_write`` of the power coordinator. The coordinator does
+not read the register in that cycle, and times the slots by the new value
+from cycle e. A slot that the old value would start in cycle e is not
+started, and a slot that runs in the write cycle runs to its end. N = 0
+grants no slot, so no scrub, repair or injection is made until the
+register is written again. Values 1 to 3 act as 4, the slot length
+``SCRUB_SLOT_CYCLES``.
+
+The power coordinator drives ``o_scrub_slot`` high in the four cycles of
+every slot and ``o_scrub_start`` high in the first cycle of every slot.
+With N of 4 or less the slots follow each other without a gap, and
+``o_scrub_slot`` stays high, so every receiver takes the first cycle of a
+slot from ``o_scrub_start`` and never from the level. Reset ends any slot
+(section 14.7).
+
+The reset value scrubs every protected word about once a second: the hint RAM, the
 deepest, takes 4,096 slots for one pass, which is 311,037,952 cycles at
 the reset value of 75,937 when no slot is skipped. A RAM whose read port
 is busy in the first cycle of every slot is never scrubbed. This can
@@ -5272,7 +5321,9 @@ of 38,880. The reset value is not.
 A slot that starts in cycle s lasts from s to ``s + 3``. In those cycles the
 solver, the credit engine, the traffic monitor, the grant output and the
 burst supervisor are enabled, the report ingress is active, and every RAM
-group is awake (section 14.4). The activity counters count these cycles
+group is awake (section 14.4). The power coordinator raises every unit
+enable and wakes every group in those cycles itself, whatever the active
+outputs of the units (section 14.3). The activity counters count these cycles
 like any other (section 14.5). At the reset value a slot comes about once
 in two frames, so the slots add 4 cycles in 75,937 to each counter.
 
@@ -5287,7 +5338,10 @@ read, skip and advance together. The slot uses each RAM as follows:
 
 1. In cycle s the RAM reads the word at its scrub address, unless its read
    port takes another read in s, for a single-port RAM its port takes any
-   other access in s, or a write of that word reaches the array in s. A
+   other access in s, or a write of that word reaches the array in s. The
+   grant list buffers are single-port RAMs, each buffer on its own, so a
+   stream, supervisor or fallback read, a placer write or a sweep write of
+   the buffer in s skips its slot. A
    table reads only when every copy that it reads can. Every other reader
    comes first, so a scrub never delays a datapath or host access. A RAM
    that does not read in s skips the slot and keeps its scrub address.
@@ -5321,7 +5375,8 @@ A scrub or repair write is dropped in any of the following cases, and its
 word is corrected on the next pass or the next request:
 
 - the RAM's write port takes another write in the scrub write's cycle, or,
-  for a single-port RAM, its port takes any other access in that cycle,
+  for a single-port RAM such as a list buffer, its port takes any other
+  access in that cycle,
 - another write to the same word reaches the array in any cycle from the
   scrub read to the cycle in which the scrub write would reach it,
 - a read of the same word falls in the cycle in which the scrub write would
@@ -5448,7 +5503,38 @@ engine lookup, and a lane that the reader does not use, count nothing.
 Injection reads and the initialization sweep count nothing. A lane that a
 reader finds and its repair read finds again counts twice. A lane is
 counted in the cycle in which its corrected data leave the wrapper, and
-the register unit adds it at the end of the next cycle.
+the register unit adds it at the end of the next cycle, with the two
+exceptions given below.
+
+Whether data are used is decided for each reader as follows:
+
+- A credit engine lookup counts its credit lane only when the SLA lanes of
+  the lookup read clean or corrected. When they are uncorrectable, the
+  engine uses nothing of the credit word (section 18.6), so its lane counts
+  nothing and a correctable error in it stays. Because the SLA lanes are
+  known one cycle after the credit data, every credit count of the engine,
+  of lookups, debits, host reads and scrub reads alike, is made 2 cycles
+  after its data leave the credit RAM.
+- A solver lookup of an estimate counts only when the solver takes E as the
+  demand (section 12.3). The solver tells the monitor 4 cycles after the
+  lookup, so every count of the traffic monitor, of lookups, events, host
+  reads and scrub reads alike, is made 3 cycles after its data leave the
+  estimate RAM.
+- An event read of the traffic monitor that a pass-on serves instead
+  (section 12.3) counts nothing, because the event takes the passed-on
+  estimate and not the read data.
+- A work entry uses both lanes of its word, so the Count, Grant and
+  Write-back passes judge both and count both. A pass counts the entries
+  whose data it takes, so a read that an aborted pass drops counts nothing.
+- A list buffer read by the stream, the fallback or the burst supervisor
+  counts every lane of the entry read, including an entry that is dropped
+  after an uncorrectable one (section 18.6), because its marks are
+  judged.
+
+``ECC_FIRST`` follows the cycle in which a lane is counted, so of two
+uncorrectable lanes that different units read within 3 cycles of each
+other, the one counted first is taken, which need not be the one read
+first.
 
 The register unit keeps a corrected and an uncorrectable counter for each
 of the counting groups of the following table, in ``ECC_COUNT[g]``
@@ -5550,6 +5636,9 @@ command from the register unit and the unit's counted errors back to it.
    ==========================  =====  =====  ==================================================================
    ``i_scrub_slot``            in     1      ``o_scrub_slot`` of the power coordinator, high in the four
                                              cycles of each slot
+   ``i_scrub_start``           in     1      ``o_scrub_start`` of the power coordinator, high in the first
+                                             cycle of each slot. The credit engine, traffic monitor, solver,
+                                             grant output and burst supervisor make their scrub reads in it
    ``i_inject_valid``          in     1      A command is pending, from the cycle after its start to the cycle
                                              of its done pulse or of its cancel, both included. No write port
                                              takes an injection write in a cycle in which it is low
@@ -5571,8 +5660,9 @@ command from the register unit and the unit's counted errors back to it.
    ==========================  =====  =====  ==================================================================
 
 The outputs describe the cycle in which the lanes are counted, the cycle
-in which their corrected data leave the wrappers, and are 0 in every cycle
-in which the unit has no such read. The most lanes that one unit can count
+in which their corrected data leave the wrappers, or 2 cycles later for the
+credit engine and 3 cycles later for the traffic monitor (section 18.9),
+and are 0 in every cycle in which the unit has no such read. The most lanes that one unit can count
 in a cycle are 17, in the scrub read cycle of the report ingress. The
 register unit has one input for each of these outputs of each unit, named
 ``i_<unit>_ecc_corrected`` and so on with the unit names of section 14.6,
