@@ -5306,9 +5306,12 @@ register is written again. Values 1 to 3 act as 4, the slot length
 The power coordinator drives ``o_scrub_slot`` high in the four cycles of
 every slot and ``o_scrub_start`` high in the first cycle of every slot.
 With N of 4 or less the slots follow each other without a gap, and
-``o_scrub_slot`` stays high, so every receiver takes the first cycle of a
-slot from ``o_scrub_start`` and never from the level. Reset ends any slot
-(section 14.7).
+``o_scrub_slot`` stays high. The credit engine, traffic monitor, solver,
+grant output and burst supervisor therefore take the first cycle of a slot
+from ``o_scrub_start``. The register unit and the report ingress count the
+cycles of ``o_scrub_slot`` from its rising edge modulo
+``SCRUB_SLOT_CYCLES``, which marks the same cycles because every slot
+lasts exactly four cycles. Reset ends any slot (section 14.7).
 
 The reset value scrubs every protected word about once a second: the hint RAM, the
 deepest, takes 4,096 slots for one pass, which is 311,037,952 cycles at

@@ -898,6 +898,38 @@ module tb_solver;
     end
   end
 
+  // The solver takes a lookup's estimate for a readable, enabled SLA entry
+  // that does not report and names the walked ONU, and tells the monitor
+  // so 4 cycles after the lookup
+  logic [3:0] estimate_use_delay;
+  int unsigned estimate_use_errors;
+  int unsigned estimate_unused;
+
+  initial begin
+    estimate_use_errors = 0;
+    estimate_unused     = 0;
+  end
+
+  always @(posedge clk) begin
+    sla_entry_t sla;
+    if (!rst_n) begin
+      estimate_use_delay <= '0;
+    end else begin
+      sla = setup[estimate_port].sla[estimate_alloc];
+      estimate_use_delay <= {
+        estimate_use_delay[2:0],
+        estimate_valid && !bad_sla[estimate_port][estimate_alloc] && sla.enable && !sla.reporting
+            && (sla.onu == u_dut.u_gather.s1_entry_r.onu)
+      };
+      if (estimate_used !== estimate_use_delay[3]) begin
+        $error("tb_solver: estimate use %b, expected %b", estimate_used, estimate_use_delay[3]);
+        estimate_use_errors++;
+      end
+      estimate_unused += estimate_valid && !(!bad_sla[estimate_port][estimate_alloc]
+                                             && sla.enable && !sla.reporting);
+    end
+  end
+
   // Grant passes with and without their Count pass
   int unsigned grant_passes;
   int unsigned grant_alone;
@@ -2006,6 +2038,9 @@ module tb_solver;
           "%0d phase reads of the wrong frame or outside the frame", phase_errors));
     check(settle_errors == 0, $sformatf(
           "%0d estimate reads before the monitor settled", settle_errors));
+    check(estimate_use_errors == 0, $sformatf(
+          "%0d estimate use flags differ from the walked entries", estimate_use_errors));
+    check(estimate_unused > 0, "lookups whose estimate is not taken were made");
 
     $display(
         "tb_solver: model paths: catch-up in walk order %0d, non-assured level %0d, best-effort level %0d, left out %0d, polls %0d",
