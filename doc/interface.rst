@@ -4219,10 +4219,10 @@ conditions are given in the following table.
                         runs, or a host read waits (section 7.15)
    Traffic monitor      A usage event is taken, a usage FIFO that is not held holds an event,
                         an event is being applied, an activation waits, a solver lookup or
-                        a copy word arrives or was taken in the previous cycle, a counted
-                        error waits to be reported (section 18.9), a host read waits, or a
-                        cutoff, a deadline or a loss of sync starts or ends a port's
-                        activation hold (section 12.4)
+                        a copy word arrives, a lookup was taken in the previous cycle, a
+                        counted error waits to be reported (section 18.9), a host read
+                        waits, or a cutoff, a deadline or a loss of sync starts or ends a
+                        port's activation hold (section 12.4)
    Grant output         A list is being published, streamed or re-evaluated for a fallback
    Burst supervisor     Its event FIFO holds an event, or a frame close, list walk, counter
                         update or host read is in progress (section 15)
