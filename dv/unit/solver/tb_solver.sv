@@ -655,6 +655,8 @@ module tb_solver;
   logic                                                onu_read_bad;
   logic                                                entitle_bad;
   logic                                                scrub_slot;
+  logic                                                scrub_start;
+  logic                                                estimate_used;
   logic                                                inject_valid;
   logic           [        6:0]                        inject_instance;
   logic           [       11:0]                        inject_word;
@@ -670,6 +672,16 @@ module tb_solver;
   logic           [       11:0]                        ecc_first_word;
   logic           [        1:0]                        ecc_first_lane;
   logic           [        4:0]                        scrub_writes;
+
+  // Slot starts as the power coordinator sends them, every fourth cycle
+  // while slots follow each other
+  logic           [        1:0]                        slot_cycle;
+
+  always @(posedge clk) begin
+    slot_cycle <= scrub_slot ? slot_cycle + 1'b1 : 2'd0;
+  end
+
+  assign scrub_start = scrub_slot && (slot_cycle == 2'd0);
 
   gdb_solver u_dut (
       .i_clk               (clk),
@@ -723,6 +735,7 @@ module tb_solver;
       .o_estimate_port     (estimate_port),
       .o_estimate_alloc    (estimate_alloc),
       .i_estimate          (estimate),
+      .o_estimate_used     (estimate_used),
       .i_settled           (settled),
       .o_record_valid      (record_valid),
       .i_record_ready      (record_ready),
@@ -736,6 +749,7 @@ module tb_solver;
       .o_gather_busy       (gather_busy),
       .o_done              (done),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -881,6 +895,38 @@ module tb_solver;
     if (rst_n && estimate_valid && !settled[estimate_port]) begin
       $error("tb_solver: estimate of port %0d read before the monitor settled", estimate_port);
       settle_errors++;
+    end
+  end
+
+  // The solver takes a lookup's estimate for a readable, enabled SLA entry
+  // that does not report and names the walked ONU, and tells the monitor
+  // so 4 cycles after the lookup
+  logic [3:0] estimate_use_delay;
+  int unsigned estimate_use_errors;
+  int unsigned estimate_unused;
+
+  initial begin
+    estimate_use_errors = 0;
+    estimate_unused     = 0;
+  end
+
+  always @(posedge clk) begin
+    sla_entry_t sla;
+    if (!rst_n) begin
+      estimate_use_delay <= '0;
+    end else begin
+      sla = setup[estimate_port].sla[estimate_alloc];
+      estimate_use_delay <= {
+        estimate_use_delay[2:0],
+        estimate_valid && !bad_sla[estimate_port][estimate_alloc] && sla.enable && !sla.reporting
+            && (sla.onu == u_dut.u_gather.s1_entry_r.onu)
+      };
+      if (estimate_used !== estimate_use_delay[3]) begin
+        $error("tb_solver: estimate use %b, expected %b", estimate_used, estimate_use_delay[3]);
+        estimate_use_errors++;
+      end
+      estimate_unused += estimate_valid && !(!bad_sla[estimate_port][estimate_alloc]
+                                             && sla.enable && !sla.reporting);
     end
   end
 
@@ -1992,6 +2038,9 @@ module tb_solver;
           "%0d phase reads of the wrong frame or outside the frame", phase_errors));
     check(settle_errors == 0, $sformatf(
           "%0d estimate reads before the monitor settled", settle_errors));
+    check(estimate_use_errors == 0, $sformatf(
+          "%0d estimate use flags differ from the walked entries", estimate_use_errors));
+    check(estimate_unused > 0, "lookups whose estimate is not taken were made");
 
     $display(
         "tb_solver: model paths: catch-up in walk order %0d, non-assured level %0d, best-effort level %0d, left out %0d, polls %0d",
