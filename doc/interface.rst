@@ -2308,7 +2308,8 @@ value of the cutoff cycle.
 The phase entry is read from the phase table (section 6.10) in the cutoff
 cycle, or in a later cycle when cutoffs of several ports meet, lowest port
 first. An uncorrectable phase entry gives ``F0 = 0`` and
-``WS = GRANTS_PER_LIST`` (section 18.6). A queued port is solved once its free capacity is formed, in the
+``WS = GRANTS_PER_LIST`` (section 18.6). Each solve reads one phase entry,
+which counts its one lane in the error counters (section 18.9). A queued port is solved once its free capacity is formed, in the
 second cycle after its phase read, and once the traffic monitor's
 ``o_settled`` of the port is high (section 12.3). A cutoff or an abandon of
 p drops p's free capacity and any phase read of p that has not gone out,
@@ -2412,6 +2413,10 @@ where ``overhead`` is guard plus preamble plus delimiter of the ONU's
 profile, and ``mgmt_req`` is the live flag. An ONU whose request is set
 has it served in every list in which the ONU has at least one dynamic
 grant. The solver does not clear the request.
+
+The solver reads the ONU entry from ONU copy 0 once for every walk entry
+with ``onu_first`` set, and each read counts the lane of that ONU
+(section 18.9).
 
 8.3.3 Allocation values
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3171,7 +3176,10 @@ and the serial-number window before the ranging window when it starts
 first. This walk order is the order of the window and discovery entries in
 the list. A window whose word reads as uncorrectable gives no entry, and
 the gap between its readable enabled neighbours becomes reserved items
-around the open discovery windows in it (section 18.6).
+around the open discovery windows in it (section 18.6). The walk reads
+every word of the port's window table, and a word that reads as
+uncorrectable starts or extends a gap whatever its ``enable`` bit holds,
+because that bit cannot be read either.
 
 10.4 Window entries
 -------------------
@@ -3203,8 +3211,12 @@ gives a placeholder entry, with ``placeholder`` set and all other fields
 evaluated as in the table, so that a fallback can grant it later
 (section 11.4). When the ONU entry of o reads as uncorrectable, the
 window is not granted and its placeholder has size 0, so that no fallback
-grants it, and the records of o are dropped (section 18.6). Placeholders are not streamed and are not bursts for the
-supervisor.
+grants it, and the records of o are dropped (section 18.6). Such a
+placeholder has ``profile`` 0, and its receive position and start take h
+as the overhead of profile 0, because o's own profile cannot be read. It
+is still a reserved item in exactly the frames in which section 10.3
+reserves the window, so no burst is placed over the window then.
+Placeholders are not streamed and are not bursts for the supervisor.
 
 10.5 Placing the ONU bursts
 ---------------------------
@@ -3298,7 +3310,8 @@ entries the placer writes.
    ``rx_position``   r                    ``start + h``          ``serial_start``      ``ranging_start``
    ``start``         ``r + eqd_max -      ``rx_position +        ``serial_start +      ``ranging_start +
                      eqd[o]``             eqd_max - eqd[o]``     eqd_max``             eqd_max``
-   ``profile``       ONU entry            ONU entry              0                     ONU entry
+   ``profile``       ONU entry            ONU entry, 0 when it   0                     ONU entry, 0 when it
+                                          is bad                                       is bad
    ``report``        Section 10.5         0                      0                     0
    ``mgmt``          Section 10.2         0                      0                     0
    ``placeholder``   0                    Not granted            0                     ONU entry bad
@@ -3328,8 +3341,13 @@ the placer fault event of the port (section 5, event 15) is pulsed once
 per solve, in the cycle after its first fault. A gap reserved for an
 uncorrectable window word takes capacity that the solve counted, so a
 truncation can follow it in a valid configuration. It is handled the same
-way, and the simulation assertion allows it in a solve that read such a
-word.
+way. The simulation assertion allows a truncation from the cycle after
+the window walk takes the first uncorrectable window word of the solve
+until the next solve start, and nowhere else. A truncation cannot come
+earlier in such a solve, because a record is judged against the frame end
+only after the walk has written its last item. An uncorrectable ONU entry
+does not relax the assertion, because its windows keep their spans and
+its dropped records only free capacity.
 
 10.10 Abandon
 -------------
@@ -3343,6 +3361,30 @@ A solve start discards every record and entry of earlier solves that the
 placer still holds, so no gap is needed between an abandon and the next
 start. A new solve can start in the cycle after an abandon, and its first
 record can be offered in the cycle of its start.
+
+10.11 Table reads
+-----------------
+
+The reads of one solve and what each counts in the error counters of
+section 18.9 are given in the following table. A read of a table copy
+that finds a lane uncorrectable also requests its repair (section 18.7),
+and an ONU whose
+entry is read several times in a solve counts a bad lane on every read.
+
+.. table:: Table reads of a solve
+
+   ==============  ======================================================  ====================================
+   RAM             Reads                                                   Lanes counted
+   ==============  ======================================================  ====================================
+   Window copy 0   One for every window index of the port, enabled or      Both lanes of the window's word
+                   not, in index order
+   ONU copy 1      One for every enabled window whose word reads clean     The lane of the ONU
+                   or corrected, one for the ranging ONU when the ranging
+                   window is open, and one for every record with
+                   ``onu_first`` set
+   Hint            One for every enabled window whose word reads clean     As section 18.9 gives, only when the
+                   or corrected                                            allocation has a hint for the cutoff
+   ==============  ======================================================  ====================================
 
 11. Grant output
 ================
@@ -3373,6 +3415,14 @@ ignored otherwise, so a late build cannot reach the last good list.
 A build is complete when the placer reports its list complete, with its
 number of entries, no later than the deadline cycle. A completion in the
 deadline cycle counts.
+
+The first good list after reset is therefore built in buffer 0, and every
+later good list in the buffer that the good list before it does not hold,
+so the k-th good list after reset is in buffer ``(k - 1) mod 2``. A missed
+deadline, a fallback and an entry that reads as uncorrectable change none
+of this. A list in which the stream meets an uncorrectable entry stays the
+last good list, a fallback after it reads the same buffer and meets the
+same entry, and the next build opens on the other buffer.
 
 The list buffers are protected RAMs (section 18), so the grant output has
 the scrub slot, injection and error report ports of section 18.11.
@@ -3442,6 +3492,13 @@ streams. The entry is streamed when all of the following hold:
 - its ``size`` is not 0,
 - neither the entry nor the ONU entry of the fallback copy reads as
   uncorrectable (section 18.6).
+
+An entry that reads as uncorrectable costs its own entry only, because
+every entry that a fallback streams is a window entry with both marks set,
+so the burst rule of section 11.2 drops nothing after it. Its ONU is not
+read from the fallback copy, since the index is part of the bad entry, so
+it counts nothing there and requests no repair. The burst supervisor reads
+it as a placeholder (section 11.5).
 
 The streamed word is the entry's grant with the changes listed in the
 following table. Every other field, the latency-critical size included,
@@ -3537,6 +3594,15 @@ After reset no port has a last good list, a build, a governing list or a
 stream, and all ``o_grant_valid`` outputs are low. The first list
 published after reset is the first good list, because a missed deadline
 before it publishes nothing.
+
+No port is in sync during the initialization sweep (section 17.2). Reset
+leaves every port out of sync and the sweep clears the active bank, so
+every port is disabled (section 4.6), and ``in_sync`` is low while a port
+is disabled. Only a commit can enable a port, and the commit register
+cannot be written before the sweep ends, because an APB transfer is held
+until then. The grant output therefore sees no deadline, frame start,
+solve start or list write of any port during its sweep, and its list
+buffers are cleared before a build can write them.
 
 12. Traffic monitor
 ===================
@@ -5125,7 +5191,8 @@ windows, to a hang or an unbounded walk, or to a need for reset.
    ONU copy 0            Solver                  The ONU is not eligible in that solve, so its entries get no
                                                  grant and no poll, and keep their demand
    ONU copy 1            Placer                  The ONU's records are not placed, and its windows are written
-                                                 as placeholders of size 0 with their spans reserved. Its
+                                                 as placeholders of size 0 and profile 0, each reserved in the
+                                                 frames in which it is due (section 10.4). Its
                                                  ranging entry is written with ``placeholder`` set, so it is not
                                                  streamed and its span stays reserved, and the ranging ends
                                                  with a time-out (section 13.4)
@@ -5141,9 +5208,11 @@ windows, to a hang or an unbounded walk, or to a need for reset.
                                                  word is sent for the window (section 6.8)
    Window copy 1         Commit walk             Commit rejected, code 24, entry the window
    Phase table           Solver                  The solve takes ``F0 = 0`` and ``WS = GRANTS_PER_LIST``, so F is
-                                                 0 or less and X is 0 (section 8.3.1). It gives no catch-up,
-                                                 share, fill or extra-only grant, and gives the assured and poll
-                                                 grants of section 8.3 as usual
+                                                 0 or less and X is 0 (section 8.3.1). F is negative when a
+                                                 discovery window is open, and the solve uses it as it uses any
+                                                 negative F. It gives no catch-up, share, fill or extra-only
+                                                 grant, and gives the assured and poll grants of section 8.3 as
+                                                 usual
    Demand or flight      Report, write-back      The word reads as zero, and the result is written whole
    Demand or flight      Walk                    The entry's ``demand`` is 0
    Link                  Walk                    The walk ends at the entry, and the lists are rebuilt
@@ -5179,7 +5248,11 @@ the commit keeps the enabled windows of the port in ascending,
 non-overlapping order in every copy. The gap runs from the end of the
 readable enabled window before the bad one to the start of the readable
 enabled window after it, with 0 and ``FRAME_WORDS`` at the ends of the
-list. The open discovery windows that start inside the gap are placed
+list. The window before the gap bounds it whether or not it is reserved in
+the frame, because its end is all that a later bad word can be placed
+after. Bad words in a row, enabled or not, share one gap, from the end of
+the readable enabled window before the first of them to the start of the
+one after the last. The open discovery windows that start inside the gap are placed
 clear of every enabled window by the commit, so they keep their entries,
 and the gap is split around them into reserved items without an entry:
 from the gap's start to the first discovery window, between the two
@@ -5189,7 +5262,9 @@ as section 10.5 takes them, and no serial-number or other grant is placed
 over the bad window. As an example, with enabled windows at 1,000 to 1,199,
 at 5,000 to 5,399 (bad) and at 9,000 to 9,099, and the serial-number
 window open at 3,000 to 3,499, the placer reserves 1,200 to 2,999, places
-the serial-number window, and reserves 3,500 to 8,999.
+the serial-number window, and reserves 3,500 to 8,999. It does so also in
+a frame in which the window at 1,000 is not reserved, and dynamic bursts
+may then lie over 1,000 to 1,199 but not over 1,200 to 8,999.
 
 The gap items take free capacity that the solve counted, so records that
 no longer fit are lost as a truncation of section 10.9, with its placer
@@ -5212,8 +5287,10 @@ rewritten by the next normal write of the word.
 
 A lane of the ONU or window table that is uncorrectable in one copy and
 readable in another is repaired from that copy in the next scrub slot in
-which the table reads (section 18.7), so its readers lose it for a bounded
-time. As an example, let window w be bad in window copy 0 of the shadow
+which the table reads (section 18.7). The time until then has no strict
+bound, because the table skips every slot in whose first cycle one of its
+copies has another read, and the placer reserves the gap of a bad window
+in every frame until the repair. As an example, let window w be bad in window copy 0 of the shadow
 bank and clean in copy 1. A commit of the port passes, because its walk
 reads copy 1, and the bank becomes active. The placer then reserves w's
 gap in every frame until the repair, about two frames at the reset value
