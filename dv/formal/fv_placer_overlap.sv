@@ -18,6 +18,7 @@ module fv_placer_overlap
     parameter  bit          HELPERS      = 1'b0,
     parameter  bit          HAZARD       = 1'b0,
     parameter  bit          HELPERS_ASSUMED = 1'b0,
+    parameter  bit          CHECK_BAD    = 1'b0,
     parameter  int unsigned VALUE_W      = 6,
     parameter  int unsigned RECORD_W     = 4,
     parameter  int unsigned OVERHEAD_0   = 2,
@@ -42,6 +43,11 @@ module fv_placer_overlap
     input onu_entry_t                                               i_onu_entry,
     input onu_live_t                                                i_onu_live,
     input logic          [  WORD_W-1:0]                             i_hint_words,
+    // Read-bad flags of any read in any cycle, with the data of a bad read
+    // left free
+    input logic                                                     i_window_read_bad,
+    input window_entry_t                                            i_window_bad_entry,
+    input logic                                                     i_onu_read_bad,
     input logic                                                     i_list_write_ready,
     // New configuration, taken only while the placer is idle. Values are
     // narrow, so that the frame of FRAME words bounds every sum.
@@ -124,12 +130,12 @@ module fv_placer_overlap
       .o_window_read_port (window_read_port),
       .o_window_read_index(window_read_index),
       .i_window_entry     (window_entry),
-      .i_window_read_bad  (1'b0),
+      .i_window_read_bad  (i_window_read_bad),
       .o_onu_read         (onu_read),
       .o_onu_read_port    (onu_read_port),
       .o_onu_read_index   (onu_read_index),
       .i_onu_entry        (onu_entry),
-      .i_onu_read_bad     (1'b0),
+      .i_onu_read_bad     (i_onu_read_bad),
       .i_onu_live         (i_onu_live),
       .o_hint_read        (hint_read),
       .o_hint_read_port   (hint_read_port),
@@ -226,13 +232,16 @@ module fv_placer_overlap
     end
   end
 
-  assign window_entry = windows_r[window_address_r[PORT_SEL_W+WINDOW_SEL_W-1:WINDOW_SEL_W]]
+  assign window_entry = i_window_read_bad ? i_window_bad_entry :
+      windows_r[window_address_r[PORT_SEL_W+WINDOW_SEL_W-1:WINDOW_SEL_W]]
       [window_address_r[WINDOW_SEL_W-1:0]];
 
   always_comb begin
     onu_entry = i_onu_entry;
-    onu_entry.profile = onu_profiles_r[onu_address_r[PORT_SEL_W+ONU_SEL_W-1:ONU_SEL_W]]
-        [onu_address_r[ONU_SEL_W-1:0]];
+    if (!i_onu_read_bad) begin
+      onu_entry.profile = onu_profiles_r[onu_address_r[PORT_SEL_W+ONU_SEL_W-1:ONU_SEL_W]]
+          [onu_address_r[ONU_SEL_W-1:0]];
+    end
   end
 
   function automatic logic [SUM_W-1:0] overhead_of(int unsigned port,
@@ -592,6 +601,43 @@ module fv_placer_overlap
   end
 
   // ===========================================================================
+  // Window words read bad in the solve
+  // ===========================================================================
+
+  // A bad read is taken when the walk pushes it as a gap marker. The span of
+  // an enabled window stays that of its table entry, whatever the read held.
+  logic [WINDOWS-1:0] read_bad_r;
+  logic [WINDOWS-1:0] bad_span;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin || (i_enable && u_placer.u_windows.i_start)) begin
+      read_bad_r <= '0;
+    end else if (u_placer.u_windows.window_push && u_placer.u_windows.i_window_bad
+                 && u_placer.u_windows.window_wait_epoch_r == u_placer.u_windows.epoch_r) begin
+      read_bad_r[WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      bad_span[window] = read_bad_r[window] && windows_r[port_r][window].enable;
+    end
+  end
+
+  function automatic logic clear_of_bad(logic [SUM_W-1:0] first, logic [SUM_W-1:0] last);
+    logic clear;
+    clear = 1'b1;
+    for (int window = 0; window < WINDOWS; window++) begin
+      if (bad_span[window] && (last > SUM_W'(windows_r[port_r][window].start))
+          && (first < SUM_W'(windows_r[port_r][window].start)
+                      + SUM_W'(windows_r[port_r][window].size))) begin
+        clear = 1'b0;
+      end
+    end
+    return clear;
+  endfunction
+
+  // ===========================================================================
   // Proof obligations
   // ===========================================================================
 
@@ -619,7 +665,7 @@ module fv_placer_overlap
 
   always_comb begin
     for (int window = 0; window < WINDOWS; window++) begin
-      windows_expected[window] = windows_r[port_r][window].enable;
+      windows_expected[window] = windows_r[port_r][window].enable && !read_bad_r[window];
     end
   end
 
@@ -654,6 +700,17 @@ module fv_placer_overlap
             assert (occupied_start >= last_end_r);
           end
           assert (occupied_end <= SUM_W'(FRAME));
+        end
+      end
+
+      // No entry from a bad window word, and nothing over the span of an
+      // enabled window whose word read bad, due in the frame or not
+      if (CHECK_BAD) begin
+        if (write_take && (grant.kind == GRANT_WINDOW)) begin
+          assert (!read_bad_r[WINDOW_SEL_W'(list_write_entry.window)]);
+        end
+        if (write_take && occupies) begin
+          assert (clear_of_bad(occupied_start, occupied_end));
         end
       end
 
@@ -812,6 +869,8 @@ module fv_placer_overlap
   // ---------------------------------------------------------------------------
 
   walk_item_t [CHAIN-1:0] chain;
+  logic       [CHAIN-1:0] chain_entry;
+  logic       [CHAIN-1:0] chain_gap;
   logic                   chain_valid;
   walk_item_t [CHAIN-1:0] chain_expected;
   fv_item_t   [ITEM_DEPTH-1:0] item_slots;
@@ -850,6 +909,8 @@ module fv_placer_overlap
 
     chain_valid = 1'b0;
     for (int age = 0; age < CHAIN; age++) begin
+      chain_entry[age] = (age >= ITEM_DEPTH) || item_slots[age].has_entry;
+      chain_gap[age] = chain[age].valid && !chain_entry[age];
       chain_expected[age] = table_item(chain[age].valid, chain[age].kind, chain[age].window);
       chain_valid |= chain[age].valid;
     end
@@ -891,6 +952,34 @@ module fv_placer_overlap
       end
     end
   end
+
+  // Last window taken by the merge, whose end starts a gap
+  logic                last_taken_valid_r;
+  logic [WINDOW_W-1:0] last_taken_index_r;
+  logic                head_readable;
+  logic                walk_exhausted;
+  logic                gap_open;
+  logic [SUM_W-1:0]    gap_cursor;
+  logic [SUM_W-1:0]    walk_last_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_taken_valid_r <= 1'b0;
+    end else if (i_enable) begin
+      if (u_placer.u_windows.i_start) begin
+        last_taken_valid_r <= 1'b0;
+      end else if (u_placer.u_windows.take && u_placer.u_windows.pick_window) begin
+        last_taken_valid_r <= 1'b1;
+        last_taken_index_r <= u_placer.u_windows.window_head_index;
+      end
+    end
+  end
+
+  assign head_readable  = window_slot_valid[0] && !window_slot_bad[0];
+  assign walk_exhausted = u_placer.u_windows.windows_exhausted;
+  assign gap_open       = u_placer.u_windows.gap_open_r;
+  assign gap_cursor     = SUM_W'(u_placer.u_windows.gap_cursor_r);
+  assign walk_last_end  = SUM_W'(u_placer.u_windows.last_end_r);
 
   // Discovery slots
   walk_item_t [1:0] discovery;
@@ -1198,23 +1287,119 @@ module fv_placer_overlap
         end
       end
 
-      // No read is bad here, so no gap is open and every item has an entry
-      `FV_HELPER(!u_placer.u_windows.gap_open_r);
-      for (int age = 0; age < WINDOW_DEPTH; age++) begin
-        if (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r)) begin
-          `FV_HELPER(!window_slot_bad[age]);
-        end
-      end
+      // Bad reads: the flags of the ONU lookup ride with their records, and a
+      // gap item has no entry and reserves an ascending span in the frame
       for (int age = 0; age < ITEM_DEPTH; age++) begin
-        if (32'(age) < 32'(u_placer.u_windows.u_item_fifo.count_r)) begin
-          `FV_HELPER(item_slots[age].has_entry);
+        if (chain_gap[age]) begin
+          `FV_HELPER(chain[age].kind == GRANT_DYNAMIC);
+          `FV_HELPER(chain[age].blocking);
+          `FV_HELPER(chain[age].first < chain[age].last);
+          `FV_HELPER(chain[age].last <= SUM_W'(FRAME));
         end
       end
-      `FV_HELPER(!u_placer.lookup2_bad_r && !u_placer.group_bad_r && !u_placer.current_bad_r);
-      `FV_HELPER(!u_placer.u_windows.stage2_onu_bad_r && !u_placer.u_windows.stage3_onu_bad_r);
-      for (int age = 0; age < STAGED_DEPTH; age++) begin
-        if (32'(age) < 32'(u_placer.u_staged_fifo.count_r)) begin
-          `FV_HELPER(!staged_slots[age].bad);
+      for (int window = 0; window < WINDOWS; window++) begin
+        logic queued;
+        queued = 1'b0;
+        for (int age = 0; age < WINDOW_DEPTH; age++) begin
+          if (window_slot_valid[age] && (32'(window_slot_index[age]) == window)) begin
+            queued = 1'b1;
+          end
+        end
+        if (read_bad_r[window] && !queued) begin
+          `FV_HELPER((WINDOW_W + 1)'(window) < upcoming_low);
+        end
+      end
+      for (int age = 0; age < WINDOW_DEPTH; age++) begin
+        if (window_slot_valid[age]) begin
+          `FV_HELPER(read_bad_r[WINDOW_SEL_W'(window_slot_index[age])] == window_slot_bad[age]);
+        end
+      end
+      if (wait_current) begin
+        `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)]);
+      end
+
+      // Last window taken: the end that a new gap starts from
+      if (placer_active) begin
+        if (last_taken_valid_r) begin
+          `FV_HELPER(32'(last_taken_index_r) < WINDOWS);
+          `FV_HELPER(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].enable);
+          `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(last_taken_index_r)]);
+          `FV_HELPER((WINDOW_W + 1)'(last_taken_index_r) < upcoming_low);
+          `FV_HELPER(walk_last_end == SUM_W'(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].start)
+                  + SUM_W'(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].size));
+          for (int age = 0; age < CHAIN; age++) begin
+            if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)) begin
+              `FV_HELPER(chain[age].window <= last_taken_index_r);
+            end
+          end
+        end else begin
+          `FV_HELPER(walk_last_end == '0);
+          for (int age = 0; age < CHAIN; age++) begin
+            `FV_HELPER(!(chain[age].valid && (chain[age].kind == GRANT_WINDOW)));
+          end
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (discovery[slot].valid) begin
+            `FV_HELPER(discovery[slot].first >= walk_last_end);
+          end
+        end
+        `FV_HELPER(walk_last_end <= SUM_W'(FRAME));
+      end
+
+      // While no readable window heads the walk and windows remain, nothing
+      // was taken after the last window outside a gap
+      if (placer_active && !gap_open && !head_readable && !walk_exhausted) begin
+        `FV_HELPER(cursor <= walk_last_end);
+        for (int age = 0; age < CHAIN; age++) begin
+          if (chain[age].valid) begin
+            `FV_HELPER(chain[age].last <= walk_last_end);
+          end
+        end
+      end
+
+      // An open gap lies behind everything still to come and ahead of the
+      // cursor and the items already taken
+      if (gap_open) begin
+        `FV_HELPER(walk_running && placer_active);
+        `FV_HELPER(gap_cursor <= SUM_W'(FRAME));
+        `FV_HELPER(gap_cursor >= walk_last_end);
+        `FV_HELPER(cursor <= gap_cursor);
+        for (int age = 0; age < CHAIN; age++) begin
+          if (chain[age].valid) begin
+            `FV_HELPER(chain[age].last <= gap_cursor);
+          end
+        end
+        for (int window = 0; window < WINDOWS; window++) begin
+          if (windows_r[port_r][window].enable && ((WINDOW_W + 1)'(window) >= upcoming_low)) begin
+            `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= gap_cursor);
+          end
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (discovery[slot].valid) begin
+            `FV_HELPER(discovery[slot].first >= gap_cursor);
+          end
+        end
+      end
+
+      if (u_placer.write_valid_r && (u_placer.write_entry_r.grant.kind == GRANT_WINDOW)) begin
+        `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(u_placer.write_entry_r.window)]);
+        `FV_HELPER((WINDOW_W + 1)'(u_placer.write_entry_r.window) < upcoming_low);
+        `FV_HELPER(!wait_current
+                || (u_placer.write_entry_r.window < u_placer.u_windows.window_wait_index_r));
+      end
+      if (u_placer.hold_valid_r && (u_placer.hold_r.grant.kind == GRANT_WINDOW)) begin
+        `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(u_placer.hold_r.window)]);
+        `FV_HELPER((WINDOW_W + 1)'(u_placer.hold_r.window) < upcoming_low);
+        `FV_HELPER(!wait_current || (u_placer.hold_r.window < u_placer.u_windows.window_wait_index_r));
+      end
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid && (chain[age].kind == GRANT_WINDOW) && wait_current) begin
+          `FV_HELPER(chain[age].window < u_placer.u_windows.window_wait_index_r);
+        end
+      end
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)) begin
+          `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(chain[age].window)]);
         end
       end
 
@@ -1297,7 +1482,7 @@ module fv_placer_overlap
       if (u_placer.current_valid_r && (u_placer.current_size_r != '0)) begin
         `FV_HELPER(SUM_W'(u_placer.current_overhead_r) == overhead_of(port_r,
                                                                   u_placer.current_profile_r));
-        `FV_HELPER(32'(u_placer.current_profile_r) < PROFILES);
+        `FV_HELPER((32'(u_placer.current_profile_r) < PROFILES) || u_placer.current_bad_r);
         if (u_placer.current_mgmt_r) begin
           `FV_HELPER(u_placer.current_first_r);
           `FV_HELPER(SUM_W'(u_placer.current_header_r)
@@ -1368,7 +1553,7 @@ module fv_placer_overlap
         `FV_HELPER(walk_running && (u_placer.u_windows.stage1_epoch_r == walk_epoch));
       end
       if (u_placer.u_windows.stage1_valid_r || u_placer.u_windows.stage2_valid_r
-          || u_placer.u_windows.stage3_valid_r || wait_current
+          || u_placer.u_windows.stage3_valid_r || wait_current || gap_open
           || (window_slot_valid != '0) || chain_valid
           || (walk_running && (u_placer.u_windows.discovery_valid_r[0]
                                || (u_placer.u_windows.window_next_r != (WINDOW_W + 1)'(WINDOWS))))) begin
@@ -1394,7 +1579,7 @@ module fv_placer_overlap
 
       // Walk: items match the tables
       for (int age = 0; age < CHAIN; age++) begin
-        if (chain[age].valid) begin
+        if (chain[age].valid && chain_entry[age]) begin
           `FV_HELPER(item_legal(chain[age]));
           `FV_HELPER(chain[age].first == chain_expected[age].first);
           `FV_HELPER(chain[age].last == chain_expected[age].last);
@@ -1403,7 +1588,7 @@ module fv_placer_overlap
         end
       end
       for (int age = 0; age < ITEM_DEPTH; age++) begin
-        if (chain[age].valid) begin
+        if (chain[age].valid && chain_entry[age]) begin
           `FV_HELPER(item_slots[age].entry.grant.first_of_burst);
           `FV_HELPER(!item_slots[age].entry.grant.mgmt);
         end
@@ -1421,8 +1606,10 @@ module fv_placer_overlap
       for (int age = 0; age < WINDOW_DEPTH; age++) begin
         if (window_slot_valid[age]) begin
           `FV_HELPER(32'(window_slot_index[age]) < WINDOWS);
-          `FV_HELPER(window_slot_entry[age] == windows_r[port_r][WINDOW_SEL_W'(window_slot_index[age])]);
-          `FV_HELPER(window_slot_entry[age].enable);
+          if (!window_slot_bad[age]) begin
+            `FV_HELPER(window_slot_entry[age] == windows_r[port_r][WINDOW_SEL_W'(window_slot_index[age])]);
+            `FV_HELPER(window_slot_entry[age].enable);
+          end
           `FV_HELPER((WINDOW_W + 1)'(window_slot_index[age]) < u_placer.u_windows.window_next_r);
           if (wait_current) begin
             `FV_HELPER(window_slot_index[age] < u_placer.u_windows.window_wait_index_r);
@@ -1469,7 +1656,7 @@ module fv_placer_overlap
           end
           chain_end = chain[age].last;
           chain_any = 1'b1;
-          if (placer_active && chain[age].blocking) begin
+          if (placer_active) begin
             `FV_HELPER(chain[age].first >= cursor);
           end
         end
@@ -1480,7 +1667,7 @@ module fv_placer_overlap
           if (chain_any) begin
             `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= chain_end);
           end
-          if (placer_active && window_blocking[window]) begin
+          if (placer_active) begin
             `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= cursor);
           end
         end
@@ -1499,6 +1686,47 @@ module fv_placer_overlap
           if (placer_active) begin
             `FV_HELPER(discovery[slot].first >= cursor);
           end
+        end
+      end
+
+      // Bad spans, proved in a task of their own over the invariants above
+      if (CHECK_BAD) begin
+        // The span of a window whose word read bad is passed, or lies ahead of
+        // the cursor with the gap that covers it still to come
+        for (int window = 0; window < WINDOWS; window++) begin
+          if (placer_active && bad_span[window]) begin
+            logic [SUM_W-1:0] bad_first;
+            logic [SUM_W-1:0] bad_last;
+            logic             covered;
+            bad_first = SUM_W'(windows_r[port_r][window].start);
+            bad_last  = bad_first + SUM_W'(windows_r[port_r][window].size);
+            covered   = gap_open && (gap_cursor <= bad_first);
+            for (int age = 0; age < CHAIN; age++) begin
+              if (chain_gap[age] && (chain[age].first <= bad_first) && (chain[age].last >= bad_last)) begin
+                covered = 1'b1;
+              end
+            end
+            for (int age = 0; age < WINDOW_DEPTH; age++) begin
+              if (window_slot_valid[age] && window_slot_bad[age]
+                  && (window_slot_index[age] == WINDOW_W'(window))) begin
+                covered = 1'b1;
+              end
+            end
+            assert ((cursor >= bad_last) || ((cursor <= bad_first) && covered));
+            if (covered) begin
+              for (int age = 0; age < CHAIN; age++) begin
+                if (chain[age].valid && !((chain[age].first <= bad_first) && (chain[age].last >= bad_last))) begin
+                  assert ((chain[age].last <= bad_first) || (chain[age].first >= bad_last));
+                end
+              end
+            end
+          end
+        end
+        if (u_placer.write_valid_r && writing.occupies) begin
+          assert (clear_of_bad(writing.first, writing.last));
+        end
+        if (u_placer.hold_valid_r && held.occupies) begin
+          assert (clear_of_bad(held.first, held.last));
         end
       end
 
@@ -1620,10 +1848,10 @@ module fv_placer_overlap
         if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r)) && (placer_state != FV_IDLE)
             && (staged.record.words != '0)) begin
           `FV_HELPER(staged.overhead == SIZE_W'(overhead_of(port_r, staged.profile)));
-          if (staged.record.onu_first) begin
+          if (staged.record.onu_first && !staged.bad) begin
             `FV_HELPER(staged.profile == onu_profiles_r[port_r][ONU_SEL_W'(staged.record.onu)]);
           end
-          `FV_HELPER(32'(staged.profile) < PROFILES);
+          `FV_HELPER((32'(staged.profile) < PROFILES) || staged.bad);
           `FV_HELPER(staged.header == staged.overhead
                   + ((staged.record.onu_first && staged.record.mgmt) ? SIZE_W'(MGMT_WORDS) : '0));
         end
@@ -1736,8 +1964,10 @@ module fv_placer_overlap
       end
       if (group_valid_r && (placer_state != FV_IDLE)) begin
         `FV_HELPER(SUM_W'(u_placer.group_overhead_r) == overhead_of(port_r, u_placer.group_profile_r));
-        `FV_HELPER(32'(u_placer.group_profile_r) < PROFILES);
-        `FV_HELPER(u_placer.group_profile_r == onu_profiles_r[port_r][ONU_SEL_W'(group_staged_onu_r)]);
+        if (!u_placer.group_bad_r) begin
+          `FV_HELPER(32'(u_placer.group_profile_r) < PROFILES);
+          `FV_HELPER(u_placer.group_profile_r == onu_profiles_r[port_r][ONU_SEL_W'(group_staged_onu_r)]);
+        end
         `FV_HELPER(32'(group_staged_onu_r) < ONUS);
       end
       for (int age = 0; age < PENDING; age++) begin
@@ -1745,7 +1975,8 @@ module fv_placer_overlap
           `FV_HELPER(32'(pending[age].onu) < ONUS);
         end
       end
-      if (u_placer.lookup2_valid_r && u_placer.lookup2_record_r.onu_first) begin
+      if (u_placer.lookup2_valid_r && u_placer.lookup2_record_r.onu_first
+          && !u_placer.lookup2_bad_r) begin
         `FV_HELPER(32'(u_placer.lookup2_profile_r) < PROFILES);
         `FV_HELPER(u_placer.lookup2_profile_r
                 == onu_profiles_r[port_r][ONU_SEL_W'(u_placer.lookup2_record_r.onu)]);
