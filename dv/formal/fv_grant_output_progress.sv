@@ -263,7 +263,8 @@ module fv_grant_output_progress
       assume (32'(ready_low_r) < READY_GAP - 1 || i_grant_ready[port]);
       assume (!(supervisor_read_r && i_supervisor_read[port]));
       assume (!CHECK_OFFER || !i_supervisor_read[port]);
-      // Every port is disabled during the initialization sweep
+      // Every port is disabled during the initialization sweep, because no
+      // commit can enable one before it ends (specification, section 11.7)
       assume (!u_grant_output.init_active || !i_in_sync[port]);
     end
 
