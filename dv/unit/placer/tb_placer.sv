@@ -1057,7 +1057,61 @@ module tb_placer;
     for (int onu = 0; onu < ONUS; onu++) onu_bad[port][onu] = 0;
     serial_open[port]  = 1'b0;
     ranging_open[port] = 1'b0;
+
+    // The gap starts at the end of window 0 in a frame where window 0 is not
+    // due, so bursts may cover window 0 but nothing from 120 to 900
+    window_table[port][0].period_log2 = 4'd1;
+    window_table[port][0].phase       = 7'd1;
+    window_bad[port][1]               = 1;
+    run_solve(port, 34, records, 5, -1);
+    expect_true(bursts_over(port, 100, 120) && !bursts_over(port, 120, 900),
+                "gap from the end of a window that is not due");
+
+    // A bad word of a disabled window opens the same gap
+    window_table[port][1].enable = 1'b0;
+    run_solve(port, 36, records, 5, -1);
+    expect_true(bursts_over(port, 100, 120) && !bursts_over(port, 120, 900),
+                "gap of a bad word whose window is disabled");
+    window_table[port][1].enable = 1'b1;
+    window_bad[port][1]          = 0;
+
+    // A due window whose ONU entry is bad keeps its span, with profile 0
+    window_table[port][0].period_log2 = 4'd0;
+    window_table[port][0].phase       = 7'd0;
+    onu_table[port][2].profile        = 2'd1;
+    onu_bad[port][2]                  = 1;
+    run_solve(port, 38, records, 5);
+    ok = !bursts_over(port, 100, 120);
+    for (int i = 0; i < int'(done_count[port]); i++) begin
+      list_entry_t entry;
+      entry = got_list[port][i];
+      if ((entry.grant.kind == GRANT_WINDOW) && (entry.window == 0)) begin
+        ok &= entry.placeholder && (entry.grant.size == 0) && (entry.grant.profile == 0)
+            && (entry.rx_position == 110);
+      end
+    end
+    expect_true(ok, "window of a bad ONU entry reserved with profile 0");
+    onu_bad[port][2]           = 0;
+    onu_table[port][2].profile = 2'd0;
   endtask
+
+  // A streamed burst of the list, header included, overlaps first to last - 1
+  function automatic bit bursts_over(int port, int first, int last);
+    for (int i = 0; i < int'(done_count[port]); i++) begin
+      list_entry_t entry;
+      int          burst_start;
+      entry = got_list[port][i];
+      if (entry.grant.kind != GRANT_DYNAMIC) continue;
+      burst_start = int'(entry.rx_position);
+      if (entry.grant.first_of_burst) begin
+        burst_start -= 10 + (entry.grant.mgmt ? 6 : 0);
+      end
+      if ((burst_start < last) && (int'(entry.rx_position) + int'(entry.grant.size) > first)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   // Random solves with bad window words and ONU entries
   task automatic random_ecc_cases(int solves);
