@@ -996,6 +996,23 @@ class gdb_ref_ecc;
     return judge(KEPT_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
   endfunction
 
+  // The stream's read of list entry i of buffer b of port p. The supervisor
+  // reads the entries of its frame as often as its matching needs, so the
+  // count of a list with an error is a floor.
+  function bit list_entry_bad(int unsigned p, int unsigned buffer, int unsigned index, longint t);
+    bit bad;
+    bad = 0;
+    for (int unsigned l = 0; l < 2; l++) begin
+      if (judge_open(LIST_FIRST + 2 * p + buffer, index, l, t) == LANE_UNCORRECTABLE) bad = 1;
+    end
+    return bad;
+  endfunction
+
+  // The placer writes entries 0 to n - 1 of the buffer it builds in
+  function void list_written(int unsigned p, int unsigned buffer, int unsigned entries);
+    for (int unsigned i = 0; i < entries; i++) word_written(LIST_FIRST + 2 * p + buffer, i);
+  endfunction
+
   // A rebuild writes the link of every allocation it links, and the links of
   // the others are not read before they are written again
   function void links_written(int unsigned p);

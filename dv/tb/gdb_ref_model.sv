@@ -51,6 +51,7 @@ class gdb_ref_model;
   gdb_ref_list     ready              [$ ];
   list_entry_t     good_entries       []   [$];
   bit              good_valid         [];
+  bit              list_free          [];
   gdb_ref_tables   good_tables        [];
   longint          last_sync          [];
 
@@ -125,6 +126,7 @@ class gdb_ref_model;
     build = new[num_ports];
     good_entries = new[num_ports];
     good_valid = new[num_ports];
+    list_free = new[num_ports];
     good_tables = new[num_ports];
     last_sync = new[num_ports];
     in_hold = new[num_ports];
@@ -157,6 +159,7 @@ class gdb_ref_model;
       good_entries[p].delete();
       good_valid[p]  = 0;
       good_tables[p] = null;
+      list_free[p]   = 0;
       last_sync[p]   = -2;
     end
     ready.delete();
@@ -1583,6 +1586,7 @@ class gdb_ref_model;
     item.place.ranging_onu = item.ranging_onu;
     item.place.records = item.solver.records;
     item.place.run();
+    if (ecc.latent_errors() != 0) ecc.list_written(p, list_free[p], item.place.entries.size());
     if (item.place.truncated)
       warn($sformatf("port %0d frame %0d placement truncated", p, frame_count));
     if (item.place.overflow) warn($sformatf("port %0d frame %0d list overflow", p, frame_count));
@@ -1989,6 +1993,8 @@ class gdb_ref_model;
         state.ranging_received = 0;
       end
       state.fill_charged_onus += item.solver.onu_fill_charged.size();
+      if (ecc.latent_errors() != 0) ecc_stream(p, item);
+      list_free[p] = !list_free[p];
       good_entries[p] = item.place.entries;
       good_valid[p]   = 1;
       good_tables[p]  = item.tables;
@@ -2006,6 +2012,36 @@ class gdb_ref_model;
       state.pulse_event(EVENT_FALLBACK);
       if (item.fallback_list.grants.size() != 0) ready.push_back(item.fallback_list);
       note($sformatf("port %0d frame %0d fallback", p, item.frame_count));
+    end
+  endfunction
+
+  // The stream leaves out an uncorrectable entry and every entry after it up
+  // to the next readable one that opens a burst, and ends the burst of a
+  // streamed entry just before it (specification, sections 11.2 and 18.6)
+  function void ecc_stream(int p, gdb_ref_build item);
+    bit dropping;
+    bit previous_streamed;
+    dropping = 0;
+    previous_streamed = 0;
+    item.complete_list.grants.delete();
+    foreach (item.place.entries[i]) begin
+      list_entry_t entry;
+      entry = item.place.entries[i];
+      if (ecc.list_entry_bad(p, list_free[p], i, now)) begin
+        if (previous_streamed) begin
+          item.complete_list.grants[item.complete_list.grants.size()-1].last_of_burst = 1;
+        end
+        dropping = 1;
+        previous_streamed = 0;
+        continue;
+      end
+      if (dropping && !entry.grant.first_of_burst) begin
+        previous_streamed = 0;
+        continue;
+      end
+      dropping = 0;
+      previous_streamed = !entry.placeholder;
+      if (!entry.placeholder) item.complete_list.grants.push_back(entry.grant);
     end
   endfunction
 
