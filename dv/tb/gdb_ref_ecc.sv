@@ -996,6 +996,12 @@ class gdb_ref_ecc;
     return judge(KEPT_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
   endfunction
 
+  // The background copy's read of word 0 of SLA entry a in the new active
+  // bank, judged and counted at the swap. A bad word is sent disabled.
+  function bit copy_word_bad(int unsigned p, int unsigned alloc);
+    return lane_state(sla_instance(p, bank[p], 0), alloc, 0) == LANE_UNCORRECTABLE;
+  endfunction
+
   // The stream's read of list entry i of buffer b of port p. The supervisor
   // reads the entries of its frame as often as its matching needs, so the
   // count of a list with an error is a floor.

@@ -293,7 +293,10 @@ class gdb_ref_model;
     end
     if (copy_port < 0 || t < copy_first) return;
     index = t - copy_first;
-    if (index < allocs) port[copy_port].copy_entry(int'(index));
+    if (index < allocs) begin
+      port[copy_port].copy_entry(int'(index));
+      ecc_copy_word(copy_port, int'(index));
+    end
     if (index < WINDOWS_PER_PORT) port[copy_port].copy_window(int'(index));
     if (index < allocs - 1) return;
     end_copy(copy_port);
@@ -327,6 +330,15 @@ class gdb_ref_model;
       end
     end
     return now;
+  endfunction
+
+  // An SLA entry whose word 0 reads uncorrectable is sent with enable, onu
+  // and reporting at 0 (specification, section 6.8)
+  function void ecc_copy_word(int p, int unsigned alloc);
+    if (ecc.latent_errors() == 0 || !ecc.copy_word_bad(p, alloc)) return;
+    port[p].copy_onu[alloc] = 0;
+    port[p].copy_reporting[alloc] = 0;
+    port[p].copy_monitored[alloc] = 0;
   endfunction
 
   // A sweep held for the copy runs after the port's last SLA copy word, and
@@ -660,6 +672,7 @@ class gdb_ref_model;
     if (state.frozen) return;
     if (state.copying && state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
       state.copy_ingress_all();
+      foreach (state.copy_onu[a]) ecc_copy_word(p, a);
     end
     state.run_chain = -1;
     while (state.held.size() != 0 && longint'(state.held[0].cycle) < t) begin
