@@ -112,6 +112,35 @@ virtual class gdb_ecc_test_base extends gdb_test_base;
     wait_model_settled();
   endtask
 
+  // A commit of the port's shadow bank that passes its walk, with a double
+  // error placed in one SLA word of the shadow bank after the walk has read
+  // it. The walk holds its slot for 10,000 cycles and the swap waits for the
+  // next frame start, so the injection lands in the swap wait.
+  task commit_with_shadow_error(int unsigned port, int unsigned column, int unsigned alloc,
+                                string label, output commit_result_t result);
+    bit     finished;
+    longint walk_end;
+
+    env.align_commit(port);
+    finished = 0;
+    fork
+      begin
+        env.regs.commit(port, 1, result);
+        finished = 1;
+      end
+    join_none
+    wait_until(env.sys.edge_now() + 16);
+    walk_end = env.model.slot_end;
+    wait_until(walk_end + 16);
+    check(env.model.port[port].pending != null, {label, ": the bank swapped before the injection"});
+    set_interval(FAST_INTERVAL, {label, ": slots"});
+    inject(gdb_ref_ecc::sla_instance(port, !env.model.ecc.bank[port], column), alloc, 0, 2,
+           column == 5 ? 20 : 35, {label, ": double error in the shadow bank"});
+    set_interval(0, {label, ": slots stopped"});
+    check(env.model.port[port].pending != null, {label, ": the bank swapped during the injection"});
+    wait (finished);
+  endtask
+
   // Until every change the model has scheduled is made, and a few cycles more
   task wait_model_settled();
     for (int unsigned k = 0; k < 64 && ecc().actions.size() != 0; k++) begin
