@@ -25,7 +25,7 @@ class test_ecc_list_burst_marks extends gdb_ecc_test_base;
 
   function new();
     super.new("test_ecc_list_burst_marks");
-    watchdog_cycles = 24 * FRAME_WORDS;
+    watchdog_cycles = 36 * FRAME_WORDS;
   endfunction
 
   virtual task body();

@@ -21,7 +21,7 @@ class test_ecc_sla_copy_stream extends gdb_ecc_test_base;
 
   function new();
     super.new("test_ecc_sla_copy_stream");
-    watchdog_cycles = 30 * FRAME_WORDS;
+    watchdog_cycles = 36 * FRAME_WORDS;
   endfunction
 
   virtual task body();

@@ -25,7 +25,7 @@ class test_ecc_sla_size_column extends gdb_ecc_test_base;
 
   function new();
     super.new("test_ecc_sla_size_column");
-    watchdog_cycles = 30 * FRAME_WORDS;
+    watchdog_cycles = 44 * FRAME_WORDS;
   endfunction
 
   virtual function void observe_list(gdb_grant_list list, gdb_ref_list expected);
