@@ -85,6 +85,7 @@ package gdb_tests_pkg;
   `include "test_ecc_phase_entry.svh"
   `include "test_ecc_cold_start.svh"
   `include "test_ecc_ranging_onu.svh"
+  `include "test_ecc_scrub_meetings.svh"
   `include "test_ecc_sla_copy_stream.svh"
   `include "test_ecc_sla_size_column.svh"
   `include "test_ecc_list_burst_marks.svh"
@@ -163,6 +164,7 @@ package gdb_tests_pkg;
     test_ecc_phase_entry               ecc_phase_entry;
     test_ecc_cold_start                ecc_cold_start;
     test_ecc_ranging_onu               ecc_ranging_onu;
+    test_ecc_scrub_meetings            ecc_scrub_meetings;
     test_ecc_sla_copy_stream           ecc_sla_copy_stream;
     test_ecc_sla_size_column           ecc_sla_size_column;
     test_ecc_list_burst_marks          ecc_list_burst_marks;
@@ -455,6 +457,10 @@ package gdb_tests_pkg;
       "test_ecc_ranging_onu": begin
         ecc_ranging_onu = new();
         return ecc_ranging_onu;
+      end
+      "test_ecc_scrub_meetings": begin
+        ecc_scrub_meetings = new();
+        return ecc_scrub_meetings;
       end
       "test_ecc_sla_copy_stream": begin
         ecc_sla_copy_stream = new();
