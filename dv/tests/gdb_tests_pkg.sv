@@ -86,8 +86,9 @@ package gdb_tests_pkg;
   `include "test_ecc_cold_start.svh"
   `include "test_ecc_ranging_onu.svh"
   `include "test_ecc_scrub_meetings.svh"
-  `include "test_ecc_sla_copy_stream.svh"
+  `include "test_ecc_demand_landing.svh"
   `include "test_ecc_sla_size_column.svh"
+  `include "test_ecc_sla_copy_stream.svh"
   `include "test_ecc_list_burst_marks.svh"
 
   // Tests are chosen with +TEST=name
@@ -165,8 +166,9 @@ package gdb_tests_pkg;
     test_ecc_cold_start                ecc_cold_start;
     test_ecc_ranging_onu               ecc_ranging_onu;
     test_ecc_scrub_meetings            ecc_scrub_meetings;
-    test_ecc_sla_copy_stream           ecc_sla_copy_stream;
+    test_ecc_demand_landing            ecc_demand_landing;
     test_ecc_sla_size_column           ecc_sla_size_column;
+    test_ecc_sla_copy_stream           ecc_sla_copy_stream;
     test_ecc_list_burst_marks          ecc_list_burst_marks;
 
     case (name)
@@ -462,13 +464,17 @@ package gdb_tests_pkg;
         ecc_scrub_meetings = new();
         return ecc_scrub_meetings;
       end
-      "test_ecc_sla_copy_stream": begin
-        ecc_sla_copy_stream = new();
-        return ecc_sla_copy_stream;
+      "test_ecc_demand_landing": begin
+        ecc_demand_landing = new();
+        return ecc_demand_landing;
       end
       "test_ecc_sla_size_column": begin
         ecc_sla_size_column = new();
         return ecc_sla_size_column;
+      end
+      "test_ecc_sla_copy_stream": begin
+        ecc_sla_copy_stream = new();
+        return ecc_sla_copy_stream;
       end
       "test_ecc_list_burst_marks": begin
         ecc_list_burst_marks = new();
