@@ -1038,45 +1038,48 @@ result.
 ----------------------------
 
 The tests below belong to the SECDED build of section 18 of the
-specification. None of them exists yet, and each covers the rows of the
-design review named in its "Covers" column. Errors are made only through
-the injection command of section 18.8, so no test forces a RAM, and the
-reference model predicts the lists, counters and interrupts of every
-injection from the specification.
+specification, and each covers the rows of the design review named in its
+"Covers" column. The "Status" column reads "built" for a test that exists
+and passed its last run on the SECDED build, "built, fails (known issue)"
+for one that exists and fails, and "planned" for one that was not run on
+that build. Errors are made only through the injection command of section
+18.8, so no test forces a RAM, and the reference model predicts the lists,
+counters and interrupts of every injection from the specification.
 
 The formal task is given in the following table.
 
 .. table:: SECDED formal task
 
-   ====  ==============================  ================================================================  ======================  ========
+   ====  ==============================  ================================================================  ======================  ==========================
    No.   Test                            Drives and checks                                                 Covers                  Status
-   ====  ==============================  ================================================================  ======================  ========
-   7.1   ``fv_secded_code``              The encoder and decoder at every lane width of section 18.2 (9,   Section 18.2            planned
-                                         16, 17, 20, 24, 32, 40, 48, 49 and 57 bits). For any data, any
-                                         single flip of the codeword gives the data with the corrected
-                                         flag, any double flip gives the uncorrectable flag, and all-zero
-                                         data give all-zero check bits. The decoder has no state, so the
-                                         proof has depth 1 and no bound
-   ====  ==============================  ================================================================  ======================  ========
+   ====  ==============================  ================================================================  ======================  ==========================
+   7.1   ``fv_secded``                   The encoder and decoder at every data width from 1 to 64, the     Section 18.2            built
+                                         lane widths of section 18.2 among them, in a flip task and a
+                                         decode task for each width (``make formal-secded``). For any
+                                         data, any single flip of the codeword gives the data with the
+                                         corrected flag, any double flip gives the uncorrectable flag,
+                                         and all-zero data give all-zero check bits. The decoder has no
+                                         state, so the proof has depth 1 and no bound
+   ====  ==============================  ================================================================  ======================  ==========================
 
 The unit tests are given in the following table. Existing testbenches are
 extended, and two testbenches are new.
 
 .. table:: SECDED unit tests
 
-   ====  ==============================  ================================================================  ======================  ========
+   ====  ==============================  ================================================================  ======================  ==========================
    No.   Test                            Drives and checks                                                 Covers                  Status
-   ====  ==============================  ================================================================  ======================  ========
-   7.2   ``tb_gdb_secded``               The encoder and decoder at every data width from 1 to 64 against  Section 18.2            planned
-                                         a model written from section 18.2: check width, column
+   ====  ==============================  ================================================================  ======================  ==========================
+   7.2   ``tb_secded``                   The encoder and decoder at 16 data widths from 1 to 64, the lane  Section 18.2            planned
+                                         widths of section 18.2 among them: check width, column
                                          properties (odd weight of 3 or more, distinct, rows balanced),
                                          every single and double flip of random and all-zero data
-   7.3   ``tb_gdb_ram_ecc``              Each wrapper kind (single-port, one-read one-write, masked,       E5, section 18.3        planned
-                                         registered write stage) at each lane layout: a flip of every
-                                         stored bit position through the injection path, flags and
+   7.3   ``tb_gdb_ram_sp``,              Each wrapper kind (single-port, one-read one-write, masked,       E5, section 18.3        planned
+         ``tb_gdb_ram_1r1w``,            registered write stage) at each lane layout: a flip of every
+         ``tb_gdb_ram_1r1w_mask``        stored bit position through the injection path, flags and
                                          latency of section 18.3, mask lanes encoded apart, the landing
                                          cycle of a registered write
-   7.4   ``tb_regs``, extended           Checks 22 to 24 on enabled and disabled entries and on later      E2, C1 to C4, C9, C17,  planned
+   7.4   ``tb_regs_ecc``                 Checks 22 to 24 on enabled and disabled entries and on later      E2, C1 to C4, C9, C17,  planned
                                          window reads, size words written for every allocation, a copy     C18, C20
                                          word with a bad word 0, SLA scrub writes in s + 3 and table
                                          scrub writes in s + 2, shared table scrub addresses, repair from
@@ -1118,16 +1121,16 @@ extended, and two testbenches are new.
    7.12  ``tb_traffic_monitor``,         A bad estimate is taken as 0 by the solver lookup and by the      C10                     planned
          extended                        event, which writes its new estimate whole, and a host read of a
                                          bad estimate ends with the error flag
-   ====  ==============================  ================================================================  ======================  ========
+   ====  ==============================  ================================================================  ======================  ==========================
 
 The top-level tests are given in the following table.
 
 .. table:: SECDED top-level tests
 
-   ====  ==============================  ================================================================  ======================  ========
+   ====  ==============================  ================================================================  ======================  ==========================
    No.   Test                            Drives and checks                                                 Covers                  Status
-   ====  ==============================  ================================================================  ======================  ========
-   7.13  ``test_ecc_inject_scrub``       In one word of every counting group under traffic: one flip, a    E5, C17, C18, C20, C21  planned
+   ====  ==============================  ================================================================  ======================  ==========================
+   7.13  ``test_ecc_inject_scrub``       In one word of every counting group under traffic: one flip, a    E5, C17, C18, C20, C21  built
                                          scrub pass and a second flip leave a corrected word, two flips
                                          with no write between them an uncorrectable one, one command
                                          with two bits, flips of check bits, a host write between two
@@ -1137,47 +1140,57 @@ The top-level tests are given in the following table.
    7.14  ``test_ecc_cold_start``         Random power-up contents in every macro, reset and the sweep,     E4                      planned
                                          then ``SCRUB_INTERVAL`` at 4 for one full pass of the hint RAM
                                          (16,384 cycles) with traffic. No error is counted
-   7.15  ``test_ecc_scrub_meetings``     Scrub slots placed against credit lookups and debits, host SLA    E3, C3, C4              planned
-                                         and table writes, write-backs and the background copy, with
-                                         writes landing in the slot's read cycle and SLA accesses in s +
-                                         2 and s + 3. Writes dropped and made as the model gives, no
-                                         false count, activity counts with slots
-   7.16  ``test_ecc_sla_size_column``    Double errors in the size words of allocations served only        C1, C12                 planned
+   7.15  ``test_ecc_scrub_meetings``     Back-to-back slots (SCRUB_INTERVAL at 4), so that every access    E3, C3, C4              built
+                                         falls in each cycle s to s + 3 of some slot: credit lookups and
+                                         debits, reports and write-backs, live window reads, host SLA,
+                                         ONU and window writes, a commit walk and its background copy,
+                                         with single flips in the words that these accesses write. Every
+                                         list matches the model, the commit passes, and a scrub pass
+                                         after a clear counts no error and makes no scrub write. With no
+                                         port enabled the activity counters of the slot-enabled units and
+                                         groups count exactly the slot cycles. The model does not give
+                                         the writes dropped and made under traffic, so they are not
+                                         counted
+   7.16  ``test_ecc_sla_size_column``    Double errors in the size words of allocations served only        C1, C12                 built
                                          dynamically, in the shadow and the active bank, followed by
                                          commits of unrelated changes. The allocations keep their grants,
                                          and the next passing commit leaves every size word clean
-   7.17  ``test_ecc_sla_copy_stream``    A double error in word 0 of an active SLA entry before the        C2                      planned
+   7.17  ``test_ecc_sla_copy_stream``    A double error in word 0 of an active SLA entry before the        C2                      built
                                          background copy reads it. The copy word is sent disabled,
                                          reports of the allocation wake no ONU, and no sleeping ONU is
                                          granted outside its windows
-   7.18  ``test_ecc_demand_landing``     Reports outside any solve with the occupancy group otherwise      C5                      planned
-                                         asleep, and walk and host reads of the same allocation in the
-                                         landing cycle. No wrapper assertion fires, and the reads return
-                                         the new word
+   7.18  ``test_ecc_demand_landing``     Reports outside any solve with the occupancy group otherwise      C5                      built
+                                         asleep, each with a host read of the same word started one cycle
+                                         later than the last, and reports held through an SLA copy that
+                                         the walk waits for, so that host and walk reads pass the landing
+                                         cycle. No wrapper assertion fires, the reads return the old or
+                                         the new word and never the old after the new, and the lists
+                                         match the model. The ports do not show which read met the
+                                         landing cycle
    7.19  ``test_ecc_phase_entry``        A double error in the active phase entry of a phase with assured  C6                      planned
                                          and polled allocations. The lists match the model, with assured
                                          and poll grants and no share or fill, until a commit swaps the
                                          entry out
-   7.20  ``test_ecc_window_gap``         A double error in window copy 0 of the active bank with the       E2, C7                  planned
+   7.20  ``test_ecc_window_gap``         A double error in window copy 0 of the active bank with the       E2, C7                  built
                                          serial-number and ranging windows in the gap and records carried
                                          past it. No grant overlaps the window, list entries stay
                                          ascending, and the window is granted again after its repair
-   7.21  ``test_ecc_list_burst_marks``   Double errors in the first, a middle and the last entry of        C8, C13                 planned
+   7.21  ``test_ecc_list_burst_marks``   Double errors in the first, a middle and the last entry of        C8, C13                 built
                                          multi-entry bursts, in two adjacent entries and in a window
                                          entry of published lists. The streamed bursts and the
                                          supervisor's counts match the model
-   7.22  ``test_ecc_table_copy_repair``  A double error in one copy of the ONU table (copy 0, copy 1,      E2, C9                  planned
+   7.22  ``test_ecc_table_copy_repair``  A double error in one copy of the ONU table (copy 0, copy 1,      E2, C9                  built
                                          shared, fallback) and of the window table (copy 0, copy 1) with
                                          the others clean. A commit that reads the bad copy is rejected
                                          with code 22 or 24 and passes after the repair, a placer copy is
                                          repaired in the next slot that reads the table, and a lane
                                          spread by the background copy rejects the next commit until the
                                          host rewrites it
-   7.23  ``test_ecc_link_rebuild``       Double errors in a link and in a kept entry under traffic. The    E1, C15, C16            planned
+   7.23  ``test_ecc_link_rebuild``       Double errors in a link and in a kept entry under traffic. The    E1, C15, C16            built
                                          walk ends with ``last`` and ``onu_last``, the lists are rebuilt
                                          in ascending order, held reports wait for the rebuild, and host
                                          power writes fall inside the widened window of section 14.2
-   7.24  ``test_ecc_error_reporting``    One double error in each of the 96 instances at addresses that    C10, C11, C14           planned
+   7.24  ``test_ecc_error_reporting``    One double error in each of the 96 instances at addresses that    C10, C11, C14           built
                                          use every field, ``ECC_FIRST`` decoded with the header's address
                                          macros, group counts and the tie rule, ``ECC_CLEAR`` in the
                                          cycle of an error, live window reads ending with ``PSLVERR``, a
@@ -1189,7 +1202,7 @@ The top-level tests are given in the following table.
                                          into every group under traffic and reconfiguration, with the
                                          invariant checkers on and the lists, counters and interrupts
                                          predicted by the model
-   ====  ==============================  ================================================================  ======================  ========
+   ====  ==============================  ================================================================  ======================  ==========================
 
 The measured targets are run again on the SECDED build with the scrub at
 the reset value of ``SCRUB_INTERVAL``: ``test_target_activity`` counts the
