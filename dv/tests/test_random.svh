@@ -151,7 +151,7 @@ class test_random extends gdb_test_base;
   // Commits
   // ===========================================================================
 
-  function gdb_rand_port_config draw(int unsigned port, int unsigned fault_share);
+  virtual function gdb_rand_port_config draw(int unsigned port, int unsigned fault_share);
     gdb_rand_port_config bank;
     bank = new(port);
     bank.faulty_pct = fault_share;
