@@ -100,6 +100,7 @@ class gdb_ref_ecc;
   int unsigned         corrected        [GROUPS];
   int unsigned         uncorrectable    [GROUPS];
   int unsigned         scrub_writes;
+  int unsigned         group_writes     [GROUPS];  // scrub writes of each group, for cover points
   bit                  first_valid;
   int unsigned         first_instance;
   int unsigned         first_word;
@@ -148,6 +149,7 @@ class gdb_ref_ecc;
       corrected[g] = 0;
       uncorrectable[g] = 0;
       count_open[g] = 0;
+      group_writes[g] = 0;
     end
     scrub_writes = 0;
     first_valid = 0;
@@ -442,6 +444,7 @@ class gdb_ref_ecc;
         corrected[g] = 0;
         uncorrectable[g] = 0;
         count_open[g] = 0;
+        group_writes[g] = 0;
       end
       scrub_writes   = 0;
       first_valid    = 0;
@@ -473,7 +476,10 @@ class gdb_ref_ecc;
           end
         end
         ACTION_STORE: store(due[i].ram, due[i].word, due[i].lane, due[i].flips);
-        ACTION_SCRUB_WRITE: if (scrub_writes < COUNT_MOST) scrub_writes++;
+        ACTION_SCRUB_WRITE: begin
+          if (scrub_writes < COUNT_MOST) scrub_writes++;
+          group_writes[group(due[i].ram)]++;
+        end
         ACTION_INJECT_DONE: begin
           store(due[i].ram, due[i].word, due[i].lane, stored(due[i].ram, due[i].word, due[i].lane
                 ) ^ due[i].flips);
