@@ -117,6 +117,15 @@ typedef enum int {
   MALFORMED_APB_ERROR
 } malformed_item_e;
 
+// Outcomes of the RAM error correction, for each counting group
+typedef enum int {
+  ECC_CORRECTED,
+  ECC_UNCORRECTABLE,
+  ECC_SCRUB_WRITE_MADE,
+  ECC_SCRUB_WRITE_DROPPED,
+  ECC_INJECTION_DONE
+} ecc_outcome_e;
+
 class gdb_tb_coverage;
 
   int unsigned port;
@@ -134,6 +143,12 @@ class gdb_tb_coverage;
   int unsigned code;
   int unsigned power;
   bit          wake_window;
+  int unsigned ecc_group;
+
+  // Injection command as the host sees it
+  int unsigned inject_instance;
+  bit          inject_started;
+  int unsigned inject_group;
 
   // ===========================================================================
   // 6.1 Frame timing
@@ -344,6 +359,22 @@ class gdb_tb_coverage;
     cp_access: coverpoint first_cycle_access;
   endgroup
 
+  // ===========================================================================
+  // 6.13 Error correction
+  // ===========================================================================
+
+  covergroup ecc_cg;
+    cp_group: coverpoint ecc_group {bins each[] = {[0 : gdb_ref_ecc::GROUPS - 1]};}
+    cp_outcome: coverpoint item {
+      bins corrected = {ECC_CORRECTED};
+      bins uncorrectable = {ECC_UNCORRECTABLE};
+      bins scrub_write_made = {ECC_SCRUB_WRITE_MADE};
+      bins scrub_write_dropped = {ECC_SCRUB_WRITE_DROPPED};
+      bins injection_done = {ECC_INJECTION_DONE};
+    }
+    group_x_outcome: cross cp_group, cp_outcome;
+  endgroup
+
   function new();
     frame_timing_cg   = new();
     commit_code_cg    = new();
@@ -363,6 +394,7 @@ class gdb_tb_coverage;
     malformed_cg      = new();
     stall_cg          = new();
     reset_cg          = new();
+    ecc_cg            = new();
   endfunction
 
   // ===========================================================================
@@ -465,6 +497,48 @@ class gdb_tb_coverage;
   function void malformed(malformed_item_e seen);
     item = seen;
     malformed_cg.sample();
+  endfunction
+
+  function void ecc_seen(int unsigned group_index, ecc_outcome_e seen);
+    ecc_group = group_index;
+    item      = seen;
+    ecc_cg.sample();
+  endfunction
+
+  // Every host access of the global error registers. A count read above 0
+  // shows its outcome in its group. A finished injection is a read of
+  // ECC_INJECT with bit 31 clear after a start that was taken and not
+  // cancelled. Scrub writes are one total, so a read that agrees with the
+  // model's total takes the groups from the model.
+  function void ecc_access(bit write, logic [19:0] address, logic [31:0] data, bit error,
+                           gdb_ref_ecc model);
+    if (error) return;
+    if (write) begin
+      if (address == gdb_ref_ecc::ECC_TARGET && !inject_started) inject_instance = data[22:16];
+      if (address == gdb_ref_ecc::ECC_INJECT && data[30]) inject_started = 0;
+      else if (address == gdb_ref_ecc::ECC_INJECT && data[31] && !inject_started &&
+               inject_instance < gdb_ref_ecc::INSTANCES) begin
+        inject_started = 1;
+        inject_group   = model.group(inject_instance);
+      end
+      return;
+    end
+
+    if (address == gdb_ref_ecc::ECC_INJECT && inject_started && !data[31]) begin
+      inject_started = 0;
+      ecc_seen(inject_group, ECC_INJECTION_DONE);
+    end
+    if (address >= gdb_ref_ecc::ECC_COUNT &&
+        address < gdb_ref_ecc::ECC_COUNT + 4 * gdb_ref_ecc::GROUPS && address[1:0] == 0) begin
+      if (data[15:0] != 0) ecc_seen((address - gdb_ref_ecc::ECC_COUNT) / 4, ECC_CORRECTED);
+      if (data[31:16] != 0) ecc_seen((address - gdb_ref_ecc::ECC_COUNT) / 4, ECC_UNCORRECTABLE);
+    end
+    if (address == gdb_ref_ecc::SCRUB_WRITES && data[15:0] != 0 &&
+        data[15:0] == model.scrub_writes) begin
+      foreach (model.group_writes[g]) begin
+        if (model.group_writes[g] != 0) ecc_seen(g, ECC_SCRUB_WRITE_MADE);
+      end
+    end
   endfunction
 
 endclass
