@@ -158,6 +158,7 @@ class gdb_reg_model;
              input logic [3:0] strobe = 4'hF);
     apb.write(address, data, error, strobe);
     if (apb.timed_out) tally.fail($sformatf("apb: write of %h never completed", address));
+    scoreboard.coverage.ecc_access(1, address, data, error, scoreboard.model.ecc);
     if (error) write_refused(address);
   endtask
 
@@ -178,6 +179,7 @@ class gdb_reg_model;
   task read(logic [APB_ADDR_W-1:0] address, output logic [31:0] data, output bit error);
     apb.read(address, data, error);
     if (apb.timed_out) tally.fail($sformatf("apb: read of %h never completed", address));
+    scoreboard.coverage.ecc_access(0, address, data, error, scoreboard.model.ecc);
     if (error) scoreboard.coverage.malformed(MALFORMED_APB_ERROR);
   endtask
 
