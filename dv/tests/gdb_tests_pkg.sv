@@ -85,6 +85,7 @@ package gdb_tests_pkg;
   `include "test_ecc_phase_entry.svh"
   `include "test_ecc_cold_start.svh"
   `include "test_ecc_ranging_onu.svh"
+  `include "test_ecc_random.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -160,6 +161,7 @@ package gdb_tests_pkg;
     test_ecc_phase_entry               ecc_phase_entry;
     test_ecc_cold_start                ecc_cold_start;
     test_ecc_ranging_onu               ecc_ranging_onu;
+    test_ecc_random                    ecc_random;
 
     case (name)
       "test_end_to_end": begin
@@ -449,6 +451,10 @@ package gdb_tests_pkg;
       "test_ecc_ranging_onu": begin
         ecc_ranging_onu = new();
         return ecc_ranging_onu;
+      end
+      "test_ecc_random": begin
+        ecc_random = new();
+        return ecc_random;
       end
       default: return null;
     endcase
