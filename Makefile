@@ -96,6 +96,11 @@ TESTS         := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.svh))))
 RANDOM_SEEDS  := 1 2 3 4 5 6 7 12
 TESTS         := $(filter-out test_random,$(TESTS)) $(addprefix test_random@,$(RANDOM_SEEDS))
 
+# The random error test runs the random test's traffic on three seeds
+ECC_RANDOM_SEEDS := 1 2 3
+TESTS            := $(filter-out test_ecc_random,$(TESTS)) \
+                    $(addprefix test_ecc_random@,$(ECC_RANDOM_SEEDS))
+
 # Tests on a build with other sizes than the package's, given as parameters
 # of the harness. The coverage build has the package's sizes, so coverage
 # leaves them out.
