@@ -104,8 +104,9 @@ class test_ecc_random extends test_random;
             env.scoreboard.lists_seen[p]
             ));
     end
-    $display("test_ecc_random: %0d steps, scrub interval %0d, longest step %0d cycles", steps,
-             interval_cycles, longest_step);
+    $display("test_ecc_random: %0d steps, scrub interval %0d, longest step %0d cycles, %s", steps,
+             interval_cycles, longest_step, $sformatf("%0d cycles run of a watchdog of %0d",
+                                                      env.sys.edges_total, watchdog_cycles));
     for (int unsigned g = 0; g < GROUPS; g++) begin
       $display("test_ecc_random: group %0d: %0d single and %0d double flips, %0d taken out, %s", g,
                injected[g][0], injected[g][1], taken_out[g],
