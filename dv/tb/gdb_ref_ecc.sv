@@ -129,6 +129,7 @@ class gdb_ref_ecc;
   longint              slots;
   longint              injections_made;
   longint              lookups_bad;
+  longint              writes_dropped;
 
   // Counts of datapath reads whose number the specification leaves to the
   // block are kept apart, as a lower bound
@@ -175,6 +176,7 @@ class gdb_ref_ecc;
     slots = 0;
     injections_made = 0;
     lookups_bad = 0;
+    writes_dropped = 0;
     now = -1;
   endfunction
 
@@ -841,23 +843,48 @@ class gdb_ref_ecc;
     store(to, to_word, lane, state == LANE_UNCORRECTABLE ? stored(from, from_word, lane) : '0);
   endfunction
 
-  // Host writes of the shadow bank of port p
+  // Host writes of the shadow bank of port p, taken in the cycle in which
+  // they complete
   function void sla_written(int unsigned p, int unsigned alloc, int unsigned column);
-    written(sla_instance(p, !bank[p], column), alloc, 0);
+    host_written(sla_instance(p, !bank[p], column), alloc, 0);
   endfunction
 
   function void onu_written(int unsigned p, int unsigned onu);
     int unsigned shadow;
     shadow = !bank[p];
-    written(ONU_COPY0, onu_word(p, shadow, onu), onu % 4);
-    written(ONU_COPY1, onu_word(p, shadow, onu), onu % 4);
-    written(ONU_SHARED, onu_word(p, shadow, onu), onu % 4);
-    written(FALLBACK_FIRST + p, fallback_word(shadow, onu), onu % 4);
+    host_written(ONU_COPY0, onu_word(p, shadow, onu), onu % 4);
+    host_written(ONU_COPY1, onu_word(p, shadow, onu), onu % 4);
+    host_written(ONU_SHARED, onu_word(p, shadow, onu), onu % 4);
+    host_written(FALLBACK_FIRST + p, fallback_word(shadow, onu), onu % 4);
   endfunction
 
   function void window_written(int unsigned p, int unsigned window, int unsigned host_word);
-    written(WINDOW_COPY0, window_word(p, !bank[p], window), host_word);
-    written(WINDOW_COPY1, window_word(p, !bank[p], window), host_word);
+    host_written(WINDOW_COPY0, window_word(p, !bank[p], window), host_word);
+    host_written(WINDOW_COPY1, window_word(p, !bank[p], window), host_word);
+  endfunction
+
+  // A write that reaches the word after its scrub read and before the scrub
+  // write drops that write, so the corrections of the word's other lanes
+  // are not made either (section 18.7)
+  function void host_written(int unsigned ram, int unsigned word, int unsigned lane);
+    action_t kept  [$];
+    bit      found;
+    written(ram, word, lane);
+    found = 0;
+    foreach (actions[i]) begin
+      if (actions[i].kind == ACTION_STORE && actions[i].ram == ram && actions[i].word == word) begin
+        found = 1;
+      end
+    end
+    if (!found) return;
+    foreach (actions[i]) begin
+      if (actions[i].kind == ACTION_STORE || actions[i].kind == ACTION_SCRUB_WRITE) begin
+        if (actions[i].ram == ram && actions[i].word == word) continue;
+      end
+      kept.push_back(actions[i]);
+    end
+    actions = kept;
+    writes_dropped++;
   endfunction
 
   // The walk of a passing commit of p writes each size word of the shadow
