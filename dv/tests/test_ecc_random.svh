@@ -19,7 +19,8 @@
 // again by the next pass. Such extra counts are taken as dropped writes
 // only when SCRUB_WRITES equals the model's total and the flip is gone.
 // Resets are left out, because the injector cannot follow the model through
-// one.
+// one. At most three ports carry traffic, so that the last one keeps idle
+// RAMs whose scrub never skips a slot.
 class test_ecc_random extends test_random;
 
   localparam int unsigned ALLOCS_MOST = 128;
@@ -66,6 +67,7 @@ class test_ecc_random extends test_random;
   virtual function void build();
     reset_pct = 0;
     super.build();
+    if (ports_used == NUM_PORTS) ports_used--;
     interval_cycles = $urandom_range(16, 1);
     void'($value$plusargs("SCRUB_INTERVAL=%d", interval_cycles));
     void'($value$plusargs("PAUSE_MOST=%d", pause_most));
@@ -127,11 +129,12 @@ class test_ecc_random extends test_random;
 
     wait (env.scoreboard.expect_lists[0]);
     env.regs.ecc_write(env.regs.SCRUB_INTERVAL, interval_cycles, "scrub interval");
-    for (int unsigned k = 0; k < 2 * GROUPS; k++) kinds.push_back(k);
+    for (int unsigned k = 0; k <= 2 * GROUPS; k++) kinds.push_back(k);
     kinds.shuffle();
     while (!traffic_done || kinds.size() != 0) begin
-      kind = kinds.size() != 0 ? kinds.pop_front() : $urandom_range(2 * GROUPS - 1);
-      step(kind / 2, kind % 2);
+      kind = kinds.size() != 0 ? kinds.pop_front() : $urandom_range(2 * GROUPS);
+      if (kind == 2 * GROUPS) drop_step();
+      else step(kind / 2, kind % 2);
       env.wait_cycles($urandom_range(pause_most));
     end
   endtask
@@ -174,6 +177,65 @@ class test_ecc_random extends test_random;
     env.regs.ecc_write(env.regs.ECC_CLEAR, 32'h1, label);
     env.regs.ecc_write(env.regs.GLOBAL_IRQ, 32'h6, label);
     if (env.sys.edges_total - started > longest_step) longest_step = env.sys.edges_total - started;
+  endtask
+
+  // A single flip in an SLA word of the idle port, and a host write of the
+  // word that reaches it after the scrub read and before the scrub write,
+  // which drops that write (section 18.7). With no reader on the port its
+  // scrub skips no slot, so the model places the read in its cycle. The
+  // host write is timed from a register write, which takes as long, to end
+  // two cycles after the read, clear of the read cycle, which a write would
+  // make the RAM skip, and of the scrub write's cycle.
+  task drop_step();
+    int unsigned                  port_index;
+    int unsigned                  column;
+    int unsigned                  ram;
+    int unsigned                  word;
+    int unsigned                  first;
+    int unsigned                  drops_before;
+    logic        [APB_ADDR_W-1:0] address;
+    longint                       started;
+    longint                       took;
+    longint                       reached;
+    bit                           error;
+    string                        label;
+
+    port_index = $urandom_range(NUM_PORTS - 1, ports_used);
+    column = $urandom_range(4);
+    ram = gdb_ref_ecc::sla_instance(port_index, $urandom_range(1), column);
+    word = free_word(ram, BANK_ANY);
+    address = env.regs.port_base(port_index) + env.regs.SLA_TABLE +
+        APB_ADDR_W'(env.regs.SLA_STRIDE * word + 4 * column);
+    first = $urandom_range(ecc().codeword_bits(ram, 0) - 1);
+    steps++;
+    step_dropped = 0;
+    label =
+        $sformatf("step %0d, RAM %0d word %0d bit %0d with a host write", steps, ram, word, first);
+    $display("[%0d] %s", env.sys.edges_total, label);
+
+    started = env.sys.edges_total;
+    env.regs.ecc_write(env.regs.GLOBAL_IRQ_MASK, ecc().irq_mask, label);
+    took = env.apb.last_edge - started;
+    inject(ram, word, 0, first, -1, label);
+    injected[gdb_ref_ecc::GROUP_TABLES][0]++;
+    reached = ecc().scrub_reaches(ram, word, env.sys.edges_total);
+    drops_before = ecc().writes_dropped;
+    if (reached >= 0 && host_busy == 0 && env.sys.edges_total < reached + 2 - took) begin
+      while (env.sys.edges_total < reached + 2 - took) @(posedge env.sys.i_clk);
+      env.regs.write(address, 32'h0, error);
+      check(!error, $sformatf("%s: the write was refused", label));
+      if (!error) ecc().sla_written(port_index, word, column);
+      $display("[%0d] %s: scrub read in %0d, write done in %0d", env.sys.edges_total, label,
+               reached, env.apb.last_edge);
+    end
+    wait_scrubbed(gdb_ref_ecc::GROUP_TABLES, ram, word, 0, 0, label);
+    check_registers(gdb_ref_ecc::GROUP_TABLES, label);
+    if (ecc().writes_dropped != drops_before) begin
+      dropped[gdb_ref_ecc::GROUP_TABLES]++;
+      env.scoreboard.coverage.ecc_seen(gdb_ref_ecc::GROUP_TABLES, ECC_SCRUB_WRITE_DROPPED);
+    end
+    env.regs.ecc_write(env.regs.ECC_CLEAR, 32'h1, label);
+    env.regs.ecc_write(env.regs.GLOBAL_IRQ, 32'h6, label);
   endtask
 
   task inject(int unsigned ram, int unsigned word, int unsigned lane, int unsigned first,
