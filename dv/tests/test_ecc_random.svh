@@ -213,20 +213,20 @@ class test_ecc_random extends test_random;
         $sformatf("step %0d, RAM %0d word %0d bit %0d with a host write", steps, ram, word, first);
     $display("[%0d] %s", env.sys.edges_total, label);
 
-    started = env.sys.edges_total;
+    started = env.sys.edge_now();
     env.regs.ecc_write(env.regs.GLOBAL_IRQ_MASK, ecc().irq_mask, label);
     took = env.apb.last_edge - started;
     inject(ram, word, 0, first, -1, label);
     injected[gdb_ref_ecc::GROUP_TABLES][0]++;
-    reached = ecc().scrub_reaches(ram, word, env.sys.edges_total);
+    reached = ecc().scrub_reaches(ram, word, env.sys.edge_now());
     drops_before = ecc().writes_dropped;
-    if (reached >= 0 && host_busy == 0 && env.sys.edges_total < reached + 2 - took) begin
-      while (env.sys.edges_total < reached + 2 - took) @(posedge env.sys.i_clk);
+    if (reached >= 0 && host_busy == 0 && env.sys.edge_now() < reached + 2 - took) begin
+      while (env.sys.edge_now() < reached + 2 - took) @(posedge env.sys.i_clk);
       env.regs.write(address, 32'h0, error);
       check(!error, $sformatf("%s: the write was refused", label));
       if (!error) ecc().sla_written(port_index, word, column);
-      $display("[%0d] %s: scrub read in %0d, write done in %0d", env.sys.edges_total, label,
-               reached, env.apb.last_edge);
+      $display("[%0d] %s: scrub read in cycle %0d, write done in %0d of the model's count",
+               env.sys.edges_total, label, reached, env.apb.last_edge);
     end
     wait_scrubbed(gdb_ref_ecc::GROUP_TABLES, ram, word, 0, 0, label);
     check_registers(gdb_ref_ecc::GROUP_TABLES, label);
