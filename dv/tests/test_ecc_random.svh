@@ -181,7 +181,8 @@ class test_ecc_random extends test_random;
 
   // A single flip in an SLA word of the idle port, and a host write of the
   // word that reaches it after the scrub read and before the scrub write,
-  // which drops that write (section 18.7). With no reader on the port its
+  // which drops that write (section 18.7). The host writes the shadow bank,
+  // so a flip in the active bank keeps its scrub write. With no reader on the port its
   // scrub skips no slot, so the model places the read in its cycle. The
   // host write is timed from a register write, which takes as long, to end
   // two cycles after the read, clear of the read cycle, which a write would
