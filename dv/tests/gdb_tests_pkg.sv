@@ -90,6 +90,7 @@ package gdb_tests_pkg;
   `include "test_ecc_sla_size_column.svh"
   `include "test_ecc_sla_copy_stream.svh"
   `include "test_ecc_list_burst_marks.svh"
+  `include "test_ecc_random.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -170,6 +171,7 @@ package gdb_tests_pkg;
     test_ecc_sla_size_column           ecc_sla_size_column;
     test_ecc_sla_copy_stream           ecc_sla_copy_stream;
     test_ecc_list_burst_marks          ecc_list_burst_marks;
+    test_ecc_random                    ecc_random;
 
     case (name)
       "test_end_to_end": begin
@@ -479,6 +481,10 @@ package gdb_tests_pkg;
       "test_ecc_list_burst_marks": begin
         ecc_list_burst_marks = new();
         return ecc_list_burst_marks;
+      end
+      "test_ecc_random": begin
+        ecc_random = new();
+        return ecc_random;
       end
       default: return null;
     endcase
