@@ -423,8 +423,8 @@ $(BUILD)/synth/%.result: force $(BUILD)/lint/%.verilator.result $(BUILD)/lint/%.
 # before its mutants count.
 MUTANT_TABLE   := dv/mutants/mutants.csv
 MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_divider gdb_fifo \
-                  gdb_ram_1r1w gdb_ram_sp grant_output ingress placer power regs \
-                  solver traffic_monitor
+                  gdb_ram_1r1w gdb_ram_1r1w_mask gdb_ram_sp grant_output ingress placer \
+                  power regs regs_ecc secded solver traffic_monitor
 MUTANT_IDS      = $(shell python3 scripts/mutants/apply.py list $(MUTANT_TABLE) $(MUTANT_TESTS))
 MUTANT_JOBS    ?= $(JOBS)
 

@@ -3,10 +3,12 @@
 # draw.py : draw mutant lines and pick their faults
 # =============================================================================
 
-"""Usage: scripts/mutants/draw.py COUNT TABLE REVISION [--weighted]
+"""Usage: scripts/mutants/draw.py COUNT TABLE REVISION [--weighted] [--added BASE]
 
 With --weighted the rows are shared out over the units so that the whole
-table follows their logic lines, and the weights are printed."""
+table follows their logic lines, and the weights are printed. With --added
+only the lines that REVISION adds to BASE in the files of ADDED_SCOPE are
+drawn, and the weights follow these lines alone."""
 
 import csv
 import fnmatch
@@ -17,6 +19,32 @@ import sys
 
 SEED = "gatineau-dba-mutants"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
+
+# Files of a draw over added lines: the SECDED code, the RAM wrappers, the
+# register unit's error view and table scrub, the report ingress and the
+# units that keep their state RAMs under the code
+ADDED_SCOPE = [
+    "rtl/gdb_secded_*.sv",
+    "rtl/gdb_ram_*.sv",
+    "rtl/gdb_regs_ecc.sv",
+    "rtl/gdb_regs_table_*.sv",
+    "rtl/gdb_ecc_report.sv",
+    "rtl/gdb_report_ingress.sv",
+    "rtl/gdb_ingress_*.sv",
+    "rtl/gdb_solver*.sv",
+    "rtl/gdb_credit_engine.sv",
+    "rtl/gdb_traffic_monitor.sv",
+    "rtl/gdb_grant_output*.sv",
+    "rtl/gdb_burst_*.sv",
+    "rtl/gdb_placer*.sv",
+]
+# The two scrub helpers are about to become one, so their lines are left out.
+ADDED_EXCLUDED = ["rtl/gdb_ram_scrub*.sv"]
+
+# A file that two unit tests read equally goes to the faster one. The
+# register unit's code tests run on their own in regs_ecc, in a fraction of
+# the cycles of tb_regs.
+PREFERRED_TESTS = {"regs": "regs_ecc"}
 
 # -----------------------------------------------------------------------------
 # Fault operators, in the fixed order in which they are tried
@@ -181,6 +209,24 @@ def git_lines(revision, path):
     ).stdout.splitlines()
 
 
+def added_lines(base, revision, path):
+    """Numbers of the lines of path at revision that are new since base."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", "--no-color", base, revision, "--", path],
+        capture_output=True, text=True, check=True,
+    ).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def in_scope(path):
+    return (any(fnmatch.fnmatch(path, pattern) for pattern in ADDED_SCOPE)
+            and not any(fnmatch.fnmatch(path, pattern) for pattern in ADDED_EXCLUDED))
+
+
 def list_files(revision, list_file):
     files = []
     for line in git_lines(revision, list_file):
@@ -204,6 +250,8 @@ def unit_tests(revision):
             if path in skipped:
                 continue
             if path not in owner or len(rtl) < owner[path][1]:
+                owner[path] = (test, len(rtl))
+            elif len(rtl) == owner[path][1] and PREFERRED_TESTS.get(owner[path][0]) == test:
                 owner[path] = (test, len(rtl))
     return {path: test for path, (test, _) in owner.items()}
 
@@ -300,19 +348,21 @@ def shuffle(items, count):
 # -----------------------------------------------------------------------------
 
 
-def unit_quotas(count, lines, drawn):
+def unit_quotas(count, lines, drawn, floor=0):
     """Rows of each unit, by the largest remainder of its weight.
 
     A unit's weight is the number of rows that its share of the logic lines
-    would give it in the whole table, less the rows it already has."""
+    would give it in the whole table, less the rows it already has. With a
+    floor, every unit first takes that many rows, and the rest are shared
+    out by weight."""
     total_rows = count + sum(drawn.values())
     total_lines = sum(lines.values())
     weights = {
         unit: max(0.0, total_rows * lines[unit] / total_lines - drawn.get(unit, 0))
         for unit in lines
     }
-    scale = count / sum(weights.values())
-    shares = {unit: weight * scale for unit, weight in weights.items()}
+    scale = (count - floor * len(lines)) / sum(weights.values())
+    shares = {unit: floor + weight * scale for unit, weight in weights.items()}
     quotas = {unit: int(share) for unit, share in shares.items()}
     order = sorted(shares, key=lambda unit: (quotas[unit] - shares[unit], unit))
     for unit in order[: count - sum(quotas.values())]:
@@ -330,12 +380,22 @@ def class_quotas(quotas, pools, count):
     for index, unit in enumerate(odd):
         kind = "control" if index % 2 == 0 else "data"
         split[unit][kind] += 1
-    # A unit short of data lines takes control lines in their place.
+    # A unit short of data lines takes control lines in their place, and
+    # where it can, the next unit whose odd row went to control takes a data
+    # row for it, so that the halves stay even.
     for unit, kinds in split.items():
         spare = kinds["data"] - len(pools["data"].get(unit, []))
         if spare > 0:
             kinds["data"] -= spare
             kinds["control"] += spare
+            for other in odd:
+                if spare == 0:
+                    break
+                if (other != unit and split[other]["control"] > split[other]["data"]
+                        and split[other]["data"] < len(pools["data"].get(other, []))):
+                    split[other]["control"] -= 1
+                    split[other]["data"] += 1
+                    spare -= 1
     for kind in ("control", "data"):
         total = sum(kinds[kind] for kinds in split.values())
         if total != count // 2 + (count % 2 if kind == "control" else 0):
@@ -346,6 +406,13 @@ def class_quotas(quotas, pools, count):
 def main():
     arguments = [argument for argument in sys.argv[1:] if argument != "--weighted"]
     weighted = len(arguments) != len(sys.argv) - 1
+    base = None
+    if "--added" in arguments:
+        place = arguments.index("--added")
+        if place + 1 >= len(arguments):
+            sys.exit(__doc__)
+        base = arguments[place + 1]
+        del arguments[place : place + 2]
     if len(arguments) != 3:
         sys.exit(__doc__)
     count, table, revision = int(arguments[0]), arguments[1], arguments[2]
@@ -366,7 +433,14 @@ def main():
     for path in git_files(revision, "rtl/gdb_*.sv"):
         if path.endswith("_pkg.sv") or path not in owners:
             continue
+        added = None
+        if base is not None:
+            if not in_scope(path):
+                continue
+            added = added_lines(base, revision, path)
         for number, code in candidates(revision, path):
+            if added is not None and number not in added:
+                continue
             key = f"{path}:{number}"
             if not any(mutate(code, operator) for operator in OPERATORS):
                 continue
@@ -381,10 +455,13 @@ def main():
     # One pool per class, or with weights one per class and unit
     units = sorted(lines)
     if weighted:
+        # The rows of earlier draws hold none of the added lines.
         drawn = {}
-        for row in rows:
+        for row in rows if base is None else []:
             drawn[row["test"]] = drawn.get(row["test"], 0) + 1
-        weights, quotas = unit_quotas(count, lines, drawn)
+        # A draw over added lines gives every unit at least one row, so
+        # that the small units of the code and the wrappers are drawn too.
+        weights, quotas = unit_quotas(count, lines, drawn, 0 if base is None else 1)
         split = class_quotas(quotas, pools, count)
         print(f"{'unit':<20} {'lines':>6} {'drawn':>6} {'weight':>7} {'control':>8} {'data':>5}")
         for unit in sorted(units, key=lambda unit: (-lines[unit], unit)):
