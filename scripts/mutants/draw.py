@@ -367,7 +367,8 @@ def unit_quotas(count, lines, drawn, floor=0):
     order = sorted(shares, key=lambda unit: (quotas[unit] - shares[unit], unit))
     for unit in order[: count - sum(quotas.values())]:
         quotas[unit] += 1
-    return weights, quotas
+    # With a floor the shares are printed, since they hold the floor's rows.
+    return (shares if floor else weights), quotas
 
 
 def class_quotas(quotas, pools, count):
