@@ -896,6 +896,49 @@ module tb_grant_output;
     solving_on = 1;
   endtask
 
+  // Offers one entry write whatever the state of the port's build
+  task automatic stray_write(int port, int index);
+    list_entry_t entry;
+    entry             = random_entry();
+    entry.grant.kind  = GRANT_DYNAMIC;
+    entry.placeholder = 1'b0;
+    list_write        = 1'b1;
+    list_write_port   = PORT_W'(port);
+    list_write_index  = ENTRY_W'(index);
+    list_write_entry  = entry;
+    do @(posedge clk); while (!list_write_ready);
+    step();
+    list_write = 1'b0;
+  endtask
+
+  // Entry writes are ignored while the build is closed, so neither a write
+  // after the completion nor one after the deadline reaches the list that
+  // the deadline publishes.
+  task automatic closed_write_case();
+    int port;
+    int lists_before;
+    port = 1;
+    solving_on = 0;
+    while (worker_busy || (jobs.size() > 0)) step();
+    supervisor_percent  = 0;
+    ready_percent[port] = 100;
+    while (busy) step();
+
+    build_by_hand(port, 40, 1);
+    stray_write(port, 3);
+    lists_before = lists_expected[port];
+    while (!frame_status[port].deadline) step();
+    step();
+    stray_write(port, 39);
+    step(LIST_ENTRIES + 20);
+    expect_true((lists_expected[port] == lists_before + 1)
+                && (lists_received[port] == lists_expected[port]),
+                "list published and streamed after closed writes");
+
+    supervisor_percent = 30;
+    solving_on = 1;
+  endtask
+
   // A live-state write that lands while a fallback streams switches the
   // entries of its ONU from the old to the new value once, in index order.
   // Entries streamed up to the cycle of the write keep the old value, and at
@@ -1357,6 +1400,7 @@ module tb_grant_output;
     late_case();
     sync_case();
     stop_case();
+    closed_write_case();
     live_write_case(3, 1);
     live_write_case(3, 0);
     ecc_case(2);
