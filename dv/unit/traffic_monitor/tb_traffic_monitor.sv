@@ -1031,6 +1031,26 @@ module tb_traffic_monitor;
     host_bad_expected = 0;
     check_counts(3, 6, "scrubbed estimate reads clean, bad one stays");
 
+    // Events of another allocation just ahead of an event on the bad
+    // estimate serve none of its read, so that read counts its error
+    @(negedge clk);
+    cutoff        = 4'b0010;
+    gather_busy_r = 4'b0010;
+    @(negedge clk);
+    cutoff = '0;
+    model.estimate[1][1] = 0;
+    send_usage(1, 0);
+    send_usage(1, 0);
+    send_usage(1, 1);
+    repeat (4) @(negedge clk);
+    gather_busy_r = '0;
+    pulse_deadline(1);
+    drain();
+    check_counts(3, 7, "event read of a bad estimate behind other allocations");
+    host_read(1, 0, 1);
+    host_read(1, 1, 1);
+    check_counts(3, 7, "estimates behind other allocations read clean");
+
     check(model.errors[0] + model.errors[1] + model.errors[2] + model.errors[3] > 0,
           "malformed events were offered");
     for (int port = 0; port < P; port++) begin
