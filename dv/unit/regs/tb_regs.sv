@@ -3401,6 +3401,19 @@ module tb_regs #(
 
   // A host write of the word after the slot's read drops the injection
   // write, and the command is made again in the next slot, on the new word.
+  // Lane limits of the table RAMs' injection commands. A start that names
+  // the first lane past the RAM's own is refused, and its last lane is taken.
+  task automatic test_ecc_table_lanes();
+    do_reset(3);
+    try_command(sla_ram(1, 0, 2), 0, 7, inject_one(3), 1, "SLA column, lane 0");
+    try_command(sla_ram(1, 0, 2), 1, 7, inject_one(3), 0, "SLA column, lane 1");
+    try_command(48, 3, 7, inject_one(3), 1, "ONU copy 0, lane 3");
+    try_command(55, 1, 7, inject_one(3), 1, "window copy 0, lane 1");
+    try_command(56, 2, 7, inject_one(3), 0, "window copy 1, lane 2");
+    try_command(57, 0, 7, inject_one(3), 1, "phase table, lane 0");
+    try_command(57, 1, 7, inject_one(3), 0, "phase table, lane 1");
+  endtask
+
   task automatic test_ecc_scrub_drop();
     logic [31:0] data;
     bit error;
@@ -3770,6 +3783,7 @@ module tb_regs #(
       test_ecc_window_copy();
       test_ecc_phase_table();
       test_ecc_scrub_drop();
+      test_ecc_table_lanes();
     end else begin
       test_reset_and_sweep();
       test_decoder();
