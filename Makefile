@@ -428,8 +428,14 @@ MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_divider gdb_
 MUTANT_IDS      = $(shell python3 scripts/mutants/apply.py list $(MUTANT_TABLE) $(MUTANT_TESTS))
 MUTANT_JOBS    ?= $(JOBS)
 
-# Survivors waived, at most two, each with its reason. None is waived.
-MUTANT_WAIVED  :=
+# Survivors waived, at most two, each with its reason (mutants.rst, Waivers).
+# M88 gives the port of a kept entry RAM by adding 70 to the instance where
+# the RTL subtracts it. 70 is 2 modulo 4, so the two low bits that make the
+# port come out the same for every instance.
+# M90 runs the solver's work RAM sweep from 0 down through 511 to 256. It
+# still writes each of the 256 words once in the same 256 cycles, only in
+# another order, and no read or scrub slot may meet the sweep.
+MUTANT_WAIVED  := M88 M90
 MUTANT_TIMEOUT ?= 600
 
 MUTANT_BASELINES := $(addprefix $(BUILD)/mutants/baseline/,$(addsuffix .result,$(MUTANT_TESTS)))
