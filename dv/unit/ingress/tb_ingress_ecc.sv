@@ -787,6 +787,25 @@ module tb_ingress_ecc (
           "scrub found %0d uncorrectable lanes, expected %0d", sum_uncorrectable, RAMS));
     check(sum_inject_done == 2 * RAMS + 4, "injection done pulses");
 
+    // Two flips in the flight RAM of port 2 alone, at its scrub word, so the
+    // first uncorrectable lane names instance 64. The same two flips again
+    // restore the stored word.
+    begin
+      int ram;
+      int word;
+      ram  = FLIGHT_FIRST + 2;
+      word = scrub_addr[ram];
+      inject_now(ram, word, 2, 7, 1'b1);
+      clear_sums();
+      run_slot(1'b0);
+      step(2);
+      check((sum_uncorrectable == 1) && (first_instance == 64) && (first_word == word),
+            $sformatf("flight RAM of port 2: %0d uncorrectable, first %0d word %0d",
+                      sum_uncorrectable, first_instance, first_word));
+      inject_now(ram, word, 2, 7, 1'b1);
+      flips[ram][word] = 0;
+    end
+
     // Both hint slots: two flips at {port 1, slot 1, alloc 7} and one at
     // {port 2, slot 0, alloc 9}, found by back-to-back slots
     inject_now(HINT_RAM, (1 << 10) | (1 << 9) | 7, 0, 15, 1'b1);
