@@ -454,7 +454,7 @@ mutants:
 	  fi; \
 	  printf '%-5s %s\n' $$id "$$result"; \
 	done | tee $(BUILD)/mutants/summary.txt
-	@for outcome in killed survived 'timed out' 'no build' gone 'not run'; do \
+	@for outcome in killed waived survived 'timed out' 'no build' gone 'not run'; do \
 	  printf '%s %s, ' "$$(grep -c "^M[0-9]* *$$outcome" $(BUILD)/mutants/summary.txt)" "$$outcome"; \
 	done; echo "of $(words $(MUTANT_IDS))"
 	@! grep -q -E '^M[0-9]+ +(survived|timed out|no result|not run)' $(BUILD)/mutants/summary.txt
