@@ -428,13 +428,19 @@ $(BUILD)/synth/%.result: force $(BUILD)/lint/%.verilator.result $(BUILD)/lint/%.
 # before its mutants count.
 MUTANT_TABLE   := dv/mutants/mutants.csv
 MUTANT_TESTS   := burst_supervisor credit discovery frame_timer gdb_divider gdb_fifo \
-                  gdb_ram_1r1w gdb_ram_sp grant_output ingress placer power regs \
-                  solver traffic_monitor
+                  gdb_ram_1r1w gdb_ram_1r1w_mask gdb_ram_sp grant_output ingress placer \
+                  power regs regs_ecc secded solver traffic_monitor
 MUTANT_IDS      = $(shell python3 scripts/mutants/apply.py list $(MUTANT_TABLE) $(MUTANT_TESTS))
 MUTANT_JOBS    ?= $(JOBS)
 
-# Survivors waived, at most two, each with its reason. None is waived.
-MUTANT_WAIVED  :=
+# Survivors waived, at most two, each with its reason (mutants.rst, Waivers).
+# M88 gives the port of a kept entry RAM by adding 70 to the instance where
+# the RTL subtracts it. 70 is 2 modulo 4, so the two low bits that make the
+# port come out the same for every instance.
+# M90 runs the solver's work RAM sweep from 0 down through 511 to 256. It
+# still writes each of the 256 words once in the same 256 cycles, only in
+# another order, and no read or scrub slot may meet the sweep.
+MUTANT_WAIVED  := M88 M90
 MUTANT_TIMEOUT ?= 600
 
 MUTANT_BASELINES := $(addprefix $(BUILD)/mutants/baseline/,$(addsuffix .result,$(MUTANT_TESTS)))
@@ -453,7 +459,7 @@ mutants:
 	  fi; \
 	  printf '%-5s %s\n' $$id "$$result"; \
 	done | tee $(BUILD)/mutants/summary.txt
-	@for outcome in killed survived 'timed out' 'no build' gone 'not run'; do \
+	@for outcome in killed waived survived 'timed out' 'no build' gone 'not run'; do \
 	  printf '%s %s, ' "$$(grep -c "^M[0-9]* *$$outcome" $(BUILD)/mutants/summary.txt)" "$$outcome"; \
 	done; echo "of $(words $(MUTANT_IDS))"
 	@! grep -q -E '^M[0-9]+ +(survived|timed out|no result|not run)' $(BUILD)/mutants/summary.txt
