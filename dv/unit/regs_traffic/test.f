@@ -2,7 +2,6 @@
 rtl/gdb_pkg.sv
 rtl/gdb_secded_pkg.sv
 rtl/gdb_regs_pkg.sv
-rtl/gdb_secded_pkg.sv
 rtl/gdb_ram_code_pkg.sv
 rtl/gdb_secded_encode.sv
 rtl/gdb_secded_decode.sv
