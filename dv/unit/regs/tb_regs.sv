@@ -3404,11 +3404,9 @@ module tb_regs #(
     read_count(GROUP_TABLES, 2, 2, "scrub reads of both phase entries counted");
   endtask
 
-  // A host write of the word after the slot's read drops the injection
-  // write, and the command is made again in the next slot, on the new word.
   // Lane limits of the table RAMs' injection commands. A start that names
   // the first lane past the RAM's own is refused, and its last lane is taken.
-  task automatic test_ecc_table_lanes();
+  task automatic test_ecc_lane_limits();
     do_reset(3);
     try_command(sla_ram(1, 0, 2), 0, 7, inject_one(3), 1, "SLA column, lane 0");
     try_command(sla_ram(1, 0, 2), 1, 7, inject_one(3), 0, "SLA column, lane 1");
@@ -3419,6 +3417,8 @@ module tb_regs #(
     try_command(57, 1, 7, inject_one(3), 0, "phase table, lane 1");
   endtask
 
+  // A host write of the word after the slot's read drops the injection
+  // write, and the command is made again in the next slot, on the new word.
   task automatic test_ecc_scrub_drop();
     logic [31:0] data;
     bit error;
@@ -3876,6 +3876,7 @@ module tb_regs #(
       test_ecc_readers();
       test_ecc_window_copy();
       test_ecc_phase_table();
+      test_ecc_lane_limits();
       test_ecc_scrub_drop();
       test_ecc_landing_read();
       test_ecc_table_lanes();
