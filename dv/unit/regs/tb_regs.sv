@@ -3896,6 +3896,7 @@ module tb_regs #(
       test_walk_length();
       test_commit_slot();
       test_copy_streams();
+      test_window_copy_last();
       phase_end("walk length, commit slot and copies");
     end else begin
       // Each half draws its own commits from the run's seed.
@@ -3925,7 +3926,6 @@ module tb_regs #(
         test_reset_in_traffic();
         test_port_reads();
         test_shared_storage();
-        test_window_copy_last();
         phase_end("reset in traffic, port reads and shared storage");
         test_ecc_registers();
         test_ecc_counts();
