@@ -761,7 +761,7 @@ The runs below complete the plan. Each has its own make target.
    5.2   ``make coverage``    Line and branch coverage of ``rtl/*.sv`` over the unit and       exists
                               top-level tests merged, target 90 percent, and the cover
                               points of section 6
-   5.3   ``make mutants``     59 one-line faults of ``dv/mutants/mutants.csv``, each run       exists
+   5.3   ``make mutants``     87 one-line faults of ``dv/mutants/mutants.csv``, each run       exists
                               against the unit test named for it
    ====  ===================  ===============================================================  ========
 
@@ -941,18 +941,20 @@ full usage FIFO, exhausted list entries and the stream stalls).
 5.3 Mutants
 ~~~~~~~~~~~
 
-The mutant table holds 58 rows: 28 of the first draw and the 30 of the
-second (M31 to M60). Mutant M02 of the first draw survived, because the
-solver used the guaranteed and the sharing ONU charges of the Gather only
-as their sum. The Gather now keeps one sum of every ONU charge
-(specification, section 8.3.6), so the line of M02 is gone and its row has
-left the table. The row of M28 has left it too, because the line it was
-drawn on was rewritten when the monitor's estimate update was split. In
-the second draw, mutants M38 and M40 survived their first run and are
-killed by two directed cases of the register unit test, an unmapped read
-during the initialization sweep and a host read held through a copy that
-its last window word ends. No mutant is waived. The ``make mutants`` run
-of ``.ci/run`` on a fresh clone of this tree killed all 57.
+The mutant table holds 87 rows: 27 of the first draw, the 30 of the
+second (M31 to M60), 28 of the third, which was drawn on the lines that
+SECDED added (M61 to M90), and M91 and M92. Rows M02, M26 and M28 of the
+first draw and M67 and M76 of the third have left the table, because their
+lines are gone or were rewritten, and M91 and M92 hold the faults that
+replaced the last two. The Mutants document gives each reason.
+
+On this tree ``make mutants`` kills 84 mutants and waives M88 and M90,
+whose faults cannot change anything that the specification defines. Mutant
+M80 cannot either, but at most two are waived, so it stays a survivor and
+the target fails. Mutant M40 survived the first run of this tree and is
+killed since the case of a host read held through a copy that its last
+window word ends runs with the directed tests of the register unit test
+again.
 
 6. Cover points
 ---------------
