@@ -3876,6 +3876,7 @@ module tb_regs #(
       test_ecc_readers();
       test_ecc_window_copy();
       test_ecc_phase_table();
+      test_ecc_lane_limits();
       test_ecc_scrub_drop();
       test_ecc_landing_read();
       test_ecc_lane_limits();
@@ -3896,6 +3897,7 @@ module tb_regs #(
       test_walk_length();
       test_commit_slot();
       test_copy_streams();
+      test_window_copy_last();
       phase_end("walk length, commit slot and copies");
     end else begin
       // Each half draws its own commits from the run's seed.
@@ -3925,7 +3927,6 @@ module tb_regs #(
         test_reset_in_traffic();
         test_port_reads();
         test_shared_storage();
-        test_window_copy_last();
         phase_end("reset in traffic, port reads and shared storage");
         test_ecc_registers();
         test_ecc_counts();
