@@ -3879,7 +3879,6 @@ module tb_regs #(
       test_ecc_lane_limits();
       test_ecc_scrub_drop();
       test_ecc_landing_read();
-      test_ecc_lane_limits();
       test_ecc_table_lanes();
       phase_end("readers, drops and counts");
     end else if (PART == 0) begin
