@@ -134,6 +134,7 @@ module gdb_traffic_monitor
   logic [NUM_PORTS-1:0]                                      inject_done;
   logic [NUM_PORTS-1:0][ALLOCS_PER_PORT-1:0]                 activate_set;
   logic [NUM_PORTS-1:0]                                      lane_active;
+  logic [NUM_PORTS-1:0]                                      error_waiting;
   logic [NUM_PORTS-1:0]                                      hold_change;
   logic [NUM_PORTS-1:0]                                      host_issue;
   logic                                                      host_inflight_r;
@@ -532,6 +533,12 @@ module gdb_traffic_monitor
       end
     end
 
+    // Clean counts report nothing, so only a waiting error keeps the lane
+    // active. A clean count left in the stages while the unit is disabled
+    // moves on in later enabled cycles and reports nothing.
+    assign error_waiting[port] = |(count_valid_r[port]
+                                   & (count_corrected_r[port] | count_bad_r[port]));
+
     assign report_counted[port] = count_valid_r[port][COUNT_WAIT-1]
                                   && !(count_lookup_r[port][COUNT_WAIT-1] && !i_lookup_used);
     assign report_addr[port] = count_addr_r[port][COUNT_WAIT-1];
@@ -543,7 +550,7 @@ module gdb_traffic_monitor
 
     assign lane_active[port] = accept || work_available || load_valid_r || update_valid_r
                                || write_valid_r || written_valid_r || error_r || cutoff
-                               || hold_change[port] || lookup_read_r || (|count_valid_r[port]);
+                               || hold_change[port] || lookup_read_r || error_waiting[port];
 
     // -------------------------------------------------------------------------
     // Assertions
