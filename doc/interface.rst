@@ -5488,12 +5488,12 @@ register is written again. Values 1 to 3 act as 4, the slot length
 The power coordinator drives ``o_scrub_slot`` high in the four cycles of
 every slot and ``o_scrub_start`` high in the first cycle of every slot.
 With N of 4 or less the slots follow each other without a gap, and
-``o_scrub_slot`` stays high. The credit engine, traffic monitor, solver,
-grant output and burst supervisor therefore take the first cycle of a slot
-from ``o_scrub_start``. The register unit and the report ingress count the
-cycles of ``o_scrub_slot`` from its rising edge modulo
-``SCRUB_SLOT_CYCLES``, which marks the same cycles because every slot
-lasts exactly four cycles. Reset ends any slot (section 14.7).
+``o_scrub_slot`` stays high. The report ingress, credit engine, traffic
+monitor, solver, grant output and burst supervisor therefore take the first
+cycle of a slot from ``o_scrub_start``. The register unit counts the cycles
+of ``o_scrub_slot`` from its rising edge modulo ``SCRUB_SLOT_CYCLES``,
+which marks the same cycles because every slot lasts exactly four cycles.
+Reset ends any slot (section 14.7).
 
 The reset value scrubs every protected word about once a second: the hint RAM, the
 deepest, takes 4,096 slots for one pass, which is 311,037,952 cycles at
@@ -5840,8 +5840,8 @@ command from the register unit and the unit's counted errors back to it.
    ``i_scrub_slot``            in     1      ``o_scrub_slot`` of the power coordinator, high in the four
                                              cycles of each slot
    ``i_scrub_start``           in     1      ``o_scrub_start`` of the power coordinator, high in the first
-                                             cycle of each slot. The credit engine, traffic monitor, solver,
-                                             grant output and burst supervisor make their scrub reads in it
+                                             cycle of each slot. Every unit of this table makes its scrub
+                                             reads in it
    ``i_inject_valid``          in     1      A command is pending, from the cycle after its start to the cycle
                                              of its done pulse or of its cancel, both included. No write port
                                              takes an injection write in a cycle in which it is low

@@ -75,7 +75,6 @@ package gdb_ingress_pkg;
   localparam int unsigned ERROR_LANE_W = 2;
   localparam int unsigned CODE_BIT_W = 7;
   localparam int unsigned ERROR_COUNT_W = 5;
-  localparam int unsigned SCRUB_SLOT_CYCLES = 4;
 
   // Arrays of this many data bits or fewer are flops, as the wrappers hold them
   localparam int unsigned RAM_FLOP_MAX_BITS = 4096;

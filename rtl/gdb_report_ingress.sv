@@ -77,6 +77,7 @@ module gdb_report_ingress
     output logic                                            o_ram_active,
     output logic                                            o_init_done,
     input  logic                                            i_scrub_slot,
+    input  logic                                            i_scrub_start,
     input  logic                                            i_inject_valid,
     input  logic           [RAM_INSTANCE_W-1:0]             i_inject_instance,
     input  logic           [  ERROR_WORD_W-1:0]             i_inject_word,
@@ -121,23 +122,7 @@ module gdb_report_ingress
   // Scrub slot and injection command
   // ===========================================================================
 
-  // Slots of an interval of 4 or less run back to back, so a slot starts at
-  // every fourth cycle counted from the rising edge.
-  localparam int unsigned SLOT_PHASE_W = $clog2(SCRUB_SLOT_CYCLES);
-
-  logic    [SLOT_PHASE_W-1:0] slot_phase_r;
-  logic                       slot_start;
-  inject_t                    inject;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_scrub_slot) begin
-      slot_phase_r <= '0;
-    end else begin
-      slot_phase_r <= slot_phase_r + 1'b1;
-    end
-  end
-
-  assign slot_start    = i_scrub_slot && (slot_phase_r == '0);
+  inject_t inject;
 
   assign inject.valid  = i_inject_valid;
   assign inject.ram    = i_inject_instance;
@@ -288,7 +273,7 @@ module gdb_report_ingress
         .o_walk_active(walk_active[port]),
         .o_active(port_active[port]),
         .o_ram_active(port_ram_active[port]),
-        .i_slot_start(slot_start),
+        .i_slot_start(i_scrub_start),
         .i_inject(inject),
         .o_demand_report(demand_report[port]),
         .o_flight_report(flight_report[port]),
@@ -361,7 +346,7 @@ module gdb_report_ingress
       .o_dropped        (o_hint_dropped),
       .o_active         (hints_active),
       .o_ram_active     (hints_ram_active),
-      .i_slot_start     (slot_start),
+      .i_slot_start     (i_scrub_start),
       .i_inject         (inject),
       .o_report         (hint_report)
   );

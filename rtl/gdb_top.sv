@@ -729,6 +729,7 @@ module gdb_top
       .o_ram_active        (ingress_ram_active),
       .o_init_done         (ingress_init_done),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),

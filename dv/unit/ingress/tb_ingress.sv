@@ -147,6 +147,7 @@ module tb_ingress;
   logic                                     sleep_occupancy;
   logic                                     host_read_error;
   logic                                     scrub_slot;
+  logic                                     scrub_start;
   logic                                     inject_valid;
   logic           [                    6:0] inject_instance;
   logic           [                   11:0] inject_word;
@@ -234,6 +235,7 @@ module tb_ingress;
       .o_init_done         (init_done),
       .o_host_read_error   (host_read_error),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -266,6 +268,7 @@ module tb_ingress;
   // The reduced sizes hold the flight, link, kept entry and hint RAMs in
   // flops, so this instance has no slot and no command, and counts nothing
   assign scrub_slot      = 1'b0;
+  assign scrub_start     = 1'b0;
   assign inject_valid    = 1'b0;
   assign inject_instance = '0;
   assign inject_word     = '0;

@@ -100,6 +100,8 @@ module tb_ingress_ecc (
   logic                                     ram_active;
   logic                                     init_done;
   logic                                     scrub_slot;
+  logic                                     scrub_start;
+  logic           [        1:0]             slot_cycle;
   logic                                     hint_valid;
   hint_t                                    hint_data;
   logic                                     lc_copy_valid;
@@ -193,6 +195,7 @@ module tb_ingress_ecc (
       .o_ram_active        (ram_active),
       .o_init_done         (init_done),
       .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
       .i_inject_valid      (inject_valid),
       .i_inject_instance   (inject_instance),
       .i_inject_word       (inject_word),
@@ -231,6 +234,14 @@ module tb_ingress_ecc (
     first_instance    = -1;
     first_word        = -1;
   endtask
+
+  // Slot start as the power coordinator drives it, every fourth cycle of a
+  // slot signal that stays high
+  always @(posedge i_clk) begin
+    slot_cycle <= (rst_n && scrub_slot) ? slot_cycle + 1'b1 : 2'd0;
+  end
+
+  assign scrub_start = scrub_slot && (slot_cycle == 2'd0);
 
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
