@@ -63,6 +63,18 @@ together. The whole block runs on one 311.04 MHz clock, so one cycle is one
   every port and both banks, with one copy for each reader that cannot
   wait. A commit holds a fixed walk slot, so the swap frame follows from
   the request cycle.
+- A Hsiao SECDED code on every state RAM that maps to a macro (SLA banks,
+  ONU, window, phase and fallback tables, occupancy, list links and kept
+  entries, credit, estimate, hint, solver work, grant lists and burst
+  counters), one codeword per lane of at most 64 bits. Each reader's
+  answer to an uncorrectable word is specified so that it leads to no
+  overlap, no grant outside the active tables and no hang, and a bad link
+  rebuilds the port's lists in the background.
+- Scrubbing in four-cycle slots timed by the power coordinator
+  (`SCRUB_INTERVAL`, every word about once a second at reset), per-group
+  saturating corrected and uncorrectable counters, the first uncorrectable
+  RAM and address, two interrupt causes, and an injection command that
+  flips one or two stored bits of a named RAM word in its next slot.
 
 The specification is `doc/interface.rst`. The review findings and the tests
 that cover them are in `doc/design_review.rst`, and the test plan is
