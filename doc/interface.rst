@@ -2348,9 +2348,10 @@ value of the cutoff cycle.
 The phase entry is read from the phase table (section 6.10) in the cutoff
 cycle, or in a later cycle when cutoffs of several ports meet, lowest port
 first. An uncorrectable phase entry gives ``F0 = 0`` and
-``WS = GRANTS_PER_LIST`` (section 18.6). Each solve reads one phase entry,
-which counts its one lane in the error counters (section 18.9). A queued port is solved once its free capacity is formed, in the
-second cycle after its phase read, and once the traffic monitor's
+``WS = GRANTS_PER_LIST`` (section 18.6). Each phase read counts the one
+lane of its entry in the error counters (section 18.9). A queued port is
+solved once its free capacity is formed, in the second cycle after its
+phase read, and once the traffic monitor's
 ``o_settled`` of the port is high (section 12.3). A cutoff or an abandon of
 p drops p's free capacity and any phase read of p that has not gone out,
 so a solve of p uses only the free capacity read for its own cutoff. The
