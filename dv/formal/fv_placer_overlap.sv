@@ -604,17 +604,33 @@ module fv_placer_overlap
   // Window words read bad in the solve
   // ===========================================================================
 
-  // A bad read is taken when the walk pushes it as a gap marker. The span of
-  // an enabled window stays that of its table entry, whatever the read held.
-  logic [WINDOWS-1:0] read_bad_r;
-  logic [WINDOWS-1:0] bad_span;
+  // A window read returns its data in the next enabled cycle, and its bad
+  // flag is taken there from the port, not from what the walk does with it.
+  // A read issued with an abandon of the solve's port counts for nothing. The
+  // span of an enabled window stays that of its table entry, whatever the
+  // read held.
+  logic                read_wait_r;
+  logic                read_returns_bad;
+  logic [WINDOW_W-1:0] read_index;
+  logic [ WINDOWS-1:0] read_bad_r;
+  logic [ WINDOWS-1:0] bad_span;
+
+  assign read_returns_bad = i_enable && read_wait_r && i_window_read_bad;
+  assign read_index       = WINDOW_W'(window_address_r[WINDOW_SEL_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_wait_r <= 1'b0;
+    end else if (i_enable) begin
+      read_wait_r <= window_read && !i_abandon[port_r];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || solve_begin || (i_enable && u_placer.u_windows.i_start)) begin
       read_bad_r <= '0;
-    end else if (u_placer.u_windows.window_push && u_placer.u_windows.i_window_bad
-                 && u_placer.u_windows.window_wait_epoch_r == u_placer.u_windows.epoch_r) begin
-      read_bad_r[WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)] <= 1'b1;
+    end else if (read_returns_bad) begin
+      read_bad_r[WINDOW_SEL_W'(read_index)] <= 1'b1;
     end
   end
 
@@ -635,6 +651,18 @@ module fv_placer_overlap
       end
     end
     return clear;
+  endfunction
+
+  function automatic logic past_bad_span(logic [SUM_W-1:0] first);
+    logic past;
+    past = 1'b0;
+    for (int window = 0; window < WINDOWS; window++) begin
+      if (bad_span[window] && (first >= SUM_W'(windows_r[port_r][window].start)
+                                        + SUM_W'(windows_r[port_r][window].size))) begin
+        past = 1'b1;
+      end
+    end
+    return past;
   endfunction
 
   // ===========================================================================
@@ -743,6 +771,11 @@ module fv_placer_overlap
       cover (list_done && (writes_r == 8'(LIST_ENTRIES)));
       cover (list_done && (writes_r == 8'(LIST_ENTRIES)) && (full_lists_r == 2'd1));
       cover (write_take && occupies && (last_end_r != '0) && (grant.kind == GRANT_DYNAMIC));
+
+      // A complete list of a solve that read a bad enabled window, and a burst
+      // placed past the span of such a window
+      cover (list_done && (bad_span != '0) && (writes_r >= 8'd2));
+      cover (write_take && (grant.kind == GRANT_DYNAMIC) && past_bad_span(occupied_start));
 
       // Under the free capacity of the solve nothing is cut off at the
       // frame end.
@@ -1266,6 +1299,9 @@ module fv_placer_overlap
   // A task that proves the capacity takes the other invariants, proved by the
   // order task, as assumptions.
 `define FV_HELPER(expr) if (HELPERS_ASSUMED) assume (expr); else assert (expr)
+  // The invariants of bad window words are proved by the bad task alone,
+  // because the order task does not need them.
+`define FV_BAD(expr) if (CHECK_BAD) assert (expr)
 
   logic [SUM_W-1:0] chain_end;
   logic             chain_any;
@@ -1306,24 +1342,25 @@ module fv_placer_overlap
           end
         end
         if (read_bad_r[window] && !queued) begin
-          `FV_HELPER((WINDOW_W + 1)'(window) < upcoming_low);
+          `FV_BAD((WINDOW_W + 1)'(window) < upcoming_low);
         end
       end
       for (int age = 0; age < WINDOW_DEPTH; age++) begin
         if (window_slot_valid[age]) begin
-          `FV_HELPER(read_bad_r[WINDOW_SEL_W'(window_slot_index[age])] == window_slot_bad[age]);
+          `FV_BAD(read_bad_r[WINDOW_SEL_W'(window_slot_index[age])] == window_slot_bad[age]);
         end
       end
       if (wait_current) begin
-        `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)]);
+        `FV_BAD(!read_bad_r[WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)]);
       end
+      `FV_BAD(read_wait_r == wait_current);
 
       // Last window taken: the end that a new gap starts from
       if (placer_active) begin
         if (last_taken_valid_r) begin
           `FV_HELPER(32'(last_taken_index_r) < WINDOWS);
           `FV_HELPER(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].enable);
-          `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(last_taken_index_r)]);
+          `FV_BAD(!read_bad_r[WINDOW_SEL_W'(last_taken_index_r)]);
           `FV_HELPER((WINDOW_W + 1)'(last_taken_index_r) < upcoming_low);
           `FV_HELPER(walk_last_end == SUM_W'(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].start)
                   + SUM_W'(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].size));
@@ -1382,24 +1419,24 @@ module fv_placer_overlap
       end
 
       if (u_placer.write_valid_r && (u_placer.write_entry_r.grant.kind == GRANT_WINDOW)) begin
-        `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(u_placer.write_entry_r.window)]);
-        `FV_HELPER((WINDOW_W + 1)'(u_placer.write_entry_r.window) < upcoming_low);
-        `FV_HELPER(!wait_current
+        `FV_BAD(!read_bad_r[WINDOW_SEL_W'(u_placer.write_entry_r.window)]);
+        `FV_BAD((WINDOW_W + 1)'(u_placer.write_entry_r.window) < upcoming_low);
+        `FV_BAD(!wait_current
                 || (u_placer.write_entry_r.window < u_placer.u_windows.window_wait_index_r));
       end
       if (u_placer.hold_valid_r && (u_placer.hold_r.grant.kind == GRANT_WINDOW)) begin
-        `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(u_placer.hold_r.window)]);
-        `FV_HELPER((WINDOW_W + 1)'(u_placer.hold_r.window) < upcoming_low);
-        `FV_HELPER(!wait_current || (u_placer.hold_r.window < u_placer.u_windows.window_wait_index_r));
+        `FV_BAD(!read_bad_r[WINDOW_SEL_W'(u_placer.hold_r.window)]);
+        `FV_BAD((WINDOW_W + 1)'(u_placer.hold_r.window) < upcoming_low);
+        `FV_BAD(!wait_current || (u_placer.hold_r.window < u_placer.u_windows.window_wait_index_r));
       end
       for (int age = 0; age < CHAIN; age++) begin
         if (chain[age].valid && (chain[age].kind == GRANT_WINDOW) && wait_current) begin
-          `FV_HELPER(chain[age].window < u_placer.u_windows.window_wait_index_r);
+          `FV_BAD(chain[age].window < u_placer.u_windows.window_wait_index_r);
         end
       end
       for (int age = 0; age < CHAIN; age++) begin
         if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)) begin
-          `FV_HELPER(!read_bad_r[WINDOW_SEL_W'(chain[age].window)]);
+          `FV_BAD(!read_bad_r[WINDOW_SEL_W'(chain[age].window)]);
         end
       end
 
@@ -1721,6 +1758,11 @@ module fv_placer_overlap
               end
             end
           end
+        end
+        // Everything written or held before a bad word is read ends before
+        // its window, so the checks at each later write cover the whole list
+        if (placer_active && read_returns_bad && windows_r[port_r][WINDOW_SEL_W'(read_index)].enable) begin
+          assert (frontier_hold <= SUM_W'(windows_r[port_r][WINDOW_SEL_W'(read_index)].start));
         end
         if (u_placer.write_valid_r && writing.occupies) begin
           assert (clear_of_bad(writing.first, writing.last));
