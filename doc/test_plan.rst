@@ -768,10 +768,14 @@ The runs below complete the plan. Each has its own make target.
 5.1 Formal proofs
 ~~~~~~~~~~~~~~~~~
 
-The proofs of the latest ``make formal`` run are listed in the following
-table. All nine passed. The run took 5 min 34 s with two jobs while other
-work loaded the eight cores of the machine to a load average of about 16
-to 19. The run times are wall-clock times against the limit of 900 s. The
+The proofs are listed in the following table. The grant-output and poll
+sweep rows are from the latest ``make formal`` run, in which the nine
+proofs then listed passed in 5 min 34 s with two jobs while other work
+loaded the eight cores of the machine to a load average of about 16 to 19.
+The four placer rows are from runs of those tasks alone
+(``make build/formal/fv_placer_overlap.<task>.result``), two at a time, at a
+load average of about 25 to 50, and all four passed. The run times are
+wall-clock times against the limit of 900 s. The
 grant-output proofs use two ports and lists of eight entries, the placer
 proofs a frame of 64 words, two windows, four ONUs and lists of eight
 entries per port, and the poll sweep proofs 64 allocations.
@@ -781,18 +785,25 @@ entries per port, and the poll sweep proofs 64 allocations.
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     113 s
+   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     119 s
                                          (1-ind.)           the one before it, with the burst overhead and management
                                                             words ahead of its first payload word, and ends inside the
                                                             frame
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          62 s
+   ``fv_placer_overlap.bad``             Unbounded   NA     No entry comes from a window word that read uncorrectable,      97 s
+                                         (1-ind.)           and no occupied span of a list overlaps an enabled window
+                                                            whose word read uncorrectable, due in the frame or not
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          96 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
-                                                            discovery window once
-   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            60 s
-                                                            earliest, and a second one, at step 37. A start follows a
-                                                            solve abandoned in the cycle after its own start, whose
-                                                            start found entries of an abandoned solve held, at step 5
+                                                            discovery window once, less the windows whose word read
+                                                            uncorrectable
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            180 s
+                                                            earliest, and a second one, at step 37. A list of a solve
+                                                            that read an enabled window uncorrectable completes, at step
+                                                            16, and a burst is written past the span of such a window,
+                                                            at step 14. A start follows a solve abandoned in the cycle
+                                                            after its own start, whose start found entries of an
+                                                            abandoned solve held, at step 5
    ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   7 s
                                          (PDR)              of an incomplete build, and writes never reach the last good
                                                             list
@@ -850,6 +861,33 @@ starts earlier then counted as current again. The reach task also covers
 that spacing (``HAZARD``): a start that finds entries of an abandoned solve
 held, a solve abandoned in the cycle after its own start, and a further
 start.
+
+In every placer task the read-bad flags of the window and ONU reads are
+free in every cycle, and so are the data of a bad read. The wrapper marks a
+window as read bad when a window read returns with the flag, in the first
+enabled cycle after the read, whatever the walk then does with the word. A
+read issued together with an abandon of the solve's port is not marked. The
+bad task proves the handling of uncorrectable window words of section 18.6
+of the specification, by 1-induction with the order invariants taken as
+assumptions, which the order task proves on the same model. Its obligations
+are that no entry comes from a marked window, that no span written, held or
+waiting to be written overlaps an enabled marked window, and that everything
+written or held when such a word returns ends at or before the window's
+start. Its own invariants state that the wrapper's read in flight is the
+walk's, that the marks agree with the bad bits of the words in the window
+FIFO, that a marked window no longer queued lies behind the walk's next
+read, that no marked window is the last window taken or in the hold, write
+or walk registers, and that the span of an enabled marked window lies
+behind the cursor, or ahead of it and covered by an open gap, a gap item or
+its own queued word, with every other item of the walk clear of it. The
+order task does not need these invariants and leaves them out.
+
+On a copy of ``gdb_placer_windows`` whose walk drops a bad word that reads
+as disabled, instead of taking it as the marker of a gap, the bad task ends
+with a failed induction step and is not proved, and a bounded run of the
+wrapper's bad-word obligations alone finds a burst over the enabled window
+at step 9. With a mark taken from the walk's own push of the word, as the
+wrapper first had it, the bad task passed on that copy.
 
 The invariants of the held and write entries, the entry count and the group
 state also run in ``tb_placer`` and the top-level tests as concurrent
