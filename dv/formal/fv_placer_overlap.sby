@@ -19,8 +19,8 @@ reach: depth 38
 [engines]
 # The order task is proved by 1-induction over the wrapper's
 # strengthening invariants, which the bit-vector solver closes faster than
-# the one of the bounded tasks. The bad task proves the spans of bad window
-# words over those invariants, taken as assumptions.
+# the one of the bounded tasks. The bad task proves the spans and gaps of
+# bad window words over those invariants, taken as assumptions.
 order: smtbmc bitwuzla
 bad: smtbmc bitwuzla
 list: smtbmc --stbv yices

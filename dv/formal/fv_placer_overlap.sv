@@ -653,6 +653,46 @@ module fv_placer_overlap
     return clear;
   endfunction
 
+  // Gap of a window whose word read bad, from the end of the readable enabled
+  // window before it to the start of the readable enabled window after it.
+  // A window not read yet counts as readable, so a gap grows as later words
+  // read bad.
+  logic [WINDOWS-1:0][SUM_W-1:0] gap_low;
+  logic [WINDOWS-1:0][SUM_W-1:0] gap_high;
+
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      gap_low[window]  = '0;
+      gap_high[window] = SUM_W'(FRAME);
+      for (int other = 0; other < window; other++) begin
+        if (windows_r[port_r][other].enable && !read_bad_r[other]) begin
+          gap_low[window] = SUM_W'(windows_r[port_r][other].start)
+              + SUM_W'(windows_r[port_r][other].size);
+        end
+      end
+      for (int other = WINDOWS - 1; other > window; other--) begin
+        if (windows_r[port_r][other].enable && !read_bad_r[other]) begin
+          gap_high[window] = SUM_W'(windows_r[port_r][other].start);
+        end
+      end
+    end
+  end
+
+  function automatic logic clear_of_gaps(logic [SUM_W-1:0] first, logic [SUM_W-1:0] last);
+    logic clear;
+    clear = 1'b1;
+    for (int window = 0; window < WINDOWS; window++) begin
+      if (read_bad_r[window] && (last > gap_low[window]) && (first < gap_high[window])) begin
+        clear = 1'b0;
+      end
+    end
+    return clear;
+  endfunction
+
+  function automatic logic free_of_gaps(logic [SUM_W-1:0] first, logic [SUM_W-1:0] last);
+    return (first >= last) || clear_of_gaps(first, last);
+  endfunction
+
   function automatic logic past_bad_span(logic [SUM_W-1:0] first);
     logic past;
     past = 1'b0;
@@ -739,6 +779,11 @@ module fv_placer_overlap
         end
         if (write_take && occupies) begin
           assert (clear_of_bad(occupied_start, occupied_end));
+        end
+        // Bursts and windows also keep out of the whole gap around such a
+        // word, where only the open discovery windows may lie
+        if (write_take && occupies && (grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+          assert (clear_of_gaps(occupied_start, occupied_end));
         end
       end
 
@@ -1296,6 +1341,30 @@ module fv_placer_overlap
     end
   end
 
+  // End of the last burst or window written or held, and the lowest window
+  // not read yet
+  logic [ SUM_W-1:0] solid_end_r;
+  logic [ SUM_W-1:0] solid_write;
+  logic [ SUM_W-1:0] solid_hold;
+  logic [WINDOW_W:0] unread_low;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin) begin
+      solid_end_r <= '0;
+    end else if (write_take && occupies && (grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+      solid_end_r <= occupied_end;
+    end
+  end
+
+  assign solid_write = (u_placer.write_valid_r && writing.occupies
+                        && (u_placer.write_entry_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW}))
+      ? writing.last : solid_end_r;
+  assign solid_hold = (u_placer.hold_valid_r && held.occupies
+                       && (u_placer.hold_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW}))
+      ? held.last : solid_write;
+  assign unread_low = wait_current ? (WINDOW_W + 1)'(u_placer.u_windows.window_wait_index_r)
+      : (WINDOW_W + 1)'(u_placer.u_windows.window_next_r);
+
   // A task that proves the capacity takes the other invariants, proved by the
   // order task, as assumptions.
 `define FV_HELPER(expr) if (HELPERS_ASSUMED) assume (expr); else assert (expr)
@@ -1769,6 +1838,84 @@ module fv_placer_overlap
         end
         if (u_placer.hold_valid_r && held.occupies) begin
           assert (clear_of_bad(held.first, held.last));
+        end
+
+        // Every burst and window written or held when a bad word returns ends
+        // at or before the start of its gap
+        if (placer_active && read_returns_bad) begin
+          assert (solid_hold <= gap_low[WINDOW_SEL_W'(read_index)]);
+        end
+        if (u_placer.write_valid_r && writing.occupies
+            && (u_placer.write_entry_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+          assert (clear_of_gaps(writing.first, writing.last));
+        end
+        if (u_placer.hold_valid_r && held.occupies
+            && (u_placer.hold_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+          assert (clear_of_gaps(held.first, held.last));
+        end
+        `FV_BAD(solid_end_r <= last_end_r);
+        `FV_BAD(solid_write <= frontier_write);
+        `FV_BAD(solid_hold <= frontier_hold);
+        if (placer_active && (32'(unread_low) < WINDOWS)) begin
+          `FV_BAD(solid_hold <= gap_low[WINDOW_SEL_W'(unread_low)]);
+        end
+
+        // Gaps: no space left free ahead of the cursor lies in a gap, and a
+        // gap whose word has left the window FIFO is open or wholly reserved
+        if (placer_active) begin
+          logic [SUM_W-1:0] free_from;
+          free_from = cursor;
+          for (int age = 0; age < CHAIN; age++) begin
+            if (chain[age].valid) begin
+              `FV_BAD(free_of_gaps(free_from, chain[age].first));
+              free_from = chain[age].last;
+            end
+          end
+          `FV_BAD(free_of_gaps(free_from, walk_last_end));
+          if (gap_open) begin
+            `FV_BAD(free_of_gaps(free_from, gap_cursor));
+          end else if (head_readable) begin
+            `FV_BAD(free_of_gaps(free_from, SUM_W'(window_slot_entry[0].start)));
+          end else if (walk_exhausted) begin
+            `FV_BAD(free_of_gaps(free_from, SUM_W'(FRAME)));
+          end
+          for (int window = 0; window < WINDOWS; window++) begin
+            logic queued;
+            logic high_known;
+            queued = 1'b0;
+            for (int age = 0; age < WINDOW_DEPTH; age++) begin
+              if (window_slot_valid[age] && (32'(window_slot_index[age]) == window)) begin
+                queued = 1'b1;
+              end
+            end
+            high_known = 32'(unread_low) >= WINDOWS;
+            for (int other = WINDOWS - 1; other > window; other--) begin
+              if (windows_r[port_r][other].enable && !read_bad_r[other]) begin
+                high_known = (WINDOW_W + 1)'(other) < unread_low;
+              end
+            end
+            if (read_bad_r[window] && !queued) begin
+              `FV_BAD(gap_open || (high_known && ((free_from >= gap_high[window])
+                                                  || (gap_low[window] >= gap_high[window]))));
+            end
+          end
+        end
+        if (gap_open) begin
+          logic popped;
+          popped = 1'b0;
+          for (int window = 0; window < WINDOWS; window++) begin
+            logic queued;
+            queued = 1'b0;
+            for (int age = 0; age < WINDOW_DEPTH; age++) begin
+              if (window_slot_valid[age] && (32'(window_slot_index[age]) == window)) begin
+                queued = 1'b1;
+              end
+            end
+            if (read_bad_r[window] && !queued && ((WINDOW_W + 1)'(window) < upcoming_low)) begin
+              popped = 1'b1;
+            end
+          end
+          `FV_BAD(popped);
         end
       end
 
