@@ -785,19 +785,21 @@ entries per port, and the poll sweep proofs 64 allocations.
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     119 s
+   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     154 s
                                          (1-ind.)           the one before it, with the burst overhead and management
                                                             words ahead of its first payload word, and ends inside the
                                                             frame
-   ``fv_placer_overlap.bad``             Unbounded   NA     No entry comes from a window word that read uncorrectable,      97 s
-                                         (1-ind.)           and no occupied span of a list overlaps an enabled window
-                                                            whose word read uncorrectable, due in the frame or not
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          96 s
+   ``fv_placer_overlap.bad``             Unbounded   NA     No entry comes from a window word that read uncorrectable,      149 s
+                                         (1-ind.)           no occupied span of a list overlaps an enabled window whose
+                                                            word read uncorrectable, due in the frame or not, and no
+                                                            burst or window lies in the gap around such a word, from the
+                                                            readable enabled window before it to the one after it
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          146 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
                                                             discovery window once, less the windows whose word read
                                                             uncorrectable
-   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            180 s
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            178 s
                                                             earliest, and a second one, at step 37. A list of a solve
                                                             that read an enabled window uncorrectable completes, at step
                                                             16, and a burst is written past the span of such a window,
@@ -869,25 +871,52 @@ enabled cycle after the read, whatever the walk then does with the word. A
 read issued together with an abandon of the solve's port is not marked. The
 bad task proves the handling of uncorrectable window words of section 18.6
 of the specification, by 1-induction with the order invariants taken as
-assumptions, which the order task proves on the same model. Its obligations
-are that no entry comes from a marked window, that no span written, held or
-waiting to be written overlaps an enabled marked window, and that everything
-written or held when such a word returns ends at or before the window's
-start. Its own invariants state that the wrapper's read in flight is the
+assumptions, which the order task proves on the same model. The gap of a
+marked window runs from the end of the last enabled window before it that
+is not marked to the start of the first such window after it, with 0 and
+the frame end at the ends, and a window not read yet counts as unmarked, so
+a gap grows as later words read bad. The obligations are the following.
+
+- No entry comes from a marked window.
+- No span written, held or waiting to be written overlaps an enabled marked
+  window.
+- No burst or window entry written, held or waiting to be written overlaps
+  the gap of a marked window, enabled or not. Only the open discovery
+  windows may lie in a gap.
+- Everything written or held when a bad word of an enabled window returns
+  ends at or before that window's start, and every burst and window written
+  or held when any bad word returns ends at or before the start of its gap.
+
+The task's own invariants state that the wrapper's read in flight is the
 walk's, that the marks agree with the bad bits of the words in the window
 FIFO, that a marked window no longer queued lies behind the walk's next
 read, that no marked window is the last window taken or in the hold, write
 or walk registers, and that the span of an enabled marked window lies
 behind the cursor, or ahead of it and covered by an open gap, a gap item or
-its own queued word, with every other item of the walk clear of it. The
-order task does not need these invariants and leaves them out.
+its own queued word, with every other item of the walk clear of it. For the
+gaps they state that no space left free between the cursor, the items of
+the walk and the point up to which the walk has decided (the end of the
+last window taken, the open gap's cursor, the start of a readable head
+window, or the frame end once the windows are exhausted) lies in a gap,
+that an open gap has a marked window behind the walk's next read, that the
+gap of every such window is open or reserved up to its end with the window
+after it read, and that the last burst or window written or held ends at or
+before the gap start of the lowest window not read yet. The order task does
+not need these invariants and leaves them out. No task checks what the
+placer writes for a window or ranging entry whose ONU word reads bad (a
+placeholder of size 0), which ``tb_placer`` checks in simulation.
 
-On a copy of ``gdb_placer_windows`` whose walk drops a bad word that reads
-as disabled, instead of taking it as the marker of a gap, the bad task ends
-with a failed induction step and is not proved, and a bounded run of the
-wrapper's bad-word obligations alone finds a burst over the enabled window
-at step 9. With a mark taken from the walk's own push of the word, as the
-wrapper first had it, the bad task passed on that copy.
+Two planted faults were run on copies of ``gdb_placer_windows``. In the
+first, the walk drops a bad word that reads as disabled, instead of taking
+it as the marker of a gap. The bad task then ends with a failed induction
+step and is not proved, and a bounded run of the wrapper's bad-word
+obligations alone finds a burst over the enabled window at step 9. With a
+mark taken from the walk's own push of the word, as the wrapper first had
+it, the bad task passed on that copy. In the second, a gap starts 4 words
+after the end of the readable window before it. With enabled windows held
+at least 8 words apart, so that the hole never meets the bad window, a
+bounded run to depth 12 passes the obligations on the bad window's span
+and fails the gap obligation at step 9.
 
 The invariants of the held and write entries, the entry count and the group
 state also run in ``tb_placer`` and the top-level tests as concurrent
