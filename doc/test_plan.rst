@@ -1009,19 +1009,20 @@ full usage FIFO, exhausted list entries and the stream stalls).
 ~~~~~~~~~~~
 
 The mutant table holds 87 rows: 27 of the first draw, the 30 of the
-second (M31 to M60), 28 of the third, which was drawn on the lines that
-SECDED added (M61 to M90), and M91 and M92. Rows M02, M26 and M28 of the
-first draw and M67 and M76 of the third have left the table, because their
-lines are gone or were rewritten, and M91 and M92 hold the faults that
-replaced the last two. The Mutants document gives each reason.
+second (M31 to M60), 27 of the third, which was drawn on the lines that
+SECDED added (M61 to M90), and M91 to M93. Rows M02, M26 and M28 of the
+first draw and M67, M76 and M80 of the third have left the table, because
+their lines are gone or were rewritten, and M91 to M93 hold the faults
+that replaced the last three. The Mutants document gives each reason.
 
-On this tree ``make mutants`` kills 84 mutants and waives M88 and M90,
-whose faults cannot change anything that the specification defines. Mutant
-M80 cannot either, but at most two are waived, so it stays a survivor and
-the target fails. Mutant M40 survived the first run of this tree and is
-killed since the case of a host read held through a copy that its last
-window word ends runs with the directed tests of the register unit test
-again.
+The last full run of ``make mutants``, on the tree before the report
+ingress took its slot start from the power coordinator, killed 84 mutants
+and waived M88 and M90, whose faults cannot change anything that the
+specification defines. M80 survived there, and its line is gone since.
+M93 was killed in a run of its own on this tree. Mutant M40 survived the
+first run of this tree and is killed since the case of a host read held
+through a copy that its last window word ends runs with the directed tests
+of the register unit test again.
 
 6. Cover points
 ---------------
