@@ -1058,7 +1058,20 @@ class gdb_ref_ecc;
     for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) written(LINK_FIRST + p, a, 0);
   endfunction
 
-  // A report of the allocation writes its demand and flight words whole
+  // A report reads the flight word alone, because it replaces the demand
+  // and the stamp
+  function bit report_flight_bad(int unsigned p, int unsigned alloc, longint t);
+    return judge(FLIGHT_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
+  endfunction
+
+  // A write-back reads the demand word alone, because it replaces the
+  // in-flight words and the tag
+  function bit writeback_demand_bad(int unsigned p, int unsigned alloc, longint t);
+    return judge(DEMAND_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
+  endfunction
+
+  // A report or write-back of the allocation writes its demand and flight
+  // words whole
   function void occupancy_written(int unsigned p, int unsigned alloc);
     written(DEMAND_FIRST + p, alloc, 0);
     written(FLIGHT_FIRST + p, alloc, 0);

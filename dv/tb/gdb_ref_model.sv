@@ -763,9 +763,10 @@ class gdb_ref_model;
     sla = state.tables.sla[alloc];
     if (!sla.enable) return;
 
-    // A bad demand or flight word reads as zero and is written whole
+    // A bad flight word reads as 0, so the demand is written as R and the
+    // flight word as 0. The demand word is not read.
     if (ecc.latent_errors() != 0) begin
-      if (ecc.occupancy_bad(event_item.port, alloc, now)) begin
+      if (ecc.report_flight_bad(event_item.port, alloc, now)) begin
         state.inflight_tag[alloc] = 0;
         state.inflight[alloc] = 0;
       end
@@ -2068,6 +2069,16 @@ class gdb_ref_model;
     foreach (words[i]) begin
       int unsigned alloc;
       alloc = words[i].alloc;
+
+      // A bad demand word reads as 0 with its stamp, and both are written
+      // as 0. The flight word is not read.
+      if (ecc.latent_errors() != 0) begin
+        if (ecc.writeback_demand_bad(p, alloc, now)) begin
+          state.demand[alloc] = 0;
+          state.stamp[alloc]  = 0;
+        end
+        ecc.occupancy_written(p, alloc);
+      end
       state.demand[alloc] = (state.demand[alloc] > words[i].words) ?
                             state.demand[alloc] - words[i].words : 0;
       state.inflight[alloc] = words[i].words;
