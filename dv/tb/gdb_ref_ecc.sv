@@ -1052,10 +1052,11 @@ class gdb_ref_ecc;
     for (int unsigned i = 0; i < entries; i++) word_written(LIST_FIRST + 2 * p + buffer, i);
   endfunction
 
-  // A rebuild writes the link of every allocation it links, and the links of
-  // the others are not read before they are written again
-  function void links_written(int unsigned p);
-    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) written(LINK_FIRST + p, a, 0);
+  // A rebuild writes the link of every allocation that it links behind
+  // another of its ONU, which is every one but the last of each new list.
+  // The last ones and the unlinked ones keep their words, errors included.
+  function void links_written(int unsigned p, int unsigned allocs[$]);
+    foreach (allocs[i]) written(LINK_FIRST + p, allocs[i], 0);
   endfunction
 
   // A report reads the flight word alone, because it replaces the demand

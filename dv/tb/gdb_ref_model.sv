@@ -1412,8 +1412,14 @@ class gdb_ref_model;
   endfunction
 
   function void rebuild_lists(int p);
+    int unsigned followed[$];
     port[p].rebuild_lists();
-    ecc.links_written(p);
+    foreach (port[p].alloc_ring[o]) begin
+      for (int i = 0; i + 1 < port[p].alloc_ring[o].size(); i++) begin
+        followed.push_back(port[p].alloc_ring[o][i]);
+      end
+    end
+    ecc.links_written(p, followed);
     rebuilds++;
     note($sformatf("port %0d lists rebuilt", p));
   endfunction
