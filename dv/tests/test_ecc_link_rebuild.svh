@@ -7,6 +7,12 @@
 // after the write-back, so the next walk reads it. The walk ends at that
 // entry, the lists are rebuilt in ascending order, and every later list is
 // compared with the model, which shows that the port keeps working.
+//
+// The rebuild writes the link of every allocation that is not the last of
+// its ONU in the new lists. A scrub pass of the link RAM after the rebuild
+// then counts the error only when the allocation became the last of its
+// ONU, or was unlinked, and so kept its word. Such an error is taken out by
+// the same flips.
 class test_ecc_link_rebuild extends gdb_ecc_test_base;
 
   localparam int unsigned PORT = 0;
@@ -36,6 +42,8 @@ class test_ecc_link_rebuild extends gdb_ecc_test_base;
     int unsigned alloc;
     int          onu;
     longint      rebuilds;
+    bit          kept;
+    longint      bound;
 
     // A list of two entries or more, after the write-back of this frame
     env.wait_position(PORT, deadline + 2000);
@@ -58,13 +66,46 @@ class test_ecc_link_rebuild extends gdb_ecc_test_base;
     inject(gdb_ref_ecc::LINK_FIRST + PORT, alloc, 0, 3, 12, $sformatf(
            "bad link of allocation %0d, ONU %0d", alloc, onu));
     set_interval(0, "bad link: slots stopped");
-    env.wait_frames(PORT, 2);
+    bound = env.sys.edge_now() + 2 * FRAME_WORDS;
+    while (env.model.rebuilds == rebuilds && env.sys.edge_now() < bound) begin
+      @(posedge env.sys.i_clk);
+    end
     check(env.model.rebuilds > rebuilds, $sformatf(
           "bad link of allocation %0d: the link was written before the walk read it", alloc));
-    check(ecc().latent_errors() == 0, "bad link: the rebuild left the error in the model");
+    kept = !state.linked[alloc] || last_of_onu(state, alloc);
+    $display("[%0d] bad link of allocation %0d: the rebuild %s its word", env.sys.edges_total,
+             alloc, kept ? "keeps" : "writes");
+    check(kept == (ecc().stored(gdb_ref_ecc::LINK_FIRST + PORT, alloc, 0) != 0), $sformatf(
+          "bad link of allocation %0d: the model %s the error, and the rebuild %s its word",
+          alloc,
+          kept ? "clears" : "keeps",
+          kept ? "does not write" : "writes"
+          ));
+    env.wait_frames(PORT, 2);
     check_error_registers("bad link");
     check_irq_output("bad link");
     clear_errors("bad link");
+
+    // A scrub pass finds the error only where the rebuild left it
+    env.wait_position(PORT, deadline + 2000);
+    set_interval(FAST_INTERVAL, "bad link: scrub pass");
+    wait_scrub(gdb_ref_ecc::LINK_FIRST + PORT, alloc);
+    check_error_registers(kept ? "bad link kept by the rebuild, scrubbed" :
+                              "bad link written by the rebuild, scrubbed");
+    if (ecc().stored(gdb_ref_ecc::LINK_FIRST + PORT, alloc, 0) != 0) begin
+      inject(gdb_ref_ecc::LINK_FIRST + PORT, alloc, 0, 3, 12, $sformatf(
+             "bad link of allocation %0d taken out", alloc));
+    end
+    set_interval(0, "bad link: slots stopped");
+    check(ecc().latent_errors() == 0, "bad link: the model holds an error at the end");
+    clear_errors("bad link, scrubbed");
   endtask
+
+  function bit last_of_onu(gdb_ref_port state, int unsigned alloc);
+    int onu;
+    onu = state.linked_onu[alloc];
+    return state.alloc_ring[onu].size() != 0 &&
+        state.alloc_ring[onu][state.alloc_ring[onu].size()-1] == alloc;
+  endfunction
 
 endclass
