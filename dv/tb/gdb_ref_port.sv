@@ -426,9 +426,14 @@ class gdb_ref_port;
     end
   endfunction
 
-  // The circular order never changes, only the head moves
+  // The circular order never changes, only the head moves. A list that
+  // begins at another allocation writes the old tail's link with the old
+  // head.
   function void rotate_to(int unsigned onu, int unsigned alloc);
     int guard;
+    if (alloc_ring[onu].size() > 0 && alloc_ring[onu][0] != alloc) begin
+      link_writes.push_back(alloc_ring[onu][alloc_ring[onu].size()-1]);
+    end
     guard = 0;
     while (onu_ring.size() > 0 && onu_ring[0] != onu && guard < onus) begin
       onu_ring.push_back(onu_ring.pop_front());
