@@ -1202,6 +1202,12 @@ The top-level tests are given in the following table.
                                          into every group under traffic and reconfiguration, with the
                                          invariant checkers on and the lists, counters and interrupts
                                          predicted by the model
+   7.27  ``test_ecc_occupancy_readers``  A double error in the demand or the flight word of a served       Section 18.6            built
+                                         allocation, placed before a report or, with the solver's records
+                                         held, between the walk and the write-back. A report counts a bad
+                                         flight word and not a bad demand word, a write-back the reverse,
+                                         and both write the words again. The error registers and both
+                                         occupancy window words match the model, and so do the lists
    ====  ==============================  ================================================================  ======================  ==========================
 
 The measured targets are run again on the SECDED build with the scrub at
