@@ -1208,6 +1208,14 @@ The top-level tests are given in the following table.
                                          flight word and not a bad demand word, a write-back the reverse,
                                          and both write the words again. The error registers and both
                                          occupancy window words match the model, and so do the lists
+   7.28  ``test_ecc_link_writes``        At overload with assured rates on the first allocation of each    Section 18.4            built
+                                         ONU alone, a single flip in the link of an ONU's tail before a
+                                         rotation to an allocation that is not the first of its ONU,
+                                         which the rotation writes and the next walk reads clean, and a
+                                         double error in the link of the highest allocation of an ONU
+                                         whose list does not end with it, which ends the walk and which
+                                         the rebuild leaves bad, so a scrub pass counts it. Counts and
+                                         lists match the model
    ====  ==============================  ================================================================  ======================  ==========================
 
 The measured targets are run again on the SECDED build with the scrub at

@@ -88,6 +88,7 @@ package gdb_tests_pkg;
   `include "test_ecc_scrub_meetings.svh"
   `include "test_ecc_demand_landing.svh"
   `include "test_ecc_occupancy_readers.svh"
+  `include "test_ecc_link_writes.svh"
   `include "test_ecc_sla_size_column.svh"
   `include "test_ecc_sla_copy_stream.svh"
   `include "test_ecc_list_burst_marks.svh"
@@ -170,6 +171,7 @@ package gdb_tests_pkg;
     test_ecc_scrub_meetings            ecc_scrub_meetings;
     test_ecc_demand_landing            ecc_demand_landing;
     test_ecc_occupancy_readers         ecc_occupancy_readers;
+    test_ecc_link_writes               ecc_link_writes;
     test_ecc_sla_size_column           ecc_sla_size_column;
     test_ecc_sla_copy_stream           ecc_sla_copy_stream;
     test_ecc_list_burst_marks          ecc_list_burst_marks;
@@ -451,6 +453,10 @@ package gdb_tests_pkg;
       "test_ecc_occupancy_readers": begin
         ecc_occupancy_readers = new();
         return ecc_occupancy_readers;
+      end
+      "test_ecc_link_writes": begin
+        ecc_link_writes = new();
+        return ecc_link_writes;
       end
       "test_ecc_window_gap": begin
         ecc_window_gap = new();
