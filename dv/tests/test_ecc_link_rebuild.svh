@@ -90,8 +90,7 @@ class test_ecc_link_rebuild extends gdb_ecc_test_base;
     env.wait_position(PORT, deadline + 2000);
     set_interval(FAST_INTERVAL, "bad link: scrub pass");
     wait_scrub(gdb_ref_ecc::LINK_FIRST + PORT, alloc);
-    check_error_registers(kept ? "bad link kept by the rebuild, scrubbed" :
-                              "bad link written by the rebuild, scrubbed");
+    check_error_registers(kept ? "bad link kept, scrubbed" : "bad link written, scrubbed");
     if (ecc().stored(gdb_ref_ecc::LINK_FIRST + PORT, alloc, 0) != 0) begin
       inject(gdb_ref_ecc::LINK_FIRST + PORT, alloc, 0, 3, 12, $sformatf(
              "bad link of allocation %0d taken out", alloc));

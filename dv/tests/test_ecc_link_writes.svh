@@ -58,8 +58,8 @@ class test_ecc_link_writes extends gdb_ecc_test_base;
     placed = 0;
     for (int unsigned f = 0; f < FRAMES_MOST && !placed; f++) frame_with_rotation(placed);
     check(placed, $sformatf(
-          "rotation link: no rotation into a list in %0d frames, so no flip was placed",
-          FRAMES_MOST));
+          "rotation link: no rotation into a list in %0d frames, so no flip was placed", FRAMES_MOST
+          ));
     if (!placed) return;
 
     // The next walk reads the old tail's link
@@ -88,14 +88,14 @@ class test_ecc_link_writes extends gdb_ecc_test_base;
 
     env.wait_position(PORT, deadline + 1000);
     state = env.model.port[PORT];
-    onu = -1;
+    onu   = -1;
     foreach (state.onu_ring[i]) begin
       int unsigned list[$];
       int unsigned highest[$];
       list = state.alloc_ring[state.onu_ring[i]];
       highest = list.max();
       if (list.size() >= 2 && list[list.size()-1] != highest[0]) begin
-        onu = state.onu_ring[i];
+        onu   = state.onu_ring[i];
         alloc = highest[0];
         break;
       end
@@ -121,8 +121,10 @@ class test_ecc_link_writes extends gdb_ecc_test_base;
     kept = !state.linked[alloc] || (state.alloc_ring[onu].size() != 0 &&
         state.alloc_ring[onu][state.alloc_ring[onu].size()-1] == alloc);
     check(kept, $sformatf(
-          "kept link: allocation %0d is linked behind another of ONU %0d after the rebuild", alloc,
-          onu));
+          "kept link: allocation %0d is linked behind another of ONU %0d after the rebuild",
+          alloc,
+          onu
+          ));
     check(ecc().stored(gdb_ref_ecc::LINK_FIRST + PORT, alloc, 0) != 0, $sformatf(
           "kept link: the model wrote the link of allocation %0d in the rebuild", alloc));
 

@@ -80,8 +80,7 @@ class test_ecc_occupancy_readers extends gdb_ecc_test_base;
   task report_case(int unsigned ram, string label);
     env.wait_position(PORT, deadline + 1000);
     place_error(ram, label);
-    env.framers[PORT].queue_report(alloc, OCC_W'(REPORT_OCCUPANCY),
-                                   TAG_W'(env.model.superframe(PORT)), env.sys.edges_total + 1);
+    send_report();
     env.wait_cycles(64);
     wait_model_settled();
     check(ecc().stored(ram, alloc, 0) == 0, {label, ": the model did not write the word"});
@@ -93,8 +92,7 @@ class test_ecc_occupancy_readers extends gdb_ecc_test_base;
   // write-back.
   task writeback_case(int unsigned ram, string label);
     env.wait_position(PORT, cutoff - 2000);
-    env.framers[PORT].queue_report(alloc, OCC_W'(REPORT_OCCUPANCY),
-                                   TAG_W'(env.model.superframe(PORT)), env.sys.edges_total + 1);
+    send_report();
     fork
       stall_solve(PORT, HOLD_CYCLES);
       begin
@@ -113,6 +111,12 @@ class test_ecc_occupancy_readers extends gdb_ecc_test_base;
     check_case(label);
   endtask
 
+  function void send_report();
+    logic [TAG_W-1:0] tag;
+    tag = TAG_W'(env.model.superframe(PORT));
+    env.framers[PORT].queue_report(alloc, OCC_W'(REPORT_OCCUPANCY), tag, env.sys.edges_total + 1);
+  endfunction
+
   task place_error(int unsigned ram, string label);
     set_interval(FAST_INTERVAL, {label, ": slots"});
     inject(ram, alloc, 0, 1, 9, label);
@@ -121,9 +125,10 @@ class test_ecc_occupancy_readers extends gdb_ecc_test_base;
 
   // Error registers, then both window words against the model
   task check_case(string label);
-    gdb_ref_port state;
-    logic [31:0] data  [2];
-    bit          error;
+    gdb_ref_port        state;
+    logic        [31:0] data   [2];
+    bit                 error;
+    bit                 agrees;
 
     check_error_registers(label);
     state = env.model.port[PORT];
@@ -131,10 +136,10 @@ class test_ecc_occupancy_readers extends gdb_ecc_test_base;
       env.regs.ecc_table_read(PORT, env.regs.OCCUPANCY_WINDOW + APB_ADDR_W'(8 * alloc + 4 * w),
                               label, data[w], error);
     end
-    check(data[0][23:0] == 24'(state.demand[alloc]) &&
-          data[0][27:24] == 4'(state.inflight_tag[alloc]) &&
-          data[1][15:0] == 16'(state.inflight[alloc]) &&
-          data[1][31:16] == 16'(state.stamp[alloc]), $sformatf(
+    agrees = data[0][23:0] == 24'(state.demand[alloc]) &&
+        data[0][27:24] == 4'(state.inflight_tag[alloc]) &&
+        data[1][15:0] == 16'(state.inflight[alloc]) && data[1][31:16] == 16'(state.stamp[alloc]);
+    check(agrees, $sformatf(
           "%s: window reads demand %0d, tag %0d, words %0d, stamp %0d, model %0d, %0d, %0d, %0d",
           label,
           data[0][23:0],
