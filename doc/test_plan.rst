@@ -1186,10 +1186,13 @@ The top-level tests are given in the following table.
                                          repaired in the next slot that reads the table, and a lane
                                          spread by the background copy rejects the next commit until the
                                          host rewrites it
-   7.23  ``test_ecc_link_rebuild``       Double errors in a link and in a kept entry under traffic. The    E1, C15, C16            built
-                                         walk ends with ``last`` and ``onu_last``, the lists are rebuilt
-                                         in ascending order, held reports wait for the rebuild, and host
-                                         power writes fall inside the widened window of section 14.2
+   7.23  ``test_ecc_link_rebuild``       A double error in the link of the first allocation of an ONU      E1, C15, C16            built in part
+                                         list under traffic. The walk ends at that entry, the lists are
+                                         rebuilt in ascending order and match the model, and a scrub pass
+                                         after the rebuild counts the error only when the rebuild left
+                                         the word. The kept entry error, the reports held through the
+                                         rebuild and the host power writes in the window of section 14.2
+                                         are not built
    7.24  ``test_ecc_error_reporting``    One double error in each of the 96 instances at addresses that    C10, C11, C14           built
                                          use every field, ``ECC_FIRST`` decoded with the header's address
                                          macros, group counts and the tie rule, ``ECC_CLEAR`` in the
