@@ -1256,10 +1256,13 @@ The top-level tests are given in the following table.
                                          repaired in the next slot that reads the table, and a lane
                                          spread by the background copy rejects the next commit until the
                                          host rewrites it
-   7.23  ``test_ecc_link_rebuild``       Double errors in a link and in a kept entry under traffic. The    E1, C15, C16            built
-                                         walk ends with ``last`` and ``onu_last``, the lists are rebuilt
-                                         in ascending order, held reports wait for the rebuild, and host
-                                         power writes fall inside the widened window of section 14.2
+   7.23  ``test_ecc_link_rebuild``       A double error in the link of the first allocation of an ONU      E1, C15, C16            built in part
+                                         list under traffic. The walk ends at that entry, the lists are
+                                         rebuilt in ascending order and match the model, and a scrub pass
+                                         after the rebuild counts the error only when the rebuild left
+                                         the word. The kept entry error, the reports held through the
+                                         rebuild and the host power writes in the window of section 14.2
+                                         are not built
    7.24  ``test_ecc_error_reporting``    One double error in each of the 96 instances at addresses that    C10, C11, C14           built
                                          use every field, ``ECC_FIRST`` decoded with the header's address
                                          macros, group counts and the tie rule, ``ECC_CLEAR`` in the
@@ -1272,6 +1275,20 @@ The top-level tests are given in the following table.
                                          into every group under traffic and reconfiguration, with the
                                          invariant checkers on and the lists, counters and interrupts
                                          predicted by the model
+   7.27  ``test_ecc_occupancy_readers``  A double error in the demand or the flight word of a served       Section 18.6            built
+                                         allocation, placed before a report or, with the solver's records
+                                         held, between the walk and the write-back. A report counts a bad
+                                         flight word and not a bad demand word, a write-back the reverse,
+                                         and both write the words again. The error registers and both
+                                         occupancy window words match the model, and so do the lists
+   7.28  ``test_ecc_link_writes``        At overload with assured rates on the first allocation of each    Section 18.4            built
+                                         ONU alone, a single flip in the link of an ONU's tail before a
+                                         rotation to an allocation that is not the first of its ONU,
+                                         which the rotation writes and the next walk reads clean, and a
+                                         double error in the link of the highest allocation of an ONU
+                                         whose list does not end with it, which ends the walk and which
+                                         the rebuild leaves bad, so a scrub pass counts it. Counts and
+                                         lists match the model
    ====  ==============================  ================================================================  ======================  ==========================
 
 The measured targets are run again on the SECDED build with the scrub at

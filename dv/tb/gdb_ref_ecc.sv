@@ -1052,13 +1052,27 @@ class gdb_ref_ecc;
     for (int unsigned i = 0; i < entries; i++) word_written(LIST_FIRST + 2 * p + buffer, i);
   endfunction
 
-  // A rebuild writes the link of every allocation it links, and the links of
-  // the others are not read before they are written again
-  function void links_written(int unsigned p);
-    for (int unsigned a = 0; a < ALLOCS_PER_PORT; a++) written(LINK_FIRST + p, a, 0);
+  // A rebuild writes the link of every allocation that it links behind
+  // another of its ONU, which is every one but the last of each new list.
+  // The last ones and the unlinked ones keep their words, errors included.
+  function void links_written(int unsigned p, int unsigned allocs[$]);
+    foreach (allocs[i]) written(LINK_FIRST + p, allocs[i], 0);
   endfunction
 
-  // A report of the allocation writes its demand and flight words whole
+  // A report reads the flight word alone, because it replaces the demand
+  // and the stamp
+  function bit report_flight_bad(int unsigned p, int unsigned alloc, longint t);
+    return judge(FLIGHT_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
+  endfunction
+
+  // A write-back reads the demand word alone, because it replaces the
+  // in-flight words and the tag
+  function bit writeback_demand_bad(int unsigned p, int unsigned alloc, longint t);
+    return judge(DEMAND_FIRST + p, alloc, 0, t) == LANE_UNCORRECTABLE;
+  endfunction
+
+  // A report or write-back of the allocation writes its demand and flight
+  // words whole
   function void occupancy_written(int unsigned p, int unsigned alloc);
     written(DEMAND_FIRST + p, alloc, 0);
     written(FLIGHT_FIRST + p, alloc, 0);
