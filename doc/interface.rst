@@ -5278,17 +5278,32 @@ next update of every allocation reads the RAM and judges the word it
 reads, the flipped word after an injection included.
 
 The demand RAM's write stage (section 18.3) adds one cycle, the landing
-cycle, in which a written word is on its way to the array. Every read of
-that word in its landing cycle takes the staged data through the bypass,
-whether the reader is a report or activation, a walk step or a host read,
-so no reader meets the write in the macro. When the staged write is a
-scrub, repair or injection write, such a read withdraws it, so the word
-stays in the array as it was (section 18.7). The read then takes the
-word as the scrub read it, corrected, with the flags of that read, and
-counts them like a read of the array. A scrub or injection read does
-not read a word in its landing cycle (section 18.7). ``o_ram_active`` is
+cycle, in which a written word is on its way to the array. A demand word
+is read by a write-back, a walk step and a host read. A read by any of
+them in the landing cycle of the word takes the staged data through the
+bypass, so no reader meets the write in the macro. Reports, activations
+and poll links read no demand word (sections 7.15 and 18.6), so none of
+them meets a landing cycle. When the staged write is a scrub, repair or
+injection write, such a read withdraws it, so the word stays in the array
+as it was (section 18.7). The read then takes the word as the scrub read
+it, corrected, with the flags of that read, and counts them like a read of
+the array. A scrub or injection read does not read a word in its landing
+cycle (section 18.7). ``o_ram_active`` is
 high in the landing cycle (section 7.15), so the occupancy group is awake
 when the word reaches the array.
+
+The flight RAM has no write stage, so a flight word has no landing cycle.
+A write of the word reaches the array in the cycle in which the write port
+takes it, and a read of the word in that cycle returns it as it was before
+the write. A flight word is read by a report, a walk step and a host read.
+A report that reads the flight word of its allocation in the cycle in
+which the report before it writes that word is served by the bypass
+register. A walk step never reads a word that is written in the same
+cycle, because a decision writes only an allocation that the walk has
+passed. A host read taken in the cycle in which a decision or a write-back
+writes the same allocation answers with the demand and flight words as
+they were before that write, because the demand write lands one cycle
+later.
 
 18.6 Uncorrectable words
 ------------------------
