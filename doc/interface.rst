@@ -2261,7 +2261,7 @@ sweep, freeze, walk request or hint slot flops accesses no RAM.
    A walk step                                                      Link, demand and flight RAM reads
    A decision                                                       Demand, flight, link and kept entry RAM
                                                                     writes
-   A rotation taken from its register or being applied              Kept entry RAM read, link RAM read and write
+   A rotation taken from its register or being applied              Kept entry RAM read, link RAM write
    A host read is taken                                             Demand and flight RAM read
    A hint is stored                                                 Hint RAM write
    A placer hint read                                               Hint RAM read
@@ -5187,9 +5187,13 @@ up to that entry. The port's lists are then rebuilt as given below. The
 link of the last entry of an ONU is not used (section 7.8), so an error in
 it is neither counted nor acted on.
 
-A rotation reads the kept entry of its allocation. When that read is
-uncorrectable, the rotation is taken and not applied, and the port's lists
-are rebuilt.
+A rotation to a left-out allocation that is linked reads the kept entry of
+that allocation in the cycle after the rotation is taken, unless the
+rotation is taken and not applied (below). No other rotation reads a RAM,
+and no rotation reads a link word, because the heads and tails of the
+lists are held in flops. A rotation therefore has no link error to judge
+or count. When its kept entry read is uncorrectable, the rotation is taken
+and not applied, and the port's lists are rebuilt.
 
 A rebuild of port p starts in the cycle after the decision of the walk's
 last entry, or, after a bad kept entry, in the second cycle after the
