@@ -5259,6 +5259,33 @@ the last of its ONU in the new lists. The words of the other allocations
 are neither read by a walk nor written by the rebuild, so an error left in
 one of them is found by the scrub.
 
+A decision also writes the words of its entry's allocation in the demand,
+flight and kept entry RAMs, as given in the following table. Every such
+write encodes its data again, so an error in a word that the decision
+writes is gone after the write. A word that no row writes keeps its
+contents and any error.
+
+.. table:: Decision writes
+
+   ==========  ================================  =================================================================
+   RAM         Written when                      Data written
+   ==========  ================================  =================================================================
+   Demand      ``unlink`` or ``clear`` is set,   Demand 0, with the stamp as the walk read it
+               or the entry is stale
+   Flight      ``clear`` is set                  In-flight words 0, with the in-flight tag as the walk read it
+   Kept entry  ``unlink`` is clear               ``onu`` is the ONU that the entry was walked under. ``first`` is
+                                                 set when no earlier entry of that ONU was kept in the walk, and
+                                                 ``previous`` is the last such entry, or 0 when ``first`` is set
+   ==========  ================================  =================================================================
+
+A stamp or tag that the walk read as uncorrectable is written as 0
+(section 18.6). The stale test of section 7.4 takes the stamp as the walk
+read it, so an entry whose demand word read as uncorrectable is stale
+whenever the count c of that test is above ``stale_frames``, and its
+demand word is then written whatever the decision. With c at or below
+``stale_frames`` such a word is written only with ``unlink`` or
+``clear``.
+
 18.5 Bypasses
 -------------
 
