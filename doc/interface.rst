@@ -5755,6 +5755,12 @@ exceptions given below.
 
 Whether data are used is decided for each reader as follows:
 
+- A walk step uses the demand and flight words of every entry, including
+  the entry of a non-reporting allocation. The solver takes the estimate
+  as the demand of such an entry (section 8.3.3), but the ingress still
+  tests its stamp for staleness (section 7.4), and its decision can write
+  the stamp and tag back (section 18.4), so both reads count as they do
+  for any other entry.
 - A credit engine lookup counts its credit lane only when the SLA lanes of
   the lookup read clean or corrected. When they are uncorrectable, the
   engine uses nothing of the credit word (section 18.6), so its lane counts
