@@ -456,5 +456,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
 | `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. On this tree it ran on the seven units of the Power table. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output have no routed layout of this tree in the build, so the block and those four units have no power figure |
-| The reference model does not follow every meeting and reader of the ingress RAMs | The model places its reads of the demand, flight, link and hint RAMs at the cycles of its solve and report steps, which are not exact, and takes every RAM to read in every scrub slot and every scrub write to be made unless a host write of the word drops it. It therefore does not see a read of a demand word in the landing cycle of its scrub write (specification, section 18.7), which in the block withdraws the write, counts the error once more on that read and once more on the next pass, and leaves `SCRUB_WRITES` unchanged until the retry. It also does not see a placer hint read that makes the hint RAM skip a slot, a hint store that drops its scrub write, or a report or write-back that reaches a scrubbed word and drops its write. The tests that check counts under traffic stop the slots while such a reader comes, place their flips where none comes, or poll the block's counts up to the model's. The model does not judge the placer's hint reads (sections 18.6 and 18.9), and no test places a flip in a hint word that the placer reads. It does not encode the demand, flight or kept entry words again on a decision, and does not judge the link read of a rotation, because the specification does not give which words a decision writes, nor what a rotation does with an uncorrectable link read |
+| The reference model does not follow every meeting and reader of the ingress RAMs | The model places its reads of the demand, flight, link and hint RAMs at the cycles of its solve and report steps, which are not exact, and takes every RAM to read in every scrub slot and every scrub write to be made unless a host write of the word drops it. It therefore does not see a read of a demand word in the landing cycle of its scrub write (specification, section 18.7), which in the block withdraws the write, counts the error once more on that read and once more on the next pass, and leaves `SCRUB_WRITES` unchanged until the retry. It also does not see a placer hint read that makes the hint RAM skip a slot, a hint store that drops its scrub write, or a report or write-back that reaches a scrubbed word and drops its write. The tests that check counts under traffic stop the slots while such a reader comes, place their flips where none comes, or poll the block's counts up to the model's. The model does not judge the placer's hint reads (sections 18.6 and 18.9), and no test places a flip in a hint word that the placer reads. The specification now gives the readers of a demand or flight word in the cycle of its write (section 18.5), that a rotation reads no link word (section 18.4), the demand, flight and kept entry words that a decision writes and with what data (section 18.4), and that the walk's demand and flight reads of a non-reporting entry count their errors (section 18.9). The reference model does not yet follow these points, and it does not encode the demand, flight or kept entry words again on a decision |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
