@@ -5331,10 +5331,10 @@ A report that reads the flight word of its allocation in the cycle in
 which the report before it writes that word is served by the bypass
 register. A walk step never reads a word that is written in the same
 cycle, because a decision writes only an allocation that the walk has
-passed. A host read taken in the cycle in which a decision or a write-back
-writes the same allocation answers with the demand and flight words as
-they were before that write, because the demand write lands one cycle
-later.
+passed. A host read taken in the cycle in which a report, a write-back or
+a decision writes the same allocation answers with the demand and flight
+words as they were before that write, because the demand write lands one
+cycle later.
 
 18.6 Uncorrectable words
 ------------------------
