@@ -2261,7 +2261,7 @@ sweep, freeze, walk request or hint slot flops accesses no RAM.
    A walk step                                                      Link, demand and flight RAM reads
    A decision                                                       Demand, flight, link and kept entry RAM
                                                                     writes
-   A rotation taken from its register or being applied              Kept entry RAM read, link RAM read and write
+   A rotation taken from its register or being applied              Kept entry RAM read, link RAM write
    A host read is taken                                             Demand and flight RAM read
    A hint is stored                                                 Hint RAM write
    A placer hint read                                               Hint RAM read
@@ -5187,9 +5187,13 @@ up to that entry. The port's lists are then rebuilt as given below. The
 link of the last entry of an ONU is not used (section 7.8), so an error in
 it is neither counted nor acted on.
 
-A rotation reads the kept entry of its allocation. When that read is
-uncorrectable, the rotation is taken and not applied, and the port's lists
-are rebuilt.
+A rotation to a left-out allocation that is linked reads the kept entry of
+that allocation in the cycle after the rotation is taken, unless the
+rotation is taken and not applied (below). No other rotation reads a RAM,
+and no rotation reads a link word, because the heads and tails of the
+lists are held in flops. A rotation therefore has no link error to judge
+or count. When its kept entry read is uncorrectable, the rotation is taken
+and not applied, and the port's lists are rebuilt.
 
 A rebuild of port p starts in the cycle after the decision of the walk's
 last entry, or, after a bad kept entry, in the second cycle after the
@@ -5255,6 +5259,33 @@ the last of its ONU in the new lists. The words of the other allocations
 are neither read by a walk nor written by the rebuild, so an error left in
 one of them is found by the scrub.
 
+A decision also writes the words of its entry's allocation in the demand,
+flight and kept entry RAMs, as given in the following table. Every such
+write encodes its data again, so an error in a word that the decision
+writes is gone after the write. A word that no row writes keeps its
+contents and any error.
+
+.. table:: Decision writes
+
+   ==========  ================================  =================================================================
+   RAM         Written when                      Data written
+   ==========  ================================  =================================================================
+   Demand      ``unlink`` or ``clear`` is set,   Demand 0, with the stamp as the walk read it
+               or the entry is stale
+   Flight      ``clear`` is set                  In-flight words 0, with the in-flight tag as the walk read it
+   Kept entry  ``unlink`` is clear               ``onu`` is the ONU that the entry was walked under. ``first`` is
+                                                 set when no earlier entry of that ONU was kept in the walk, and
+                                                 ``previous`` is the last such entry, or 0 when ``first`` is set
+   ==========  ================================  =================================================================
+
+A stamp or tag that the walk read as uncorrectable is written as 0
+(section 18.6). The stale test of section 7.4 takes the stamp as the walk
+read it, so an entry whose demand word read as uncorrectable is stale
+whenever the count c of that test is above ``stale_frames``, and its
+demand word is then written whatever the decision. With c at or below
+``stale_frames`` such a word is written only with ``unlink`` or
+``clear``.
+
 18.5 Bypasses
 -------------
 
@@ -5278,17 +5309,32 @@ next update of every allocation reads the RAM and judges the word it
 reads, the flipped word after an injection included.
 
 The demand RAM's write stage (section 18.3) adds one cycle, the landing
-cycle, in which a written word is on its way to the array. Every read of
-that word in its landing cycle takes the staged data through the bypass,
-whether the reader is a report or activation, a walk step or a host read,
-so no reader meets the write in the macro. When the staged write is a
-scrub, repair or injection write, such a read withdraws it, so the word
-stays in the array as it was (section 18.7). The read then takes the
-word as the scrub read it, corrected, with the flags of that read, and
-counts them like a read of the array. A scrub or injection read does
-not read a word in its landing cycle (section 18.7). ``o_ram_active`` is
+cycle, in which a written word is on its way to the array. A demand word
+is read by a write-back, a walk step and a host read. A read by any of
+them in the landing cycle of the word takes the staged data through the
+bypass, so no reader meets the write in the macro. Reports, activations
+and poll links read no demand word (sections 7.15 and 18.6), so none of
+them meets a landing cycle. When the staged write is a scrub, repair or
+injection write, such a read withdraws it, so the word stays in the array
+as it was (section 18.7). The read then takes the word as the scrub read
+it, corrected, with the flags of that read, and counts them like a read of
+the array. A scrub or injection read does not read a word in its landing
+cycle (section 18.7). ``o_ram_active`` is
 high in the landing cycle (section 7.15), so the occupancy group is awake
 when the word reaches the array.
+
+The flight RAM has no write stage, so a flight word has no landing cycle.
+A write of the word reaches the array in the cycle in which the write port
+takes it, and a read of the word in that cycle returns it as it was before
+the write. A flight word is read by a report, a walk step and a host read.
+A report that reads the flight word of its allocation in the cycle in
+which the report before it writes that word is served by the bypass
+register. A walk step never reads a word that is written in the same
+cycle, because a decision writes only an allocation that the walk has
+passed. A host read taken in the cycle in which a report, a write-back or
+a decision writes the same allocation answers with the demand and flight
+words as they were before that write, because the demand write lands one
+cycle later.
 
 18.6 Uncorrectable words
 ------------------------
@@ -5709,6 +5755,12 @@ exceptions given below.
 
 Whether data are used is decided for each reader as follows:
 
+- A walk step uses the demand and flight words of every entry, including
+  the entry of a non-reporting allocation. The solver takes the estimate
+  as the demand of such an entry (section 8.3.3), but the ingress still
+  tests its stamp for staleness (section 7.4), and its decision can write
+  the stamp and tag back (section 18.4), so both reads count as they do
+  for any other entry.
 - A credit engine lookup counts its credit lane only when the SLA lanes of
   the lookup read clean or corrected. When they are uncorrectable, the
   engine uses nothing of the credit word (section 18.6), so its lane counts
