@@ -106,62 +106,103 @@ this tree. Each names the make target that measured it.
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4360 of 4366), branches 99.4% (1401 of 1410). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. The slowest proof took 252 s of its 900 s in the CI run of this tree on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +44.4 ps (path reports +210.1 ps, second timing run: setup +670.0 ps, hold +29.8 ps) | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +13.1 ps (path reports -265.4 ps, second timing run: setup +366.9 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL of this tree (see Layout) | `make pnr UNITS=gdb_top` |
-| Size of `gdb_top` after synthesis | none | 585,286 cells, 112,564 flops, 266 RAM macros, 159,510 um2 | `make synth` |
+| Size of `gdb_top` after synthesis | none | 681,252 cells, 124,163 flops, 412 RAM macros, 190,676 um2 | `make synth` |
 | Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power. The whole block and three units were not measured | `make power UNITS=<unit>` |
 
 ## Size by unit
 
 The table below gives the size of `gdb_top` and of each unit built on its
-own, before and after the ONU and window tables moved from flops into
-register-file RAMs (specification, section 6.11). The "before" column was
-measured on the tree before that change, and the "after" column on this
-tree, which also holds the phase table of the solve and the registered
-write ports of the table RAMs. Units whose RTL did not change were not
-synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
-`TOP=units`), as cells, flops, RAM macros and area in um2.
+own, before and after the Hsiao code was added to every RAM together with
+its scrubbing, error injection and error reporting (specification, section
+18). The "before" column repeats the figures that the README of the main
+branch gives at commit 4943bf0, which were measured on trees of that branch
+without the code. The "after" column was measured on this tree (commit
+5f8341c), `gdb_top` with `make synth` and each unit with
+`make synth TOP=<unit>`, one build at a time. The figures are cells, flops,
+RAM macros and area in um2.
 
 | Build | Before | After |
 | --- | --- | --- |
-| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 585,286 / 112,564 / 266 / 159,510 |
-| `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
-| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,579 / 7,273 / 4 / 6,046 |
-| `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
-| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | not synthesized again |
-| `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
-| `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
-| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,961 / 5,046 / 4 / 4,156 |
-| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | 10,947 / 2,715 / 0 / 1,588 |
-| `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
-| `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
-| `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
+| `gdb_top` | 585,286 / 112,564 / 266 / 159,510 | 681,252 / 124,163 / 412 / 190,676 |
+| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | 305,780 / 53,176 / 96 / 66,686 |
+| `gdb_regs` | 150,630 / 27,630 / 122 / 58,517 | 202,008 / 34,680 / 268 / 78,523 |
+| `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | 49,496 / 10,581 / 16 / 11,180 |
+| `gdb_solver` | 36,579 / 7,273 / 4 / 6,046 | 39,241 / 7,729 / 4 / 6,424 |
+| `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | 37,057 / 6,559 / 8 / 15,984 |
+| `gdb_burst_supervisor` | 21,961 / 5,046 / 4 / 4,156 | 25,635 / 5,354 / 4 / 4,619 |
+| `gdb_placer` | 10,947 / 2,715 / 0 / 1,588 | 11,352 / 2,771 / 0 / 1,641 |
+| `gdb_power` | 10,524 / 1,739 / 0 / 1,314 | 10,787 / 1,775 / 0 / 1,343 |
+| `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | 8,722 / 1,206 / 16 / 5,649 |
+| `gdb_discovery` | 2,662 / 624 / 0 / 364 | 2,614 / 624 / 0 / 360 |
+| `gdb_frame_timer` | 224 / 41 / 0 / 30 | 220 / 41 / 0 / 30 |
 
-The `gdb_burst_supervisor` row was synthesized again after the unit's frame
-tags and its checking after a sync loss changed. The tree before that
-change gave 21,424 / 4,938 / 4 / 4,081, so the change added 440 cells, 104
-flops and 61 um2. It was synthesized again after its drain was made to
-continue through an acquisition, which added 97 cells, 4 flops and 14 um2
-to 21,864 / 5,042 / 4 / 4,142. The `gdb_solver` row was synthesized again after
-the Gather kept one ONU charge sum. The tree before that change gave
-36,685 / 7,292 / 4 / 6,063, so the change took 106 cells, 19 flops and 18
-um2 off. The `gdb_placer` row was synthesized before and after
-its position and size widths were derived from its frame, with the same
-figures, and again after it clears its FIFOs at every solve start
-(10,783 / 2,722 / 0 / 1,569). It was synthesized once more after its fit
-tests were split by burst length and the epoch tags of its intake and
-staged FIFO entries were dropped, which added 164 cells and 19 um2 and took
-7 flops off. The
-`gdb_top` row was measured on this tree with all its RTL changes. The
-report ingress was last synthesized on its own before the hold of its FIFO
-and poll sweep during an SLA copy, and its layout below gives its size at
-full size after that change.
+Not every "before" figure is of the final main tree. Those of the grant
+output, traffic monitor, credit engine, discovery and frame timer were
+measured before the ONU and window tables moved into register files, a
+change that left their RTL as it was. The report ingress was not
+synthesized on its own after that change and after the hold of its FIFO
+and poll sweep during an SLA copy, so its figure is of an older ingress.
+The main branch's layout of it gave 329,518 cells after layout. The RTL of
+the discovery unit and the frame timer is the same on both trees, and
+their figures still differ by 48 and 4 cells.
 
-In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
-tables 14 register files, the fallback ONU copies 4 and the phase table 8.
-The write stages of these nine ONU, window and fallback RAMs hold 1,227
-flops. Before the change the ONU and window tables took 24 flop arrays of
-4,096 bits and 32 of 2,048 bits.
+In `gdb_regs` the SLA banks take 224 macros of 512 by 8 bits (28 for each
+port and bank, against 12 before the code), the ONU and window
+tables 28 register files (14 before), the fallback ONU copies 8 register
+files of 64 words (4 before) and the phase table 8. In `gdb_top` the
+register unit holds 268 macros, the report ingress 96, the credit engine
+and the traffic monitor 16 each, the grant output 8 and the solver and the
+supervisor 4 each. The grant output takes 8 macros of 256 by 128 bits,
+against 24 before.
+
+The following table gives the timing of each build of the "after" column,
+in ps: the layout estimate of the synthesis, its path reports with ideal
+clocks and wires by fan-out, and the second timing run of the netlist for
+setup and hold. `make synth` fails a build on a negative estimate or a
+negative hold slack of the second run, not on the path reports.
+
+| Build | Estimate | Path reports | Setup, second run | Hold, second run |
+| --- | --- | --- | --- | --- |
+| `gdb_top` | +13.1 | -265.4 | +366.9 | +29.8 |
+| `gdb_report_ingress` | +39.4 | +37.8 | +276.8 | +31.9 |
+| `gdb_regs` | +37.6 | +58.4 | +674.8 | +27.3 |
+| `gdb_traffic_monitor` | +5.6 | +141.9 | +431.9 | +53.3 |
+| `gdb_solver` | +38.5 | +131.3 | +329.1 | +28.8 |
+| `gdb_grant_output` | +43.6 | +49.9 | +289.7 | +41.2 |
+| `gdb_burst_supervisor` | +56.3 | +92.1 | +228.1 | +19.8 |
+| `gdb_placer` | +37.1 | +52.7 | +351.1 | +44.3 |
+| `gdb_power` | +22.1 | +49.3 | +200.0 | +47.6 |
+| `gdb_credit_engine` | +26.9 | +6.3 | +221.1 | +44.3 |
+| `gdb_discovery` | +592.3 | +655.0 | +687.4 | +44.3 |
+| `gdb_frame_timer` | +1328.6 | +1343.2 | +1394.5 | +45.1 |
+
+Before the code `gdb_top` gave +44.4 ps on the estimate, +210.1 ps in the
+path reports and +670.0 and +29.8 ps in the second run. Its path reports
+now miss. All 200 endpoints that they list are negative, and they fall
+into two groups, both ending in the report ingress.
+
+- -265.4 ps, port 1: from the row select register of the in-flight RAM's
+  read (`u_occupancy.u_flight_ram`) through the row multiplexer of the read
+  data and a chain of XOR and adder cells into the write data of the link
+  RAM (`u_lists.u_next_ram`, data bit 10, all four macro rows).
+- -248.8 ps: from the read index of the placer's window FIFO
+  (`u_placer.u_windows.u_window_fifo`) to the read address pins of bank 0
+  of the hint RAM (`u_ingress.u_hints`). Its last gate drives 32 macro
+  pins (174 fF) at a slew of 2,456 ps.
+
+Built on its own, the report ingress meets its path reports with +37.8 ps,
+and there the worst endpoint on the link RAM's write data has +255.7 ps,
+from another start point. The first group therefore shows only in the
+flat build, and the cause was not traced.
+
+The estimate, which times placed wires and the clock tree, lists neither
+group among its worst paths. Its worst, +13.1 ps, runs from the row select
+register of a credit RAM's read to the credit engine's elapsed-time
+register. The second run, with ideal clocks and no wire load, gives its
+worst on the placer to hint RAM path at +366.9 ps. The paths were read
+from the reports and were not traced through the RTL beyond their ends.
 
 ## Layout
 
@@ -421,9 +462,9 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` after synthesis is thin on the layout estimate | `make synth` on this tree gives +44.4 ps on the layout estimate and +210.1 ps in the synthesis path reports (second timing run: setup +670.0 ps, hold +29.8 ps). The worst estimated path runs from the allocation register of the ingress write stage into its demand RAM write data, and the worst reported path from the solver's work RAM row register into the Grant stage's product register. The placer's worst reported path, which missed by 23.4 ps from its open flag into its fresh-entry register before its fit tests were split by burst length, now has +439.5 ps. The flat layout gives the block's timing after layout (Layout) |
+| The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on this tree gives +13.1 ps on the layout estimate, which the target judges, and -265.4 ps in the synthesis path reports (second timing run: setup +366.9 ps, hold +29.8 ps). Before the SECDED code it gave +44.4 and +210.1 ps. The path reports miss from the in-flight RAM's read into the link RAM's write data in port 1 of the report ingress (-265.4 ps), and from the placer's window FIFO read index to the read address of the ingress hint RAM (-248.8 ps), whose last gate drives 32 macro pins. Both groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
-| The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
+| The SLA banks of `gdb_regs` stay single-port macros, one set per port and bank | They take 224 macros with the SECDED code and took 96 before it. The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
 | The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
@@ -437,7 +478,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
-| The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. The window walk's FIFOs keep their epoch tags |
+| The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. With the SECDED code it gave +37.1 ps, from the solve port to `o_hint_read` (path reports +52.7 ps, second timing run: setup +351.1 ps, hold +44.3 ps). The window walk's FIFOs keep their epoch tags |
 | The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
 | Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for the layouts of this tree, except the three rows of the Layout table measured in one mode |
 | CI takes longer than its half-hour aim on a loaded machine | `.ci/run` on a fresh clone of this tree with an empty HOME passed in 6,591 s, of which the coverage step took 4,240 s, while the flat layout, the netlist tests and other simulations shared the eight cores (load 20 to 50). The run of the previous tree took 2,430 s. The longest simulation of the test step took 505 s of its 1,800 s, the Verilator build of the top-level testbench for coverage about 770 s of its 3,600 s, and the slowest proof 252 s of its 900 s. The times of the single coverage runs against their limit of 1,800 s were not read |
