@@ -107,9 +107,9 @@ this tree. Each names the make target that measured it.
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4360 of 4366), branches 99.4% (1401 of 1410). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. The slowest proof took 252 s of its 900 s in the CI run of this tree on a loaded machine | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +13.1 ps (path reports -265.4 ps, second timing run: setup +366.9 ps, hold +29.8 ps, see Size by unit) | `make synth` |
-| Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL of this tree (see Layout) | `make pnr UNITS=gdb_top` |
+| Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
 | Size of `gdb_top` after synthesis | none | 681,252 cells, 124,163 flops, 412 RAM macros, 190,676 um2 | `make synth` |
-| Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power. The whole block and three units were not measured | `make power UNITS=<unit>` |
+| Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power, on their layouts before the SECDED code. The whole block and three units were not measured, and no layout of this tree | `make power UNITS=<unit>` |
 
 ## Size by unit
 
@@ -293,52 +293,51 @@ clearance.
 The table below gives the figures of `make pnr`, except the last column,
 which is that of `make equivalence`. Slack and skew are in ps. The skew is
 that of the setup check. The commit on which each row was measured follows
-the table.
+the table. Rows measured before the SECDED code are named as such there,
+and the units among them whose RTL the code changed are listed under Known
+issues.
 
 | Block | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Router DRC | Routed nets | Slew, capacitance and fan-out | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
 | `gdb_report_ingress` | 329,518 | 96 | +128.7 | +28.7 | +550.0 | +14.9 | 40.8 | 31.7 | 0 | 333,317 of 333,317 | 0, 0, 0 (64) | Equivalent (272 s) |
 | `gdb_regs` | 202,974 | 122 | +484.5 | +48.7 | +859.4 | +8.8 | 53.4 | 39.2 | 0 | 207,008 of 207,008 | 0, 0, 0 (64) | Equivalent (292 s) |
-| `gdb_traffic_monitor` | 50,741 | 16 | +512.9 | +24.4 | +828.2 | +16.7 | 27.0 | 17.8 | 0 | 51,131 of 51,131 | 0, 0, 0 (64) | Equivalent (99 s) |
+| `gdb_traffic_monitor` | 53,000 | 16 | +311.0 | +52.4 | +756.0 | +19.2 | 25.4 | 21.2 | 0 | 53,158 of 53,158 | 0, 0, 0 (64) | Equivalent (33 s) |
 | `gdb_solver` | 40,401 | 4 | +448.5 | +38.1 | +870.8 | +18.8 | 21.4 | 18.2 | 0 | 42,391 of 42,391 | 0, 0, 0 (64) | Equivalent (97 s) |
-| `gdb_grant_output` | 29,481 | 24 | +477.2 | +32.9 | +780.3 | +19.5 | 21.4 | 21.3 | 0 | 30,591 of 30,591 | 0, 0, 0 (64) | Equivalent (26 s) |
-| `gdb_burst_supervisor` | 24,092 | 4 | +634.8 | +33.5 | +914.3 | +19.3 | 20.1 | 12.1 | 0 | 25,589 of 25,589 | 0, 0, 0 (55) | Equivalent (35 s) |
-| `gdb_placer` | 12,847 | 0 | +675.6 | +41.8 | +933.5 | +18.6 | 17.2 | 10.8 | 0 | 14,186 of 14,186 | 0, 0, 0 (51) | Equivalent (15 s) |
-| `gdb_power` | 11,275 | 0 | +261.3 | +56.1 | +787.7 | +23.2 | 13.7 | 6.9 | 0 | 11,548 of 11,548 | 0, 0, 0 (64) | Equivalent (15 s) |
-| `gdb_credit_engine` | 7,545 | 16 | +630.8 | +47.6 | +931.9 | +20.3 | 20.0 | 16.2 | 0 | 9,058 of 9,058 | 0, 0, 0 (59) | Equivalent (10 s) |
+| `gdb_grant_output` | 42,761 | 8 | +169.2 | +53.9 | +699.3 | +17.9 | 31.5 | 17.3 | 0 | 43,985 of 43,985 | 0, 0, 0 (64) | Equivalent (21 s) |
+| `gdb_burst_supervisor` | 28,486 | 4 | +136.8 | +33.2 | +673.7 | +18.4 | 20.2 | 11.9 | 0 | 30,165 of 30,165 | 0, 0, 0 (62) | Equivalent (17 s) |
+| `gdb_placer` | 13,227 | 0 | +580.7 | +44.9 | +921.5 | +17.7 | 14.6 | 9.1 | 0 | 14,597 of 14,597 | 0, 0, 0 (55) | Equivalent (13 s) |
+| `gdb_power` | 11,721 | 0 | +110.9 | +54.5 | +750.5 | +22.4 | 13.7 | 8.1 | 0 | 12,004 of 12,004 | 0, 0, 0 (64) | Equivalent (9 s) |
+| `gdb_credit_engine` | 11,970 | 16 | +208.1 | +42.2 | +703.8 | +19.6 | 20.5 | 15.5 | 0 | 13,622 of 13,622 | 0, 0, 0 (57) | Equivalent (7 s) |
 | `gdb_discovery` | 3,307 | 0 | +583.8 | +43.8 | +896.6 | +19.4 | 13.4 | 8.5 | 0 | 3,575 of 3,575 | 0, 0, 0 (46) | Equivalent (7 s) |
 | `gdb_frame_timer` | 315 | 0 | +1407.7 | +57.4 | +1796.9 | +20.2 | 1.2 | 1.3 | 0 | 349 of 349 | 0, 0, 0 (39) | Equivalent (3 s) |
 
 The rows were measured as follows. Every equivalence run takes no x of the
 reference as free.
 
-- `gdb_top`: on commit 08ec48e, with the placer's parallel fit tests, the
-  timing modes and both repair steps, on four cores. Later commits add
-  only assertions to the RTL, so their netlist is the same. The flow took
+- `gdb_top`: on commit 08ec48e, before the SECDED code, with the placer's
+  parallel fit tests, the timing modes and both repair steps, on four
+  cores. The commits after it up to the SECDED code add only assertions to
+  the RTL, so their netlist is the same. The flow took
   5,513 s after synthesis and at most 13.6 GB, in detailed routing. Its
   clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
   flat layout in one timing mode, and the cause was not traced.
-- `gdb_regs`: on commit faeec3d, with the modes and both repair steps, on
-  three cores. The flow took 1,512 s after synthesis and at most 5.7 GB.
+- `gdb_regs`: on commit faeec3d, before the SECDED code, with the modes
+  and both repair steps, on three cores. The flow took 1,512 s after synthesis and at most 5.7 GB.
   Its worst hold (+8.8 ps at BC) is internal, from a write-data flop of a
   window table register file into the macro.
-- `gdb_frame_timer`, `gdb_discovery`, `gdb_credit_engine`, `gdb_power`,
-  `gdb_burst_supervisor` and `gdb_solver`: on commit e1553c8, with the
-  modes and both repair steps, on one core each. Their RTL and settings are
-  those of the final tree.
-- `gdb_placer`: on commit 24246bb, after its parallel fit tests and the
-  removal of its intake epoch tags, with the modes, on one core.
-- `gdb_report_ingress`: on commit b7ce634, in one timing mode for both
-  corners, with the repair after global routing and without the round after
-  detailed routing, on three cores. The ingress RTL has since gained only
-  assertions of the poll sweep.
-- `gdb_traffic_monitor`: on the RTL of release 1.0 (db01d7d), whose
-  monitor RTL is unchanged since, in one timing mode, without either
-  repair step.
-- `gdb_grant_output`: on the RTL of release 1.0, in one timing mode, with
-  the repair after global routing and without the round after detailed
-  routing.
+- `gdb_traffic_monitor`, `gdb_grant_output`, `gdb_burst_supervisor`,
+  `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on commit 5f8341c,
+  with the SECDED code, the modes and both repair steps, on one core each
+  and two layouts at a time. The flows took 107 to 257 s after synthesis.
+- `gdb_frame_timer`, `gdb_discovery` and `gdb_solver`: on commit e1553c8,
+  before the SECDED code, with the modes and both repair steps, on one core
+  each. The RTL of the frame timer and the discovery unit is the same on
+  this tree.
+- `gdb_report_ingress`: on commit b7ce634, before the SECDED code, in one
+  timing mode for both corners, with the repair after global routing and
+  without the round after detailed routing, on three cores. Up to the code
+  the ingress RTL gained only assertions of the poll sweep.
 
 ### Timing of the whole block
 
@@ -366,8 +365,9 @@ read by path kind.
 `test_target_activity`, takes the switching activity of the test's two
 measurement windows (all allocations active, a tenth active) and gives the
 power of the routed layout at the typical corner (TT, 0.7 V, 25 C). The
-following table gives the figures in mW for the units of the Layout table
-that were laid out on this tree, every pin annotated from the run. The
+following table gives the figures in mW for the units that were laid out
+before the SECDED code, on those layouts, every pin annotated from the
+run. No layout of the SECDED build has been measured for power. The
 macro column is the share of the fake RAM macros, whose Liberty views
 charge clock energy at every edge (Known issues).
 
@@ -387,7 +387,8 @@ tree in the build. The flat `gdb_top` was not measured (Known issues).
 
 ### Gate level
 
-`make gate-level` starts the synthesized netlist of a unit from unknown
+The netlist runs below were made on netlists of the tree before the SECDED
+code, and none on a netlist of this tree. `make gate-level` starts the synthesized netlist of a unit from unknown
 values, holds the inputs at zero through 16 reset cycles and checks every
 output for 256 cycles after, on the netlist and on the RTL under the same
 testbench. For every unit of the layout table, on the routed netlist of
@@ -464,6 +465,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | --- | --- |
 | The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on this tree gives +13.1 ps on the layout estimate, which the target judges, and -265.4 ps in the synthesis path reports (second timing run: setup +366.9 ps, hold +29.8 ps). Before the SECDED code it gave +44.4 and +210.1 ps. The path reports miss from the in-flight RAM's read into the link RAM's write data in port 1 of the report ingress (-265.4 ps), and from the placer's window FIFO read index to the read address of the ingress hint RAM (-248.8 ps), whose last gate drives 32 macro pins. Both groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
+| Layouts before the SECDED code | The Layout table still gives `gdb_top`, `gdb_regs`, `gdb_report_ingress` and `gdb_solver` as laid out before the SECDED code, which changed their RTL. The units were not laid out again on this tree when this row was written. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
 | The SLA banks of `gdb_regs` stay single-port macros, one set per port and bank | They take 224 macros with the SECDED code and took 96 before it. The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
@@ -473,16 +475,16 @@ check that is not run and every weakness that is known. CI passes with them.
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
-| Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. The rows of `gdb_report_ingress`, `gdb_traffic_monitor` and `gdb_grant_output` were measured in one mode, with one latency for both corners, which is stricter at the ports. A neighbouring block is not modelled beyond its port delays |
-| Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. The row of `gdb_report_ingress` was measured in one mode, with one latency for both corners, which is stricter at the ports. A neighbouring block is not modelled beyond its port delays |
+| Gate-level scope | Every netlist run was made on a netlist of the tree before the SECDED code, and none on this tree. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
 | The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. With the SECDED code it gave +37.1 ps, from the solve port to `o_hint_read` (path reports +52.7 ps, second timing run: setup +351.1 ps, hold +44.3 ps). The window walk's FIFOs keep their epoch tags |
 | The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
-| Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for the layouts of this tree, except the three rows of the Layout table measured in one mode |
+| Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for the layouts of this tree, except the row of the Layout table measured in one mode |
 | CI takes longer than its half-hour aim on a loaded machine | `.ci/run` on a fresh clone of this tree with an empty HOME passed in 6,591 s, of which the coverage step took 4,240 s, while the flat layout, the netlist tests and other simulations shared the eight cores (load 20 to 50). The run of the previous tree took 2,430 s. The longest simulation of the test step took 505 s of its 1,800 s, the Verilator build of the top-level testbench for coverage about 770 s of its 3,600 s, and the slowest proof 252 s of its 900 s. The times of the single coverage runs against their limit of 1,800 s were not read |
 | Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
-| `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. On this tree it ran on the seven units of the Power table. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output have no routed layout of this tree in the build, so the block and those four units have no power figure |
+| `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output have no routed layout of this tree in the build, so the block and those four units have no power figure |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
