@@ -301,7 +301,7 @@ issues.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
 | `gdb_report_ingress` | 329,518 | 96 | +128.7 | +28.7 | +550.0 | +14.9 | 40.8 | 31.7 | 0 | 333,317 of 333,317 | 0, 0, 0 (64) | Equivalent (272 s) |
-| `gdb_regs` | 202,974 | 122 | +484.5 | +48.7 | +859.4 | +8.8 | 53.4 | 39.2 | 0 | 207,008 of 207,008 | 0, 0, 0 (64) | Equivalent (292 s) |
+| `gdb_regs` | 276,578 | 268 | +485.1 | +55.7 | +824.0 | +14.8 | 78.6 | 48.3 | 0 | 279,820 of 279,820 | 0, 0, 0 (64) | Equivalent (409 s) |
 | `gdb_traffic_monitor` | 53,000 | 16 | +311.0 | +52.4 | +756.0 | +19.2 | 25.4 | 21.2 | 0 | 53,158 of 53,158 | 0, 0, 0 (64) | Equivalent (33 s) |
 | `gdb_solver` | 40,401 | 4 | +448.5 | +38.1 | +870.8 | +18.8 | 21.4 | 18.2 | 0 | 42,391 of 42,391 | 0, 0, 0 (64) | Equivalent (97 s) |
 | `gdb_grant_output` | 42,761 | 8 | +169.2 | +53.9 | +699.3 | +17.9 | 31.5 | 17.3 | 0 | 43,985 of 43,985 | 0, 0, 0 (64) | Equivalent (21 s) |
@@ -322,10 +322,8 @@ reference as free.
   5,513 s after synthesis and at most 13.6 GB, in detailed routing. Its
   clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
   flat layout in one timing mode, and the cause was not traced.
-- `gdb_regs`: on commit faeec3d, before the SECDED code, with the modes
-  and both repair steps, on three cores. The flow took 1,512 s after synthesis and at most 5.7 GB.
-  Its worst hold (+8.8 ps at BC) is internal, from a write-data flop of a
-  window table register file into the macro.
+- `gdb_regs`: on commit 5f8341c, with the SECDED code, the modes and both
+  repair steps, on one core. The flow took 1,730 s after synthesis.
 - `gdb_traffic_monitor`, `gdb_grant_output`, `gdb_burst_supervisor`,
   `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on commit 5f8341c,
   with the SECDED code, the modes and both repair steps, on one core each
@@ -465,7 +463,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | --- | --- |
 | The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on this tree gives +13.1 ps on the layout estimate, which the target judges, and -265.4 ps in the synthesis path reports (second timing run: setup +366.9 ps, hold +29.8 ps). Before the SECDED code it gave +44.4 and +210.1 ps. The path reports miss from the in-flight RAM's read into the link RAM's write data in port 1 of the report ingress (-265.4 ps), and from the placer's window FIFO read index to the read address of the ingress hint RAM (-248.8 ps), whose last gate drives 32 macro pins. Both groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
-| Layouts before the SECDED code | The Layout table still gives `gdb_top`, `gdb_regs`, `gdb_report_ingress` and `gdb_solver` as laid out before the SECDED code, which changed their RTL. The units were not laid out again on this tree when this row was written. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
+| Layouts before the SECDED code | The Layout table still gives `gdb_top`, `gdb_report_ingress` and `gdb_solver` as laid out before the SECDED code, which changed their RTL. The units were not laid out again on this tree when this row was written. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
 | The SLA banks of `gdb_regs` stay single-port macros, one set per port and bank | They take 224 macros with the SECDED code and took 96 before it. The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
