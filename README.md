@@ -300,7 +300,7 @@ issues.
 | Block | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Router DRC | Routed nets | Slew, capacitance and fan-out | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
-| `gdb_report_ingress` | 329,518 | 96 | +128.7 | +28.7 | +550.0 | +14.9 | 40.8 | 31.7 | 0 | 333,317 of 333,317 | 0, 0, 0 (64) | Equivalent (272 s) |
+| `gdb_report_ingress` | 345,154 | 96 | +22.4 | +41.9 | +570.4 | +12.6 | 52.6 | 45.2 | 0 | 349,975 of 349,975 | 0, 0, 0 (64) | Equivalent (609 s) |
 | `gdb_regs` | 276,578 | 268 | +485.1 | +55.7 | +824.0 | +14.8 | 78.6 | 48.3 | 0 | 279,820 of 279,820 | 0, 0, 0 (64) | Equivalent (409 s) |
 | `gdb_traffic_monitor` | 53,000 | 16 | +311.0 | +52.4 | +756.0 | +19.2 | 25.4 | 21.2 | 0 | 53,158 of 53,158 | 0, 0, 0 (64) | Equivalent (33 s) |
 | `gdb_solver` | 40,401 | 4 | +448.5 | +38.1 | +870.8 | +18.8 | 21.4 | 18.2 | 0 | 42,391 of 42,391 | 0, 0, 0 (64) | Equivalent (97 s) |
@@ -332,10 +332,10 @@ reference as free.
   before the SECDED code, with the modes and both repair steps, on one core
   each. The RTL of the frame timer and the discovery unit is the same on
   this tree.
-- `gdb_report_ingress`: on commit b7ce634, before the SECDED code, in one
-  timing mode for both corners, with the repair after global routing and
-  without the round after detailed routing, on three cores. Up to the code
-  the ingress RTL gained only assertions of the poll sweep.
+- `gdb_report_ingress`: on commit 5f8341c, with the SECDED code, the modes
+  and both repair steps, on one core. The flow took 1,926 s after
+  synthesis. Its setup slack at WC, +22.4 ps, is the thinnest of the
+  table.
 
 ### Timing of the whole block
 
@@ -463,7 +463,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | --- | --- |
 | The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on this tree gives +13.1 ps on the layout estimate, which the target judges, and -265.4 ps in the synthesis path reports (second timing run: setup +366.9 ps, hold +29.8 ps). Before the SECDED code it gave +44.4 and +210.1 ps. The path reports miss from the in-flight RAM's read into the link RAM's write data in port 1 of the report ingress (-265.4 ps), and from the placer's window FIFO read index to the read address of the ingress hint RAM (-248.8 ps), whose last gate drives 32 macro pins. Both groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
-| Layouts before the SECDED code | The Layout table still gives `gdb_top`, `gdb_report_ingress` and `gdb_solver` as laid out before the SECDED code, which changed their RTL. The units were not laid out again on this tree when this row was written. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
+| Layouts before the SECDED code | The Layout table still gives `gdb_top` and `gdb_solver` as laid out before the SECDED code, which changed their RTL. The units were not laid out again on this tree when this row was written. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
 | The SLA banks of `gdb_regs` stay single-port macros, one set per port and bank | They take 224 macros with the SECDED code and took 96 before it. The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
@@ -473,14 +473,14 @@ check that is not run and every weakness that is known. CI passes with them.
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
-| Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. The row of `gdb_report_ingress` was measured in one mode, with one latency for both corners, which is stricter at the ports. A neighbouring block is not modelled beyond its port delays |
+| Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. A neighbouring block is not modelled beyond its port delays |
 | Gate-level scope | Every netlist run was made on a netlist of the tree before the SECDED code, and none on this tree. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
 | The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. With the SECDED code it gave +37.1 ps, from the solve port to `o_hint_read` (path reports +52.7 ps, second timing run: setup +351.1 ps, hold +44.3 ps). The window walk's FIFOs keep their epoch tags |
 | The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
-| Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for the layouts of this tree, except the row of the Layout table measured in one mode |
+| Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for every row of the Layout table |
 | CI takes longer than its half-hour aim on a loaded machine | `.ci/run` on a fresh clone of this tree with an empty HOME passed in 6,591 s, of which the coverage step took 4,240 s, while the flat layout, the netlist tests and other simulations shared the eight cores (load 20 to 50). The run of the previous tree took 2,430 s. The longest simulation of the test step took 505 s of its 1,800 s, the Verilator build of the top-level testbench for coverage about 770 s of its 3,600 s, and the slowest proof 252 s of its 900 s. The times of the single coverage runs against their limit of 1,800 s were not read |
 | Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
