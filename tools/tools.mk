@@ -122,8 +122,12 @@ EQUIV_REF_RUN = $(SYNTHESIS) ref --top $(1) --ignore-assertions \
                 --findings $(3).found -o $(3) $(addprefix -G ,$(4)) -f $(2)
 
 # Job lines that one unit adds, separated by semicolons, in EQUIV_KEYS_<top>.
-# No unit adds any: every unit is laid out at full size, where the reference
-# holds no x, and every job keeps the common golden_x: free.
+# The solver's write-back and debit FIFOs hold five entries, and its
+# reference gives x where their read index would pass the end, a value the
+# language leaves free. Its job therefore takes an x of the reference as any
+# value. Every other unit is laid out at full size, where the reference holds
+# no x, and keeps the common golden_x: free.
+EQUIV_KEYS_gdb_solver := golden_x: dont_care
 
 # The job file is written by tools/equivalence.sh, which runs the check in
 # the folder given. $(1) folder, $(2) top, $(3) wall budget in seconds
