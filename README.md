@@ -109,7 +109,7 @@ this tree. Each names the make target that measured it.
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +13.1 ps (path reports -265.4 ps, second timing run: setup +366.9 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
 | Size of `gdb_top` after synthesis | none | 681,252 cells, 124,163 flops, 412 RAM macros, 190,676 um2 | `make synth` |
-| Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power, on their layouts before the SECDED code. The whole block and three units were not measured, and no layout of this tree | `make power UNITS=<unit>` |
+| Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power, on their layouts before the SECDED code. The whole block and three units were not measured, and no layout of this tree was | `make power UNITS=<unit>` |
 
 ## Size by unit
 
@@ -320,12 +320,14 @@ take any value (see `tools/README.rst`).
 - `gdb_top`: on commit 08ec48e, before the SECDED code, with the placer's
   parallel fit tests, the timing modes and both repair steps, on four
   cores. The commits after it up to the SECDED code add only assertions to
-  the RTL, so their netlist is the same. The flow took
-  5,513 s after synthesis and at most 13.6 GB, in detailed routing. Its
+  the RTL, so their netlist is the same. The flow took 5,513 s after
+  synthesis and at most 13.6 GB, in detailed routing. Its
   clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
   flat layout in one timing mode, and the cause was not traced.
-- `gdb_regs`: on commit 5f8341c, with the SECDED code, the modes and both
-  repair steps, on one core. The flow took 1,730 s after synthesis.
+- `gdb_report_ingress` and `gdb_regs`: on commit 5f8341c, with the SECDED
+  code, the modes and both repair steps, on one core each. The flows took
+  1,926 and 1,730 s after synthesis. The setup slack of the ingress at WC,
+  +22.4 ps, is the thinnest of the table.
 - `gdb_traffic_monitor`, `gdb_grant_output`, `gdb_burst_supervisor`,
   `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on commit 5f8341c,
   with the SECDED code, the modes and both repair steps, on one core each
@@ -337,15 +339,13 @@ take any value (see `tools/README.rst`).
 - `gdb_frame_timer` and `gdb_discovery`: on commit e1553c8, before the
   SECDED code, with the modes and both repair steps, on one core each.
   Their RTL is the same on this tree.
-- `gdb_report_ingress`: on commit 5f8341c, with the SECDED code, the modes
-  and both repair steps, on one core. The flow took 1,926 s after
-  synthesis. Its setup slack at WC, +22.4 ps, is the thinnest of the
-  table.
 
 ### Timing of the whole block
 
 The flat layout times every path of the block at once: the paths between
 units, those within each unit, the reset tree from `i_rst_n` and the ports.
+The layout described here is that of commit 08ec48e, before the SECDED
+code.
 The worst paths that the flow's final report gives are listed in the
 following table, in ps.
 
@@ -385,14 +385,15 @@ charge clock energy at every edge (Known issues).
 | `gdb_frame_timer` | 0.024 | 0.019 | 0.005 | 0.000 | none | 0.024 |
 
 The runs of a tenth active on `gdb_solver` and `gdb_power` did not finish in the session (an earlier layout gave 11.07 and 0.905 mW), the register unit's run was not made, and the report
-ingress, traffic monitor and grant output have no routed layout of this
-tree in the build. The flat `gdb_top` was not measured (Known issues).
+ingress, traffic monitor and grant output had no routed layout in the
+build when the power runs were made. The flat `gdb_top` was not measured
+(Known issues).
 
 ### Gate level
 
 The netlist runs below were made on netlists of the tree before the SECDED
-code, and none on a netlist of this tree. `make gate-level` starts the synthesized netlist of a unit from unknown
-values, holds the inputs at zero through 16 reset cycles and checks every
+code, and none on a netlist of this tree. `make gate-level` starts the
+synthesized netlist of a unit from unknown values, holds the inputs at zero through 16 reset cycles and checks every
 output for 256 cycles after, on the netlist and on the RTL under the same
 testbench. For every unit of the layout table, on the routed netlist of
 its row (`GATE_FROM=routed`) and on the synthesized netlist of an earlier
@@ -489,5 +490,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | CI takes longer than its half-hour aim on a loaded machine | `.ci/run` on a fresh clone of this tree with an empty HOME passed in 6,591 s, of which the coverage step took 4,240 s, while the flat layout, the netlist tests and other simulations shared the eight cores (load 20 to 50). The run of the previous tree took 2,430 s. The longest simulation of the test step took 505 s of its 1,800 s, the Verilator build of the top-level testbench for coverage about 770 s of its 3,600 s, and the slowest proof 252 s of its 900 s. The times of the single coverage runs against their limit of 1,800 s were not read |
 | Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
-| `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output have no routed layout of this tree in the build, so the block and those four units have no power figure |
+| `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output had no routed layout in the build when the power runs were made, so the block and those four units have no power figure |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
