@@ -470,7 +470,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on this tree gives +13.1 ps on the layout estimate, which the target judges, and -265.4 ps in the synthesis path reports (second timing run: setup +366.9 ps, hold +29.8 ps). Before the SECDED code it gave +44.4 and +210.1 ps. The path reports miss from the in-flight RAM's read into the link RAM's write data in port 1 of the report ingress (-265.4 ps), and from the placer's window FIFO read index to the read address of the ingress hint RAM (-248.8 ps), whose last gate drives 32 macro pins. Both groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
 | The whole block was not laid out with the SECDED code | The Layout table gives `gdb_top` as laid out before the SECDED code, which changed its RTL. Every unit whose RTL the code changed was laid out again on this tree and met every criterion. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
-| The solver's equivalence lets an x of its reference take any value | With the SECDED code the write-back and debit FIFOs of the solver hold five entries, and the reference written from the RTL gives x where their 3-bit read index would pass the end. With every value of such an x to be matched, `make equivalence UNITS=gdb_solver` gave no answer on the routed netlist (731 s), on the synthesized netlist (802 s) and with the reset named (at its budget of 1,800 s). With such an x taken as any value the routed netlist was proved equivalent in 44 s. The proof therefore says nothing of the read data in a state whose read index is past the fifth entry. Whether the RTL can reach such a state was not examined |
+| The solver's equivalence lets an x of its reference take any value | With the SECDED code the write-back and debit FIFOs of the solver hold five entries, and the reference written from the RTL gives x where their 3-bit read index would pass the end. With every value of such an x to be matched, `make equivalence UNITS=gdb_solver` gave no answer on the routed netlist after 731 s, and the same job run by hand gave none on the synthesized netlist (802 s) nor with the reset named (at its budget of 1,800 s). With such an x taken as any value the routed netlist was proved equivalent in 44 s. The proof therefore says nothing of the read data in a state whose read index is past the fifth entry. The index is reset to zero and wraps after the fifth entry (`gdb_fifo`), so no such state follows a reset, but that rests on reading the RTL and not on the proof |
 | The SLA banks of `gdb_regs` stay single-port macros, one set per port and bank | They take 224 macros with the SECDED code and took 96 before it. The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
