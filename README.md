@@ -118,10 +118,10 @@ own, before and after the Hsiao code was added to every RAM together with
 its scrubbing, error injection and error reporting (specification, section
 18). The "before" column repeats the figures that the README of the main
 branch gives at commit 4943bf0, which were measured on trees of that branch
-without the code. The "after" column was measured on this tree (commit
-5f8341c), `gdb_top` with `make synth` and each unit with
-`make synth TOP=<unit>`, one build at a time. The figures are cells, flops,
-RAM macros and area in um2.
+without the code. The "after" column was measured on the RTL of commit
+5f8341c, which the next commit, a testbench change, keeps. `gdb_top` was
+built with `make synth` and each unit with `make synth TOP=<unit>`, one
+build at a time. The figures are cells, flops, RAM macros and area in um2.
 
 | Build | Before | After |
 | --- | --- | --- |
@@ -324,16 +324,16 @@ take any value (see `tools/README.rst`).
   synthesis and at most 13.6 GB, in detailed routing. Its
   clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
   flat layout in one timing mode, and the cause was not traced.
-- `gdb_report_ingress` and `gdb_regs`: on commit 5f8341c, with the SECDED
-  code, the modes and both repair steps, on one core each. The flows took
+- `gdb_report_ingress` and `gdb_regs`: on the RTL of commit 5f8341c, with
+  the SECDED code, the modes and both repair steps, on one core each. The flows took
   1,926 and 1,730 s after synthesis. The setup slack of the ingress at WC,
   +22.4 ps, is the thinnest of the table.
 - `gdb_traffic_monitor`, `gdb_grant_output`, `gdb_burst_supervisor`,
-  `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on commit 5f8341c,
-  with the SECDED code, the modes and both repair steps, on one core each
-  and two layouts at a time. The flows took 107 to 257 s after synthesis.
-- `gdb_solver`: on commit 5f8341c, with the SECDED code, the modes and both
-  repair steps, on one core. The flow took 197 s after synthesis. The
+  `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on the RTL of commit
+  5f8341c, with the SECDED code, the modes and both repair steps, on one
+  core each and two layouts at a time. The flows took 107 to 257 s after synthesis.
+- `gdb_solver`: on the RTL of commit 5f8341c, with the SECDED code, the
+  modes and both repair steps, on one core. The flow took 197 s after synthesis. The
   first equivalence run, in which an x of the reference had to match every
   value, gave no answer after 731 s, and the row gives the second run.
 - `gdb_frame_timer` and `gdb_discovery`: on commit e1553c8, before the
