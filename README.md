@@ -106,15 +106,19 @@ repository root, which is also the command to use by hand:
 ## Measured results
 
 The figures below are the requirements' targets and the values measured on
-this tree. Each names the make target that measured it.
+this tree. Each names the make target that measured it. The latency,
+efficiency and activity figures were measured with the scrubber on at its
+reset interval (`SCRUB_INTERVAL` 75,937), on the RTL of commit f634142, whose
+traffic monitor still stayed active one cycle after each scrub slot. The
+activity figures were measured again after that fix and gave the same values.
 
 | Figure | Target | Measured | Target of measurement |
 | --- | --- | --- | --- |
-| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,744 | `make test` (`test_target_latency`) |
-| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting, every port's cutoff inside its SLA copy | at most 16,000 | 3,828 | `make test` (`test_target_latency_sla_copy`) |
-| Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.66% | `make test` (`test_target_efficiency`) |
-| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.27% | `make test` (`test_target_activity`) |
-| Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,748 with the scrubber at its reset interval (3,744 before the SECDED code) | `make test` (`test_target_latency`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting, every port's cutoff inside its SLA copy | at most 16,000 | 3,844 (3,828 before the SECDED code) | `make test` (`test_target_latency_sla_copy`) |
+| Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.67% (99.48% and 99.66% before the SECDED code) | `make test` (`test_target_efficiency`) |
+| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
+| Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4360 of 4366), branches 99.4% (1401 of 1410). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest proof took 252 s of its 900 s in the CI run of the tree before the SECDED code on a loaded machine | `make formal` |
