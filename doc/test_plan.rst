@@ -761,17 +761,21 @@ The runs below complete the plan. Each has its own make target.
    5.2   ``make coverage``    Line and branch coverage of ``rtl/*.sv`` over the unit and       exists
                               top-level tests merged, target 90 percent, and the cover
                               points of section 6
-   5.3   ``make mutants``     59 one-line faults of ``dv/mutants/mutants.csv``, each run       exists
+   5.3   ``make mutants``     87 one-line faults of ``dv/mutants/mutants.csv``, each run       exists
                               against the unit test named for it
    ====  ===================  ===============================================================  ========
 
 5.1 Formal proofs
 ~~~~~~~~~~~~~~~~~
 
-The proofs of the latest ``make formal`` run are listed in the following
-table. All nine passed. The run took 5 min 34 s with two jobs while other
-work loaded the eight cores of the machine to a load average of about 16
-to 19. The run times are wall-clock times against the limit of 900 s. The
+The proofs are listed in the following table. The grant-output and poll
+sweep rows are from the latest ``make formal`` run, in which the nine
+proofs then listed passed in 5 min 34 s with two jobs while other work
+loaded the eight cores of the machine to a load average of about 16 to 19.
+The four placer rows are from runs of those tasks alone
+(``make build/formal/fv_placer_overlap.<task>.result``), two at a time, at a
+load average of about 25 to 50, and all four passed. The run times are
+wall-clock times against the limit of 900 s. The
 grant-output proofs use two ports and lists of eight entries, the placer
 proofs a frame of 64 words, two windows, four ONUs and lists of eight
 entries per port, and the poll sweep proofs 64 allocations.
@@ -781,18 +785,27 @@ entries per port, and the poll sweep proofs 64 allocations.
    ====================================  ==========  =====  ==============================================================  ========
    Proof                                 Kind        Depth  Property                                                        Run time
    ====================================  ==========  =====  ==============================================================  ========
-   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     113 s
+   ``fv_placer_overlap.order``           Unbounded   NA     Every occupied span of a list starts at or after the end of     154 s
                                          (1-ind.)           the one before it, with the burst overhead and management
                                                             words ahead of its first payload word, and ends inside the
                                                             frame
-   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          62 s
+   ``fv_placer_overlap.bad``             Unbounded   NA     No entry comes from a window word that read uncorrectable,      149 s
+                                         (1-ind.)           no occupied span of a list overlaps an enabled window whose
+                                                            word read uncorrectable, due in the frame or not, and no
+                                                            burst or window lies in the gap around such a word, from the
+                                                            readable enabled window before it to the one after it
+   ``fv_placer_overlap.list``            Bounded     17     Reads and writes stay in the solve's port, entries are          146 s
                                                             written at consecutive indices, an abandon stops the placer
                                                             at once, and a complete list holds every window and open
-                                                            discovery window once
-   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            60 s
-                                                            earliest, and a second one, at step 37. A start follows a
-                                                            solve abandoned in the cycle after its own start, whose
-                                                            start found entries of an abandoned solve held, at step 5
+                                                            discovery window once, less the windows whose word read
+                                                            uncorrectable
+   ``fv_placer_overlap.reach``           Cover       38     A list of eight entries completes, at step 19 at the            178 s
+                                                            earliest, and a second one, at step 37. A list of a solve
+                                                            that read an enabled window uncorrectable completes, at step
+                                                            16, and a burst is written past the span of such a window,
+                                                            at step 14. A start follows a solve abandoned in the cycle
+                                                            after its own start, whose start found entries of an
+                                                            abandoned solve held, at step 5
    ``fv_grant_output_progress.build``    Unbounded   NA     Abandon and fallback event come exactly in the deadline cycle   7 s
                                          (PDR)              of an incomplete build, and writes never reach the last good
                                                             list
@@ -850,6 +863,60 @@ starts earlier then counted as current again. The reach task also covers
 that spacing (``HAZARD``): a start that finds entries of an abandoned solve
 held, a solve abandoned in the cycle after its own start, and a further
 start.
+
+In every placer task the read-bad flags of the window and ONU reads are
+free in every cycle, and so are the data of a bad read. The wrapper marks a
+window as read bad when a window read returns with the flag, in the first
+enabled cycle after the read, whatever the walk then does with the word. A
+read issued together with an abandon of the solve's port is not marked. The
+bad task proves the handling of uncorrectable window words of section 18.6
+of the specification, by 1-induction with the order invariants taken as
+assumptions, which the order task proves on the same model. The gap of a
+marked window runs from the end of the last enabled window before it that
+is not marked to the start of the first such window after it, with 0 and
+the frame end at the ends, and a window not read yet counts as unmarked, so
+a gap grows as later words read bad. The obligations are the following.
+
+- No entry comes from a marked window.
+- No span written, held or waiting to be written overlaps an enabled marked
+  window.
+- No burst or window entry written, held or waiting to be written overlaps
+  the gap of a marked window, enabled or not. Only the open discovery
+  windows may lie in a gap.
+- Everything written or held when a bad word of an enabled window returns
+  ends at or before that window's start, and every burst and window written
+  or held when any bad word returns ends at or before the start of its gap.
+
+The task's own invariants state that the wrapper's read in flight is the
+walk's, that the marks agree with the bad bits of the words in the window
+FIFO, that a marked window no longer queued lies behind the walk's next
+read, that no marked window is the last window taken or in the hold, write
+or walk registers, and that the span of an enabled marked window lies
+behind the cursor, or ahead of it and covered by an open gap, a gap item or
+its own queued word, with every other item of the walk clear of it. For the
+gaps they state that no space left free between the cursor, the items of
+the walk and the point up to which the walk has decided (the end of the
+last window taken, the open gap's cursor, the start of a readable head
+window, or the frame end once the windows are exhausted) lies in a gap,
+that an open gap has a marked window behind the walk's next read, that the
+gap of every such window is open or reserved up to its end with the window
+after it read, and that the last burst or window written or held ends at or
+before the gap start of the lowest window not read yet. The order task does
+not need these invariants and leaves them out. No task checks what the
+placer writes for a window or ranging entry whose ONU word reads bad (a
+placeholder of size 0), which ``tb_placer`` checks in simulation.
+
+Two planted faults were run on copies of ``gdb_placer_windows``. In the
+first, the walk drops a bad word that reads as disabled, instead of taking
+it as the marker of a gap. The bad task then ends with a failed induction
+step and is not proved, and a bounded run of the wrapper's bad-word
+obligations alone finds a burst over the enabled window at step 9. With a
+mark taken from the walk's own push of the word, as the wrapper first had
+it, the bad task passed on that copy. In the second, a gap starts 4 words
+after the end of the readable window before it. With enabled windows held
+at least 8 words apart, so that the hole never meets the bad window, a
+bounded run to depth 12 passes the obligations on the bad window's span
+and fails the gap obligation at step 9.
 
 The invariants of the held and write entries, the entry count and the group
 state also run in ``tb_placer`` and the top-level tests as concurrent
@@ -941,18 +1008,21 @@ full usage FIFO, exhausted list entries and the stream stalls).
 5.3 Mutants
 ~~~~~~~~~~~
 
-The mutant table holds 58 rows: 28 of the first draw and the 30 of the
-second (M31 to M60). Mutant M02 of the first draw survived, because the
-solver used the guaranteed and the sharing ONU charges of the Gather only
-as their sum. The Gather now keeps one sum of every ONU charge
-(specification, section 8.3.6), so the line of M02 is gone and its row has
-left the table. The row of M28 has left it too, because the line it was
-drawn on was rewritten when the monitor's estimate update was split. In
-the second draw, mutants M38 and M40 survived their first run and are
-killed by two directed cases of the register unit test, an unmapped read
-during the initialization sweep and a host read held through a copy that
-its last window word ends. No mutant is waived. The ``make mutants`` run
-of ``.ci/run`` on a fresh clone of this tree killed all 57.
+The mutant table holds 87 rows: 27 of the first draw, the 30 of the
+second (M31 to M60), 27 of the third, which was drawn on the lines that
+SECDED added (M61 to M90), and M91 to M93. Rows M02, M26 and M28 of the
+first draw and M67, M76 and M80 of the third have left the table, because
+their lines are gone or were rewritten, and M91 to M93 hold the faults
+that replaced the last three. The Mutants document gives each reason.
+
+The last full run of ``make mutants``, on the tree before the report
+ingress took its slot start from the power coordinator, killed 84 mutants
+and waived M88 and M90, whose faults cannot change anything that the
+specification defines. M80 survived there, and its line is gone since.
+M93 was killed in a run of its own on this tree. Mutant M40 survived the
+first run of this tree and is killed since the case of a host read held
+through a copy that its last window word ends runs with the directed tests
+of the register unit test again.
 
 6. Cover points
 ---------------
@@ -1033,3 +1103,196 @@ skip an event that the model held, and one for an allocation that the
 monitor drops. The fill skipping an ONU is inferred from the final state of the model's
 solve, and the ranging outcomes from changes of the model's ranging
 result.
+
+7. Tests of the SECDED build
+----------------------------
+
+The tests below belong to the SECDED build of section 18 of the
+specification, and each covers the rows of the design review named in its
+"Covers" column. The "Status" column reads "built" for a test that exists
+and passed its last run on the SECDED build, "built, fails (known issue)"
+for one that exists and fails, and "planned" for one that was not run on
+that build. Errors are made only through the injection command of section
+18.8, so no test forces a RAM, and the reference model predicts the lists,
+counters and interrupts of every injection from the specification.
+
+The formal task is given in the following table.
+
+.. table:: SECDED formal task
+
+   ====  ==============================  ================================================================  ======================  ==========================
+   No.   Test                            Drives and checks                                                 Covers                  Status
+   ====  ==============================  ================================================================  ======================  ==========================
+   7.1   ``fv_secded``                   The encoder and decoder at every data width from 1 to 64, the     Section 18.2            built
+                                         lane widths of section 18.2 among them, in a flip task and a
+                                         decode task for each width (``make formal-secded``). For any
+                                         data, any single flip of the codeword gives the data with the
+                                         corrected flag, any double flip gives the uncorrectable flag,
+                                         and all-zero data give all-zero check bits. The decoder has no
+                                         state, so the proof has depth 1 and no bound
+   ====  ==============================  ================================================================  ======================  ==========================
+
+The unit tests are given in the following table. Existing testbenches are
+extended, and two testbenches are new.
+
+.. table:: SECDED unit tests
+
+   ====  ==============================  ================================================================  ======================  ==========================
+   No.   Test                            Drives and checks                                                 Covers                  Status
+   ====  ==============================  ================================================================  ======================  ==========================
+   7.2   ``tb_secded``                   The encoder and decoder at 16 data widths from 1 to 64, the lane  Section 18.2            planned
+                                         widths of section 18.2 among them: check width, column
+                                         properties (odd weight of 3 or more, distinct, rows balanced),
+                                         every single and double flip of random and all-zero data
+   7.3   ``tb_gdb_ram_sp``,              Each wrapper kind (single-port, one-read one-write, masked,       E5, section 18.3        planned
+         ``tb_gdb_ram_1r1w``,            registered write stage) at each lane layout: a flip of every
+         ``tb_gdb_ram_1r1w_mask``        stored bit position through the injection path, flags and
+                                         latency of section 18.3, mask lanes encoded apart, the landing
+                                         cycle of a registered write
+   7.4   ``tb_regs_ecc``                 Checks 22 to 24 on enabled and disabled entries and on later      E2, C1 to C4, C9, C17,  planned
+                                         window reads, size words written for every allocation, a copy     C18, C20
+                                         word with a bad word 0, SLA scrub writes in s + 3 and table
+                                         scrub writes in s + 2, shared table scrub addresses, repair from
+                                         a clean copy and dropped repair requests, injection start, busy,
+                                         refusals and cancel, ``ECC_COUNT``, ``ECC_FIRST``,
+                                         ``SCRUB_WRITES`` and ``ECC_CLEAR`` in one cycle with an error, a
+                                         scrub read skipped by a landing host write, the error ports of
+                                         the other units
+   7.5   ``tb_ingress``, extended        An uncorrectable link ends the walk with ``last`` and             E1, C5, C15, C16        planned
+                                         ``onu_last``, the rebuild's order, pauses and bound with the
+                                         FIFO held, a bad kept entry, walk, report and host reads of a
+                                         demand word in its landing cycle, ``o_ram_active`` in that
+                                         cycle, hint addresses of both slots, the scrub of the 17 RAMs
+   7.6   ``tb_solver``, extended         A bad phase entry gives the assured and poll grants of the model  C6, C16                 planned
+                                         and no share or fill, a bad work entry is dropped from every
+                                         later pass, a bad ONU entry makes the ONU ineligible, a bad
+                                         entitlement unlinks and clears, an early-ended walk closes the
+                                         ONU group
+   7.7   ``tb_placer``, extended         A bad window with the serial-number and ranging windows in its    E2, C7, C19             planned
+                                         gap, records carried past each item, an ascending cursor and no
+                                         entry over the gap, a bad ONU entry of a window and of the
+                                         ranging ONU
+   7.8   ``tb_grant_output``, extended   Bad first, middle and last entries of multi-entry bursts and      C8                      planned
+                                         runs of two bad entries: the streamed bursts are prefixes with
+                                         ``last_of_burst`` on their final entry, an entry waits for the
+                                         next read, a bad window entry costs itself only, the supervisor
+                                         view marks bad entries as placeholders
+   7.9   ``tb_burst_supervisor``,        Grouping that ends at a placeholder, a bad counter word           C8, C14                 planned
+         extended                        restarting at zero, a host read of a bad word ending with the
+                                         error flag and clearing the word
+   7.10  ``tb_credit``, extended         A bad SLA entry gives the bad flag and no credit write, the size  C1, C3                  planned
+                                         column flags are ignored, a bad credit word is read as zero by
+                                         lookups and debits, a scrub read meets a lookup write landing on
+                                         its word, host read error
+   7.11  ``tb_power``, extended          Slot timing with N of 0, 1 to 3 and the reset value, a write of   E3                      planned
+                                         ``SCRUB_INTERVAL`` during a slot, reset during a slot, the
+                                         enables and group wakes of the four slot cycles and their
+                                         activity counts
+   7.12  ``tb_traffic_monitor``,         A bad estimate is taken as 0 by the solver lookup and by the      C10                     planned
+         extended                        event, which writes its new estimate whole, and a host read of a
+                                         bad estimate ends with the error flag
+   ====  ==============================  ================================================================  ======================  ==========================
+
+The top-level tests are given in the following table.
+
+.. table:: SECDED top-level tests
+
+   ====  ==============================  ================================================================  ======================  ==========================
+   No.   Test                            Drives and checks                                                 Covers                  Status
+   ====  ==============================  ================================================================  ======================  ==========================
+   7.13  ``test_ecc_inject_scrub``       In one word of every counting group under traffic: one flip, a    E5, C17, C18, C20, C21  built
+                                         scrub pass and a second flip leave a corrected word, two flips
+                                         with no write between them an uncorrectable one, one command
+                                         with two bits, flips of check bits, a host write between two
+                                         flips. Busy, refused and cancelled commands,
+                                         ``GDB_ECC_INJECT_ONE(0)``, a cancel with ``SCRUB_INTERVAL`` at
+                                         0, and ``SCRUB_WRITES`` without the injection writes
+   7.14  ``test_ecc_cold_start``         Random power-up contents in every macro, reset and the sweep,     E4                      planned
+                                         then ``SCRUB_INTERVAL`` at 4 for one full pass of the hint RAM
+                                         (16,384 cycles) with traffic. No error is counted
+   7.15  ``test_ecc_scrub_meetings``     Back-to-back slots (SCRUB_INTERVAL at 4), so that every access    E3, C3, C4              built
+                                         falls in each cycle s to s + 3 of some slot: credit lookups and
+                                         debits, reports and write-backs, live window reads, host SLA,
+                                         ONU and window writes, a commit walk and its background copy,
+                                         with single flips in the words that these accesses write. Every
+                                         list matches the model, the commit passes, and a scrub pass
+                                         after a clear counts no error and makes no scrub write. With no
+                                         port enabled the activity counters of the slot-enabled units and
+                                         groups count exactly the slot cycles. The model does not give
+                                         the writes dropped and made under traffic, so they are not
+                                         counted
+   7.16  ``test_ecc_sla_size_column``    Double errors in the size words of allocations served only        C1, C12                 built
+                                         dynamically, in the shadow and the active bank, followed by
+                                         commits of unrelated changes. The allocations keep their grants,
+                                         and the next passing commit leaves every size word clean
+   7.17  ``test_ecc_sla_copy_stream``    A double error in word 0 of an active SLA entry before the        C2                      built
+                                         background copy reads it. The copy word is sent disabled,
+                                         reports of the allocation wake no ONU, and no sleeping ONU is
+                                         granted outside its windows
+   7.18  ``test_ecc_demand_landing``     Reports outside any solve with the occupancy group otherwise      C5                      built
+                                         asleep, each with a host read of the same word started one cycle
+                                         later than the last, and reports held through an SLA copy that
+                                         the walk waits for, so that host and walk reads pass the landing
+                                         cycle. No wrapper assertion fires, the reads return the old or
+                                         the new word and never the old after the new, and the lists
+                                         match the model. The ports do not show which read met the
+                                         landing cycle
+   7.19  ``test_ecc_phase_entry``        A double error in the active phase entry of a phase with assured  C6                      planned
+                                         and polled allocations. The lists match the model, with assured
+                                         and poll grants and no share or fill, until a commit swaps the
+                                         entry out
+   7.20  ``test_ecc_window_gap``         A double error in window copy 0 of the active bank with the       E2, C7                  built
+                                         serial-number and ranging windows in the gap and records carried
+                                         past it. No grant overlaps the window, list entries stay
+                                         ascending, and the window is granted again after its repair
+   7.21  ``test_ecc_list_burst_marks``   Double errors in the first, a middle and the last entry of        C8, C13                 built
+                                         multi-entry bursts, in two adjacent entries and in a window
+                                         entry of published lists. The streamed bursts and the
+                                         supervisor's counts match the model
+   7.22  ``test_ecc_table_copy_repair``  A double error in one copy of the ONU table (copy 0, copy 1,      E2, C9                  built
+                                         shared, fallback) and of the window table (copy 0, copy 1) with
+                                         the others clean. A commit that reads the bad copy is rejected
+                                         with code 22 or 24 and passes after the repair, a placer copy is
+                                         repaired in the next slot that reads the table, and a lane
+                                         spread by the background copy rejects the next commit until the
+                                         host rewrites it
+   7.23  ``test_ecc_link_rebuild``       A double error in the link of the first allocation of an ONU      E1, C15, C16            built in part
+                                         list under traffic. The walk ends at that entry, the lists are
+                                         rebuilt in ascending order and match the model, and a scrub pass
+                                         after the rebuild counts the error only when the rebuild left
+                                         the word. The kept entry error, the reports held through the
+                                         rebuild and the host power writes in the window of section 14.2
+                                         are not built
+   7.24  ``test_ecc_error_reporting``    One double error in each of the 96 instances at addresses that    C10, C11, C14           built
+                                         use every field, ``ECC_FIRST`` decoded with the header's address
+                                         macros, group counts and the tie rule, ``ECC_CLEAR`` in the
+                                         cycle of an error, live window reads ending with ``PSLVERR``, a
+                                         supervisor read that still clears its word
+   7.25  ``test_ecc_ranging_onu``        A ranging command for an ONU whose entry is bad in ONU copy 1.    C19                     planned
+                                         The ranging entry is a placeholder and not streamed, its span
+                                         stays quiet, and the ranging ends with a time-out
+   7.26  ``test_ecc_random``             ``test_random`` with single and double errors injected at random  All rows                planned
+                                         into every group under traffic and reconfiguration, with the
+                                         invariant checkers on and the lists, counters and interrupts
+                                         predicted by the model
+   7.27  ``test_ecc_occupancy_readers``  A double error in the demand or the flight word of a served       Section 18.6            built
+                                         allocation, placed before a report or, with the solver's records
+                                         held, between the walk and the write-back. A report counts a bad
+                                         flight word and not a bad demand word, a write-back the reverse,
+                                         and both write the words again. The error registers and both
+                                         occupancy window words match the model, and so do the lists
+   7.28  ``test_ecc_link_writes``        At overload with assured rates on the first allocation of each    Section 18.4            built
+                                         ONU alone, a single flip in the link of an ONU's tail before a
+                                         rotation to an allocation that is not the first of its ONU,
+                                         which the rotation writes and the next walk reads clean, and a
+                                         double error in the link of the highest allocation of an ONU
+                                         whose list does not end with it, which ends the walk and which
+                                         the rebuild leaves bad, so a scrub pass counts it. Counts and
+                                         lists match the model
+   ====  ==============================  ================================================================  ======================  ==========================
+
+The measured targets are run again on the SECDED build with the scrub at
+the reset value of ``SCRUB_INTERVAL``: ``test_target_activity`` counts the
+slot cycles, and ``test_target_latency`` takes the stage of the work RAM.
+Synthesis confirms the decode placement of section 18.3, the size column's
+read path included, and the mutants are drawn again on the new RTL.

@@ -37,9 +37,11 @@ module gdb_regs_store
     input  logic                i_walk_onu_read,
     input  logic [   ONU_W-1:0] i_walk_onu_index,
     output logic [        31:0] o_walk_onu_data,
+    output logic                o_walk_onu_bad,
     input  logic                i_walk_window_read,
     input  logic [WINDOW_W-1:0] i_walk_window_index,
     output logic [        63:0] o_walk_window_data,
+    output logic                o_walk_window_bad,
 
     // Background copy of one port at a time, and its latency-critical words
     input  logic                                        i_copy_start,
@@ -53,22 +55,46 @@ module gdb_regs_store
     input  logic                   [READ_PORTS-1:0][  PORT_W-1:0] i_onu_port,
     input  logic                   [READ_PORTS-1:0][   ONU_W-1:0] i_onu_index,
     output gdb_pkg::onu_entry_t    [READ_PORTS-1:0]               o_onu_data,
+    output logic                   [READ_PORTS-1:0]               o_onu_bad,
     input  logic                                                  i_window_read,
     input  logic                   [    PORT_W-1:0]               i_window_port,
     input  logic                   [  WINDOW_W-1:0]               i_window_index,
     output gdb_pkg::window_entry_t                                o_window_data,
+    output logic                                                  o_window_bad,
 
     // Fallback reads, one per port, data one cycle later
     input  logic                [NUM_PORTS-1:0]            i_fallback_read,
     input  logic                [NUM_PORTS-1:0][ONU_W-1:0] i_fallback_index,
     output gdb_pkg::onu_entry_t [NUM_PORTS-1:0]            o_fallback_data,
+    output logic                [NUM_PORTS-1:0]            o_fallback_bad,
 
     // Wake sweep reads on the shared copy, taken when ready
     output logic                                           o_power_ready,
     input  logic                                           i_power_read,
     input  logic                [   PORT_W-1:0]            i_power_port,
     input  logic                [    ONU_W-1:0]            i_power_index,
-    output gdb_pkg::onu_entry_t                            o_power_data
+    output gdb_pkg::onu_entry_t                            o_power_data,
+    output logic                                           o_power_bad,
+
+    // Scrub slot and injection
+    input  logic                  i_scrub_first,
+    input  logic                  i_inject_valid,
+    input  logic [INSTANCE_W-1:0] i_inject_instance,
+    input  logic [ECC_WORD_W-1:0] i_inject_word,
+    input  logic [ECC_LANE_W-1:0] i_inject_lane,
+    input  logic [ ECC_BIT_W-1:0] i_inject_first,
+    input  logic [ ECC_BIT_W-1:0] i_inject_second,
+    input  logic                  i_inject_two,
+    output logic                  o_inject_done,
+
+    // Counted lanes and scrub writes of the ONU and window copies
+    output logic [             5:0] o_ecc_corrected,
+    output logic [             5:0] o_ecc_uncorrectable,
+    output logic                    o_ecc_first_valid,
+    output logic [  INSTANCE_W-1:0] o_ecc_first_instance,
+    output logic [  ECC_WORD_W-1:0] o_ecc_first_word,
+    output logic [  ECC_LANE_W-1:0] o_ecc_first_lane,
+    output logic [             3:0] o_scrub_writes
 );
 
   // ===========================================================================
@@ -87,8 +113,14 @@ module gdb_regs_store
   localparam int unsigned WINDOW_ADDR_W = PORT_W + 1 + WINDOW_W;
   localparam int unsigned WINDOW_WORDS = NUM_PORTS * 2 * WINDOWS_PER_PORT;
   localparam int unsigned FALLBACK_ADDR_W = 1 + ONU_WORD_W;
-  localparam int unsigned FALLBACK_WORDS = 2 * (ONUS_PER_PORT / LANES);
   localparam int unsigned ONU_COPIES = 3;
+  localparam int unsigned WINDOW_COPIES = 2;
+  localparam int unsigned WINDOW_LANES = 2;
+  localparam int unsigned ONU_CODE_LANE_W = LANE_W + gdb_secded_pkg::check_width(LANE_W);
+  localparam int unsigned WINDOW_CODE_LANE_W =
+      WINDOW_LANE_W + gdb_secded_pkg::check_width(WINDOW_LANE_W);
+  localparam int unsigned ONU_CODE_W = LANES * ONU_CODE_LANE_W;
+  localparam int unsigned WINDOW_CODE_W = WINDOW_LANES * WINDOW_CODE_LANE_W;
 
   // ONU copies
   localparam int unsigned ONU_SOLVER = 0;
@@ -146,21 +178,40 @@ module gdb_regs_store
   logic [  ONU_COPIES-1:0]                   onu_read;
   logic [  ONU_COPIES-1:0][  ONU_ADDR_W-1:0] onu_read_address;
   logic [  ONU_COPIES-1:0][      WORD_W-1:0] onu_rdata;
-  logic [             1:0]                   window_read;
-  logic [             1:0][WINDOW_ADDR_W-1:0] window_read_address;
-  logic [             1:0][      WORD_W-1:0] window_rdata;
+  logic [  ONU_COPIES-1:0][       LANES-1:0] onu_rcorrected;
+  logic [  ONU_COPIES-1:0][       LANES-1:0] onu_runcorrectable;
+  logic [  ONU_COPIES-1:0][  ONU_CODE_W-1:0] onu_rcode;
+  logic [WINDOW_COPIES-1:0]                   window_read;
+  logic [WINDOW_COPIES-1:0][WINDOW_ADDR_W-1:0] window_read_address;
+  logic [WINDOW_COPIES-1:0][      WORD_W-1:0] window_rdata;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_rcorrected;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_runcorrectable;
+  logic [WINDOW_COPIES-1:0][WINDOW_CODE_W-1:0] window_rcode;
+  logic [  ONU_COPIES-1:0][  ONU_ADDR_W-1:0] onu_ram_address;
+  logic [WINDOW_COPIES-1:0][WINDOW_ADDR_W-1:0] window_ram_address;
   logic [   NUM_PORTS-1:0][      WORD_W-1:0] fallback_rdata;
-  logic [   NUM_PORTS-1:0][  LANE_SEL_W-1:0] fallback_lane_r;
+  logic [   NUM_PORTS-1:0][       LANES-1:0] fallback_rcorrected;
+  logic [   NUM_PORTS-1:0][       LANES-1:0] fallback_runcorrectable;
+  logic [   NUM_PORTS-1:0][  ONU_CODE_W-1:0] fallback_rcode;
+  logic [   NUM_PORTS-1:0][  LANE_SEL_W-1:0] fallback_lane;
+  logic [   NUM_PORTS-1:0][FALLBACK_ADDR_W-1:0] fallback_ram_address;
+  logic [   NUM_PORTS-1:0]                   fallback_slot_read;
+  logic [ONU_COPIES:0]                       onu_landed;
+  logic [WINDOW_COPIES-1:0]                  window_landed;
 
   // Write ports, one schedule per table
   logic                                      onu_write;
   logic [  ONU_ADDR_W-1:0]                   onu_write_address;
   logic [      WORD_W-1:0]                   onu_wdata;
   logic [      WORD_W-1:0]                   onu_wmask;
+  logic [       LANES-1:0]                   onu_wraw;
+  logic [  ONU_CODE_W-1:0]                   onu_wcode;
   logic                                      window_write;
   logic [WINDOW_ADDR_W-1:0]                  window_write_address;
   logic [      WORD_W-1:0]                   window_wdata;
   logic [      WORD_W-1:0]                   window_wmask;
+  logic [WINDOW_LANES-1:0]                   window_wraw;
+  logic [WINDOW_CODE_W-1:0]                  window_wcode;
 
   // Writes as they reach the RAMs, one cycle after the write port
   logic                                      onu_write_r;
@@ -185,31 +236,53 @@ module gdb_regs_store
   logic [   PORT_W-1:0]                      host_port;
   logic                                      host_bank;
   logic [       31:0]                        host_wdata;
+  logic                                      host_rbad;
 
   // Background copy
-  logic [   PORT_W-1:0]                      copy_port_r;
-  logic                                      copy_bank;
-  logic                                      onu_copy_pending_r;
-  logic [ ONU_WORD_W-1:0]                    onu_copy_address_r;
-  logic                                      onu_copy_word_r;
-  logic [ ONU_WORD_W-1:0]                    onu_copy_word_address_r;
-  logic                                      onu_copy_held_r;
-  logic [     WORD_W-1:0]                    onu_copy_held_data_r;
-  logic                                      onu_copy_write;
-  logic                                      onu_copy_blocked;
-  logic                                      onu_copy_read;
-  logic [     WORD_W-1:0]                    onu_copy_data;
-  logic                                      window_copy_pending_r;
-  logic [   WINDOW_W-1:0]                    window_copy_address_r;
-  logic                                      window_copy_word_r;
-  logic [   WINDOW_W-1:0]                    window_copy_word_address_r;
-  logic                                      window_copy_held_r;
-  logic [     WORD_W-1:0]                    window_copy_held_data_r;
-  logic                                      window_copy_write;
-  logic                                      window_copy_blocked;
-  logic                                      window_copy_read;
-  logic [     WORD_W-1:0]                    window_copy_data;
-  logic                                      copy_running;
+  logic                     onu_copy_read;
+  logic [   ONU_ADDR_W-1:0] onu_copy_read_address;
+  logic                     onu_copy_write;
+  logic [   ONU_ADDR_W-1:0] onu_copy_write_address;
+  logic [       WORD_W-1:0] onu_copy_data;
+  logic [        LANES-1:0] onu_copy_bad;
+  logic [   ONU_CODE_W-1:0] onu_copy_code;
+  logic                     window_copy_read;
+  logic [WINDOW_ADDR_W-1:0] window_copy_read_address;
+  logic                     window_copy_write;
+  logic [WINDOW_ADDR_W-1:0] window_copy_write_address;
+  logic [       WORD_W-1:0] window_copy_data;
+  logic [ WINDOW_LANES-1:0] window_copy_bad;
+  logic [WINDOW_CODE_W-1:0] window_copy_code;
+
+  // Scrub slots and repair requests of the two tables
+  logic                                       onu_slot_read;
+  logic [  ONU_ADDR_W-1:0]                    onu_slot_word;
+  logic [  ONU_COPIES:0]                      onu_slot_copies;
+  logic [  ONU_ADDR_W-1:0]                    onu_slot_word_r;
+  logic [  ONU_COPIES:0]                      onu_scrub_write;
+  logic [  ONU_COPIES:0][       LANES-1:0]    onu_scrub_mask;
+  logic [      WORD_W-1:0]                    onu_scrub_data;
+  logic [  ONU_CODE_W-1:0]                    onu_scrub_code;
+  logic                                       onu_scrub_raw;
+  logic [  ONU_COPIES:0]                      onu_scrub_landing;
+  logic                                       window_slot_read;
+  logic [WINDOW_ADDR_W-1:0]                   window_slot_word;
+  logic [WINDOW_COPIES-1:0]                   window_slot_copies;
+  logic [WINDOW_ADDR_W-1:0]                   window_slot_word_r;
+  logic [WINDOW_COPIES-1:0]                   window_scrub_write;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_scrub_mask;
+  logic [      WORD_W-1:0]                    window_scrub_data;
+  logic [WINDOW_CODE_W-1:0]                   window_scrub_code;
+  logic                                       window_scrub_raw;
+  logic [WINDOW_COPIES-1:0]                   window_scrub_landing;
+
+  // Reads of the word of the last scrub write, as it reaches the copies
+  logic [   ONU_COPIES-1:0]                   onu_scrub_word_read;
+  logic [WINDOW_COPIES-1:0]                   window_scrub_word_read;
+
+  // Lanes that each reader uses, zero for a copy that no reader takes
+  logic [ONU_COPIES+NUM_PORTS-1:0][LANES-1:0] onu_read_lanes;
+  logic [WINDOW_COPIES-1:0][WINDOW_LANES-1:0] window_read_lanes;
 
   // Every RAM here holds both banks, so it sleeps only when both groups do.
   assign sleep = i_active_sleep && i_shadow_sleep;
@@ -231,7 +304,7 @@ module gdb_regs_store
   // waits for them. Reads wait for the port's walk and copy and for every
   // reader of higher priority on their RAM. A read also waits while its word
   // is being written into the RAMs, which can follow the last word of the
-  // initialization sweep or of a copy.
+  // initialization sweep, of a copy or of a scrub.
   assign host_refused = host_table && i_request.write && i_commit_busy[host_port];
   assign host_write = host_table && i_request.write && !i_commit_busy[host_port] && !i_sweep;
   assign host_read_onu = host_onu && !i_request.write && !host_read_pending_r &&
@@ -257,14 +330,17 @@ module gdb_regs_store
       window_write_address_r <= '0;
     end else begin
       host_read_pending_r    <= host_read_onu || host_read_window;
-      onu_write_r            <= onu_write;
-      onu_write_address_r    <= onu_write_address;
-      window_write_r         <= window_write;
-      window_write_address_r <= window_write_address;
+      onu_write_r            <= onu_write || (onu_scrub_write != '0);
+      onu_write_address_r    <= onu_write ? onu_write_address : onu_slot_word_r;
+      window_write_r         <= window_write || (window_scrub_write != '0);
+      window_write_address_r <= window_write ? window_write_address : window_slot_word_r;
     end
   end
 
+  // An uncorrectable lane ends the read with an error and reads as 0.
   always_comb begin
+    host_rbad = host_onu ? onu_runcorrectable[ONU_SHARED][onu_lane_r[ONU_SHARED]] :
+                           window_runcorrectable[WINDOW_PLACER][i_request.word[0]];
     o_response = '0;
     if (host_refused) begin
       o_response.done    = 1'b1;
@@ -273,8 +349,11 @@ module gdb_regs_store
     end else if (host_write) begin
       o_response.done = 1'b1;
     end else if (host_table && host_read_pending_r) begin
-      o_response.done = 1'b1;
-      if (host_onu) begin
+      o_response.done  = 1'b1;
+      o_response.error = host_rbad;
+      if (host_rbad) begin
+        o_response.rdata = '0;
+      end else if (host_onu) begin
         o_response.rdata = 32'(onu_lane(onu_rdata[ONU_SHARED], onu_lane_r[ONU_SHARED]));
       end else begin
         o_response.rdata = window_rdata[WINDOW_PLACER][i_request.word[0]*32+:32];
@@ -286,109 +365,48 @@ module gdb_regs_store
   // Background copy
   // ===========================================================================
 
-  // A copy reads a whole word of the active bank and writes it to the shadow
-  // bank of every copy in the next cycle. A host write takes the write port
-  // first, so the word is then held for a cycle and the copy reads nothing.
-  assign copy_bank = i_active_bank[copy_port_r];
-
-  assign onu_copy_data = onu_copy_held_r ? onu_copy_held_data_r : onu_rdata[ONU_SHARED];
-  assign onu_copy_write = (onu_copy_word_r || onu_copy_held_r) && !i_sweep &&
-                          !(host_write && host_onu);
-  assign onu_copy_blocked = (onu_copy_word_r || onu_copy_held_r) && !onu_copy_write;
-  assign onu_copy_read = onu_copy_pending_r && !i_walk_onu_read && !onu_copy_blocked;
-
-  assign window_copy_data = window_copy_held_r ? window_copy_held_data_r :
-                                                 window_rdata[WINDOW_PLACER];
-  assign window_copy_write = (window_copy_word_r || window_copy_held_r) && !i_sweep &&
-                             !(host_write && host_window);
-  assign window_copy_blocked = (window_copy_word_r || window_copy_held_r) && !window_copy_write;
-  assign window_copy_read = window_copy_pending_r && !i_window_read && !window_copy_blocked;
-
-  assign copy_running = onu_copy_pending_r || onu_copy_word_r || onu_copy_held_r ||
-                        window_copy_pending_r || window_copy_word_r || window_copy_held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_port_r                <= '0;
-      onu_copy_pending_r         <= 1'b0;
-      onu_copy_address_r         <= '0;
-      onu_copy_word_r            <= 1'b0;
-      onu_copy_word_address_r    <= '0;
-      onu_copy_held_r            <= 1'b0;
-      window_copy_pending_r      <= 1'b0;
-      window_copy_address_r      <= '0;
-      window_copy_word_r         <= 1'b0;
-      window_copy_word_address_r <= '0;
-      window_copy_held_r         <= 1'b0;
-    end else begin
-      onu_copy_word_r    <= onu_copy_read;
-      onu_copy_held_r    <= onu_copy_blocked;
-      window_copy_word_r <= window_copy_read;
-      window_copy_held_r <= window_copy_blocked;
-      if (onu_copy_read) begin
-        onu_copy_word_address_r <= onu_copy_address_r;
-      end
-      if (window_copy_read) begin
-        window_copy_word_address_r <= window_copy_address_r;
-      end
-
-      if (i_copy_start) begin
-        copy_port_r           <= i_copy_port;
-        onu_copy_pending_r    <= 1'b1;
-        onu_copy_address_r    <= '0;
-        window_copy_pending_r <= 1'b1;
-        window_copy_address_r <= '0;
-      end else begin
-        if (onu_copy_read) begin
-          onu_copy_address_r <= onu_copy_address_r + 1'b1;
-          if (onu_copy_address_r == '1) begin
-            onu_copy_pending_r <= 1'b0;
-          end
-        end
-        if (window_copy_read) begin
-          window_copy_address_r <= window_copy_address_r + 1'b1;
-          if (window_copy_address_r == '1) begin
-            window_copy_pending_r <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Held words
-  always_ff @(posedge i_clk) begin
-    if (onu_copy_blocked) begin
-      onu_copy_held_data_r <= onu_copy_data;
-    end
-    if (window_copy_blocked) begin
-      window_copy_held_data_r <= window_copy_data;
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      o_copy_running[port] = copy_running && (copy_port_r == PORT_W'(port));
-    end
-  end
-
-  // Latency-critical words leave as their window is written.
-  // Only the enable, kind and allocation of a copied window are sent.
-  /* verilator lint_off UNUSEDSIGNAL */
-  gdb_pkg::window_entry_t copy_window;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign copy_window = gdb_pkg::window_entry_t'(window_copy_data);
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      o_lc_copy_valid[port] = window_copy_write && (copy_port_r == PORT_W'(port)) &&
-                              copy_window.enable && (copy_window.kind == gdb_pkg::WINDOW_LC);
-      o_lc_copy_alloc[port] = copy_window.alloc;
-    end
-  end
+  gdb_regs_store_copy #(
+      .NUM_PORTS       (NUM_PORTS),
+      .ONUS_PER_PORT   (ONUS_PER_PORT),
+      .WINDOWS_PER_PORT(WINDOWS_PER_PORT)
+  ) u_copy (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_sweep                (i_sweep),
+      .i_active_bank          (i_active_bank),
+      .i_copy_start           (i_copy_start),
+      .i_copy_port            (i_copy_port),
+      .o_copy_running         (o_copy_running),
+      .o_lc_copy_valid        (o_lc_copy_valid),
+      .o_lc_copy_alloc        (o_lc_copy_alloc),
+      .i_walk_onu_read        (i_walk_onu_read),
+      .i_window_read          (i_window_read),
+      .i_host_onu_write       (host_write && host_onu),
+      .i_host_window_write    (host_write && host_window),
+      .o_onu_read             (onu_copy_read),
+      .o_onu_read_address     (onu_copy_read_address),
+      .i_onu_rdata            (onu_rdata[ONU_SHARED]),
+      .i_onu_runcorrectable   (onu_runcorrectable[ONU_SHARED]),
+      .i_onu_rcode            (onu_rcode[ONU_SHARED]),
+      .o_window_read          (window_copy_read),
+      .o_window_read_address  (window_copy_read_address),
+      .i_window_rdata         (window_rdata[WINDOW_PLACER]),
+      .i_window_runcorrectable(window_runcorrectable[WINDOW_PLACER]),
+      .i_window_rcode         (window_rcode[WINDOW_PLACER]),
+      .o_onu_write            (onu_copy_write),
+      .o_onu_write_address    (onu_copy_write_address),
+      .o_onu_data             (onu_copy_data),
+      .o_onu_bad              (onu_copy_bad),
+      .o_onu_code             (onu_copy_code),
+      .o_window_write         (window_copy_write),
+      .o_window_write_address (window_copy_write_address),
+      .o_window_data          (window_copy_data),
+      .o_window_bad           (window_copy_bad),
+      .o_window_code          (window_copy_code)
+  );
 
   // ===========================================================================
-  // Write ports: sweep, then host, then copy
+  // Write ports: sweep, then host, then copy, then scrub
   // ===========================================================================
 
   always_comb begin
@@ -396,6 +414,8 @@ module gdb_regs_store
     onu_write_address = '0;
     onu_wdata         = '0;
     onu_wmask         = '1;
+    onu_wraw          = '0;
+    onu_wcode         = '0;
     if (i_sweep) begin
       onu_write         = (32'(i_sweep_address) < ONU_WORDS);
       onu_write_address = ONU_ADDR_W'(i_sweep_address);
@@ -406,8 +426,10 @@ module gdb_regs_store
       onu_wmask = WORD_W'({LANE_W{1'b1}}) << (i_request.index[LANE_SEL_W-1:0] * LANE_W);
     end else if (onu_copy_write) begin
       onu_write         = 1'b1;
-      onu_write_address = {copy_port_r, !copy_bank, onu_copy_word_address_r};
+      onu_write_address = onu_copy_write_address;
       onu_wdata         = onu_copy_data;
+      onu_wraw          = onu_copy_bad;
+      onu_wcode         = onu_copy_code;
     end
   end
 
@@ -416,6 +438,8 @@ module gdb_regs_store
     window_write_address = '0;
     window_wdata         = '0;
     window_wmask         = '1;
+    window_wraw          = '0;
+    window_wcode         = '0;
     if (i_sweep) begin
       window_write         = (32'(i_sweep_address) < WINDOW_WORDS);
       window_write_address = WINDOW_ADDR_W'(i_sweep_address);
@@ -426,8 +450,10 @@ module gdb_regs_store
       window_wmask = i_request.word[0] ? {32'hFFFF_FFFF, 32'h0} : {32'h0, 32'hFFFF_FFFF};
     end else if (window_copy_write) begin
       window_write         = 1'b1;
-      window_write_address = {copy_port_r, !copy_bank, window_copy_word_address_r};
+      window_write_address = window_copy_write_address;
       window_wdata         = window_copy_data;
+      window_wraw          = window_copy_bad;
+      window_wcode         = window_copy_code;
     end
   end
 
@@ -455,7 +481,7 @@ module gdb_regs_store
       onu_read_address[ONU_SHARED] = onu_address(
           i_walk_port, !i_active_bank[i_walk_port], i_walk_onu_index);
     end else if (onu_copy_read) begin
-      onu_read_address[ONU_SHARED] = {copy_port_r, copy_bank, onu_copy_address_r};
+      onu_read_address[ONU_SHARED] = onu_copy_read_address;
     end else if (i_power_read) begin
       onu_read_address[ONU_SHARED] = onu_address(
           i_power_port, i_active_bank[i_power_port], i_power_index);
@@ -491,7 +517,7 @@ module gdb_regs_store
       window_read_address[WINDOW_PLACER] = window_address(
           i_window_port, i_active_bank[i_window_port], i_window_index);
     end else if (window_copy_read) begin
-      window_read_address[WINDOW_PLACER] = {copy_port_r, copy_bank, window_copy_address_r};
+      window_read_address[WINDOW_PLACER] = window_copy_read_address;
     end else begin
       window_read_address[WINDOW_PLACER] = window_address(
           host_port, host_bank, WINDOW_W'(i_request.index));
@@ -503,93 +529,195 @@ module gdb_regs_store
   end
 
   // ===========================================================================
+  // Reads of the scrub word in its landing cycle
+  // ===========================================================================
+
+  // Each reader's address is matched on its own, and only then qualified by
+  // its read, whose arbitration comes late in the cycle. No slot reads in
+  // the landing cycle, and a host read never takes a landing word.
+  always_comb begin
+    for (int read = 0; read < READ_PORTS; read++) begin
+      onu_scrub_word_read[read] = i_onu_read[read] && (onu_slot_word_r == onu_address(
+          i_onu_port[read], i_active_bank[i_onu_port[read]], i_onu_index[read]));
+    end
+    onu_scrub_word_read[ONU_SHARED] =
+        (i_walk_onu_read && (onu_slot_word_r == onu_address(
+             i_walk_port, !i_active_bank[i_walk_port], i_walk_onu_index))) ||
+        (onu_copy_read && (onu_slot_word_r == onu_copy_read_address)) ||
+        (i_power_read && (onu_slot_word_r == onu_address(
+             i_power_port, i_active_bank[i_power_port], i_power_index))) ||
+        (host_read_onu && (onu_slot_word_r == onu_address(
+             host_port, host_bank, ONU_W'(i_request.index))));
+
+    window_scrub_word_read[WINDOW_PLACER] =
+        (i_window_read && (window_slot_word_r == window_address(
+             i_window_port, i_active_bank[i_window_port], i_window_index))) ||
+        (window_copy_read && (window_slot_word_r == window_copy_read_address)) ||
+        (host_read_window && (window_slot_word_r == window_address(
+             host_port, host_bank, WINDOW_W'(i_request.index))));
+    window_scrub_word_read[WINDOW_WALK] =
+        i_walk_window_read && (window_slot_word_r == window_address(
+            i_walk_port, !i_active_bank[i_walk_port], i_walk_window_index));
+  end
+
+  // ===========================================================================
+  // Scrub slot, repair and injection
+  // ===========================================================================
+
+  gdb_regs_store_scrub #(
+      .NUM_PORTS       (NUM_PORTS),
+      .ONUS_PER_PORT   (ONUS_PER_PORT),
+      .WINDOWS_PER_PORT(WINDOWS_PER_PORT)
+  ) u_scrub (
+      .i_clk                    (i_clk),
+      .i_rst_n                  (i_rst_n),
+      .i_sweep                  (i_sweep),
+      .i_sleep                  (sleep),
+      .i_scrub_first            (i_scrub_first),
+      .i_inject_valid           (i_inject_valid),
+      .i_inject_instance        (i_inject_instance),
+      .i_inject_word            (i_inject_word),
+      .i_inject_lane            (i_inject_lane),
+      .i_inject_first           (i_inject_first),
+      .i_inject_second          (i_inject_second),
+      .i_inject_two             (i_inject_two),
+      .i_onu_busy               (onu_read),
+      .i_window_busy            (window_read),
+      .i_fallback_read          (i_fallback_read),
+      .i_onu_read_lanes         (onu_read_lanes),
+      .i_window_read_lanes      (window_read_lanes),
+      .i_onu_write              (onu_write),
+      .i_onu_write_address      (onu_write_address),
+      .i_onu_landing            (onu_write_r),
+      .i_onu_landing_address    (onu_write_address_r),
+      .i_window_write           (window_write),
+      .i_window_write_address   (window_write_address),
+      .i_window_landing         (window_write_r),
+      .i_window_landing_address (window_write_address_r),
+      .i_onu_ram_address        (onu_ram_address),
+      .i_onu_rdata              (onu_rdata),
+      .i_onu_rcorrected         (onu_rcorrected),
+      .i_onu_runcorrectable     (onu_runcorrectable),
+      .i_onu_rcode              (onu_rcode),
+      .i_window_ram_address     (window_ram_address),
+      .i_window_rdata           (window_rdata),
+      .i_window_rcorrected      (window_rcorrected),
+      .i_window_runcorrectable  (window_runcorrectable),
+      .i_window_rcode           (window_rcode),
+      .i_fallback_slot_read     (fallback_slot_read),
+      .i_fallback_ram_address   (fallback_ram_address),
+      .i_fallback_rdata         (fallback_rdata),
+      .i_fallback_rcorrected    (fallback_rcorrected),
+      .i_fallback_runcorrectable(fallback_runcorrectable),
+      .i_fallback_rcode         (fallback_rcode),
+      .i_onu_landed             (onu_landed),
+      .i_window_landed          (window_landed),
+      .o_onu_slot_read          (onu_slot_read),
+      .o_onu_slot_word          (onu_slot_word),
+      .o_onu_slot_copies        (onu_slot_copies),
+      .o_window_slot_read       (window_slot_read),
+      .o_window_slot_word       (window_slot_word),
+      .o_window_slot_copies     (window_slot_copies),
+      .o_onu_scrub_word         (onu_slot_word_r),
+      .o_onu_scrub_write        (onu_scrub_write),
+      .o_onu_scrub_lanes        (onu_scrub_mask),
+      .o_onu_scrub_data         (onu_scrub_data),
+      .o_onu_scrub_code         (onu_scrub_code),
+      .o_onu_scrub_raw          (onu_scrub_raw),
+      .o_onu_scrub_landing      (onu_scrub_landing),
+      .o_window_scrub_word      (window_slot_word_r),
+      .o_window_scrub_write     (window_scrub_write),
+      .o_window_scrub_lanes     (window_scrub_mask),
+      .o_window_scrub_data      (window_scrub_data),
+      .o_window_scrub_code      (window_scrub_code),
+      .o_window_scrub_raw       (window_scrub_raw),
+      .o_window_scrub_landing   (window_scrub_landing),
+      .o_ecc_corrected          (o_ecc_corrected),
+      .o_ecc_uncorrectable      (o_ecc_uncorrectable),
+      .o_ecc_first_valid        (o_ecc_first_valid),
+      .o_ecc_first_instance     (o_ecc_first_instance),
+      .o_ecc_first_word         (o_ecc_first_word),
+      .o_ecc_first_lane         (o_ecc_first_lane),
+      .o_scrub_writes           (o_scrub_writes),
+      .o_inject_done            (o_inject_done)
+  );
+
+  // ===========================================================================
   // RAMs
   // ===========================================================================
 
-  for (genvar copy = 0; copy < ONU_COPIES; copy++) begin : g_onu
-    gdb_ram_1r1w_mask #(
-        .DEPTH(ONU_WORDS),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_sleep     (sleep),
-        .i_read      (onu_read[copy]),
-        .i_read_addr (onu_read_address[copy]),
-        .o_read_data (onu_rdata[copy]),
-        .i_write     (onu_write),
-        .i_write_addr(onu_write_address),
-        .i_write_data(onu_wdata),
-        .i_write_mask(onu_wmask)
-    );
-  end
-
-  for (genvar copy = 0; copy < 2; copy++) begin : g_window
-    gdb_ram_1r1w_mask #(
-        .DEPTH(WINDOW_WORDS),
-        .WIDTH(WORD_W)
-    ) u_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_sleep     (sleep),
-        .i_read      (window_read[copy]),
-        .i_read_addr (window_read_address[copy]),
-        .o_read_data (window_rdata[copy]),
-        .i_write     (window_write),
-        .i_write_addr(window_write_address),
-        .i_write_data(window_wdata),
-        .i_write_mask(window_wmask)
-    );
-  end
-
-  // The fallbacks of all ports stream in the same cycles and cannot wait, so
-  // each port has its own copy of the ONU table, which takes the ONU writes
-  // of its port. Its 4,096 bits are at the wrapper's flop limit, but one
-  // register file is much smaller than that many flops.
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_fallback
-    logic                       write;
-    logic [FALLBACK_ADDR_W-1:0] write_address;
-    logic [FALLBACK_ADDR_W-1:0] read_address;
-
-    // Held at zero between reads, as for the solver and placer copies
-    assign read_address = i_fallback_read[port] ?
-        {i_active_bank[port], i_fallback_index[port][ONU_W-1:LANE_SEL_W]} : '0;
-
-    always_comb begin
-      if (i_sweep) begin
-        write         = (32'(i_sweep_address) < FALLBACK_WORDS);
-        write_address = FALLBACK_ADDR_W'(i_sweep_address);
-      end else begin
-        write         = onu_write && (onu_write_address[ONU_ADDR_W-1-:PORT_W] == PORT_W'(port));
-        write_address = onu_write_address[FALLBACK_ADDR_W-1:0];
-      end
-    end
-
-    gdb_ram_1r1w_mask #(
-        .DEPTH        (FALLBACK_WORDS),
-        .WIDTH        (WORD_W),
-        .FLOP_MAX_BITS(0)
-    ) u_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_sleep     (sleep),
-        .i_read      (i_fallback_read[port]),
-        .i_read_addr (read_address),
-        .o_read_data (fallback_rdata[port]),
-        .i_write     (write),
-        .i_write_addr(write_address),
-        .i_write_data(onu_wdata),
-        .i_write_mask(onu_wmask)
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        fallback_lane_r[port] <= '0;
-      end else if (i_fallback_read[port]) begin
-        fallback_lane_r[port] <= i_fallback_index[port][LANE_SEL_W-1:0];
-      end
-    end
-  end
+  gdb_regs_store_rams #(
+      .NUM_PORTS       (NUM_PORTS),
+      .ONUS_PER_PORT   (ONUS_PER_PORT),
+      .WINDOWS_PER_PORT(WINDOWS_PER_PORT),
+      .SWEEP_W         (SWEEP_W)
+  ) u_rams (
+      .i_clk                    (i_clk),
+      .i_rst_n                  (i_rst_n),
+      .i_sweep                  (i_sweep),
+      .i_sweep_address          (i_sweep_address),
+      .i_sleep                  (sleep),
+      .i_active_bank            (i_active_bank),
+      .i_onu_read               (onu_read),
+      .i_onu_read_address       (onu_read_address),
+      .i_window_read            (window_read),
+      .i_window_read_address    (window_read_address),
+      .i_fallback_read          (i_fallback_read),
+      .i_fallback_index         (i_fallback_index),
+      .i_onu_slot_read          (onu_slot_read),
+      .i_onu_slot_word          (onu_slot_word),
+      .i_onu_slot_copies        (onu_slot_copies),
+      .i_window_slot_read       (window_slot_read),
+      .i_window_slot_word       (window_slot_word),
+      .i_window_slot_copies     (window_slot_copies),
+      .i_onu_write              (onu_write),
+      .i_onu_write_address      (onu_write_address),
+      .i_onu_wdata              (onu_wdata),
+      .i_onu_wmask              (onu_wmask),
+      .i_onu_wraw               (onu_wraw),
+      .i_onu_wcode              (onu_wcode),
+      .i_window_write           (window_write),
+      .i_window_write_address   (window_write_address),
+      .i_window_wdata           (window_wdata),
+      .i_window_wmask           (window_wmask),
+      .i_window_wraw            (window_wraw),
+      .i_window_wcode           (window_wcode),
+      .i_onu_scrub_word         (onu_slot_word_r),
+      .i_onu_scrub_write        (onu_scrub_write),
+      .i_onu_scrub_lanes        (onu_scrub_mask),
+      .i_onu_scrub_data         (onu_scrub_data),
+      .i_onu_scrub_code         (onu_scrub_code),
+      .i_onu_scrub_raw          (onu_scrub_raw),
+      .i_onu_scrub_landing      (onu_scrub_landing),
+      .i_onu_scrub_word_read    (onu_scrub_word_read),
+      .i_window_scrub_word      (window_slot_word_r),
+      .i_window_scrub_write     (window_scrub_write),
+      .i_window_scrub_lanes     (window_scrub_mask),
+      .i_window_scrub_data      (window_scrub_data),
+      .i_window_scrub_code      (window_scrub_code),
+      .i_window_scrub_raw       (window_scrub_raw),
+      .i_window_scrub_landing   (window_scrub_landing),
+      .i_window_scrub_word_read (window_scrub_word_read),
+      .o_onu_ram_address        (onu_ram_address),
+      .o_onu_rdata              (onu_rdata),
+      .o_onu_rcorrected         (onu_rcorrected),
+      .o_onu_runcorrectable     (onu_runcorrectable),
+      .o_onu_rcode              (onu_rcode),
+      .o_window_ram_address     (window_ram_address),
+      .o_window_rdata           (window_rdata),
+      .o_window_rcorrected      (window_rcorrected),
+      .o_window_runcorrectable  (window_runcorrectable),
+      .o_window_rcode           (window_rcode),
+      .o_fallback_slot_read     (fallback_slot_read),
+      .o_fallback_ram_address   (fallback_ram_address),
+      .o_fallback_lane          (fallback_lane),
+      .o_fallback_rdata         (fallback_rdata),
+      .o_fallback_rcorrected    (fallback_rcorrected),
+      .o_fallback_runcorrectable(fallback_runcorrectable),
+      .o_fallback_rcode         (fallback_rcode),
+      .o_onu_landed             (onu_landed),
+      .o_window_landed          (window_landed)
+  );
 
   // ===========================================================================
   // Read data
@@ -598,14 +726,54 @@ module gdb_regs_store
   always_comb begin
     for (int read = 0; read < READ_PORTS; read++) begin
       o_onu_data[read] = onu_lane(onu_rdata[read], onu_lane_r[read]);
+      o_onu_bad[read]  = onu_runcorrectable[read][onu_lane_r[read]];
     end
     o_power_data = onu_lane(onu_rdata[ONU_SHARED], onu_lane_r[ONU_SHARED]);
+    o_power_bad  = onu_runcorrectable[ONU_SHARED][onu_lane_r[ONU_SHARED]];
     for (int port = 0; port < NUM_PORTS; port++) begin
-      o_fallback_data[port] = onu_lane(fallback_rdata[port], fallback_lane_r[port]);
+      o_fallback_data[port] = onu_lane(fallback_rdata[port], fallback_lane[port]);
+      o_fallback_bad[port]  = fallback_runcorrectable[port][fallback_lane[port]];
     end
     o_window_data      = gdb_pkg::window_entry_t'(window_rdata[WINDOW_PLACER]);
+    o_window_bad       = |window_runcorrectable[WINDOW_PLACER];
     o_walk_onu_data    = 32'(o_power_data);
+    o_walk_onu_bad     = o_power_bad;
     o_walk_window_data = window_rdata[WINDOW_WALK];
+    o_walk_window_bad  = |window_runcorrectable[WINDOW_WALK];
+  end
+
+  // ===========================================================================
+  // Lanes used by each read
+  // ===========================================================================
+
+  always_comb begin
+    onu_read_lanes = '0;
+    for (int read = 0; read < READ_PORTS; read++) begin
+      if (i_onu_read[read]) begin
+        onu_read_lanes[read] = LANES'(1) << i_onu_index[read][LANE_SEL_W-1:0];
+      end
+    end
+    if (onu_copy_read) begin
+      onu_read_lanes[ONU_SHARED] = '1;
+    end else if (i_walk_onu_read) begin
+      onu_read_lanes[ONU_SHARED] = LANES'(1) << i_walk_onu_index[LANE_SEL_W-1:0];
+    end else if (i_power_read) begin
+      onu_read_lanes[ONU_SHARED] = LANES'(1) << i_power_index[LANE_SEL_W-1:0];
+    end else if (host_read_onu) begin
+      onu_read_lanes[ONU_SHARED] = LANES'(1) << i_request.index[LANE_SEL_W-1:0];
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_fallback_read[port]) begin
+        onu_read_lanes[ONU_COPIES+port] = LANES'(1) << i_fallback_index[port][LANE_SEL_W-1:0];
+      end
+    end
+
+    for (int copy = 0; copy < WINDOW_COPIES; copy++) begin
+      window_read_lanes[copy] = window_read[copy] ? '1 : '0;
+    end
+    if (host_read_window) begin
+      window_read_lanes[WINDOW_PLACER] = WINDOW_LANES'(1) << i_request.word[0];
+    end
   end
 
   // ===========================================================================
@@ -620,10 +788,6 @@ module gdb_regs_store
   a_no_host_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !host_table)
   else $error("gdb_regs_store: host table access during the initialization sweep");
-
-  a_copy_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy_start |-> !copy_running)
-  else $error("gdb_regs_store: copy started while another runs");
 
   a_copy_write_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -652,6 +816,11 @@ module gdb_regs_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_sweep |-> !(|onu_read) && !(|window_read) && !(|i_fallback_read))
   else $error("gdb_regs_store: table read during the initialization sweep");
+
+  a_one_slot_read_per_fallback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   $countones(fallback_slot_read) <= 1)
+  else $error("gdb_regs_store: slot read of two fallback copies");
 `endif
 
 endmodule

@@ -30,17 +30,20 @@ module gdb_solver_gather
     output logic                                          o_entitle_valid,
     output logic           [     ALLOC_W-1:0]             o_entitle_alloc,
     input  entitlement_t                                  i_entitlement,
+    input  logic                                          i_entitle_bad,
     output logic                                          o_estimate_valid,
     output logic           [     ALLOC_W-1:0]             o_estimate_alloc,
     /* verilator lint_off UNUSEDSIGNAL */
     // The fraction bits of the estimate are dropped
     input  logic           [       OCC_W-1:0]             i_estimate,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                          o_estimate_used,
     output logic                                          o_onu_read_valid,
     output logic           [       ONU_W-1:0]             o_onu_read_index,
     /* verilator lint_off UNUSEDSIGNAL */
     // Eligibility reads a part of the ONU entry and live state
     input  onu_entry_t                                    i_onu_entry,
+    input  logic                                          i_onu_bad,
     input  onu_live_t                                     i_onu_live,
     /* verilator lint_on UNUSEDSIGNAL */
     // Work RAM and histograms
@@ -129,7 +132,8 @@ module gdb_solver_gather
 
   assign wake_match = ((i_frame & ((SFC_W'(1) << i_onu_entry.wake_log2) - 1'b1))
                        == SFC_W'(i_onu_entry.wake_phase));
-  assign eligible_now = i_onu_entry.enable && i_onu_live.ranged
+  // An ONU entry that reads as uncorrectable makes the ONU ineligible
+  assign eligible_now = !i_onu_bad && i_onu_entry.enable && i_onu_live.ranged
       && (i_onu_live.power != POWER_OFF)
       && ((i_onu_live.power == POWER_ACTIVE) || i_onu_live.awake || wake_match);
 
@@ -221,18 +225,23 @@ module gdb_solver_gather
   logic       [WORD_W-1:0] demand_min;
 
   assign sla = i_entitlement.sla;
-  assign mismatch = !sla.enable || (sla.onu != s4_entry_r.onu);
+  // A bad SLA entry is taken as a disabled one
+  assign mismatch = i_entitle_bad || !sla.enable || (sla.onu != s4_entry_r.onu);
   assign walk_demand = (|s4_entry_r.demand[OCC_W-1:WORD_W]) ? DEMAND_MAX
                                                             : s4_entry_r.demand[WORD_W-1:0];
   assign demand = sla.reporting ? walk_demand : s4_estimate_r;
   assign demand_zero = (demand == '0);
   assign demand_min = (!demand_zero && (demand < i_min_grant)) ? i_min_grant : demand;
 
+  // The monitor counts the errors of a lookup only when its estimate is
+  // taken as the demand, for an entry that matches and does not report
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_decision_valid <= 1'b0;
+      o_estimate_used  <= 1'b0;
     end else begin
       o_decision_valid <= s4_valid_r;
+      o_estimate_used  <= s4_valid_r && !mismatch && !sla.reporting;
     end
   end
 

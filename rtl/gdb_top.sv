@@ -16,6 +16,8 @@ module gdb_top
   import gdb_regs_pkg::EXTERNAL_EVENTS, gdb_regs_pkg::HOST_TARGETS;
   import gdb_regs_pkg::TARGET_SUPERVISOR, gdb_regs_pkg::TARGET_OCCUPANCY;
   import gdb_regs_pkg::TARGET_CREDIT, gdb_regs_pkg::TARGET_ESTIMATE, gdb_regs_pkg::TARGET_ACTIVITY;
+  import gdb_regs_pkg::INSTANCE_W, gdb_regs_pkg::ECC_WORD_W, gdb_regs_pkg::ECC_LANE_W;
+  import gdb_regs_pkg::ECC_BIT_W, gdb_regs_pkg::ECC_LANES_W;
   import gdb_power_pkg::ACTIVITY_INDEX_W;
 #(
     parameter  int unsigned NUM_PORTS         = gdb_pkg::NUM_PORTS,
@@ -94,6 +96,15 @@ module gdb_top
   localparam int unsigned EVENT_FALLBACK = 10;
   localparam int unsigned EVENT_PLACER_FAULT = 11;
 
+  // Owners of protected RAMs that report to the register unit
+  localparam int unsigned ECC_OWNERS = 6;
+  localparam int unsigned OWNER_SOLVER = 0;
+  localparam int unsigned OWNER_CREDIT = 1;
+  localparam int unsigned OWNER_INGRESS = 2;
+  localparam int unsigned OWNER_MONITOR = 3;
+  localparam int unsigned OWNER_GRANT = 4;
+  localparam int unsigned OWNER_SUPERVISOR = 5;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
@@ -112,11 +123,14 @@ module gdb_top
   logic           [              P-1:0][            EQD_W-1:0] eqd_limit;
   logic                                                        regs_init_done;
   sla_entry_t                                                  sla_read_data;
+  logic                                                        sla_read_bad;
   logic           [    TABLE_READS-1:0]                        onu_read_valid;
   logic           [    TABLE_READS-1:0][           PORT_W-1:0] onu_read_port;
   logic           [    TABLE_READS-1:0][            ONU_W-1:0] onu_read_index;
   onu_entry_t     [    TABLE_READS-1:0]                        onu_read_data;
+  logic           [    TABLE_READS-1:0]                        onu_read_bad;
   window_entry_t                                               window_read_data;
+  logic                                                        window_read_bad;
   logic           [LIVE_READ_PORTS-1:0]                        live_read_valid;
   logic           [LIVE_READ_PORTS-1:0][           PORT_W-1:0] live_read_port;
   logic           [LIVE_READ_PORTS-1:0][            ONU_W-1:0] live_read_onu;
@@ -133,6 +147,7 @@ module gdb_top
   logic                                                        host_read_word;
   logic           [   HOST_TARGETS-1:0]                        host_read_done;
   logic           [   HOST_TARGETS-1:0][       APB_DATA_W-1:0] host_read_data;
+  logic           [   HOST_TARGETS-1:0]                        host_read_error;
   logic                                                        activity_clear;
   logic                                                        commit_active;
   logic                                                        shadow_access;
@@ -168,6 +183,7 @@ module gdb_top
   // Credit engine
   entitlement_t                                                entitlement;
   logic                                                        entitle_valid;
+  logic                                                        entitle_bad;
   logic                                                        debit_ready;
   logic                                                        sla_read;
   logic           [         PORT_W-1:0]                        sla_read_port;
@@ -183,6 +199,7 @@ module gdb_top
   logic           [        PHASE_W-1:0]                        phase_read_frame;
   logic           [         WORD_W-1:0]                        phase_read_free;
   logic           [                7:0]                        phase_read_slots;
+  logic                                                        phase_read_bad;
   logic                                                        solver_onu_read;
   logic           [   PORT_INDEX_W-1:0]                        solver_onu_read_port;
   logic           [          ONU_W-1:0]                        solver_onu_read_index;
@@ -206,6 +223,7 @@ module gdb_top
   debit_t                                                      debit;
   logic           [   PORT_INDEX_W-1:0]                        debit_port;
   logic                                                        estimate_valid;
+  logic                                                        estimate_used;
   logic           [   PORT_INDEX_W-1:0]                        estimate_port;
   logic           [        ALLOC_W-1:0]                        estimate_alloc;
   logic                                                        record_valid;
@@ -245,6 +263,7 @@ module gdb_top
   logic           [              P-1:0][            ONU_W-1:0] grant_onu_index;
   onu_live_t      [              P-1:0]                        grant_onu_live;
   onu_entry_t     [              P-1:0]                        grant_onu_entry;
+  logic           [              P-1:0]                        grant_onu_bad;
   list_entry_t    [              P-1:0]                        supervisor_entry;
   list_view_t     [              P-1:0]                        list_current;
   list_view_t     [              P-1:0]                        list_previous;
@@ -276,6 +295,7 @@ module gdb_top
   logic           [          ONU_W-1:0]                        power_onu_index;
   onu_entry_t                                                  power_onu_entry;
   onu_live_t                                                   power_onu_live;
+  logic                                                        power_onu_bad;
   logic                                                        solver_enable;
   logic                                                        credit_enable;
   logic                                                        monitor_enable;
@@ -326,6 +346,25 @@ module gdb_top
   logic                                                        credit_read_done;
   logic           [     APB_DATA_W-1:0]                        credit_read_data;
 
+  // Scrub slot, injection command and error reports
+  logic                                                        scrub_slot;
+  logic                                                        scrub_start;
+  logic                                                        inject_valid;
+  logic           [     INSTANCE_W-1:0]                        inject_instance;
+  logic           [     ECC_WORD_W-1:0]                        inject_word;
+  logic           [     ECC_LANE_W-1:0]                        inject_lane;
+  logic           [      ECC_BIT_W-1:0]                        inject_first;
+  logic           [      ECC_BIT_W-1:0]                        inject_second;
+  logic                                                        inject_two;
+  logic           [     ECC_OWNERS-1:0]                        inject_done;
+  logic           [     ECC_OWNERS-1:0][      ECC_LANES_W-1:0] ecc_corrected;
+  logic           [     ECC_OWNERS-1:0][      ECC_LANES_W-1:0] ecc_uncorrectable;
+  logic           [     ECC_OWNERS-1:0]                        ecc_first_valid;
+  logic           [     ECC_OWNERS-1:0][       INSTANCE_W-1:0] ecc_first_instance;
+  logic           [     ECC_OWNERS-1:0][       ECC_WORD_W-1:0] ecc_first_word;
+  logic           [     ECC_OWNERS-1:0][       ECC_LANE_W-1:0] ecc_first_lane;
+  logic           [     ECC_OWNERS-1:0][      ECC_LANES_W-1:0] scrub_writes;
+
   // Outputs without a reader. Each case is given where the signal is driven.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                        regs_init_sweep;
@@ -336,6 +375,12 @@ module gdb_top
   logic                                                        ingress_enable;
   logic                                                        sleep_work;
   logic           [              P-1:0]                        commit_busy;
+  logic           [     APB_DATA_W-1:0]                        scrub_interval;
+  logic                                                        scrub_interval_write;
+  logic                                                        occupancy_read_error;
+  logic                                                        credit_read_error;
+  logic                                                        estimate_read_error;
+  logic                                                        supervisor_read_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -385,18 +430,23 @@ module gdb_top
   assign estimate_read_word = host_read_word ? estimate_read_data[63:32] : estimate_read_data[31:0];
 
   always_comb begin
-    host_read_done                    = '0;
-    host_read_data                    = '0;
-    host_read_done[TARGET_SUPERVISOR] = supervisor_read_done;
-    host_read_data[TARGET_SUPERVISOR] = supervisor_read_data;
-    host_read_done[TARGET_OCCUPANCY]  = occupancy_read_done;
-    host_read_data[TARGET_OCCUPANCY]  = occupancy_read_data;
-    host_read_done[TARGET_CREDIT]     = credit_read_done;
-    host_read_data[TARGET_CREDIT]     = credit_read_data;
-    host_read_done[TARGET_ESTIMATE]   = estimate_read_done;
-    host_read_data[TARGET_ESTIMATE]   = estimate_read_word;
-    host_read_done[TARGET_ACTIVITY]   = activity_read_done;
-    host_read_data[TARGET_ACTIVITY]   = activity_read_data;
+    host_read_done                     = '0;
+    host_read_data                     = '0;
+    host_read_error                    = '0;
+    host_read_done[TARGET_SUPERVISOR]  = supervisor_read_done;
+    host_read_data[TARGET_SUPERVISOR]  = supervisor_read_data;
+    host_read_error[TARGET_SUPERVISOR] = supervisor_read_error;
+    host_read_done[TARGET_OCCUPANCY]   = occupancy_read_done;
+    host_read_data[TARGET_OCCUPANCY]   = occupancy_read_data;
+    host_read_error[TARGET_OCCUPANCY]  = occupancy_read_error;
+    host_read_done[TARGET_CREDIT]      = credit_read_done;
+    host_read_data[TARGET_CREDIT]      = credit_read_data;
+    host_read_error[TARGET_CREDIT]     = credit_read_error;
+    host_read_done[TARGET_ESTIMATE]    = estimate_read_done;
+    host_read_data[TARGET_ESTIMATE]    = estimate_read_word;
+    host_read_error[TARGET_ESTIMATE]   = estimate_read_error;
+    host_read_done[TARGET_ACTIVITY]    = activity_read_done;
+    host_read_data[TARGET_ACTIVITY]    = activity_read_data;
   end
 
   gdb_regs #(
@@ -409,101 +459,166 @@ module gdb_top
       .WINDOWS_PER_PORT (WINDOWS_PER_PORT),
       .LIVE_READ_PORTS  (LIVE_READ_PORTS)
   ) u_regs (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_psel                 (i_psel),
-      .i_penable              (i_penable),
-      .i_pwrite               (i_pwrite),
-      .i_paddr                (i_paddr),
-      .i_pwdata               (i_pwdata),
-      .i_pstrb                (i_pstrb),
-      .i_pprot                (i_pprot),
-      .o_prdata               (o_prdata),
-      .o_pready               (o_pready),
-      .o_pslverr              (o_pslverr),
-      .o_irq                  (o_irq),
+      .i_clk                          (i_clk),
+      .i_rst_n                        (i_rst_n),
+      .i_psel                         (i_psel),
+      .i_penable                      (i_penable),
+      .i_pwrite                       (i_pwrite),
+      .i_paddr                        (i_paddr),
+      .i_pwdata                       (i_pwdata),
+      .i_pstrb                        (i_pstrb),
+      .i_pprot                        (i_pprot),
+      .o_prdata                       (o_prdata),
+      .o_pready                       (o_pready),
+      .o_pslverr                      (o_pslverr),
+      .o_irq                          (o_irq),
       // Every unit runs its own sweep of the same length.
-      .o_init_sweep           (regs_init_sweep),
-      .o_init_address         (regs_init_address),
-      .o_init_done            (regs_init_done),
-      .i_frame_status         (frame_status),
-      .i_solve_busy           (solve_busy),
-      .i_live_hold            (live_hold),
-      .i_active_tables_sleep  (sleep_active_tables),
-      .i_shadow_tables_sleep  (sleep_shadow_tables),
-      .o_commit_active        (commit_active),
-      .o_shadow_access        (shadow_access),
-      .o_port_cfg             (port_cfg),
-      .o_profiles             (profiles),
-      .o_bank_swap            (bank_swap),
+      .o_init_sweep                   (regs_init_sweep),
+      .o_init_address                 (regs_init_address),
+      .o_init_done                    (regs_init_done),
+      .i_frame_status                 (frame_status),
+      .i_solve_busy                   (solve_busy),
+      .i_live_hold                    (live_hold),
+      .i_active_tables_sleep          (sleep_active_tables),
+      .i_shadow_tables_sleep          (sleep_shadow_tables),
+      .o_commit_active                (commit_active),
+      .o_shadow_access                (shadow_access),
+      .o_port_cfg                     (port_cfg),
+      .o_profiles                     (profiles),
+      .o_bank_swap                    (bank_swap),
       // The power coordinator takes o_commit_active instead.
-      .o_commit_busy          (commit_busy),
-      .o_alloc_enable         (alloc_enable),
-      .o_alloc_assured        (alloc_assured),
-      .o_eqd_limit            (eqd_limit),
-      .o_assured_allocs       (assured_allocs),
-      .o_sla_copy_valid       (sla_copy_valid),
-      .o_sla_copy_port        (sla_copy_port),
-      .o_sla_copy_alloc       (sla_copy_alloc),
-      .o_sla_copy_enable      (sla_copy_enable),
-      .o_sla_copy_onu         (sla_copy_onu),
-      .o_sla_copy_reporting   (sla_copy_reporting),
-      .o_lc_copy_valid        (lc_copy_valid),
-      .o_lc_copy_port         (lc_copy_port),
-      .o_lc_copy_alloc        (lc_copy_alloc),
-      .i_sla_read_valid       (sla_read),
-      .i_sla_read_port        (sla_read_port),
-      .i_sla_read_alloc       (sla_read_alloc),
-      .o_sla_read_data        (sla_read_data),
-      .i_onu_read_valid       (onu_read_valid),
-      .i_onu_read_port        (onu_read_port),
-      .i_onu_read_index       (onu_read_index),
-      .o_onu_read_data        (onu_read_data),
-      .i_window_read_valid    (placer_window_read),
-      .i_window_read_port     (placer_window_port),
-      .i_window_read_index    (placer_window_index),
-      .o_window_read_data     (window_read_data),
-      .i_phase_read_valid     (phase_read),
-      .i_phase_read_port      (PORT_W'(phase_read_port)),
-      .i_phase_read_frame     (phase_read_frame),
-      .o_phase_read_free      (phase_read_free),
-      .o_phase_read_slots     (phase_read_slots),
-      .i_fallback_read_valid  (grant_onu_read),
-      .i_fallback_read_onu    (grant_onu_index),
-      .o_fallback_read_entry  (grant_onu_entry),
-      .i_live_read_valid      (live_read_valid),
-      .i_live_read_port       (live_read_port),
-      .i_live_read_onu        (live_read_onu),
-      .o_live_read_data       (live_read_data),
-      .i_ranging_write_valid  (live_write_valid),
-      .o_ranging_write_ready  (ranging_write_ready),
-      .i_ranging_write_onu    (live_write_onu),
-      .i_ranging_write_eqd    (live_write_eqd),
-      .i_ranging_write_ranged (live_write_ranged),
-      .i_wake_write_valid     (wake_write_valid),
-      .o_wake_write_ready     (wake_write_ready),
-      .i_wake_write_onu       (wake_write_onu),
-      .i_wake_write_awake     (wake_write_awake),
-      .i_power_read_valid     (power_onu_read),
-      .o_power_read_ready     (power_onu_ready),
-      .i_power_read_port      (power_onu_port),
-      .i_power_read_onu       (power_onu_index),
-      .o_power_read_entry     (power_onu_entry),
-      .o_power_read_live      (power_onu_live),
-      .o_ranging_command_valid(ranging_command_valid),
-      .i_ranging_command_ready(command_ready),
-      .o_ranging_command_onu  (ranging_command_onu),
-      .i_ranging_result       (ranging_result),
-      .i_event                (port_events),
-      .i_malformed_hint       (hint_malformed),
-      .o_host_read_valid      (host_read_valid),
-      .o_host_read_target     (host_read_target),
-      .o_host_read_port       (host_read_port),
-      .o_host_read_index      (host_read_index),
-      .o_host_read_word       (host_read_word),
-      .i_host_read_done       (host_read_done),
-      .i_host_read_data       (host_read_data),
-      .o_activity_clear       (activity_clear)
+      .o_commit_busy                  (commit_busy),
+      .o_alloc_enable                 (alloc_enable),
+      .o_alloc_assured                (alloc_assured),
+      .o_eqd_limit                    (eqd_limit),
+      .o_assured_allocs               (assured_allocs),
+      .o_sla_copy_valid               (sla_copy_valid),
+      .o_sla_copy_port                (sla_copy_port),
+      .o_sla_copy_alloc               (sla_copy_alloc),
+      .o_sla_copy_enable              (sla_copy_enable),
+      .o_sla_copy_onu                 (sla_copy_onu),
+      .o_sla_copy_reporting           (sla_copy_reporting),
+      .o_lc_copy_valid                (lc_copy_valid),
+      .o_lc_copy_port                 (lc_copy_port),
+      .o_lc_copy_alloc                (lc_copy_alloc),
+      .i_sla_read_valid               (sla_read),
+      .i_sla_read_port                (sla_read_port),
+      .i_sla_read_alloc               (sla_read_alloc),
+      .o_sla_read_data                (sla_read_data),
+      .o_sla_read_bad                 (sla_read_bad),
+      .i_onu_read_valid               (onu_read_valid),
+      .i_onu_read_port                (onu_read_port),
+      .i_onu_read_index               (onu_read_index),
+      .o_onu_read_data                (onu_read_data),
+      .o_onu_read_bad                 (onu_read_bad),
+      .i_window_read_valid            (placer_window_read),
+      .i_window_read_port             (placer_window_port),
+      .i_window_read_index            (placer_window_index),
+      .o_window_read_data             (window_read_data),
+      .o_window_read_bad              (window_read_bad),
+      .i_phase_read_valid             (phase_read),
+      .i_phase_read_port              (PORT_W'(phase_read_port)),
+      .i_phase_read_frame             (phase_read_frame),
+      .o_phase_read_free              (phase_read_free),
+      .o_phase_read_slots             (phase_read_slots),
+      .o_phase_read_bad               (phase_read_bad),
+      .i_fallback_read_valid          (grant_onu_read),
+      .i_fallback_read_onu            (grant_onu_index),
+      .o_fallback_read_entry          (grant_onu_entry),
+      .o_fallback_read_bad            (grant_onu_bad),
+      .i_live_read_valid              (live_read_valid),
+      .i_live_read_port               (live_read_port),
+      .i_live_read_onu                (live_read_onu),
+      .o_live_read_data               (live_read_data),
+      .i_ranging_write_valid          (live_write_valid),
+      .o_ranging_write_ready          (ranging_write_ready),
+      .i_ranging_write_onu            (live_write_onu),
+      .i_ranging_write_eqd            (live_write_eqd),
+      .i_ranging_write_ranged         (live_write_ranged),
+      .i_wake_write_valid             (wake_write_valid),
+      .o_wake_write_ready             (wake_write_ready),
+      .i_wake_write_onu               (wake_write_onu),
+      .i_wake_write_awake             (wake_write_awake),
+      .i_power_read_valid             (power_onu_read),
+      .o_power_read_ready             (power_onu_ready),
+      .i_power_read_port              (power_onu_port),
+      .i_power_read_onu               (power_onu_index),
+      .o_power_read_entry             (power_onu_entry),
+      .o_power_read_bad               (power_onu_bad),
+      .o_power_read_live              (power_onu_live),
+      .o_ranging_command_valid        (ranging_command_valid),
+      .i_ranging_command_ready        (command_ready),
+      .o_ranging_command_onu          (ranging_command_onu),
+      .i_ranging_result               (ranging_result),
+      .i_event                        (port_events),
+      .i_malformed_hint               (hint_malformed),
+      .o_host_read_valid              (host_read_valid),
+      .o_host_read_target             (host_read_target),
+      .o_host_read_port               (host_read_port),
+      .o_host_read_index              (host_read_index),
+      .o_host_read_word               (host_read_word),
+      .i_host_read_done               (host_read_done),
+      .i_host_read_data               (host_read_data),
+      .i_host_read_error              (host_read_error),
+      .o_activity_clear               (activity_clear),
+      .o_scrub_interval               (scrub_interval),
+      .o_scrub_interval_write         (scrub_interval_write),
+      .i_scrub_slot                   (scrub_slot),
+      .o_inject_valid                 (inject_valid),
+      .o_inject_instance              (inject_instance),
+      .o_inject_word                  (inject_word),
+      .o_inject_lane                  (inject_lane),
+      .o_inject_first                 (inject_first),
+      .o_inject_second                (inject_second),
+      .o_inject_two                   (inject_two),
+      .i_solver_inject_done           (inject_done[OWNER_SOLVER]),
+      .i_solver_ecc_corrected         (ecc_corrected[OWNER_SOLVER]),
+      .i_solver_ecc_uncorrectable     (ecc_uncorrectable[OWNER_SOLVER]),
+      .i_solver_ecc_first_valid       (ecc_first_valid[OWNER_SOLVER]),
+      .i_solver_ecc_first_instance    (ecc_first_instance[OWNER_SOLVER]),
+      .i_solver_ecc_first_word        (ecc_first_word[OWNER_SOLVER]),
+      .i_solver_ecc_first_lane        (ecc_first_lane[OWNER_SOLVER]),
+      .i_solver_scrub_writes          (scrub_writes[OWNER_SOLVER]),
+      .i_credit_inject_done           (inject_done[OWNER_CREDIT]),
+      .i_credit_ecc_corrected         (ecc_corrected[OWNER_CREDIT]),
+      .i_credit_ecc_uncorrectable     (ecc_uncorrectable[OWNER_CREDIT]),
+      .i_credit_ecc_first_valid       (ecc_first_valid[OWNER_CREDIT]),
+      .i_credit_ecc_first_instance    (ecc_first_instance[OWNER_CREDIT]),
+      .i_credit_ecc_first_word        (ecc_first_word[OWNER_CREDIT]),
+      .i_credit_ecc_first_lane        (ecc_first_lane[OWNER_CREDIT]),
+      .i_credit_scrub_writes          (scrub_writes[OWNER_CREDIT]),
+      .i_ingress_inject_done          (inject_done[OWNER_INGRESS]),
+      .i_ingress_ecc_corrected        (ecc_corrected[OWNER_INGRESS]),
+      .i_ingress_ecc_uncorrectable    (ecc_uncorrectable[OWNER_INGRESS]),
+      .i_ingress_ecc_first_valid      (ecc_first_valid[OWNER_INGRESS]),
+      .i_ingress_ecc_first_instance   (ecc_first_instance[OWNER_INGRESS]),
+      .i_ingress_ecc_first_word       (ecc_first_word[OWNER_INGRESS]),
+      .i_ingress_ecc_first_lane       (ecc_first_lane[OWNER_INGRESS]),
+      .i_ingress_scrub_writes         (scrub_writes[OWNER_INGRESS]),
+      .i_monitor_inject_done          (inject_done[OWNER_MONITOR]),
+      .i_monitor_ecc_corrected        (ecc_corrected[OWNER_MONITOR]),
+      .i_monitor_ecc_uncorrectable    (ecc_uncorrectable[OWNER_MONITOR]),
+      .i_monitor_ecc_first_valid      (ecc_first_valid[OWNER_MONITOR]),
+      .i_monitor_ecc_first_instance   (ecc_first_instance[OWNER_MONITOR]),
+      .i_monitor_ecc_first_word       (ecc_first_word[OWNER_MONITOR]),
+      .i_monitor_ecc_first_lane       (ecc_first_lane[OWNER_MONITOR]),
+      .i_monitor_scrub_writes         (scrub_writes[OWNER_MONITOR]),
+      .i_grant_inject_done            (inject_done[OWNER_GRANT]),
+      .i_grant_ecc_corrected          (ecc_corrected[OWNER_GRANT]),
+      .i_grant_ecc_uncorrectable      (ecc_uncorrectable[OWNER_GRANT]),
+      .i_grant_ecc_first_valid        (ecc_first_valid[OWNER_GRANT]),
+      .i_grant_ecc_first_instance     (ecc_first_instance[OWNER_GRANT]),
+      .i_grant_ecc_first_word         (ecc_first_word[OWNER_GRANT]),
+      .i_grant_ecc_first_lane         (ecc_first_lane[OWNER_GRANT]),
+      .i_grant_scrub_writes           (scrub_writes[OWNER_GRANT]),
+      .i_supervisor_inject_done       (inject_done[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_corrected     (ecc_corrected[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_uncorrectable (ecc_uncorrectable[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_valid   (ecc_first_valid[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_instance(ecc_first_instance[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_word    (ecc_first_word[OWNER_SUPERVISOR]),
+      .i_supervisor_ecc_first_lane    (ecc_first_lane[OWNER_SUPERVISOR]),
+      .i_supervisor_scrub_writes      (scrub_writes[OWNER_SUPERVISOR])
   );
 
   // ===========================================================================
@@ -603,6 +718,7 @@ module gdb_top
       .i_host_read_word    (host_read_word),
       .o_host_read_done    (occupancy_read_done),
       .o_host_read_data    (occupancy_read_data),
+      .o_host_read_error   (occupancy_read_error),
       .o_written_valid     (written_valid),
       .o_written_onu       (written_onu),
       .o_written_occupancy (written_occupancy),
@@ -611,7 +727,24 @@ module gdb_top
       .o_hint_dropped      (hint_dropped),
       .o_active            (ingress_active),
       .o_ram_active        (ingress_ram_active),
-      .o_init_done         (ingress_init_done)
+      .o_init_done         (ingress_init_done),
+      .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_INGRESS]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_INGRESS]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_INGRESS]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_INGRESS]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_INGRESS]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_INGRESS]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_INGRESS]),
+      .o_scrub_writes      (scrub_writes[OWNER_INGRESS])
   );
 
   // ===========================================================================
@@ -624,34 +757,54 @@ module gdb_top
       .PORTS (NUM_PORTS),
       .ALLOCS(ALLOCS_PER_PORT)
   ) u_credit (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_enable         (credit_enable),
-      .i_sleep_credit   (sleep_credit),
-      .i_frame_status   (frame_status),
-      .i_lookup_valid   (entitle_request),
-      .i_lookup_port    (PORT_W'(entitle_port)),
-      .i_lookup_alloc   (entitle_alloc),
-      .o_entitle_valid  (entitle_valid),
-      .o_entitle_port   (entitle_answer_port),
-      .o_entitle_alloc  (entitle_answer_alloc),
-      .o_entitle        (entitlement),
-      .i_debit_valid    (debit_valid),
-      .o_debit_ready    (debit_ready),
-      .i_debit_port     (PORT_W'(debit_port)),
-      .i_debit          (debit),
-      .o_sla_read       (sla_read),
-      .o_sla_read_port  (sla_read_port),
-      .o_sla_read_alloc (sla_read_alloc),
-      .i_sla_read_entry (sla_read_data),
-      .i_host_read_valid(host_read_valid && (host_read_target == TARGET_CREDIT)),
-      .i_host_read_port (host_read_port),
-      .i_host_read_alloc(host_read_index),
-      .i_host_read_word (host_read_word),
-      .o_host_read_done (credit_read_done),
-      .o_host_read_data (credit_read_data),
-      .o_active         (credit_active),
-      .o_init_done      (credit_init_done)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_enable            (credit_enable),
+      .i_sleep_credit      (sleep_credit),
+      .i_frame_status      (frame_status),
+      .i_lookup_valid      (entitle_request),
+      .i_lookup_port       (PORT_W'(entitle_port)),
+      .i_lookup_alloc      (entitle_alloc),
+      .o_entitle_valid     (entitle_valid),
+      .o_entitle_port      (entitle_answer_port),
+      .o_entitle_alloc     (entitle_answer_alloc),
+      .o_entitle           (entitlement),
+      .o_entitle_bad       (entitle_bad),
+      .i_debit_valid       (debit_valid),
+      .o_debit_ready       (debit_ready),
+      .i_debit_port        (PORT_W'(debit_port)),
+      .i_debit             (debit),
+      .o_sla_read          (sla_read),
+      .o_sla_read_port     (sla_read_port),
+      .o_sla_read_alloc    (sla_read_alloc),
+      .i_sla_read_entry    (sla_read_data),
+      .i_sla_read_bad      (sla_read_bad),
+      .i_host_read_valid   (host_read_valid && (host_read_target == TARGET_CREDIT)),
+      .i_host_read_port    (host_read_port),
+      .i_host_read_alloc   (host_read_index),
+      .i_host_read_word    (host_read_word),
+      .o_host_read_done    (credit_read_done),
+      .o_host_read_data    (credit_read_data),
+      .o_host_read_error   (credit_read_error),
+      .o_active            (credit_active),
+      .o_init_done         (credit_init_done),
+      .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_CREDIT]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_CREDIT]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_CREDIT]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_CREDIT]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_CREDIT]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_CREDIT]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_CREDIT]),
+      .o_scrub_writes      (scrub_writes[OWNER_CREDIT])
   );
 
   // ===========================================================================
@@ -670,66 +823,87 @@ module gdb_top
       .LIST_SIZE(GRANTS_PER_LIST),
       .PROFILES (PROFILES_PER_PORT)
   ) u_solver (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_enable           (solver_enable),
-      .o_active           (solver_active),
-      .i_frame_status     (frame_status),
-      .i_port_cfg         (port_cfg),
-      .i_profiles         (profiles),
-      .i_assured_allocs   (assured_allocs),
-      .o_phase_read_valid (phase_read),
-      .o_phase_read_port  (phase_read_port),
-      .o_phase_read_frame (phase_read_frame),
-      .i_phase_read_free  (phase_read_free),
-      .i_phase_read_slots (phase_read_slots),
-      .o_onu_read_valid   (solver_onu_read),
-      .o_onu_read_port    (solver_onu_read_port),
-      .o_onu_read_index   (solver_onu_read_index),
-      .i_onu_entry        (onu_read_data[0]),
-      .i_onu_live         (live_read_data[READ_SOLVER]),
-      .i_discovery_open   (discovery_open),
-      .o_walk_start       (walk_start),
-      .o_walk_start_port  (walk_start_port),
-      .i_walk_valid       (walk_valid),
-      .i_walk_entry       (walk_entry),
-      .i_walk_empty       (walk_empty),
-      .o_decision_valid   (decision_valid),
-      .o_decision         (decision),
-      .o_writeback_valid  (writeback_valid),
-      .i_writeback_ready  (writeback_ready),
-      .o_writeback        (writeback),
-      .o_writeback_port   (writeback_port),
-      .o_rotation_valid   (rotation_valid),
-      .i_rotation_ready   (rotation_ready),
-      .o_rotation_port    (rotation_port),
-      .o_rotation_left_out(rotation_left_out),
-      .o_rotation_onu     (rotation_onu),
-      .o_rotation_alloc   (rotation_alloc),
-      .o_entitle_valid    (entitle_request),
-      .o_entitle_port     (entitle_port),
-      .o_entitle_alloc    (entitle_alloc),
-      .i_entitlement      (entitlement),
-      .o_debit_valid      (debit_valid),
-      .i_debit_ready      (debit_ready),
-      .o_debit            (debit),
-      .o_debit_port       (debit_port),
-      .o_estimate_valid   (estimate_valid),
-      .o_estimate_port    (estimate_port),
-      .o_estimate_alloc   (estimate_alloc),
-      .i_estimate         (estimate),
-      .i_settled          (monitor_settled),
-      .o_record_valid     (record_valid),
-      .i_record_ready     (record_ready),
-      .o_record           (record),
-      .o_record_port      (record_port),
-      .i_list_done        (list_done),
-      .i_list_done_port   (PORT_INDEX_W'(list_done_port)),
-      .i_abandon          (abandon),
-      .o_busy             (solver_busy),
-      .o_solve_busy       (solve_busy),
-      .o_gather_busy      (gather_busy),
-      .o_done             (solver_done)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_enable            (solver_enable),
+      .o_active            (solver_active),
+      .i_frame_status      (frame_status),
+      .i_port_cfg          (port_cfg),
+      .i_profiles          (profiles),
+      .i_assured_allocs    (assured_allocs),
+      .o_phase_read_valid  (phase_read),
+      .o_phase_read_port   (phase_read_port),
+      .o_phase_read_frame  (phase_read_frame),
+      .i_phase_read_free   (phase_read_free),
+      .i_phase_read_slots  (phase_read_slots),
+      .i_phase_read_bad    (phase_read_bad),
+      .o_onu_read_valid    (solver_onu_read),
+      .o_onu_read_port     (solver_onu_read_port),
+      .o_onu_read_index    (solver_onu_read_index),
+      .i_onu_entry         (onu_read_data[0]),
+      .i_onu_read_bad      (onu_read_bad[0]),
+      .i_onu_live          (live_read_data[READ_SOLVER]),
+      .i_discovery_open    (discovery_open),
+      .o_walk_start        (walk_start),
+      .o_walk_start_port   (walk_start_port),
+      .i_walk_valid        (walk_valid),
+      .i_walk_entry        (walk_entry),
+      .i_walk_empty        (walk_empty),
+      .o_decision_valid    (decision_valid),
+      .o_decision          (decision),
+      .o_writeback_valid   (writeback_valid),
+      .i_writeback_ready   (writeback_ready),
+      .o_writeback         (writeback),
+      .o_writeback_port    (writeback_port),
+      .o_rotation_valid    (rotation_valid),
+      .i_rotation_ready    (rotation_ready),
+      .o_rotation_port     (rotation_port),
+      .o_rotation_left_out (rotation_left_out),
+      .o_rotation_onu      (rotation_onu),
+      .o_rotation_alloc    (rotation_alloc),
+      .o_entitle_valid     (entitle_request),
+      .o_entitle_port      (entitle_port),
+      .o_entitle_alloc     (entitle_alloc),
+      .i_entitlement       (entitlement),
+      .i_entitle_bad       (entitle_bad),
+      .o_debit_valid       (debit_valid),
+      .i_debit_ready       (debit_ready),
+      .o_debit             (debit),
+      .o_debit_port        (debit_port),
+      .o_estimate_valid    (estimate_valid),
+      .o_estimate_port     (estimate_port),
+      .o_estimate_alloc    (estimate_alloc),
+      .i_estimate          (estimate),
+      .o_estimate_used     (estimate_used),
+      .i_settled           (monitor_settled),
+      .o_record_valid      (record_valid),
+      .i_record_ready      (record_ready),
+      .o_record            (record),
+      .o_record_port       (record_port),
+      .i_list_done         (list_done),
+      .i_list_done_port    (PORT_INDEX_W'(list_done_port)),
+      .i_abandon           (abandon),
+      .o_busy              (solver_busy),
+      .o_solve_busy        (solve_busy),
+      .o_gather_busy       (gather_busy),
+      .o_done              (solver_done),
+      .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_SOLVER]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_SOLVER]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_SOLVER]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_SOLVER]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_SOLVER]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_SOLVER]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_SOLVER]),
+      .o_scrub_writes      (scrub_writes[OWNER_SOLVER])
   );
 
   // ===========================================================================
@@ -762,10 +936,12 @@ module gdb_top
       .o_window_read_port (placer_window_port),
       .o_window_read_index(placer_window_index),
       .i_window_entry     (window_read_data),
+      .i_window_read_bad  (window_read_bad),
       .o_onu_read         (placer_onu_read),
       .o_onu_read_port    (placer_onu_port),
       .o_onu_read_index   (placer_onu_index),
       .i_onu_entry        (onu_read_data[1]),
+      .i_onu_read_bad     (onu_read_bad[1]),
       .i_onu_live         (live_read_data[READ_PLACER]),
       .o_hint_read        (hint_read),
       .o_hint_read_port   (hint_read_port),
@@ -818,6 +994,7 @@ module gdb_top
       .o_onu_read           (grant_onu_read),
       .o_onu_read_index     (grant_onu_index),
       .i_onu_entry          (grant_onu_entry),
+      .i_onu_read_bad       (grant_onu_bad),
       .i_onu_live           (grant_onu_live),
       .o_grant_valid        (o_grant_valid),
       .i_grant_ready        (i_grant_ready),
@@ -830,7 +1007,24 @@ module gdb_top
       .o_supervisor_entry   (supervisor_entry),
       .o_current            (list_current),
       .o_previous           (list_previous),
-      .o_busy               (grant_busy)
+      .o_busy               (grant_busy),
+      .i_scrub_slot         (scrub_slot),
+      .i_scrub_start        (scrub_start),
+      .i_inject_valid       (inject_valid),
+      .i_inject_instance    (inject_instance),
+      .i_inject_word        (inject_word),
+      .i_inject_lane        (inject_lane),
+      .i_inject_first       (inject_first),
+      .i_inject_second      (inject_second),
+      .i_inject_two         (inject_two),
+      .o_inject_done        (inject_done[OWNER_GRANT]),
+      .o_ecc_corrected      (ecc_corrected[OWNER_GRANT]),
+      .o_ecc_uncorrectable  (ecc_uncorrectable[OWNER_GRANT]),
+      .o_ecc_first_valid    (ecc_first_valid[OWNER_GRANT]),
+      .o_ecc_first_instance (ecc_first_instance[OWNER_GRANT]),
+      .o_ecc_first_word     (ecc_first_word[OWNER_GRANT]),
+      .o_ecc_first_lane     (ecc_first_lane[OWNER_GRANT]),
+      .o_scrub_writes       (scrub_writes[OWNER_GRANT])
   );
 
   // ===========================================================================
@@ -878,56 +1072,61 @@ module gdb_top
       .ALLOCS_PER_PORT(ALLOCS_PER_PORT),
       .GRANTS_PER_LIST(GRANTS_PER_LIST)
   ) u_power (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_frame_status       (frame_status),
-      .i_port_cfg           (port_cfg),
-      .i_written_valid      (written_valid),
-      .i_written_onu        (written_onu),
-      .i_written_occupancy  (written_occupancy),
-      .i_list_complete      (list_complete),
-      .i_abandon            (abandon),
-      .o_wake_write_valid   (wake_write_valid),
-      .i_wake_write_ready   (wake_write_ready),
-      .o_wake_write_onu     (wake_write_onu),
-      .o_wake_write_awake   (wake_write_awake),
-      .o_live_hold          (live_hold),
-      .o_onu_read_valid     (power_onu_read),
-      .i_onu_read_ready     (power_onu_ready),
-      .o_onu_read_port      (power_onu_port),
-      .o_onu_read_onu       (power_onu_index),
-      .i_onu_read_entry     (power_onu_entry),
-      .i_onu_read_live      (power_onu_live),
-      .i_solver_active      (solver_active),
-      .i_credit_active      (credit_active),
-      .i_ingress_active     (ingress_active),
-      .i_ingress_ram_active (ingress_ram_active),
-      .i_monitor_active     (monitor_active),
-      .i_placer_active      (placer_busy),
-      .i_grant_active       (grant_busy),
-      .i_supervisor_active  (supervisor_active),
-      .i_commit_active      (commit_active),
-      .i_shadow_access      (shadow_access),
-      .o_solver_enable      (solver_enable),
-      .o_credit_enable      (credit_enable),
-      .o_ingress_enable     (ingress_enable),
-      .o_monitor_enable     (monitor_enable),
-      .o_placer_enable      (placer_enable),
-      .o_grant_enable       (grant_enable),
-      .o_supervisor_enable  (supervisor_enable),
-      .o_sleep_occupancy    (sleep_occupancy),
-      .o_sleep_credit       (sleep_credit),
-      .o_sleep_estimate     (sleep_estimate),
-      .o_sleep_work         (sleep_work),
-      .o_sleep_active_tables(sleep_active_tables),
-      .o_sleep_shadow_tables(sleep_shadow_tables),
-      .o_sleep_lists        (sleep_lists),
-      .o_sleep_supervisor   (sleep_supervisor),
-      .i_activity_clear     (activity_clear),
-      .i_host_read_valid    (host_read_valid && (host_read_target == TARGET_ACTIVITY)),
-      .i_host_read_index    (ACTIVITY_INDEX_W'(host_read_index)),
-      .o_host_read_done     (activity_read_done),
-      .o_host_read_data     (activity_read_data)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_frame_status        (frame_status),
+      .i_port_cfg            (port_cfg),
+      .i_written_valid       (written_valid),
+      .i_written_onu         (written_onu),
+      .i_written_occupancy   (written_occupancy),
+      .i_list_complete       (list_complete),
+      .i_abandon             (abandon),
+      .o_wake_write_valid    (wake_write_valid),
+      .i_wake_write_ready    (wake_write_ready),
+      .o_wake_write_onu      (wake_write_onu),
+      .o_wake_write_awake    (wake_write_awake),
+      .o_live_hold           (live_hold),
+      .o_onu_read_valid      (power_onu_read),
+      .i_onu_read_ready      (power_onu_ready),
+      .o_onu_read_port       (power_onu_port),
+      .o_onu_read_onu        (power_onu_index),
+      .i_onu_read_entry      (power_onu_entry),
+      .i_onu_read_live       (power_onu_live),
+      .i_solver_active       (solver_active),
+      .i_credit_active       (credit_active),
+      .i_ingress_active      (ingress_active),
+      .i_ingress_ram_active  (ingress_ram_active),
+      .i_monitor_active      (monitor_active),
+      .i_placer_active       (placer_busy),
+      .i_grant_active        (grant_busy),
+      .i_supervisor_active   (supervisor_active),
+      .i_commit_active       (commit_active),
+      .i_shadow_access       (shadow_access),
+      .i_scrub_interval      (scrub_interval),
+      .i_scrub_interval_write(scrub_interval_write),
+      .i_onu_read_bad        (power_onu_bad),
+      .o_scrub_slot          (scrub_slot),
+      .o_scrub_start         (scrub_start),
+      .o_solver_enable       (solver_enable),
+      .o_credit_enable       (credit_enable),
+      .o_ingress_enable      (ingress_enable),
+      .o_monitor_enable      (monitor_enable),
+      .o_placer_enable       (placer_enable),
+      .o_grant_enable        (grant_enable),
+      .o_supervisor_enable   (supervisor_enable),
+      .o_sleep_occupancy     (sleep_occupancy),
+      .o_sleep_credit        (sleep_credit),
+      .o_sleep_estimate      (sleep_estimate),
+      .o_sleep_work          (sleep_work),
+      .o_sleep_active_tables (sleep_active_tables),
+      .o_sleep_shadow_tables (sleep_shadow_tables),
+      .o_sleep_lists         (sleep_lists),
+      .o_sleep_supervisor    (sleep_supervisor),
+      .i_activity_clear      (activity_clear),
+      .i_host_read_valid     (host_read_valid && (host_read_target == TARGET_ACTIVITY)),
+      .i_host_read_index     (ACTIVITY_INDEX_W'(host_read_index)),
+      .o_host_read_done      (activity_read_done),
+      .o_host_read_data      (activity_read_data)
   );
 
   // ===========================================================================
@@ -960,6 +1159,7 @@ module gdb_top
       .i_lookup_port       (PORT_W'(estimate_port)),
       .i_lookup_alloc      (estimate_alloc),
       .o_lookup_estimate   (estimate),
+      .i_lookup_used       (estimate_used),
       .o_activate_valid    (activate_valid),
       .i_activate_ready    (activate_ready),
       .o_activate_port     (activate_port),
@@ -968,7 +1168,25 @@ module gdb_top
       .i_host_read_port    (host_read_port),
       .i_host_read_alloc   (host_read_index),
       .o_host_read_done    (estimate_read_done),
-      .o_host_read_data    (estimate_read_data)
+      .o_host_read_data    (estimate_read_data),
+      .o_host_read_error   (estimate_read_error),
+      .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_MONITOR]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_MONITOR]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_MONITOR]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_MONITOR]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_MONITOR]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_MONITOR]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_MONITOR]),
+      .o_scrub_writes      (scrub_writes[OWNER_MONITOR])
   );
 
   // ===========================================================================
@@ -1012,12 +1230,30 @@ module gdb_top
       .i_host_read_word    (host_read_word),
       .o_host_read_done    (supervisor_read_done),
       .o_host_read_data    (supervisor_read_data),
+      .o_host_read_error   (supervisor_read_error),
       .i_usage_error       (usage_error),
       .i_ranging_error     (ranging_error),
       .o_lost              (burst_lost),
       .o_late              (burst_late),
       .o_rogue             (burst_rogue),
-      .o_event_error       (burst_event_error)
+      .o_event_error       (burst_event_error),
+      .i_scrub_slot        (scrub_slot),
+      .i_scrub_start       (scrub_start),
+      .i_inject_valid      (inject_valid),
+      .i_inject_instance   (inject_instance),
+      .i_inject_word       (inject_word),
+      .i_inject_lane       (inject_lane),
+      .i_inject_first      (inject_first),
+      .i_inject_second     (inject_second),
+      .i_inject_two        (inject_two),
+      .o_inject_done       (inject_done[OWNER_SUPERVISOR]),
+      .o_ecc_corrected     (ecc_corrected[OWNER_SUPERVISOR]),
+      .o_ecc_uncorrectable (ecc_uncorrectable[OWNER_SUPERVISOR]),
+      .o_ecc_first_valid   (ecc_first_valid[OWNER_SUPERVISOR]),
+      .o_ecc_first_instance(ecc_first_instance[OWNER_SUPERVISOR]),
+      .o_ecc_first_word    (ecc_first_word[OWNER_SUPERVISOR]),
+      .o_ecc_first_lane    (ecc_first_lane[OWNER_SUPERVISOR]),
+      .o_scrub_writes      (scrub_writes[OWNER_SUPERVISOR])
   );
 
   // ===========================================================================

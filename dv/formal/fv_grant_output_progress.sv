@@ -126,6 +126,7 @@ module fv_grant_output_progress
       .o_onu_read           (onu_read),
       .o_onu_read_index     (onu_read_index),
       .i_onu_entry          (i_onu_entry),
+      .i_onu_read_bad       ('0),
       .i_onu_live           (i_onu_live),
       .o_grant_valid        (grant_valid),
       .i_grant_ready        (i_grant_ready),
@@ -138,7 +139,24 @@ module fv_grant_output_progress
       .o_supervisor_entry   (supervisor_entry),
       .o_current            (current),
       .o_previous           (previous),
-      .o_busy               (busy)
+      .o_busy               (busy),
+      .i_scrub_slot         (1'b0),
+      .i_scrub_start        (1'b0),
+      .i_inject_valid       (1'b0),
+      .i_inject_instance    ('0),
+      .i_inject_word        ('0),
+      .i_inject_lane        ('0),
+      .i_inject_first       ('0),
+      .i_inject_second      ('0),
+      .i_inject_two         (1'b0),
+      .o_inject_done        (),
+      .o_ecc_corrected      (),
+      .o_ecc_uncorrectable  (),
+      .o_ecc_first_valid    (),
+      .o_ecc_first_instance (),
+      .o_ecc_first_word     (),
+      .o_ecc_first_lane     (),
+      .o_scrub_writes       ()
   );
 
   // ===========================================================================
@@ -184,6 +202,7 @@ module fv_grant_output_progress
   // writes entries with the fallback mark clear.
   always_comb begin
     assume (!i_solve_start || (32'(i_solve_port) < PORTS));
+    assume (!i_solve_start || !u_grant_output.init_active);
     assume (!i_list_write || (32'(i_list_write_port) < PORTS));
     assume (!i_list_done || (32'(i_list_done_port) < PORTS));
     assume (!i_list_done || (32'(i_list_done_count) <= LIST_ENTRIES));
@@ -245,6 +264,9 @@ module fv_grant_output_progress
       assume (32'(ready_low_r) < READY_GAP - 1 || i_grant_ready[port]);
       assume (!(supervisor_read_r && i_supervisor_read[port]));
       assume (!CHECK_OFFER || !i_supervisor_read[port]);
+      // Every port is disabled during the initialization sweep, because no
+      // commit can enable one before it ends (specification, section 11.7)
+      assume (!u_grant_output.init_active || !i_in_sync[port]);
     end
 
     // =========================================================================

@@ -18,6 +18,7 @@ module fv_placer_overlap
     parameter  bit          HELPERS      = 1'b0,
     parameter  bit          HAZARD       = 1'b0,
     parameter  bit          HELPERS_ASSUMED = 1'b0,
+    parameter  bit          CHECK_BAD    = 1'b0,
     parameter  int unsigned VALUE_W      = 6,
     parameter  int unsigned RECORD_W     = 4,
     parameter  int unsigned OVERHEAD_0   = 2,
@@ -42,6 +43,11 @@ module fv_placer_overlap
     input onu_entry_t                                               i_onu_entry,
     input onu_live_t                                                i_onu_live,
     input logic          [  WORD_W-1:0]                             i_hint_words,
+    // Read-bad flags of any read in any cycle, with the data of a bad read
+    // left free
+    input logic                                                     i_window_read_bad,
+    input window_entry_t                                            i_window_bad_entry,
+    input logic                                                     i_onu_read_bad,
     input logic                                                     i_list_write_ready,
     // New configuration, taken only while the placer is idle. Values are
     // narrow, so that the frame of FRAME words bounds every sum.
@@ -124,10 +130,12 @@ module fv_placer_overlap
       .o_window_read_port (window_read_port),
       .o_window_read_index(window_read_index),
       .i_window_entry     (window_entry),
+      .i_window_read_bad  (i_window_read_bad),
       .o_onu_read         (onu_read),
       .o_onu_read_port    (onu_read_port),
       .o_onu_read_index   (onu_read_index),
       .i_onu_entry        (onu_entry),
+      .i_onu_read_bad     (i_onu_read_bad),
       .i_onu_live         (i_onu_live),
       .o_hint_read        (hint_read),
       .o_hint_read_port   (hint_read_port),
@@ -224,13 +232,16 @@ module fv_placer_overlap
     end
   end
 
-  assign window_entry = windows_r[window_address_r[PORT_SEL_W+WINDOW_SEL_W-1:WINDOW_SEL_W]]
+  assign window_entry = i_window_read_bad ? i_window_bad_entry :
+      windows_r[window_address_r[PORT_SEL_W+WINDOW_SEL_W-1:WINDOW_SEL_W]]
       [window_address_r[WINDOW_SEL_W-1:0]];
 
   always_comb begin
     onu_entry = i_onu_entry;
-    onu_entry.profile = onu_profiles_r[onu_address_r[PORT_SEL_W+ONU_SEL_W-1:ONU_SEL_W]]
-        [onu_address_r[ONU_SEL_W-1:0]];
+    if (!i_onu_read_bad) begin
+      onu_entry.profile = onu_profiles_r[onu_address_r[PORT_SEL_W+ONU_SEL_W-1:ONU_SEL_W]]
+          [onu_address_r[ONU_SEL_W-1:0]];
+    end
   end
 
   function automatic logic [SUM_W-1:0] overhead_of(int unsigned port,
@@ -590,6 +601,111 @@ module fv_placer_overlap
   end
 
   // ===========================================================================
+  // Window words read bad in the solve
+  // ===========================================================================
+
+  // A window read returns its data in the next enabled cycle, and its bad
+  // flag is taken there from the port, not from what the walk does with it.
+  // A read issued with an abandon of the solve's port counts for nothing. The
+  // span of an enabled window stays that of its table entry, whatever the
+  // read held.
+  logic                read_wait_r;
+  logic                read_returns_bad;
+  logic [WINDOW_W-1:0] read_index;
+  logic [ WINDOWS-1:0] read_bad_r;
+  logic [ WINDOWS-1:0] bad_span;
+
+  assign read_returns_bad = i_enable && read_wait_r && i_window_read_bad;
+  assign read_index       = WINDOW_W'(window_address_r[WINDOW_SEL_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_wait_r <= 1'b0;
+    end else if (i_enable) begin
+      read_wait_r <= window_read && !i_abandon[port_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin || (i_enable && u_placer.u_windows.i_start)) begin
+      read_bad_r <= '0;
+    end else if (read_returns_bad) begin
+      read_bad_r[WINDOW_SEL_W'(read_index)] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      bad_span[window] = read_bad_r[window] && windows_r[port_r][window].enable;
+    end
+  end
+
+  function automatic logic clear_of_bad(logic [SUM_W-1:0] first, logic [SUM_W-1:0] last);
+    logic clear;
+    clear = 1'b1;
+    for (int window = 0; window < WINDOWS; window++) begin
+      if (bad_span[window] && (last > SUM_W'(windows_r[port_r][window].start))
+          && (first < SUM_W'(windows_r[port_r][window].start)
+                      + SUM_W'(windows_r[port_r][window].size))) begin
+        clear = 1'b0;
+      end
+    end
+    return clear;
+  endfunction
+
+  // Gap of a window whose word read bad, from the end of the readable enabled
+  // window before it to the start of the readable enabled window after it.
+  // A window not read yet counts as readable, so a gap grows as later words
+  // read bad.
+  logic [WINDOWS-1:0][SUM_W-1:0] gap_low;
+  logic [WINDOWS-1:0][SUM_W-1:0] gap_high;
+
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      gap_low[window]  = '0;
+      gap_high[window] = SUM_W'(FRAME);
+      for (int other = 0; other < window; other++) begin
+        if (windows_r[port_r][other].enable && !read_bad_r[other]) begin
+          gap_low[window] = SUM_W'(windows_r[port_r][other].start)
+              + SUM_W'(windows_r[port_r][other].size);
+        end
+      end
+      for (int other = WINDOWS - 1; other > window; other--) begin
+        if (windows_r[port_r][other].enable && !read_bad_r[other]) begin
+          gap_high[window] = SUM_W'(windows_r[port_r][other].start);
+        end
+      end
+    end
+  end
+
+  function automatic logic clear_of_gaps(logic [SUM_W-1:0] first, logic [SUM_W-1:0] last);
+    logic clear;
+    clear = 1'b1;
+    for (int window = 0; window < WINDOWS; window++) begin
+      if (read_bad_r[window] && (last > gap_low[window]) && (first < gap_high[window])) begin
+        clear = 1'b0;
+      end
+    end
+    return clear;
+  endfunction
+
+  function automatic logic free_of_gaps(logic [SUM_W-1:0] first, logic [SUM_W-1:0] last);
+    return (first >= last) || clear_of_gaps(first, last);
+  endfunction
+
+  function automatic logic past_bad_span(logic [SUM_W-1:0] first);
+    logic past;
+    past = 1'b0;
+    for (int window = 0; window < WINDOWS; window++) begin
+      if (bad_span[window] && (first >= SUM_W'(windows_r[port_r][window].start)
+                                        + SUM_W'(windows_r[port_r][window].size))) begin
+        past = 1'b1;
+      end
+    end
+    return past;
+  endfunction
+
+  // ===========================================================================
   // Proof obligations
   // ===========================================================================
 
@@ -617,7 +733,7 @@ module fv_placer_overlap
 
   always_comb begin
     for (int window = 0; window < WINDOWS; window++) begin
-      windows_expected[window] = windows_r[port_r][window].enable;
+      windows_expected[window] = windows_r[port_r][window].enable && !read_bad_r[window];
     end
   end
 
@@ -655,6 +771,22 @@ module fv_placer_overlap
         end
       end
 
+      // No entry from a bad window word, and nothing over the span of an
+      // enabled window whose word read bad, due in the frame or not
+      if (CHECK_BAD) begin
+        if (write_take && (grant.kind == GRANT_WINDOW)) begin
+          assert (!read_bad_r[WINDOW_SEL_W'(list_write_entry.window)]);
+        end
+        if (write_take && occupies) begin
+          assert (clear_of_bad(occupied_start, occupied_end));
+        end
+        // Bursts and windows also keep out of the whole gap around such a
+        // word, where only the open discovery windows may lie
+        if (write_take && occupies && (grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+          assert (clear_of_gaps(occupied_start, occupied_end));
+        end
+      end
+
       if (CHECK_LIST) begin
         // Each window and open discovery window once
         if (write_take && (grant.kind == GRANT_WINDOW)) begin
@@ -684,6 +816,11 @@ module fv_placer_overlap
       cover (list_done && (writes_r == 8'(LIST_ENTRIES)));
       cover (list_done && (writes_r == 8'(LIST_ENTRIES)) && (full_lists_r == 2'd1));
       cover (write_take && occupies && (last_end_r != '0) && (grant.kind == GRANT_DYNAMIC));
+
+      // A complete list of a solve that read a bad enabled window, and a burst
+      // placed past the span of such a window
+      cover (list_done && (bad_span != '0) && (writes_r >= 8'd2));
+      cover (write_take && (grant.kind == GRANT_DYNAMIC) && past_bad_span(occupied_start));
 
       // Under the free capacity of the solve nothing is cut off at the
       // frame end.
@@ -725,6 +862,7 @@ module fv_placer_overlap
     logic [SIZE_W-1:0]    header;
     logic [EQD_W-1:0]     offset;
     logic [PROFILE_W-1:0] profile;
+    logic                 bad;
   } fv_staged_t;
 
   typedef struct packed {
@@ -732,6 +870,7 @@ module fv_placer_overlap
     logic [SIZE_W-1:0] span_start;
     logic [SIZE_W:0]   span_end;
     logic              blocking;
+    logic              has_entry;
   } fv_item_t;
 
   // One window or discovery item of the walk, in list terms
@@ -808,6 +947,8 @@ module fv_placer_overlap
   // ---------------------------------------------------------------------------
 
   walk_item_t [CHAIN-1:0] chain;
+  logic       [CHAIN-1:0] chain_entry;
+  logic       [CHAIN-1:0] chain_gap;
   logic                   chain_valid;
   walk_item_t [CHAIN-1:0] chain_expected;
   fv_item_t   [ITEM_DEPTH-1:0] item_slots;
@@ -846,6 +987,8 @@ module fv_placer_overlap
 
     chain_valid = 1'b0;
     for (int age = 0; age < CHAIN; age++) begin
+      chain_entry[age] = (age >= ITEM_DEPTH) || item_slots[age].has_entry;
+      chain_gap[age] = chain[age].valid && !chain_entry[age];
       chain_expected[age] = table_item(chain[age].valid, chain[age].kind, chain[age].window);
       chain_valid |= chain[age].valid;
     end
@@ -859,18 +1002,20 @@ module fv_placer_overlap
   logic [WINDOW_DEPTH-1:0][WINDOW_W-1:0]        window_slot_index;
   window_entry_t [WINDOW_DEPTH-1:0]             window_slot_entry;
   logic [WINDOW_DEPTH-1:0]                      window_slot_stale;
+  logic [WINDOW_DEPTH-1:0]                      window_slot_bad;
   logic                                         wait_current;
   logic [WINDOW_W:0]                            upcoming_low;
 
   always_comb begin
     for (int age = 0; age < WINDOW_DEPTH; age++) begin
       logic [1:0] slot;
-      logic [WINDOW_W+$bits(window_entry_t):0] raw;
+      logic [WINDOW_W+$bits(window_entry_t)+1:0] raw;
       slot = 2'(u_placer.u_windows.u_window_fifo.read_index_r) + 2'(age);
       raw = u_placer.u_windows.u_window_fifo.storage[slot];
       {window_slot_index[age], window_slot_entry[age]} = raw[WINDOW_W+$bits(window_entry_t)-1:0];
+      window_slot_bad[age] = raw[WINDOW_W+$bits(window_entry_t)];
       window_slot_valid[age] = (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
-          && walk_running && (raw[WINDOW_W+$bits(window_entry_t)] == walk_epoch);
+          && walk_running && (raw[WINDOW_W+$bits(window_entry_t)+1] == walk_epoch);
       window_slot_stale[age] = (32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
           && !window_slot_valid[age];
     end
@@ -885,6 +1030,34 @@ module fv_placer_overlap
       end
     end
   end
+
+  // Last window taken by the merge, whose end starts a gap
+  logic                last_taken_valid_r;
+  logic [WINDOW_W-1:0] last_taken_index_r;
+  logic                head_readable;
+  logic                walk_exhausted;
+  logic                gap_open;
+  logic [SUM_W-1:0]    gap_cursor;
+  logic [SUM_W-1:0]    walk_last_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_taken_valid_r <= 1'b0;
+    end else if (i_enable) begin
+      if (u_placer.u_windows.i_start) begin
+        last_taken_valid_r <= 1'b0;
+      end else if (u_placer.u_windows.take && u_placer.u_windows.pick_window) begin
+        last_taken_valid_r <= 1'b1;
+        last_taken_index_r <= u_placer.u_windows.window_head_index;
+      end
+    end
+  end
+
+  assign head_readable  = window_slot_valid[0] && !window_slot_bad[0];
+  assign walk_exhausted = u_placer.u_windows.windows_exhausted;
+  assign gap_open       = u_placer.u_windows.gap_open_r;
+  assign gap_cursor     = SUM_W'(u_placer.u_windows.gap_cursor_r);
+  assign walk_last_end  = SUM_W'(u_placer.u_windows.last_end_r);
 
   // Discovery slots
   walk_item_t [1:0] discovery;
@@ -997,7 +1170,7 @@ module fv_placer_overlap
       logic [1:0] age;
       age = 2'(slot) - u_placer.u_windows.u_window_fifo.read_index_r;
       if ((32'(age) < 32'(u_placer.u_windows.u_window_fifo.count_r))
-          && (u_placer.u_windows.u_window_fifo.storage[slot][WINDOW_W+$bits(window_entry_t)]
+          && (u_placer.u_windows.u_window_fifo.storage[slot][WINDOW_W+$bits(window_entry_t)+1]
               != walk_epoch)) begin
         alias_windows = 1'b1;
       end
@@ -1168,9 +1341,36 @@ module fv_placer_overlap
     end
   end
 
+  // End of the last burst or window written or held, and the lowest window
+  // not read yet
+  logic [ SUM_W-1:0] solid_end_r;
+  logic [ SUM_W-1:0] solid_write;
+  logic [ SUM_W-1:0] solid_hold;
+  logic [WINDOW_W:0] unread_low;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || solve_begin) begin
+      solid_end_r <= '0;
+    end else if (write_take && occupies && (grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+      solid_end_r <= occupied_end;
+    end
+  end
+
+  assign solid_write = (u_placer.write_valid_r && writing.occupies
+                        && (u_placer.write_entry_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW}))
+      ? writing.last : solid_end_r;
+  assign solid_hold = (u_placer.hold_valid_r && held.occupies
+                       && (u_placer.hold_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW}))
+      ? held.last : solid_write;
+  assign unread_low = wait_current ? (WINDOW_W + 1)'(u_placer.u_windows.window_wait_index_r)
+      : (WINDOW_W + 1)'(u_placer.u_windows.window_next_r);
+
   // A task that proves the capacity takes the other invariants, proved by the
   // order task, as assumptions.
 `define FV_HELPER(expr) if (HELPERS_ASSUMED) assume (expr); else assert (expr)
+  // The invariants of bad window words are proved by the bad task alone,
+  // because the order task does not need them.
+`define FV_BAD(expr) if (CHECK_BAD) assert (expr)
 
   logic [SUM_W-1:0] chain_end;
   logic             chain_any;
@@ -1189,6 +1389,123 @@ module fv_placer_overlap
           `FV_HELPER((windows_r[port][window].start >> VALUE_W) == '0);
           `FV_HELPER((windows_r[port][window].size >> VALUE_W) == '0);
           `FV_HELPER(32'(windows_r[port][window].onu) < ONUS);
+        end
+      end
+
+      // Bad reads: the flags of the ONU lookup ride with their records, and a
+      // gap item has no entry and reserves an ascending span in the frame
+      for (int age = 0; age < ITEM_DEPTH; age++) begin
+        if (chain_gap[age]) begin
+          `FV_HELPER(chain[age].kind == GRANT_DYNAMIC);
+          `FV_HELPER(chain[age].blocking);
+          `FV_HELPER(chain[age].first < chain[age].last);
+          `FV_HELPER(chain[age].last <= SUM_W'(FRAME));
+        end
+      end
+      for (int window = 0; window < WINDOWS; window++) begin
+        logic queued;
+        queued = 1'b0;
+        for (int age = 0; age < WINDOW_DEPTH; age++) begin
+          if (window_slot_valid[age] && (32'(window_slot_index[age]) == window)) begin
+            queued = 1'b1;
+          end
+        end
+        if (read_bad_r[window] && !queued) begin
+          `FV_BAD((WINDOW_W + 1)'(window) < upcoming_low);
+        end
+      end
+      for (int age = 0; age < WINDOW_DEPTH; age++) begin
+        if (window_slot_valid[age]) begin
+          `FV_BAD(read_bad_r[WINDOW_SEL_W'(window_slot_index[age])] == window_slot_bad[age]);
+        end
+      end
+      if (wait_current) begin
+        `FV_BAD(!read_bad_r[WINDOW_SEL_W'(u_placer.u_windows.window_wait_index_r)]);
+      end
+      `FV_BAD(read_wait_r == wait_current);
+
+      // Last window taken: the end that a new gap starts from
+      if (placer_active) begin
+        if (last_taken_valid_r) begin
+          `FV_HELPER(32'(last_taken_index_r) < WINDOWS);
+          `FV_HELPER(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].enable);
+          `FV_BAD(!read_bad_r[WINDOW_SEL_W'(last_taken_index_r)]);
+          `FV_HELPER((WINDOW_W + 1)'(last_taken_index_r) < upcoming_low);
+          `FV_HELPER(walk_last_end == SUM_W'(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].start)
+                  + SUM_W'(windows_r[port_r][WINDOW_SEL_W'(last_taken_index_r)].size));
+          for (int age = 0; age < CHAIN; age++) begin
+            if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)) begin
+              `FV_HELPER(chain[age].window <= last_taken_index_r);
+            end
+          end
+        end else begin
+          `FV_HELPER(walk_last_end == '0);
+          for (int age = 0; age < CHAIN; age++) begin
+            `FV_HELPER(!(chain[age].valid && (chain[age].kind == GRANT_WINDOW)));
+          end
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (discovery[slot].valid) begin
+            `FV_HELPER(discovery[slot].first >= walk_last_end);
+          end
+        end
+        `FV_HELPER(walk_last_end <= SUM_W'(FRAME));
+      end
+
+      // While no readable window heads the walk and windows remain, nothing
+      // was taken after the last window outside a gap
+      if (placer_active && !gap_open && !head_readable && !walk_exhausted) begin
+        `FV_HELPER(cursor <= walk_last_end);
+        for (int age = 0; age < CHAIN; age++) begin
+          if (chain[age].valid) begin
+            `FV_HELPER(chain[age].last <= walk_last_end);
+          end
+        end
+      end
+
+      // An open gap lies behind everything still to come and ahead of the
+      // cursor and the items already taken
+      if (gap_open) begin
+        `FV_HELPER(walk_running && placer_active);
+        `FV_HELPER(gap_cursor <= SUM_W'(FRAME));
+        `FV_HELPER(gap_cursor >= walk_last_end);
+        `FV_HELPER(cursor <= gap_cursor);
+        for (int age = 0; age < CHAIN; age++) begin
+          if (chain[age].valid) begin
+            `FV_HELPER(chain[age].last <= gap_cursor);
+          end
+        end
+        for (int window = 0; window < WINDOWS; window++) begin
+          if (windows_r[port_r][window].enable && ((WINDOW_W + 1)'(window) >= upcoming_low)) begin
+            `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= gap_cursor);
+          end
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (discovery[slot].valid) begin
+            `FV_HELPER(discovery[slot].first >= gap_cursor);
+          end
+        end
+      end
+
+      if (u_placer.write_valid_r && (u_placer.write_entry_r.grant.kind == GRANT_WINDOW)) begin
+        `FV_BAD(!read_bad_r[WINDOW_SEL_W'(u_placer.write_entry_r.window)]);
+        `FV_BAD((WINDOW_W + 1)'(u_placer.write_entry_r.window) < upcoming_low);
+        `FV_BAD(!wait_current
+                || (u_placer.write_entry_r.window < u_placer.u_windows.window_wait_index_r));
+      end
+      if (u_placer.hold_valid_r && (u_placer.hold_r.grant.kind == GRANT_WINDOW)) begin
+        `FV_BAD(!read_bad_r[WINDOW_SEL_W'(u_placer.hold_r.window)]);
+        `FV_BAD((WINDOW_W + 1)'(u_placer.hold_r.window) < upcoming_low);
+        `FV_BAD(!wait_current || (u_placer.hold_r.window < u_placer.u_windows.window_wait_index_r));
+      end
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid && (chain[age].kind == GRANT_WINDOW) && wait_current) begin
+          `FV_BAD(chain[age].window < u_placer.u_windows.window_wait_index_r);
+        end
+      end
+      for (int age = 0; age < CHAIN; age++) begin
+        if (chain[age].valid && (chain[age].kind == GRANT_WINDOW)) begin
+          `FV_BAD(!read_bad_r[WINDOW_SEL_W'(chain[age].window)]);
         end
       end
 
@@ -1271,7 +1588,7 @@ module fv_placer_overlap
       if (u_placer.current_valid_r && (u_placer.current_size_r != '0)) begin
         `FV_HELPER(SUM_W'(u_placer.current_overhead_r) == overhead_of(port_r,
                                                                   u_placer.current_profile_r));
-        `FV_HELPER(32'(u_placer.current_profile_r) < PROFILES);
+        `FV_HELPER((32'(u_placer.current_profile_r) < PROFILES) || u_placer.current_bad_r);
         if (u_placer.current_mgmt_r) begin
           `FV_HELPER(u_placer.current_first_r);
           `FV_HELPER(SUM_W'(u_placer.current_header_r)
@@ -1342,7 +1659,7 @@ module fv_placer_overlap
         `FV_HELPER(walk_running && (u_placer.u_windows.stage1_epoch_r == walk_epoch));
       end
       if (u_placer.u_windows.stage1_valid_r || u_placer.u_windows.stage2_valid_r
-          || u_placer.u_windows.stage3_valid_r || wait_current
+          || u_placer.u_windows.stage3_valid_r || wait_current || gap_open
           || (window_slot_valid != '0) || chain_valid
           || (walk_running && (u_placer.u_windows.discovery_valid_r[0]
                                || (u_placer.u_windows.window_next_r != (WINDOW_W + 1)'(WINDOWS))))) begin
@@ -1368,7 +1685,7 @@ module fv_placer_overlap
 
       // Walk: items match the tables
       for (int age = 0; age < CHAIN; age++) begin
-        if (chain[age].valid) begin
+        if (chain[age].valid && chain_entry[age]) begin
           `FV_HELPER(item_legal(chain[age]));
           `FV_HELPER(chain[age].first == chain_expected[age].first);
           `FV_HELPER(chain[age].last == chain_expected[age].last);
@@ -1377,7 +1694,7 @@ module fv_placer_overlap
         end
       end
       for (int age = 0; age < ITEM_DEPTH; age++) begin
-        if (chain[age].valid) begin
+        if (chain[age].valid && chain_entry[age]) begin
           `FV_HELPER(item_slots[age].entry.grant.first_of_burst);
           `FV_HELPER(!item_slots[age].entry.grant.mgmt);
         end
@@ -1395,8 +1712,10 @@ module fv_placer_overlap
       for (int age = 0; age < WINDOW_DEPTH; age++) begin
         if (window_slot_valid[age]) begin
           `FV_HELPER(32'(window_slot_index[age]) < WINDOWS);
-          `FV_HELPER(window_slot_entry[age] == windows_r[port_r][WINDOW_SEL_W'(window_slot_index[age])]);
-          `FV_HELPER(window_slot_entry[age].enable);
+          if (!window_slot_bad[age]) begin
+            `FV_HELPER(window_slot_entry[age] == windows_r[port_r][WINDOW_SEL_W'(window_slot_index[age])]);
+            `FV_HELPER(window_slot_entry[age].enable);
+          end
           `FV_HELPER((WINDOW_W + 1)'(window_slot_index[age]) < u_placer.u_windows.window_next_r);
           if (wait_current) begin
             `FV_HELPER(window_slot_index[age] < u_placer.u_windows.window_wait_index_r);
@@ -1443,7 +1762,7 @@ module fv_placer_overlap
           end
           chain_end = chain[age].last;
           chain_any = 1'b1;
-          if (placer_active && chain[age].blocking) begin
+          if (placer_active) begin
             `FV_HELPER(chain[age].first >= cursor);
           end
         end
@@ -1454,7 +1773,7 @@ module fv_placer_overlap
           if (chain_any) begin
             `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= chain_end);
           end
-          if (placer_active && window_blocking[window]) begin
+          if (placer_active) begin
             `FV_HELPER(SUM_W'(windows_r[port_r][window].start) >= cursor);
           end
         end
@@ -1473,6 +1792,130 @@ module fv_placer_overlap
           if (placer_active) begin
             `FV_HELPER(discovery[slot].first >= cursor);
           end
+        end
+      end
+
+      // Bad spans, proved in a task of their own over the invariants above
+      if (CHECK_BAD) begin
+        // The span of a window whose word read bad is passed, or lies ahead of
+        // the cursor with the gap that covers it still to come
+        for (int window = 0; window < WINDOWS; window++) begin
+          if (placer_active && bad_span[window]) begin
+            logic [SUM_W-1:0] bad_first;
+            logic [SUM_W-1:0] bad_last;
+            logic             covered;
+            bad_first = SUM_W'(windows_r[port_r][window].start);
+            bad_last  = bad_first + SUM_W'(windows_r[port_r][window].size);
+            covered   = gap_open && (gap_cursor <= bad_first);
+            for (int age = 0; age < CHAIN; age++) begin
+              if (chain_gap[age] && (chain[age].first <= bad_first) && (chain[age].last >= bad_last)) begin
+                covered = 1'b1;
+              end
+            end
+            for (int age = 0; age < WINDOW_DEPTH; age++) begin
+              if (window_slot_valid[age] && window_slot_bad[age]
+                  && (window_slot_index[age] == WINDOW_W'(window))) begin
+                covered = 1'b1;
+              end
+            end
+            assert ((cursor >= bad_last) || ((cursor <= bad_first) && covered));
+            if (covered) begin
+              for (int age = 0; age < CHAIN; age++) begin
+                if (chain[age].valid && !((chain[age].first <= bad_first) && (chain[age].last >= bad_last))) begin
+                  assert ((chain[age].last <= bad_first) || (chain[age].first >= bad_last));
+                end
+              end
+            end
+          end
+        end
+        // Everything written or held before a bad word is read ends before
+        // its window, so the checks at each later write cover the whole list
+        if (placer_active && read_returns_bad && windows_r[port_r][WINDOW_SEL_W'(read_index)].enable) begin
+          assert (frontier_hold <= SUM_W'(windows_r[port_r][WINDOW_SEL_W'(read_index)].start));
+        end
+        if (u_placer.write_valid_r && writing.occupies) begin
+          assert (clear_of_bad(writing.first, writing.last));
+        end
+        if (u_placer.hold_valid_r && held.occupies) begin
+          assert (clear_of_bad(held.first, held.last));
+        end
+
+        // Every burst and window written or held when a bad word returns ends
+        // at or before the start of its gap
+        if (placer_active && read_returns_bad) begin
+          assert (solid_hold <= gap_low[WINDOW_SEL_W'(read_index)]);
+        end
+        if (u_placer.write_valid_r && writing.occupies
+            && (u_placer.write_entry_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+          assert (clear_of_gaps(writing.first, writing.last));
+        end
+        if (u_placer.hold_valid_r && held.occupies
+            && (u_placer.hold_r.grant.kind inside {GRANT_DYNAMIC, GRANT_WINDOW})) begin
+          assert (clear_of_gaps(held.first, held.last));
+        end
+        `FV_BAD(solid_end_r <= last_end_r);
+        `FV_BAD(solid_write <= frontier_write);
+        `FV_BAD(solid_hold <= frontier_hold);
+        if (placer_active && (32'(unread_low) < WINDOWS)) begin
+          `FV_BAD(solid_hold <= gap_low[WINDOW_SEL_W'(unread_low)]);
+        end
+
+        // Gaps: no space left free ahead of the cursor lies in a gap, and a
+        // gap whose word has left the window FIFO is open or wholly reserved
+        if (placer_active) begin
+          logic [SUM_W-1:0] free_from;
+          free_from = cursor;
+          for (int age = 0; age < CHAIN; age++) begin
+            if (chain[age].valid) begin
+              `FV_BAD(free_of_gaps(free_from, chain[age].first));
+              free_from = chain[age].last;
+            end
+          end
+          `FV_BAD(free_of_gaps(free_from, walk_last_end));
+          if (gap_open) begin
+            `FV_BAD(free_of_gaps(free_from, gap_cursor));
+          end else if (head_readable) begin
+            `FV_BAD(free_of_gaps(free_from, SUM_W'(window_slot_entry[0].start)));
+          end else if (walk_exhausted) begin
+            `FV_BAD(free_of_gaps(free_from, SUM_W'(FRAME)));
+          end
+          for (int window = 0; window < WINDOWS; window++) begin
+            logic queued;
+            logic high_known;
+            queued = 1'b0;
+            for (int age = 0; age < WINDOW_DEPTH; age++) begin
+              if (window_slot_valid[age] && (32'(window_slot_index[age]) == window)) begin
+                queued = 1'b1;
+              end
+            end
+            high_known = 32'(unread_low) >= WINDOWS;
+            for (int other = WINDOWS - 1; other > window; other--) begin
+              if (windows_r[port_r][other].enable && !read_bad_r[other]) begin
+                high_known = (WINDOW_W + 1)'(other) < unread_low;
+              end
+            end
+            if (read_bad_r[window] && !queued) begin
+              `FV_BAD(gap_open || (high_known && ((free_from >= gap_high[window])
+                                                  || (gap_low[window] >= gap_high[window]))));
+            end
+          end
+        end
+        if (gap_open) begin
+          logic popped;
+          popped = 1'b0;
+          for (int window = 0; window < WINDOWS; window++) begin
+            logic queued;
+            queued = 1'b0;
+            for (int age = 0; age < WINDOW_DEPTH; age++) begin
+              if (window_slot_valid[age] && (32'(window_slot_index[age]) == window)) begin
+                queued = 1'b1;
+              end
+            end
+            if (read_bad_r[window] && !queued && ((WINDOW_W + 1)'(window) < upcoming_low)) begin
+              popped = 1'b1;
+            end
+          end
+          `FV_BAD(popped);
         end
       end
 
@@ -1594,10 +2037,10 @@ module fv_placer_overlap
         if ((32'(age) < 32'(u_placer.u_staged_fifo.count_r)) && (placer_state != FV_IDLE)
             && (staged.record.words != '0)) begin
           `FV_HELPER(staged.overhead == SIZE_W'(overhead_of(port_r, staged.profile)));
-          if (staged.record.onu_first) begin
+          if (staged.record.onu_first && !staged.bad) begin
             `FV_HELPER(staged.profile == onu_profiles_r[port_r][ONU_SEL_W'(staged.record.onu)]);
           end
-          `FV_HELPER(32'(staged.profile) < PROFILES);
+          `FV_HELPER((32'(staged.profile) < PROFILES) || staged.bad);
           `FV_HELPER(staged.header == staged.overhead
                   + ((staged.record.onu_first && staged.record.mgmt) ? SIZE_W'(MGMT_WORDS) : '0));
         end
@@ -1710,8 +2153,10 @@ module fv_placer_overlap
       end
       if (group_valid_r && (placer_state != FV_IDLE)) begin
         `FV_HELPER(SUM_W'(u_placer.group_overhead_r) == overhead_of(port_r, u_placer.group_profile_r));
-        `FV_HELPER(32'(u_placer.group_profile_r) < PROFILES);
-        `FV_HELPER(u_placer.group_profile_r == onu_profiles_r[port_r][ONU_SEL_W'(group_staged_onu_r)]);
+        if (!u_placer.group_bad_r) begin
+          `FV_HELPER(32'(u_placer.group_profile_r) < PROFILES);
+          `FV_HELPER(u_placer.group_profile_r == onu_profiles_r[port_r][ONU_SEL_W'(group_staged_onu_r)]);
+        end
         `FV_HELPER(32'(group_staged_onu_r) < ONUS);
       end
       for (int age = 0; age < PENDING; age++) begin
@@ -1719,7 +2164,8 @@ module fv_placer_overlap
           `FV_HELPER(32'(pending[age].onu) < ONUS);
         end
       end
-      if (u_placer.lookup2_valid_r && u_placer.lookup2_record_r.onu_first) begin
+      if (u_placer.lookup2_valid_r && u_placer.lookup2_record_r.onu_first
+          && !u_placer.lookup2_bad_r) begin
         `FV_HELPER(32'(u_placer.lookup2_profile_r) < PROFILES);
         `FV_HELPER(u_placer.lookup2_profile_r
                 == onu_profiles_r[port_r][ONU_SEL_W'(u_placer.lookup2_record_r.onu)]);

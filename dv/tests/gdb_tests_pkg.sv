@@ -76,6 +76,23 @@ package gdb_tests_pkg;
   `include "test_target_latency_sla_copy.svh"
   `include "test_supervisor_sync_pulse_drain.svh"
   `include "test_random.svh"
+  `include "gdb_ecc_test_base.svh"
+  `include "test_ecc_error_reporting.svh"
+  `include "test_ecc_inject_scrub.svh"
+  `include "test_ecc_table_copy_repair.svh"
+  `include "test_ecc_link_rebuild.svh"
+  `include "test_ecc_window_gap.svh"
+  `include "test_ecc_phase_entry.svh"
+  `include "test_ecc_cold_start.svh"
+  `include "test_ecc_ranging_onu.svh"
+  `include "test_ecc_scrub_meetings.svh"
+  `include "test_ecc_demand_landing.svh"
+  `include "test_ecc_occupancy_readers.svh"
+  `include "test_ecc_link_writes.svh"
+  `include "test_ecc_sla_size_column.svh"
+  `include "test_ecc_sla_copy_stream.svh"
+  `include "test_ecc_list_burst_marks.svh"
+  `include "test_ecc_random.svh"
 
   // Tests are chosen with +TEST=name
   function automatic gdb_test_base create_test(string name);
@@ -143,6 +160,22 @@ package gdb_tests_pkg;
     test_target_latency_sla_copy       target_latency_sla_copy;
     test_supervisor_sync_pulse_drain   supervisor_sync_pulse_drain;
     test_random                        random_banks;
+    test_ecc_error_reporting           ecc_error_reporting;
+    test_ecc_inject_scrub              ecc_inject_scrub;
+    test_ecc_table_copy_repair         ecc_table_copy_repair;
+    test_ecc_link_rebuild              ecc_link_rebuild;
+    test_ecc_window_gap                ecc_window_gap;
+    test_ecc_phase_entry               ecc_phase_entry;
+    test_ecc_cold_start                ecc_cold_start;
+    test_ecc_ranging_onu               ecc_ranging_onu;
+    test_ecc_scrub_meetings            ecc_scrub_meetings;
+    test_ecc_demand_landing            ecc_demand_landing;
+    test_ecc_occupancy_readers         ecc_occupancy_readers;
+    test_ecc_link_writes               ecc_link_writes;
+    test_ecc_sla_size_column           ecc_sla_size_column;
+    test_ecc_sla_copy_stream           ecc_sla_copy_stream;
+    test_ecc_list_burst_marks          ecc_list_burst_marks;
+    test_ecc_random                    ecc_random;
 
     case (name)
       "test_end_to_end": begin
@@ -400,6 +433,70 @@ package gdb_tests_pkg;
       "test_random": begin
         random_banks = new();
         return random_banks;
+      end
+      "test_ecc_error_reporting": begin
+        ecc_error_reporting = new();
+        return ecc_error_reporting;
+      end
+      "test_ecc_inject_scrub": begin
+        ecc_inject_scrub = new();
+        return ecc_inject_scrub;
+      end
+      "test_ecc_table_copy_repair": begin
+        ecc_table_copy_repair = new();
+        return ecc_table_copy_repair;
+      end
+      "test_ecc_link_rebuild": begin
+        ecc_link_rebuild = new();
+        return ecc_link_rebuild;
+      end
+      "test_ecc_occupancy_readers": begin
+        ecc_occupancy_readers = new();
+        return ecc_occupancy_readers;
+      end
+      "test_ecc_link_writes": begin
+        ecc_link_writes = new();
+        return ecc_link_writes;
+      end
+      "test_ecc_window_gap": begin
+        ecc_window_gap = new();
+        return ecc_window_gap;
+      end
+      "test_ecc_phase_entry": begin
+        ecc_phase_entry = new();
+        return ecc_phase_entry;
+      end
+      "test_ecc_cold_start": begin
+        ecc_cold_start = new();
+        return ecc_cold_start;
+      end
+      "test_ecc_ranging_onu": begin
+        ecc_ranging_onu = new();
+        return ecc_ranging_onu;
+      end
+      "test_ecc_scrub_meetings": begin
+        ecc_scrub_meetings = new();
+        return ecc_scrub_meetings;
+      end
+      "test_ecc_demand_landing": begin
+        ecc_demand_landing = new();
+        return ecc_demand_landing;
+      end
+      "test_ecc_sla_size_column": begin
+        ecc_sla_size_column = new();
+        return ecc_sla_size_column;
+      end
+      "test_ecc_sla_copy_stream": begin
+        ecc_sla_copy_stream = new();
+        return ecc_sla_copy_stream;
+      end
+      "test_ecc_list_burst_marks": begin
+        ecc_list_burst_marks = new();
+        return ecc_list_burst_marks;
+      end
+      "test_ecc_random": begin
+        ecc_random = new();
+        return ecc_random;
       end
       default: return null;
     endcase

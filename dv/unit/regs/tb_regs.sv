@@ -295,13 +295,23 @@ endclass
 // Testbench
 // =============================================================================
 
-module tb_regs;
+// The register test is split into runs so that each needs at most half of
+// its watchdog. ECC_TABLES runs the tests of the table RAMs' code, and
+// otherwise PART selects the directed tests (0) or one half of the random
+// commits (1 and 2), the second half followed by the tests that come after
+// the random commits.
+module tb_regs #(
+    parameter bit    ECC_TABLES = 1'b0,
+    parameter int    PART       = 0,
+    parameter string NAME       = "tb_regs"
+);
 
   import gdb_pkg::*;
 
   localparam int P = NUM_PORTS;
   localparam int LIVE_READS = 4;
   localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int RANDOM_COMMITS = 100;
   localparam int SWEEP = 512;
   localparam int TIMEOUT = 8192;
 
@@ -316,6 +326,25 @@ module tb_regs;
   localparam int ADDR_MALFORMED_HINTS = 'h00028;
   localparam int ADDR_ACTIVITY_CLEAR = 'h00030;
   localparam int ADDR_ACTIVITY = 'h00100;
+  localparam int ADDR_SCRUB_INTERVAL = 'h00040;
+  localparam int ADDR_ECC_CLEAR = 'h00044;
+  localparam int ADDR_ECC_FIRST = 'h00048;
+  localparam int ADDR_SCRUB_WRITES = 'h0004C;
+  localparam int ADDR_ECC_TARGET = 'h00050;
+  localparam int ADDR_ECC_INJECT = 'h00054;
+  localparam int ADDR_ECC_COUNT = 'h00060;
+
+  // Counting groups and the owner that reports each (section 18.9)
+  localparam int GROUPS = 7;
+  localparam int GROUP_OCCUPANCY = 0;
+  localparam int GROUP_CREDIT = 1;
+  localparam int GROUP_ESTIMATE = 2;
+  localparam int GROUP_WORK = 3;
+  localparam int GROUP_TABLES = 4;
+  localparam int GROUP_LISTS = 5;
+  localparam int GROUP_SUPERVISOR = 6;
+  localparam int INSTANCES = 96;
+  localparam int SCRUB_RESET = 75937;
 
   localparam int OFF_ENABLE = 'h000;
   localparam int OFF_PLACED = 'h030;
@@ -393,6 +422,14 @@ module tb_regs;
   logic [P-1:0][ONU_W-1:0] fallback_read_onu;
   onu_entry_t [P-1:0] fallback_read_entry;
 
+  // Uncorrectable flags of the table reads
+  logic sla_read_bad;
+  logic [1:0] onu_read_bad;
+  logic window_read_bad;
+  logic phase_read_bad;
+  logic [P-1:0] fallback_read_bad;
+  logic power_read_bad;
+
   logic [LIVE_READS-1:0] live_read_valid;
   logic [LIVE_READS-1:0][PORT_W-1:0] live_read_port;
   logic [LIVE_READS-1:0][ONU_W-1:0] live_read_onu;
@@ -421,7 +458,29 @@ module tb_regs;
   logic host_read_word;
   logic [4:0] host_read_done;
   logic [4:0][31:0] host_read_data;
+  logic [4:0] host_read_error;
   logic activity_clear;
+
+  logic [31:0] scrub_interval;
+  logic scrub_interval_write;
+  logic scrub_slot;
+  logic inject_valid;
+  logic [6:0] inject_instance;
+  logic [11:0] inject_word;
+  logic [1:0] inject_lane;
+  logic [6:0] inject_first;
+  logic [6:0] inject_second;
+  logic inject_two;
+
+  // Reports of each counting group's owner, the tables group unused
+  logic [GROUPS-1:0][4:0] ecc_corrected;
+  logic [GROUPS-1:0][4:0] ecc_uncorrectable;
+  logic [GROUPS-1:0] ecc_first_valid;
+  logic [GROUPS-1:0][6:0] ecc_first_instance;
+  logic [GROUPS-1:0][11:0] ecc_first_word;
+  logic [GROUPS-1:0][1:0] ecc_first_lane;
+  logic [GROUPS-1:0][4:0] ecc_scrub_writes;
+  logic [GROUPS-1:0] ecc_inject_done;
 
   // ===========================================================================
   // Device under test
@@ -472,22 +531,27 @@ module tb_regs;
       .i_sla_read_port        (sla_read_port),
       .i_sla_read_alloc       (sla_read_alloc),
       .o_sla_read_data        (sla_read_data),
+      .o_sla_read_bad         (sla_read_bad),
       .i_onu_read_valid       (onu_read_valid),
       .i_onu_read_port        (onu_read_port),
       .i_onu_read_index       (onu_read_index),
       .o_onu_read_data        (onu_read_data),
+      .o_onu_read_bad         (onu_read_bad),
       .i_window_read_valid    (window_read_valid),
       .i_window_read_port     (window_read_port),
       .i_window_read_index    (window_read_index),
       .o_window_read_data     (window_read_data),
+      .o_window_read_bad      (window_read_bad),
       .i_phase_read_valid     (phase_read_valid),
       .i_phase_read_port      (phase_read_port),
       .i_phase_read_frame     (phase_read_frame),
       .o_phase_read_free      (phase_read_free),
       .o_phase_read_slots     (phase_read_slots),
+      .o_phase_read_bad       (phase_read_bad),
       .i_fallback_read_valid  (fallback_read_valid),
       .i_fallback_read_onu    (fallback_read_onu),
       .o_fallback_read_entry  (fallback_read_entry),
+      .o_fallback_read_bad    (fallback_read_bad),
       .i_live_read_valid      (live_read_valid),
       .i_live_read_port       (live_read_port),
       .i_live_read_onu        (live_read_onu),
@@ -506,6 +570,7 @@ module tb_regs;
       .i_power_read_port      (power_read_port),
       .i_power_read_onu       (power_read_onu),
       .o_power_read_entry     (power_read_entry),
+      .o_power_read_bad       (power_read_bad),
       .o_power_read_live      (power_read_live),
       .o_ranging_command_valid(ranging_command_valid),
       .i_ranging_command_ready(ranging_command_ready),
@@ -520,7 +585,66 @@ module tb_regs;
       .o_host_read_word       (host_read_word),
       .i_host_read_done       (host_read_done),
       .i_host_read_data       (host_read_data),
-      .o_activity_clear       (activity_clear)
+      .i_host_read_error      (host_read_error),
+      .o_activity_clear       (activity_clear),
+      .o_scrub_interval       (scrub_interval),
+      .o_scrub_interval_write (scrub_interval_write),
+      .i_scrub_slot           (scrub_slot),
+      .o_inject_valid         (inject_valid),
+      .o_inject_instance      (inject_instance),
+      .o_inject_word          (inject_word),
+      .o_inject_lane          (inject_lane),
+      .o_inject_first         (inject_first),
+      .o_inject_second        (inject_second),
+      .o_inject_two           (inject_two),
+      .i_ingress_inject_done          (ecc_inject_done[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_corrected        (ecc_corrected[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_uncorrectable    (ecc_uncorrectable[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_valid      (ecc_first_valid[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_instance   (ecc_first_instance[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_word       (ecc_first_word[GROUP_OCCUPANCY]),
+      .i_ingress_ecc_first_lane       (ecc_first_lane[GROUP_OCCUPANCY]),
+      .i_ingress_scrub_writes         (ecc_scrub_writes[GROUP_OCCUPANCY]),
+      .i_credit_inject_done           (ecc_inject_done[GROUP_CREDIT]),
+      .i_credit_ecc_corrected         (ecc_corrected[GROUP_CREDIT]),
+      .i_credit_ecc_uncorrectable     (ecc_uncorrectable[GROUP_CREDIT]),
+      .i_credit_ecc_first_valid       (ecc_first_valid[GROUP_CREDIT]),
+      .i_credit_ecc_first_instance    (ecc_first_instance[GROUP_CREDIT]),
+      .i_credit_ecc_first_word        (ecc_first_word[GROUP_CREDIT]),
+      .i_credit_ecc_first_lane        (ecc_first_lane[GROUP_CREDIT]),
+      .i_credit_scrub_writes          (ecc_scrub_writes[GROUP_CREDIT]),
+      .i_monitor_inject_done          (ecc_inject_done[GROUP_ESTIMATE]),
+      .i_monitor_ecc_corrected        (ecc_corrected[GROUP_ESTIMATE]),
+      .i_monitor_ecc_uncorrectable    (ecc_uncorrectable[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_valid      (ecc_first_valid[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_instance   (ecc_first_instance[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_word       (ecc_first_word[GROUP_ESTIMATE]),
+      .i_monitor_ecc_first_lane       (ecc_first_lane[GROUP_ESTIMATE]),
+      .i_monitor_scrub_writes         (ecc_scrub_writes[GROUP_ESTIMATE]),
+      .i_solver_inject_done           (ecc_inject_done[GROUP_WORK]),
+      .i_solver_ecc_corrected         (ecc_corrected[GROUP_WORK]),
+      .i_solver_ecc_uncorrectable     (ecc_uncorrectable[GROUP_WORK]),
+      .i_solver_ecc_first_valid       (ecc_first_valid[GROUP_WORK]),
+      .i_solver_ecc_first_instance    (ecc_first_instance[GROUP_WORK]),
+      .i_solver_ecc_first_word        (ecc_first_word[GROUP_WORK]),
+      .i_solver_ecc_first_lane        (ecc_first_lane[GROUP_WORK]),
+      .i_solver_scrub_writes          (ecc_scrub_writes[GROUP_WORK]),
+      .i_grant_inject_done            (ecc_inject_done[GROUP_LISTS]),
+      .i_grant_ecc_corrected          (ecc_corrected[GROUP_LISTS]),
+      .i_grant_ecc_uncorrectable      (ecc_uncorrectable[GROUP_LISTS]),
+      .i_grant_ecc_first_valid        (ecc_first_valid[GROUP_LISTS]),
+      .i_grant_ecc_first_instance     (ecc_first_instance[GROUP_LISTS]),
+      .i_grant_ecc_first_word         (ecc_first_word[GROUP_LISTS]),
+      .i_grant_ecc_first_lane         (ecc_first_lane[GROUP_LISTS]),
+      .i_grant_scrub_writes           (ecc_scrub_writes[GROUP_LISTS]),
+      .i_supervisor_inject_done       (ecc_inject_done[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_corrected     (ecc_corrected[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_uncorrectable (ecc_uncorrectable[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_valid   (ecc_first_valid[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_instance(ecc_first_instance[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_word    (ecc_first_word[GROUP_SUPERVISOR]),
+      .i_supervisor_ecc_first_lane    (ecc_first_lane[GROUP_SUPERVISOR]),
+      .i_supervisor_scrub_writes      (ecc_scrub_writes[GROUP_SUPERVISOR])
   );
 
   // ===========================================================================
@@ -533,6 +657,7 @@ module tb_regs;
   regs_port_model model[P];
   int host_read_delay;
   int host_read_wait;
+  bit host_read_bad;
   int swap_cycle[P];
   int live_delay_seen;
   int active_eqd_max[P];
@@ -590,14 +715,16 @@ module tb_regs;
   endtask
 
   // Owners of the host read windows answer after host_read_delay cycles, or
-  // never when it is negative.
+  // never when it is negative, with the error flag when host_read_bad is set.
   always @(negedge clk) begin
-    host_read_done = '0;
+    host_read_done  = '0;
+    host_read_error = '0;
     if (!rst_n || !host_read_valid) begin
       host_read_wait = 0;
     end else begin
       if ((host_read_delay >= 0) && (host_read_wait == host_read_delay)) begin
-        host_read_done[host_read_target] = 1'b1;
+        host_read_done[host_read_target]  = 1'b1;
+        host_read_error[host_read_target] = host_read_bad;
       end
       host_read_wait++;
     end
@@ -644,8 +771,8 @@ module tb_regs;
     readers_enabled = sla_read_valid || (|onu_read_valid) || window_read_valid ||
                       (|fallback_read_valid) || power_read_valid ||
                       phase_read_valid;
-    active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled);
-    shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active);
+    active_tables_sleep = !(tb_sweeping || commit_active || readers_enabled || scrub_slot);
+    shadow_tables_sleep = !(tb_sweeping || shadow_access || commit_active || scrub_slot);
   end
 
   // Shadow registers (type S), profiles and the words of the shadow tables
@@ -710,6 +837,14 @@ module tb_regs;
   int copy_words_seen;
   int copy_port_order[$];
 
+  // Entries whose word 0 was made uncorrectable before the copy read it, so
+  // that the copy stream sends them disabled
+  bit copy_word0_bad[P][ALLOCS_PER_PORT];
+
+  // Latency-critical windows whose word was made uncorrectable before the
+  // copy read it, which the copy stream leaves out
+  bit lc_window_bad[P][WINDOWS_PER_PORT];
+
   function automatic int sla_copy_word(int alloc, bit enable, int onu, bit reporting);
     return (alloc << 9) | (int'(enable) << 8) | (onu << 1) | int'(reporting);
   endfunction
@@ -738,7 +873,8 @@ module tb_regs;
           sla_copy_expected[port].delete();
           lc_copy_expected[port].delete();
           for (int a = 0; a < ALLOCS_PER_PORT; a++) begin
-            sla_copy_expected[port].push_back(sla_copy_word(
+            sla_copy_expected[port].push_back(copy_word0_bad[port][a] ? sla_copy_word(a, 0, 0, 0) :
+                                              sla_copy_word(
                                               a,
                                               model[port].sla[a][0][31],
                                               model[port].sla[a][0][22:16],
@@ -746,7 +882,8 @@ module tb_regs;
                                               ));
           end
           for (int w = 0; w < WINDOWS_PER_PORT; w++) begin
-            if (model[port].window[w][1][31] && model[port].window[w][1][30]) begin
+            if (model[port].window[w][1][31] && model[port].window[w][1][30] &&
+                !lc_window_bad[port][w]) begin
               lc_copy_expected[port].push_back(model[port].window[w][1][8:0]);
             end
           end
@@ -827,8 +964,8 @@ module tb_regs;
   int window_copy_holds;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_store.onu_copy_blocked) onu_copy_holds++;
-    if (rst_n && u_dut.u_store.window_copy_blocked) window_copy_holds++;
+    if (rst_n && u_dut.u_store.u_copy.onu_copy_blocked) onu_copy_holds++;
+    if (rst_n && u_dut.u_store.u_copy.window_copy_blocked) window_copy_holds++;
   end
 
   // ===========================================================================
@@ -1139,6 +1276,15 @@ module tb_regs;
     ranging_result        = '0;
     event_in              = '0;
     malformed_hint        = 1'b0;
+    scrub_slot            = 1'b0;
+    ecc_corrected         = '0;
+    ecc_uncorrectable     = '0;
+    ecc_first_valid       = '0;
+    ecc_first_instance    = '0;
+    ecc_first_word        = '0;
+    ecc_first_lane        = '0;
+    ecc_scrub_writes      = '0;
+    ecc_inject_done       = '0;
   endtask
 
   task automatic do_reset(int cycles, bit wait_sweep = 1);
@@ -1205,7 +1351,19 @@ module tb_regs;
     expect_true(power_read_ready, "power coordinator read taken after the sweep");
 
     read_expect(ADDR_ID, 32'h4744_4241, "block id");
-    read_expect(ADDR_VERSION, 32'h0001_0000, "version");
+    read_expect(ADDR_VERSION, 32'h0001_0001, "version");
+    read_expect(ADDR_GLOBAL_IRQ, 0, "global interrupt status reset");
+    read_expect(ADDR_GLOBAL_IRQ_MASK, 32'h0000_0004, "global mask reset");
+    read_expect(ADDR_SCRUB_INTERVAL, 32'h0001_28A1, "scrub interval reset");
+    expect_equal(scrub_interval, SCRUB_RESET, "scrub interval output after reset");
+    read_expect(ADDR_ECC_FIRST, 0, "first error reset");
+    read_expect(ADDR_SCRUB_WRITES, 0, "scrub writes reset");
+    read_expect(ADDR_ECC_TARGET, 0, "injection target reset");
+    read_expect(ADDR_ECC_INJECT, 0, "injection command reset");
+    for (int group = 0; group < GROUPS; group++) begin
+      read_expect(ADDR_ECC_COUNT + 4 * group, 0, $sformatf("error count %0d reset", group));
+    end
+    expect_true(!inject_valid, "no injection pending after reset");
     read_expect(ADDR_SIZES0, {8'd0, 8'd64, 8'd4, 8'd4}, "sizes 0");
     read_expect(ADDR_SIZES1, {16'd128, 16'd512}, "sizes 1");
     read_expect(ADDR_SIZES2, {16'd256, 16'd38880}, "sizes 2");
@@ -2305,6 +2463,1095 @@ module tb_regs;
   endtask
 
   // Reads passed to other units, with the time-out
+  // ===========================================================================
+  // Error correction registers
+  // ===========================================================================
+
+  // Sampled at the rising edge, so each value is the one of the cycle that
+  // the edge ends.
+  longint interval_write_cycle;
+  longint interval_change_cycle;
+  int interval_writes;
+  logic [31:0] interval_last;
+  longint ready_cycle;
+  longint inject_rise_cycle;
+  longint inject_fall_cycle;
+  bit inject_valid_last;
+  logic [35:0] command_last;
+  int command_changes;
+
+  always @(posedge clk) begin
+    logic [35:0] command;
+    command = {inject_instance, inject_word, inject_lane, inject_first, inject_second, inject_two};
+    if (scrub_interval_write === 1'b1) begin
+      interval_writes++;
+      interval_write_cycle = longint'(cycle);
+    end
+    if (scrub_interval !== interval_last) interval_change_cycle = longint'(cycle);
+    interval_last = scrub_interval;
+    if (pready) ready_cycle = longint'(cycle);
+    if (inject_valid && !inject_valid_last) inject_rise_cycle = longint'(cycle);
+    if (!inject_valid && inject_valid_last) inject_fall_cycle = longint'(cycle);
+    if (rst_n && inject_valid && inject_valid_last && (command !== command_last)) begin
+      command_changes++;
+    end
+    inject_valid_last = inject_valid;
+    command_last      = command;
+  end
+
+  function automatic logic [31:0] ecc_word(int ram, int lane, int word);
+    return 32'((ram << 16) | (lane << 12) | word);
+  endfunction
+
+  function automatic logic [31:0] inject_one(int position);
+    return 32'h8000_0000 | 32'(position);
+  endfunction
+
+  function automatic logic [31:0] inject_two_bits(int first, int second);
+    return 32'h8001_0000 | 32'(second << 8) | 32'(first);
+  endfunction
+
+  // Report of one group's owner for the cycle that starts at this edge
+  task automatic report_group(int group, int corrected, int uncorrectable, int ram = 0,
+                              int word = 0, int lane = 0);
+    ecc_corrected[group]      = 5'(corrected);
+    ecc_uncorrectable[group]  = 5'(uncorrectable);
+    ecc_first_valid[group]    = (uncorrectable != 0);
+    ecc_first_instance[group] = 7'(ram);
+    ecc_first_word[group]     = 12'(word);
+    ecc_first_lane[group]     = 2'(lane);
+  endtask
+
+  task automatic clear_reports();
+    ecc_corrected      = '0;
+    ecc_uncorrectable  = '0;
+    ecc_first_valid    = '0;
+    ecc_first_instance = '0;
+    ecc_first_word     = '0;
+    ecc_first_lane     = '0;
+    ecc_scrub_writes   = '0;
+    ecc_inject_done    = '0;
+    scrub_slot         = 1'b0;
+  endtask
+
+  task automatic read_count(int group, int corrected, int uncorrectable, string what);
+    read_expect(ADDR_ECC_COUNT + 4 * group, 32'((uncorrectable << 16) | corrected), what);
+  endtask
+
+  // Access, byte strobes and the scrub interval path
+  task automatic test_ecc_registers();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int writes;
+
+    apb(0, ADDR_ECC_CLEAR, 0, 0, data, error, waits);
+    expect_true(!error && (data == 0), "ECC_CLEAR reads 0");
+    apb(0, ADDR_ECC_COUNT + 4 * GROUPS, 0, 0, data, error, waits);
+    expect_true(error, "word after the last error count unmapped");
+    apb(0, 'h0005C, 0, 0, data, error, waits);
+    expect_true(error, "word between the injection and the counts unmapped");
+    write_word(ADDR_ECC_FIRST, 32'hFFFF_FFFF, 1);
+    write_word(ADDR_SCRUB_WRITES, 1, 1);
+    write_word(ADDR_ECC_COUNT, 1, 1);
+    write_word(ADDR_ECC_COUNT + 4 * (GROUPS - 1), 1, 1);
+    read_expect(ADDR_ECC_COUNT, 0, "read-only count unchanged");
+
+    // Global interrupt bits and mask
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'hFFFF_FFFF);
+    read_expect(ADDR_GLOBAL_IRQ_MASK, 32'h0000_0007, "global mask bits");
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'h0000_0004);
+
+    // SCRUB_INTERVAL with byte strobes. The power coordinator sees the write
+    // in the access cycle and the new value from the next cycle.
+    writes = interval_writes;
+    apb(1, ADDR_SCRUB_INTERVAL, 32'h1234_5678, 4'h5, data, error, waits);
+    expect_true(!error && (waits == 1), "scrub interval write, one wait state");
+    expect_equal(interval_writes, writes + 1, "one interval write pulse");
+    expect_equal(interval_write_cycle, ready_cycle - 1, "pulse in the access cycle");
+    expect_equal(interval_change_cycle, ready_cycle, "new interval from the next cycle");
+    expect_equal(scrub_interval, 32'h0034_2878, "strobed interval output");
+    read_expect(ADDR_SCRUB_INTERVAL, 32'h0034_2878, "strobed interval read");
+    apb(1, ADDR_SCRUB_INTERVAL, 32'h0000_0009, 4'h0, data, error, waits);
+    expect_true(!error, "interval write without strobes");
+    expect_equal(interval_writes, writes + 1, "no pulse for a write that changes nothing");
+    read_expect(ADDR_SCRUB_INTERVAL, 32'h0034_2878, "no strobe changes nothing");
+    write_word(ADDR_SCRUB_INTERVAL, 0);
+    expect_equal(scrub_interval, 0, "interval 0");
+    expect_equal(interval_writes, writes + 2, "pulse for a write of 0");
+    write_word(ADDR_SCRUB_INTERVAL, SCRUB_RESET);
+    expect_equal(scrub_interval, SCRUB_RESET, "interval restored");
+
+    // Target and command fields read back as written
+    write_word(ADDR_ECC_TARGET, 32'hFFFF_FFFF);
+    read_expect(ADDR_ECC_TARGET, 32'h007F_3FFF, "target fields");
+    apb(1, ADDR_ECC_TARGET, 32'h0, 4'h2, data, error, waits);
+    read_expect(ADDR_ECC_TARGET, 32'h007F_00FF, "target byte 1 written alone");
+    write_word(ADDR_ECC_INJECT, 32'h3FFF_FFFF);
+    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "command fields");
+    write_word(ADDR_ECC_INJECT, 32'h7FFF_0000);
+    read_expect(ADDR_ECC_INJECT, 32'h0001_7F7F, "fields kept by a cancel without a command");
+    expect_true(!inject_valid, "bit 30 alone starts nothing");
+    write_word(ADDR_ECC_TARGET, 0);
+    write_word(ADDR_ECC_INJECT, 0);
+  endtask
+
+  // Counters, interrupt causes, first error and clear
+  task automatic test_ecc_counts();
+    logic [31:0] data;
+    int sum;
+
+    write_word(ADDR_ECC_CLEAR, 1);
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'h2);
+    step(2);
+    expect_equal(irq, 0, "interrupt low before any error");
+
+    // A lane counted in one cycle is added at the end of the next, and the
+    // corrected cause raises the interrupt in the cycle after that.
+    report_group(GROUP_CREDIT, 3, 0);
+    step();
+    clear_reports();
+    step();
+    expect_equal(irq, 0, "no interrupt in the cycle of the add");
+    step();
+    expect_equal(irq, 1, "corrected error interrupt three cycles after the report");
+    read_count(GROUP_CREDIT, 3, 0, "corrected lanes of one cycle added");
+    read_expect(ADDR_GLOBAL_IRQ, 32'h2, "corrected cause");
+    write_word(ADDR_GLOBAL_IRQ, 32'h2);
+    step(2);
+    expect_equal(irq, 0, "interrupt low after the clear");
+
+    // The reset mask enables the uncorrectable cause alone
+    write_word(ADDR_GLOBAL_IRQ_MASK, 32'h4);
+    report_group(GROUP_WORK, 2, 0);
+    step();
+    clear_reports();
+    step(3);
+    expect_equal(irq, 0, "corrected error masked");
+    report_group(GROUP_WORK, 0, 2, 83, 200, 1);
+    step();
+    clear_reports();
+    step(2);
+    expect_equal(irq, 1, "uncorrectable error interrupt");
+    read_count(GROUP_WORK, 2, 2, "work group counts");
+    read_expect(ADDR_GLOBAL_IRQ, 32'h6, "both causes set");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(83, 1, 200), "first error of the work RAM");
+    read_word(ADDR_STATUS, data);
+    expect_equal(data[20], 1, "global interrupt pending");
+    write_word(ADDR_GLOBAL_IRQ, 32'h6);
+    step(2);
+    expect_equal(irq, 0, "interrupt low after both causes clear");
+
+    // Every group counts on its own, the tables group has no reporter here
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group == GROUP_TABLES) continue;
+      report_group(group, group + 1, 0);
+    end
+    step();
+    clear_reports();
+    step(2);
+    read_count(GROUP_OCCUPANCY, 1, 0, "occupancy group");
+    read_count(GROUP_CREDIT, 5, 0, "credit group");
+    read_count(GROUP_ESTIMATE, 3, 0, "estimate group");
+    read_count(GROUP_WORK, 6, 2, "work group");
+    read_count(GROUP_TABLES, 0, 0, "tables group");
+    read_count(GROUP_LISTS, 6, 0, "lists group");
+    read_count(GROUP_SUPERVISOR, 7, 0, "supervisor group");
+
+    // A later error leaves the first one in place
+    report_group(GROUP_ESTIMATE, 0, 1, 79, 3, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(83, 1, 200), "first error held");
+    read_count(GROUP_ESTIMATE, 3, 1, "estimate group after a second error");
+
+    // Tie rule: the lowest instance of the cycle that sets the first error
+    write_word(ADDR_ECC_CLEAR, 1);
+    read_expect(ADDR_ECC_FIRST, 0, "first error cleared");
+    read_count(GROUP_CREDIT, 0, 0, "counts cleared");
+    report_group(GROUP_SUPERVISOR, 0, 1, 92, 5, 0);
+    report_group(GROUP_LISTS, 0, 2, 84, 17, 1);
+    report_group(GROUP_WORK, 0, 1, 83, 255, 1);
+    report_group(GROUP_CREDIT, 0, 1, 76, 511, 0);
+    report_group(GROUP_ESTIMATE, 0, 1, 80, 0, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(76, 0, 511), "lowest instance taken");
+    write_word(ADDR_ECC_CLEAR, 1);
+    report_group(GROUP_LISTS, 0, 1, 91, 255, 1);
+    report_group(GROUP_SUPERVISOR, 0, 1, 95, 127, 0);
+    report_group(GROUP_OCCUPANCY, 0, 1, 74, 'hABC, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(74, 0, 'hABC), "hint word first");
+
+    // Scrub writes of several owners in one cycle add together
+    write_word(ADDR_ECC_CLEAR, 1);
+    scrub_slot = 1'b1;
+    sum        = 0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group == GROUP_TABLES) continue;
+      ecc_scrub_writes[group] = 5'(group + 1);
+      sum += group + 1;
+    end
+    step();
+    clear_reports();
+    step(2);
+    read_expect(ADDR_SCRUB_WRITES, sum, "scrub writes of one cycle");
+
+    // Saturation, and the causes still set at a saturated counter
+    scrub_slot = 1'b1;
+    report_group(GROUP_OCCUPANCY, 31, 31, 61, 7, 0);
+    ecc_scrub_writes[GROUP_SUPERVISOR] = 5'd31;
+    step(2200);
+    clear_reports();
+    step(2);
+    read_count(GROUP_OCCUPANCY, 65535, 65535, "counters saturate");
+    read_expect(ADDR_SCRUB_WRITES, 65535, "scrub writes saturate");
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+    report_group(GROUP_OCCUPANCY, 1, 1, 60, 7, 0);
+    step();
+    clear_reports();
+    step(2);
+    read_count(GROUP_OCCUPANCY, 65535, 65535, "saturated counters stay");
+    read_expect(ADDR_GLOBAL_IRQ, 32'h6, "causes set at a saturated counter");
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+
+    // ECC_CLEAR in one cycle with errors and scrub writes. What is added at
+    // the end of the clear cycle or later is counted, what was added before
+    // is not.
+    report_group(GROUP_ESTIMATE, 7, 0);
+    step();
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 20'(ADDR_ECC_CLEAR);
+    pwdata = 32'h1;
+    pstrb  = 4'hF;
+    clear_reports();
+    report_group(GROUP_ESTIMATE, 3, 0);
+    report_group(GROUP_SUPERVISOR, 0, 1, 93, 100, 0);
+    scrub_slot                     = 1'b1;
+    ecc_scrub_writes[GROUP_LISTS]  = 5'd2;
+    step();
+    penable = 1'b1;
+    clear_reports();
+    report_group(GROUP_ESTIMATE, 5, 0);
+    scrub_slot                    = 1'b1;
+    ecc_scrub_writes[GROUP_LISTS] = 5'd4;
+    step();
+    clear_reports();
+    expect_true(pready && !pslverr, "clear written in one access cycle");
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    step(2);
+    read_count(GROUP_ESTIMATE, 8, 0, "errors of the clear cycle counted after it");
+    read_count(GROUP_OCCUPANCY, 0, 0, "saturated counter cleared");
+    read_count(GROUP_SUPERVISOR, 0, 1, "uncorrectable of the clear cycle");
+    read_expect(ADDR_SCRUB_WRITES, 6, "scrub writes of the clear cycle counted after it");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(93, 0, 100),
+                "first error of the clear cycle");
+    write_word(ADDR_ECC_CLEAR, 1);
+    write_word(ADDR_GLOBAL_IRQ, 32'h7);
+  endtask
+
+  // Start, acceptance, refusals, busy, done and cancel
+  task automatic try_command(int ram, int lane, int word, logic [31:0] command, bit accept,
+                             string what);
+    logic [31:0] data;
+    bit error;
+    int waits;
+    write_word(ADDR_ECC_TARGET, ecc_word(ram, lane, word));
+    write_word(ADDR_ECC_INJECT, 32'h0000_0102);
+    apb(1, ADDR_ECC_INJECT, command, 4'hF, data, error, waits);
+    expect_equal(error, !accept, {what, ": refusal"});
+    expect_equal(inject_valid, accept, {what, ": pending"});
+    if (accept) begin
+      expect_true((inject_instance == ram) && (inject_word == word) &&
+                  (inject_lane == lane) && (inject_first == command[6:0]) &&
+                  (inject_two == command[16]) &&
+                  (!command[16] || (inject_second == command[14:8])),
+                  {what, ": command outputs"});
+      write_word(ADDR_ECC_INJECT, 32'h4000_0000);
+      expect_true(!inject_valid, {what, ": cancelled"});
+    end else begin
+      read_expect(ADDR_ECC_INJECT, 32'h0000_0102, {what, ": refused command stores nothing"});
+    end
+  endtask
+
+  task automatic test_ecc_injection();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    int changes;
+
+    // Accepted commands, one per kind of RAM, at the last word, lane and
+    // bit of each
+    try_command(0, 0, 511, inject_one(38), 1, "SLA column, bit 38");
+    try_command(5, 0, 0, inject_one(21), 1, "size column, bit 21");
+    try_command(47, 0, 511, inject_one(21), 1, "size column of port 3, bank 1");
+    try_command(48, 3, 'hFF, inject_one(21), 1, "ONU copy 0, port 3, bank 1");
+    try_command(50, 0, 0, inject_two_bits(0, 21), 1, "shared ONU copy, two bits");
+    try_command(54, 3, 'h3F, inject_one(21), 1, "fallback copy of port 3");
+    try_command(56, 1, 'h1FF, inject_one(38), 1, "window copy 1, lane 1");
+    try_command(57, 0, 'h3FF, inject_one(29), 1, "phase table");
+    try_command(61, 0, 511, inject_one(46), 1, "demand RAM");
+    try_command(65, 0, 511, inject_one(25), 1, "flight RAM");
+    try_command(66, 0, 0, inject_one(13), 1, "link RAM");
+    try_command(73, 0, 511, inject_one(22), 1, "kept entry RAM");
+    try_command(74, 0, 'hFFF, inject_one(21), 1, "hint RAM, port 3, slot 1");
+    try_command(78, 0, 511, inject_one(63), 1, "credit RAM, bit 63");
+    try_command(82, 0, 511, inject_one(29), 1, "estimate RAM");
+    try_command(83, 1, 255, inject_one(54), 1, "work RAM, lane 1");
+    try_command(84, 0, 255, inject_one(55), 1, "list buffer lane 0, bit 55");
+    try_command(91, 1, 0, inject_one(54), 1, "list buffer lane 1, bit 54");
+    try_command(95, 0, 127, inject_one(54), 1, "supervisor counters");
+    try_command(75, 0, 0, inject_one(0), 1, "first bit 0 with one flip");
+    try_command(75, 0, 0, 32'h8000_7F05, 1, "second bit unused with one flip");
+
+    // Refused commands
+    try_command(96, 0, 0, inject_one(0), 0, "instance 96");
+    try_command(127, 0, 0, inject_one(0), 0, "instance 127");
+    try_command(0, 0, 512, inject_one(0), 0, "SLA word 512");
+    try_command(0, 1, 0, inject_one(0), 0, "SLA lane 1");
+    try_command(0, 0, 0, inject_one(39), 0, "SLA bit 39");
+    try_command(11, 0, 0, inject_one(22), 0, "size column bit 22");
+    try_command(49, 0, 'h100, inject_one(0), 0, "ONU word past the port field");
+    try_command(51, 0, 'h40, inject_one(0), 0, "fallback word past the bank");
+    try_command(51, 0, 0, inject_one(22), 0, "fallback bit 22");
+    try_command(55, 2, 0, inject_one(0), 0, "window lane 2");
+    try_command(55, 0, 'h200, inject_one(0), 0, "window word past the port field");
+    try_command(57, 0, 'h400, inject_one(0), 0, "phase word past the port field");
+    try_command(57, 0, 0, inject_one(30), 0, "phase bit 30");
+    try_command(58, 0, 0, inject_one(47), 0, "demand bit 47");
+    try_command(62, 0, 0, inject_one(26), 0, "flight bit 26");
+    try_command(66, 0, 0, inject_one(14), 0, "link bit 14");
+    try_command(70, 0, 0, inject_one(23), 0, "kept entry bit 23");
+    try_command(74, 1, 0, inject_one(0), 0, "hint lane 1");
+    try_command(75, 0, 0, inject_one(64), 0, "credit bit 64");
+    try_command(79, 0, 0, inject_one(30), 0, "estimate bit 30");
+    try_command(83, 2, 0, inject_one(0), 0, "work lane 2");
+    try_command(83, 0, 256, inject_one(0), 0, "work word 256");
+    try_command(85, 1, 0, inject_one(55), 0, "list buffer lane 1, bit 55");
+    try_command(85, 0, 256, inject_one(0), 0, "list buffer word 256");
+    try_command(92, 0, 128, inject_one(0), 0, "supervisor counter word 128");
+    try_command(92, 0, 0, inject_one(55), 0, "supervisor counter bit 55");
+    try_command(75, 0, 0, inject_two_bits(10, 10), 0, "two equal bits");
+    try_command(75, 0, 0, inject_two_bits(10, 64), 0, "second bit past the codeword");
+
+    // A command is pending from the cycle after its start, and its fields
+    // are held. Every other write of the target or command is refused.
+    write_word(ADDR_ECC_TARGET, ecc_word(77, 0, 300));
+    apb(1, ADDR_ECC_INJECT, inject_one(63), 4'hF, data, error, waits);
+    expect_true(!error, "command started");
+    expect_equal(inject_rise_cycle, ready_cycle, "pending from the cycle after the start");
+    read_expect(ADDR_ECC_INJECT, 32'h8000_003F, "bit 31 reads 1 while pending");
+    changes = command_changes;
+    write_word(ADDR_ECC_TARGET, ecc_word(78, 0, 1), 1);
+    write_word(ADDR_ECC_INJECT, inject_one(1), 1);
+    write_word(ADDR_ECC_INJECT, 32'h0000_0005, 1);
+    read_expect(ADDR_ECC_TARGET, ecc_word(77, 0, 300), "target unchanged while pending");
+    read_expect(ADDR_ECC_INJECT, 32'h8000_003F, "command unchanged while pending");
+    expect_true(inject_valid && (inject_instance == 77) && (inject_word == 300) &&
+                (inject_first == 63) && !inject_two, "command outputs held");
+    expect_equal(command_changes, changes, "no output change while pending");
+
+    // The owner's done pulse ends the command
+    step(20);
+    scrub_slot                     = 1'b1;
+    ecc_inject_done[GROUP_CREDIT] = 1'b1;
+    expect_true(inject_valid, "pending in the cycle of the done pulse");
+    step();
+    clear_reports();
+    expect_true(!inject_valid, "done the cycle after the pulse");
+    read_expect(ADDR_ECC_INJECT, 32'h0000_003F, "bit 31 reads 0 after the write");
+
+    // Cancel: pending through the cancel cycle, and a write taken in that
+    // cycle may still reach its array in the next one
+    apb(1, ADDR_ECC_INJECT, inject_two_bits(1, 2), 4'hF, data, error, waits);
+    expect_true(!error && inject_valid, "second command started");
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 20'(ADDR_ECC_INJECT);
+    pwdata = 32'h4000_1234;
+    pstrb  = 4'hF;
+    step();
+    penable = 1'b1;
+    step();
+    expect_true(pready && !pslverr, "cancel accepted");
+    scrub_slot                    = 1'b1;
+    ecc_inject_done[GROUP_CREDIT] = 1'b1;
+    step();
+    clear_reports();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    expect_equal(inject_fall_cycle, ready_cycle, "not pending from the cycle after the cancel");
+    expect_true(!inject_valid, "late done pulse starts nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "a cancel stores nothing else");
+    write_word(ADDR_ECC_INJECT, 32'h4000_0000);
+    expect_true(!inject_valid, "cancel without a command does nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "cancel without a command stores nothing");
+    write_word(ADDR_ECC_TARGET, ecc_word(75, 0, 4));
+    write_word(ADDR_ECC_INJECT, 32'hC000_0307);
+    expect_true(!inject_valid, "start and cancel together start nothing");
+    read_expect(ADDR_ECC_INJECT, 32'h0001_0201, "start and cancel together store nothing");
+
+    // Reset ends a pending command
+    write_word(ADDR_ECC_INJECT, inject_one(5));
+    expect_true(inject_valid, "command pending before reset");
+    do_reset(3);
+    expect_true(!inject_valid, "reset ends the command");
+    read_expect(ADDR_ECC_INJECT, 0, "command cleared by reset");
+    read_expect(ADDR_ECC_TARGET, 0, "target cleared by reset");
+  endtask
+
+  // ===========================================================================
+  // Error correction of the table RAMs
+  // ===========================================================================
+
+  // RAM instances of the tables
+  function automatic int sla_ram(int port, int bank, int column);
+    return 12 * port + 6 * bank + column;
+  endfunction
+
+  function automatic int onu_word(int port, int bank, int onu);
+    return (port << 6) | (bank << 5) | (onu >> 2);
+  endfunction
+
+  function automatic int window_word(int port, int bank, int window);
+    return (port << 7) | (bank << 6) | window;
+  endfunction
+
+  // A pending command is made in the next slot in which its RAM reads.
+  task automatic inject(int ram, int lane, int word, logic [31:0] command, string what);
+    write_word(ADDR_ECC_TARGET, ecc_word(ram, lane, word));
+    write_word(ADDR_ECC_INJECT, command);
+    expect_true(inject_valid, {what, ": injection pending"});
+    run_slots(1);
+    expect_true(!inject_valid, {what, ": injection made in the first slot"});
+  endtask
+
+  // Slots back to back, then four idle cycles
+  task automatic run_slots(int slots);
+    scrub_slot = 1'b1;
+    step(4 * slots);
+    scrub_slot = 1'b0;
+    step(4);
+  endtask
+
+  task automatic read_table(int address, output logic [31:0] data, output bit error);
+    int waits;
+    apb(0, address, 0, 0, data, error, waits);
+  endtask
+
+  task automatic commit_expect(int port, int code, int entry, string what);
+    int state, error, entry_read;
+    write_word(port_base(port) + OFF_COMMIT, 1);
+    wait_commit(port, state, error, entry_read);
+    expect_equal(state, (code == 0) ? 2 : 3, {what, ": commit state"});
+    expect_equal(error, code, {what, ": error code"});
+    expect_equal(entry_read, entry, {what, ": failing entry"});
+  endtask
+
+  task automatic read_scrub_writes(int expected, string what);
+    read_expect(ADDR_SCRUB_WRITES, 32'(expected), what);
+  endtask
+
+  // SLA column scrub: the word is written back corrected in s + 3, one flip
+  // then a scrub then a second flip leave a correctable word, and the counts
+  // follow every read whose data are used.
+  task automatic test_ecc_sla_scrub();
+    logic [31:0] data;
+    bit error;
+    int write_at;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    set_sla(0, 5, 1, 0, 1, 10, 500);
+
+    // Port 0 has not swapped, so bank 1 is its shadow bank.
+    inject(sla_ram(0, 1, 1), 0, 5, inject_one(3), "SLA flip");
+    read_count(GROUP_TABLES, 0, 0, "injection counts nothing");
+    read_scrub_writes(0, "injection adds no scrub write");
+    read_table(port_base(0) + OFF_SLA + 32 * 5 + 4, data, error);
+    expect_true(!error && (data == model[0].sla[5][1]), "SLA host read corrected");
+    read_count(GROUP_TABLES, 1, 0, "host read counts its corrected lane");
+
+    // The injection slot left the column's scrub address at 0, so five slots
+    // read words 0 to 4 and the sixth reads word 5.
+    run_slots(5);
+    read_scrub_writes(0, "clean words are not written");
+    write_at = -1;
+    scrub_slot = 1'b1;
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset == 4) scrub_slot = 1'b0;
+      if (u_dut.g_port[0].u_tables.g_bank[1].g_column[1].u_ram.i_enable &&
+          u_dut.g_port[0].u_tables.g_bank[1].g_column[1].u_ram.i_write) begin
+        write_at = offset;
+      end
+      step();
+    end
+    step(2);
+    expect_equal(write_at, 3, "SLA scrub write in s + 3");
+    read_scrub_writes(1, "one SLA scrub write");
+    read_count(GROUP_TABLES, 2, 0, "scrub read counts its corrected lane");
+    read_table(port_base(0) + OFF_SLA + 32 * 5 + 4, data, error);
+    expect_true(!error && (data == model[0].sla[5][1]), "SLA word clean after its scrub");
+    read_count(GROUP_TABLES, 2, 0, "read after the scrub is clean");
+
+    // A second flip after the scrub leaves a correctable word.
+    inject(sla_ram(0, 1, 1), 0, 5, inject_one(17), "second SLA flip");
+    read_table(port_base(0) + OFF_SLA + 32 * 5 + 4, data, error);
+    expect_true(!error && (data == model[0].sla[5][1]), "second flip corrected");
+    read_count(GROUP_TABLES, 3, 0, "second flip counts as corrected");
+
+    // Two flips with no write between them read uncorrectable: the host read
+    // ends with an error and reads 0, and the first error names the word.
+    inject(sla_ram(0, 1, 2), 0, 9, inject_one(0), "first of two SLA flips");
+    inject(sla_ram(0, 1, 2), 0, 9, inject_one(38), "second of two SLA flips");
+    read_table(port_base(0) + OFF_SLA + 32 * 9 + 8, data, error);
+    expect_true(error && (data == 0), "uncorrectable SLA host read");
+    read_count(GROUP_TABLES, 3, 1, "uncorrectable host read counted");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(sla_ram(0, 1, 2), 0, 9),
+                "first uncorrectable SLA word");
+    write_word(ADDR_ECC_CLEAR, 1);
+    read_scrub_writes(0, "clear empties the scrub writes");
+    read_expect(ADDR_ECC_FIRST, 0, "clear empties the first error");
+  endtask
+
+  // A double error that only the scrub finds is reported at the word the
+  // scrub read, in an SLA column of the active and of the shadow bank and in
+  // a size column. No host or datapath read of these columns comes first.
+  task automatic test_ecc_sla_scrub_first();
+    int ram  [3];
+    int word [3];
+    int first[3];
+    ram   = '{sla_ram(0, 0, 0), sla_ram(1, 1, 3), sla_ram(3, 1, 5)};
+    word  = '{49, 200, 511};
+    first = '{0, 3, 20};
+    foreach (ram[index]) begin
+      do_reset(3);
+      inject(ram[index], 0, word[index], inject_two_bits(first[index], first[index] + 1),
+             $sformatf("double error in SLA instance %0d", ram[index]));
+      read_count(GROUP_TABLES, 0, 0, "injection counts nothing");
+      read_expect(ADDR_ECC_FIRST, 0, "no first error before the scrub");
+
+      // The injection slot left the scrub address at 0.
+      run_slots(word[index] + 1);
+      read_count(GROUP_TABLES, 0, 1, "scrub read counts the uncorrectable lane");
+      read_scrub_writes(0, "an uncorrectable word is not written back");
+      read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(ram[index], 0, word[index]),
+                  $sformatf("first error of the scrub in SLA instance %0d", ram[index]));
+    end
+  endtask
+
+  // Checks 22 to 24 on disabled and enabled entries, the repair of a table
+  // lane from a clean copy, and a host rewrite of an SLA entry
+  task automatic test_ecc_commit_checks();
+    logic [31:0] data;
+    bit error;
+    int write_at;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(0);
+
+    // SLA entry 7 is disabled, entry 1 enabled.
+    inject(sla_ram(0, 1, 2), 0, 7, inject_two_bits(0, 10), "bad disabled SLA entry");
+    commit_expect(0, 23, 7, "check 23 on a disabled entry");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(sla_ram(0, 1, 2), 0, 7),
+                "first error of the walk read");
+    read_count(GROUP_TABLES, 0, 1, "walk read counted once");
+    set_sla(0, 7, 0, 0);
+    inject(sla_ram(0, 1, 0), 0, 1, inject_two_bits(3, 33), "bad enabled SLA entry");
+    commit_expect(0, 23, 1, "check 23 on an enabled entry");
+    set_sla(0, 1, 1, 1, 2, 20, 0);
+
+    // ONU 9 is disabled. Only the shared copy, which the walk reads, is bad.
+    inject(50, 1, onu_word(0, 1, 9), inject_two_bits(2, 20), "bad shared ONU lane");
+    write_word(ADDR_ECC_CLEAR, 1);
+    commit_expect(0, 22, 9, "check 22 on a disabled entry");
+    read_count(GROUP_TABLES, 0, 1, "walk read of the ONU lane counted");
+
+    // The walk's read asked for a repair, which the next slot makes from a
+    // copy that reads clean. The write port takes it in s + 2.
+    write_at = -1;
+    scrub_slot = 1'b1;
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset == 4) scrub_slot = 1'b0;
+      if (u_dut.u_store.u_rams.g_onu[2].u_ram.i_write) write_at = offset;
+      step();
+    end
+    step(2);
+    expect_equal(write_at, 2, "ONU repair write in s + 2");
+    read_scrub_writes(1, "repair writes the one bad copy");
+    read_count(GROUP_TABLES, 0, 2, "repair read counts the lane again");
+    read_table(port_base(0) + OFF_ONU + 4 * 9, data, error);
+    expect_true(!error && (data == model[0].onu[9]), "ONU entry repaired");
+
+    // Window 5 is disabled, window 0 enabled, each bad in copy 1 only.
+    inject(56, 1, window_word(0, 1, 5), inject_two_bits(0, 38), "bad disabled window");
+    commit_expect(0, 24, 5, "check 24 on a disabled window");
+    run_slots(1);
+    inject(56, 0, window_word(0, 1, 0), inject_two_bits(4, 5), "bad enabled window");
+    commit_expect(0, 24, 0, "check 24 on an enabled window");
+    run_slots(1);
+    read_count(GROUP_TABLES, 0, 6, "walk and repair reads of both windows");
+    read_scrub_writes(3, "window repairs write copy 1 only");
+
+    // Every repair and rewrite lets the commit pass.
+    commit_and_check(0, "commit after the repairs");
+  endtask
+
+  // Repair requests of datapath readers, and a request dropped while another
+  // is pending
+  task automatic test_ecc_repairs();
+    logic [31:0] data;
+    bit error;
+    onu_entry_t entry;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(1);
+    commit_and_check(1, "port 1 configured");
+
+    // Port 1 is now active in bank 1. ONU 2 is bad in the solver's copy and
+    // ONU 3 in the placer's copy, both in the same word.
+    inject(48, 2, onu_word(1, 1, 2), inject_two_bits(1, 7), "bad solver ONU lane");
+    inject(49, 3, onu_word(1, 1, 7), inject_two_bits(1, 7), "bad placer ONU lane");
+    onu_read_valid[0] = 1'b1;
+    onu_read_port[0]  = PORT_W'(1);
+    onu_read_index[0] = ONU_W'(2);
+    step();
+    onu_read_valid[0] = 1'b0;
+    expect_true(onu_read_bad[0], "solver read flags the bad ONU entry");
+    read_active_onu(1, 7, entry);
+    expect_true(onu_read_bad[1], "placer read flags the bad ONU entry");
+    step(2);
+    read_count(GROUP_TABLES, 0, 2, "both datapath reads counted");
+
+    // The first request is repaired in the next slot, and the second, made
+    // while it was pending, was dropped.
+    run_slots(1);
+    read_scrub_writes(1, "first request repaired");
+    onu_read_valid[0] = 1'b1;
+    onu_read_port[0]  = PORT_W'(1);
+    onu_read_index[0] = ONU_W'(2);
+    step();
+    onu_read_valid[0] = 1'b0;
+    expect_true(!onu_read_bad[0] && (32'(onu_read_data[0]) == model[1].onu[2]),
+                "solver copy repaired");
+    read_active_onu(1, 7, entry);
+    expect_true(onu_read_bad[1], "dropped request left the placer copy bad");
+    step(2);
+    run_slots(1);
+    read_scrub_writes(2, "second request repaired");
+    read_active_onu(1, 7, entry);
+    expect_true(!onu_read_bad[1], "placer copy repaired");
+    step(2);
+    read_count(GROUP_TABLES, 0, 5, "reads and repair reads counted");
+  endtask
+
+  // Size words and the copy stream of an entry whose word 0 turned bad after
+  // the walk read it
+  task automatic test_ecc_size_and_copy();
+    sla_entry_t entry;
+    int state, error, entry_read;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(2);
+    commit_and_check(2, "port 2 configured");
+
+    // Port 2 is active in bank 1. A credit lookup neither judges nor counts
+    // the size column.
+    inject(sla_ram(2, 1, 5), 0, 101, inject_two_bits(0, 1), "bad active size word");
+    inject(sla_ram(2, 0, 5), 0, 100, inject_two_bits(0, 1), "bad shadow size word");
+    read_active_sla(2, 101, entry);
+    expect_true(!sla_read_bad && (entry.ce_words == 3), "size column not judged");
+    step(2);
+    read_count(GROUP_TABLES, 0, 0, "size column not counted on a lookup");
+
+    // The walk clears every size word, and the copy of the passing commit
+    // rewrites the other bank.
+    commit_and_check(2, "commit over a bad size word");
+    read_active_sla(2, 100, entry);
+    expect_true(!sla_read_bad && (entry.ce_words == 0), "walk rewrote the size word");
+    commit_and_check(2, "commit back to bank 1");
+    read_active_sla(2, 101, entry);
+    expect_true(!sla_read_bad && (entry.ce_words == 0), "copy rewrote the size word");
+    read_count(GROUP_TABLES, 0, 0, "no bad size word read by a copy");
+
+    // Word 0 of entry 1 turns bad in the shadow bank after the walk's SLA
+    // step. The copy sends it disabled and writes it to the new shadow bank
+    // as stored.
+    write_word(port_base(2) + OFF_COMMIT, 1);
+    step(3000);
+    copy_word0_bad[2][1] = 1;
+    inject(sla_ram(2, 0, 0), 0, 1, inject_two_bits(5, 6), "word 0 bad after the walk");
+    wait_commit(2, state, error, entry_read);
+    expect_equal(state, 2, "commit passes after its walk read the entry");
+    expect_equal(error, 0, "no error code");
+    copy_word0_bad[2][1] = 0;
+    read_active_sla(2, 1, entry);
+    expect_true(sla_read_bad, "lookup of the bad entry flagged");
+    commit_expect(2, 23, 1, "bad word copied into the shadow bank");
+    set_sla(2, 1, 1, 1, 2, 20, 0);
+    commit_and_check(2, "host rewrite of the bad entry");
+  endtask
+
+  // A host write landing on the table's scrub word in s makes the table skip
+  // the slot and keep its scrub address.
+  task automatic test_ecc_scrub_skip();
+    int reads;
+    bit skipped;
+    bit landing;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+
+    // 32 slots bring the ONU scrub address to word {0, 1, 0}.
+    run_slots(32);
+    fork
+      set_onu(0, 1, 1, 1);
+      begin
+        // The slot starts in the cycle after the write port takes the write.
+        // The slot input is driven at the falling edge and the RAM ports
+        // sampled at the next rising edge, as the test drives every input.
+        @(posedge clk iff (u_dut.u_store.onu_write === 1'b1));
+        @(negedge clk);
+        scrub_slot = 1'b1;
+        @(posedge clk);
+        landing = u_dut.u_store.onu_write_r;
+        skipped = !u_dut.u_store.u_rams.g_onu[0].u_ram.i_read;
+        step(3);
+        scrub_slot = 1'b0;
+      end
+    join
+    step(4);
+    expect_true(landing, "host write lands in s");
+    expect_true(skipped, "no scrub read of the landing word");
+    reads = 0;
+    scrub_slot = 1'b1;
+    @(posedge clk);
+    if (u_dut.u_store.u_rams.g_onu[0].u_ram.i_read &&
+        (u_dut.u_store.u_rams.g_onu[0].u_ram.i_read_addr == onu_word(0, 1, 0))) begin
+      reads++;
+    end
+    step(3);
+    scrub_slot = 1'b0;
+    step(4);
+    expect_equal(reads, 1, "next slot reads the kept scrub word");
+    read_count(GROUP_TABLES, 0, 0, "no error from the meeting");
+  endtask
+
+  // Check 24 at a window read after the window step: the command is made
+  // pending while the window step reads window copy 1 in every cycle, so its
+  // slot falls in the gap before the phase step.
+  task automatic test_ecc_later_window_read();
+    int state, error, entry;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(0);
+    write_word(ADDR_ECC_TARGET, ecc_word(56, 0, window_word(0, 1, 1)));
+    write_word(port_base(0) + OFF_COMMIT, 1);
+    while (!(u_dut.u_walk.o_window_read && (u_dut.u_walk.o_window_index == 0))) step();
+    scrub_slot = 1'b1;
+    write_word(ADDR_ECC_INJECT, inject_two_bits(0, 1));
+    while (inject_valid) step();
+    scrub_slot = 1'b0;
+    expect_true(!(u_dut.u_walk.u_window.i_check && u_dut.u_walk.issuing_r),
+                "later window read: injection made after the window step's reads");
+    wait_commit(0, state, error, entry);
+    expect_equal(state, 3, "later window read: commit rejected");
+    expect_equal(error, 24, "later window read: error code");
+    expect_equal(entry, 1, "later window read: the window as entry");
+  endtask
+
+  // Fallback, wake sweep and host readers: the flag of the lane each uses,
+  // the first error's word and lane, and the repair of a fallback copy
+  task automatic test_ecc_readers();
+    logic [31:0] data;
+    bit error;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(3);
+    set_onu(3, 5, 1, 1, 2, 1);
+    commit_and_check(3, "port 3 configured");
+
+    // Port 3 is active in bank 1. ONU 5 is lane 1 of fallback word {1, 1}.
+    inject(54, 1, 33, inject_two_bits(3, 9), "bad fallback lane");
+    fallback_read_valid[3] = 1'b1;
+    fallback_read_onu[3]   = ONU_W'(4);
+    step();
+    fallback_read_valid[3] = 1'b0;
+    expect_true(!fallback_read_bad[3], "lane of another ONU reads clean");
+    step(2);
+    read_count(GROUP_TABLES, 0, 0, "unused lane not counted");
+    fallback_read_valid[3] = 1'b1;
+    fallback_read_onu[3]   = ONU_W'(5);
+    step();
+    fallback_read_valid[3] = 1'b0;
+    expect_true(fallback_read_bad[3], "fallback read flags its bad lane");
+    step(2);
+    read_count(GROUP_TABLES, 0, 1, "fallback lane counted");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(54, 1, 33), "fallback first error");
+    run_slots(1);
+    read_scrub_writes(1, "fallback lane repaired from another copy");
+    fallback_read_valid[3] = 1'b1;
+    step();
+    fallback_read_valid[3] = 1'b0;
+    expect_true(!fallback_read_bad[3] && (32'(fallback_read_entry[3]) == model[3].onu[5]),
+                "fallback entry after the repair");
+
+    // Wake sweep read of a bad shared lane
+    inject(50, 2, onu_word(3, 1, 6), inject_two_bits(0, 15), "bad shared lane of the active bank");
+    while (!power_read_ready) step();
+    power_read_valid = 1'b1;
+    power_read_port  = PORT_W'(3);
+    power_read_onu   = ONU_W'(6);
+    step();
+    power_read_valid = 1'b0;
+    expect_true(power_read_bad, "wake sweep read flags the bad entry");
+
+    // Host reads of a window word: only the word read is judged
+    inject(55, 0, window_word(3, 0, 2), inject_two_bits(7, 30), "bad shadow window word");
+    read_table(port_base(3) + OFF_WINDOW + 8 * 2, data, error);
+    expect_true(error && (data == 0), "host read of the bad window word");
+    read_table(port_base(3) + OFF_WINDOW + 8 * 2 + 4, data, error);
+    expect_true(!error && (data == model[3].window[2][1]), "other word of the window");
+  endtask
+
+  // A window word that turns bad in the shadow bank after the walk read it:
+  // the copy sends no latency-critical word for it, writes the bad lane into
+  // both copies of the new shadow bank, and the next commit is rejected
+  // until the host rewrites the window.
+  task automatic test_ecc_window_copy();
+    int state, error, entry;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(1);
+    set_window(1, 4, 1, 2000, 100, 1, 1);
+    commit_and_check(1, "latency-critical window configured");
+
+    // Bank 0 is now the shadow bank of port 1.
+    write_word(ADDR_ECC_TARGET, ecc_word(55, 1, window_word(1, 0, 4)));
+    write_word(port_base(1) + OFF_COMMIT, 1);
+    step(2000);
+    lc_window_bad[1][4] = 1;
+    write_word(ADDR_ECC_INJECT, inject_two_bits(2, 35));
+    run_slots(1);
+    expect_true(!inject_valid, "window copy 0 made bad after the walk's reads");
+    wait_commit(1, state, error, entry);
+    expect_equal(state, 2, "commit passes on window copy 1");
+    lc_window_bad[1][4] = 0;
+    commit_expect(1, 24, 4, "bad lane copied into window copy 1");
+    set_window(1, 4, 1, 2000, 100, 1, 1);
+    commit_and_check(1, "host rewrite of the window");
+  endtask
+
+  // Phase table: the solver read's flag, a corrected entry, and the scrub
+  // write of s + 2
+  task automatic test_ecc_phase_table();
+    int write_at;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    base_config(0);
+    commit_and_check(0, "port 0 phases written");
+
+    // Port 0 is active in bank 1, whose phase n is word {0, 1, n}.
+    inject(57, 0, 128, inject_two_bits(1, 29), "bad phase entry");
+    inject(57, 0, 129, inject_one(4), "correctable phase entry");
+    phase_read_valid = 1'b1;
+    phase_read_port  = PORT_W'(0);
+    phase_read_frame = PHASE_W'(0);
+    step();
+    expect_true(phase_read_bad, "solver read flags the bad phase entry");
+    phase_read_frame = PHASE_W'(1);
+    step();
+    phase_read_valid = 1'b0;
+    expect_true(!phase_read_bad && (int'(phase_read_free) == active_phase_free[0][1]) &&
+                (int'(phase_read_slots) == active_phase_slots[0][1]),
+                "corrected phase entry");
+    step(2);
+    read_count(GROUP_TABLES, 1, 1, "phase reads counted");
+    read_expect(ADDR_ECC_FIRST, 32'h8000_0000 | ecc_word(57, 0, 128), "phase first error");
+
+    // The injections kept the scrub address at 0, so 128 slots read words
+    // 0 to 127. Word 128 cannot be corrected, and word 129 is written back.
+    run_slots(129);
+    read_scrub_writes(0, "uncorrectable phase entry not written");
+    write_at = -1;
+    scrub_slot = 1'b1;
+    for (int offset = 0; offset < 6; offset++) begin
+      if (offset == 4) scrub_slot = 1'b0;
+      if (u_dut.u_phases.g_slice[0].u_table.i_write) write_at = offset;
+      step();
+    end
+    step(2);
+    expect_equal(write_at, 2, "phase scrub write in s + 2");
+    read_scrub_writes(1, "one phase scrub write");
+    read_count(GROUP_TABLES, 2, 2, "scrub reads of both phase entries counted");
+  endtask
+
+  // Lane limits of the table RAMs' injection commands. A start that names
+  // the first lane past the RAM's own is refused, and its last lane is taken.
+  task automatic test_ecc_lane_limits();
+    do_reset(3);
+    try_command(sla_ram(1, 0, 2), 0, 7, inject_one(3), 1, "SLA column, lane 0");
+    try_command(sla_ram(1, 0, 2), 1, 7, inject_one(3), 0, "SLA column, lane 1");
+    try_command(48, 3, 7, inject_one(3), 1, "ONU copy 0, lane 3");
+    try_command(55, 1, 7, inject_one(3), 1, "window copy 0, lane 1");
+    try_command(56, 2, 7, inject_one(3), 0, "window copy 1, lane 2");
+    try_command(57, 0, 7, inject_one(3), 1, "phase table, lane 0");
+    try_command(57, 1, 7, inject_one(3), 0, "phase table, lane 1");
+  endtask
+
+  // A host write of the word after the slot's read drops the injection
+  // write, and the command is made again in the next slot, on the new word.
+  task automatic test_ecc_scrub_drop();
+    logic [31:0] data;
+    bit error;
+    bit read_made;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+
+    // SLA column 3 of port 2's shadow bank 1, word 20. The host write is
+    // taken in s + 1.
+    write_word(ADDR_ECC_TARGET, ecc_word(sla_ram(2, 1, 3), 0, 20));
+    write_word(ADDR_ECC_INJECT, inject_one(6));
+    fork
+      write_word(port_base(2) + OFF_SLA + 32 * 20 + 12, 32'h1234_5678);
+      begin
+        scrub_slot = 1'b1;
+        @(posedge clk);
+        read_made = u_dut.g_port[2].u_tables.g_bank[1].g_column[3].inject_read;
+        step(3);
+        scrub_slot = 1'b0;
+      end
+    join
+    expect_true(read_made, "SLA injection read made in s");
+    step(4);
+    expect_true(inject_valid, "SLA injection dropped by the host write");
+    run_slots(1);
+    expect_true(!inject_valid, "SLA injection made in the next slot");
+    read_table(port_base(2) + OFF_SLA + 32 * 20 + 12, data, error);
+    expect_true(!error && (data == (32'h1234_5678 & 32'hFF0F_FFFF)),
+                "host data kept and its flip corrected");
+
+    // ONU copy 1, word {2, 1, 1}: the host write of ONU 5 of port 2 is taken
+    // in s + 1, before the injection write of s + 2.
+    write_word(ADDR_ECC_TARGET, ecc_word(49, 1, onu_word(2, 1, 5)));
+    write_word(ADDR_ECC_INJECT, inject_two_bits(0, 1));
+    fork
+      set_onu(2, 5, 1, 1, 1, 1);
+      begin
+        scrub_slot = 1'b1;
+        @(posedge clk);
+        read_made = u_dut.u_store.onu_slot_read;
+        step(3);
+        scrub_slot = 1'b0;
+      end
+    join
+    expect_true(read_made, "ONU injection read made in s");
+    step(4);
+    expect_true(inject_valid, "ONU injection dropped by the host write");
+    run_slots(1);
+    expect_true(!inject_valid, "ONU injection made in the next slot");
+    read_count(GROUP_TABLES, 1, 0, "only the host read counted");
+  endtask
+
+  // A scrub write of a table copy is dropped when a reader takes its word in
+  // the cycle in which the write would reach the array, and an injection
+  // dropped this way is made in the next slot.
+  task automatic test_ecc_landing_read();
+    onu_entry_t entry;
+    window_entry_t window;
+    bit cancelled;
+
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+
+    // ONU 1 of port 0 is lane 1 of word {0, 0, 0}, the ONU scrub address
+    // after the injection slot. The solver reads it in s + 3.
+    inject(48, 1, onu_word(0, 0, 1), inject_one(4), "flip in ONU copy 0");
+    scrub_slot = 1'b1;
+    step(3);
+    onu_read_valid[0] = 1'b1;
+    onu_read_port[0]  = PORT_W'(0);
+    onu_read_index[0] = ONU_W'(1);
+    #0.5 cancelled = u_dut.u_store.u_rams.onu_cancel[0];
+    step();
+    onu_read_valid[0] = 1'b0;
+    entry             = onu_read_data[0];
+    scrub_slot        = 1'b0;
+    step(4);
+    expect_true(cancelled, "ONU scrub write cancelled by the read of its word");
+    expect_true(entry == '0, "landing-cycle read returns the stored entry, corrected");
+    read_scrub_writes(0, "dropped ONU scrub write not counted");
+    read_count(GROUP_TABLES, 2, 0, "scrub read and solver read counted");
+    onu_read_valid[0] = 1'b1;
+    step();
+    onu_read_valid[0] = 1'b0;
+    entry             = onu_read_data[0];
+    expect_true(entry == '0, "ONU entry still corrected");
+    step(2);
+    read_count(GROUP_TABLES, 3, 0, "flip still stored after the dropped write");
+
+    // Window 3 of port 0 in window copy 0, read by the placer in s + 3 of
+    // the injection slot
+    write_word(ADDR_ECC_TARGET, ecc_word(55, 1, window_word(0, 0, 3)));
+    write_word(ADDR_ECC_INJECT, inject_one(2));
+    scrub_slot = 1'b1;
+    step(3);
+    window_read_valid = 1'b1;
+    window_read_port  = PORT_W'(0);
+    window_read_index = WINDOW_W'(3);
+    #0.5 cancelled = u_dut.u_store.u_rams.window_cancel[0];
+    step();
+    window_read_valid = 1'b0;
+    scrub_slot        = 1'b0;
+    step(4);
+    expect_true(cancelled, "window injection write cancelled by the placer read");
+    expect_true(inject_valid, "cancelled injection still pending");
+    run_slots(1);
+    expect_true(!inject_valid, "cancelled injection made in the next slot");
+    read_active_window(0, 3, window);
+    expect_true(window == '0, "window entry corrected after the injection");
+    read_scrub_writes(0, "injection writes not counted");
+  endtask
+
+  // Forty SLA columns read a corrected lane in one slot. Each injected
+  // column keeps its scrub address in its own injection slot while the
+  // others advance, so after forty slots all of them are at word 39.
+  task automatic test_ecc_table_lanes();
+    do_reset(3);
+    write_word(ADDR_ECC_CLEAR, 1);
+    for (int port = 0; port < P; port++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int column = 0; column < 5; column++) begin
+          inject(sla_ram(port, bank, column), 0, 39, inject_one(column + 3),
+                 $sformatf("flip in SLA instance %0d", sla_ram(port, bank, column)));
+        end
+      end
+    end
+    read_count(GROUP_TABLES, 0, 0, "injections count nothing");
+    run_slots(1);
+    read_count(GROUP_TABLES, 40, 0, "forty corrected lanes of one cycle counted");
+    read_scrub_writes(40, "forty scrub writes of one cycle counted");
+  endtask
+
   task automatic test_host_reads();
     logic [31:0] data;
     bit error;
@@ -2323,6 +3570,30 @@ module tb_regs;
     apb(0, ADDR_ACTIVITY + 4 * 18, 0, 0, data, error, waits);
     expect_true(error, "activity past the last counter");
     write_word(ADDR_ACTIVITY_CLEAR, 1);
+
+    // An answer with the owner's error flag ends with PSLVERR and reads 0,
+    // and is no time-out.
+    host_read_bad = 1;
+    host_read_delay = 0;
+    apb(0, port_base(0) + OFF_OCCUPANCY + 8 * 17, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable occupancy read");
+    expect_equal(waits, 2, "uncorrectable read answered at once");
+    host_read_delay = 7;
+    apb(0, port_base(1) + 'h2000 + 8 * 511 + 4, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable credit read");
+    expect_equal(waits, 9, "uncorrectable read waits for the owner");
+    apb(0, port_base(2) + 'h3000 + 8 * 40, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable estimate read");
+    apb(0, port_base(3) + OFF_SUPERVISOR + 8 * 127 + 4, 0, 0, data, error, waits);
+    expect_true(error && (data == 0), "uncorrectable supervisor read");
+    host_read_bad = 0;
+    for (int port = 0; port < P; port++) begin
+      read_expect(port_base(port) + OFF_EVENT_COUNT + 4 * 3, 0,
+                  $sformatf("uncorrectable read of port %0d is no time-out", port));
+    end
+    apb(0, port_base(2) + 'h3000 + 8 * 40, 0, 0, data, error, waits);
+    expect_true(!error && (data == {8'd3, 5'd2, 9'd40, 8'h5A, 1'b0, 1'b0}),
+                "clean estimate read after the error");
     host_read_delay = -1;
     apb(0, port_base(3) + 'h3000, 0, 0, data, error, waits);
     expect_true(error && (data == 0), "host read timed out");
@@ -2574,6 +3845,13 @@ module tb_regs;
   // Test sequence
   // ===========================================================================
 
+  int phase_start_cycle = 0;
+
+  function automatic void phase_end(string name);
+    $display("%s: %s took %0d cycles, %0d in all", NAME, name, cycle - phase_start_cycle, cycle);
+    phase_start_cycle = cycle;
+  endfunction
+
   initial begin
     passed          = 0;
     failed          = 0;
@@ -2584,55 +3862,94 @@ module tb_regs;
     foreach (swap_cycle[port]) swap_cycle[port] = 0;
     drive_idle();
 
-    test_reset_and_sweep();
-    test_decoder();
-    test_commit_basic();
-    test_rejections();
-    test_write_during_commit();
-    test_live();
-    test_power_reads();
-    test_events();
-    test_host_reads();
-    test_walk_length();
-    test_commit_slot();
-    test_copy_streams();
+    if (ECC_TABLES) begin
+      test_reset_and_sweep();
+      phase_end("reset and sweep");
+      test_ecc_sla_scrub();
+      test_ecc_sla_scrub_first();
+      test_ecc_commit_checks();
+      test_ecc_repairs();
+      test_ecc_size_and_copy();
+      phase_end("SLA and commit checks");
+      test_ecc_scrub_skip();
+      test_ecc_later_window_read();
+      test_ecc_readers();
+      test_ecc_window_copy();
+      test_ecc_phase_table();
+      test_ecc_lane_limits();
+      test_ecc_scrub_drop();
+      test_ecc_landing_read();
+      test_ecc_table_lanes();
+      phase_end("readers, drops and counts");
+    end else if (PART == 0) begin
+      test_reset_and_sweep();
+      test_decoder();
+      test_commit_basic();
+      test_rejections();
+      test_write_during_commit();
+      phase_end("commits and rejections");
+      test_live();
+      test_power_reads();
+      test_events();
+      test_host_reads();
+      phase_end("live state, events and host reads");
+      test_walk_length();
+      test_commit_slot();
+      test_copy_streams();
+      test_window_copy_last();
+      phase_end("walk length, commit slot and copies");
+    end else begin
+      // Each half draws its own commits from the run's seed.
+      void'($urandom(32'(PART) ^ $urandom()));
+      test_reset_and_sweep();
 
-    // Wake sweep reads of random ports share the walk's ONU RAM throughout
-    // the random commits.
-    sweep_noise = 1;
-    fork
-      begin
-        while (sweep_noise) begin
-          power_read_valid = ($urandom_range(0, 1) == 1);
-          power_read_port  = PORT_W'($urandom_range(0, P - 1));
-          power_read_onu   = ONU_W'($urandom_range(0, ONUS_PER_PORT - 1));
-          step();
+      // Wake sweep reads of random ports share the walk's ONU RAM throughout
+      // the random commits.
+      sweep_noise = 1;
+      fork
+        begin
+          while (sweep_noise) begin
+            power_read_valid = ($urandom_range(0, 1) == 1);
+            power_read_port  = PORT_W'($urandom_range(0, P - 1));
+            power_read_onu   = ONU_W'($urandom_range(0, ONUS_PER_PORT - 1));
+            step();
+          end
+          power_read_valid = 1'b0;
         end
-        power_read_valid = 1'b0;
+        begin
+          test_random(RANDOM_COMMITS);
+          sweep_noise = 0;
+        end
+      join
+      phase_end("random commits");
+      if (PART == 2) begin
+        test_reset_in_traffic();
+        test_port_reads();
+        test_shared_storage();
+        phase_end("reset in traffic, port reads and shared storage");
+        test_ecc_registers();
+        test_ecc_counts();
+        test_ecc_injection();
+        phase_end("error registers, counts and injection");
       end
-      begin
-        test_random(200);
-        sweep_noise = 0;
-      end
-    join
-    test_reset_in_traffic();
-    test_port_reads();
-    test_shared_storage();
-    test_window_copy_last();
-
-    expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
-    expect_true(shadow_cycles > 1000, "shadow accesses seen");
+    end
+    if (!ECC_TABLES) begin
+      expect_equal(shadow_mismatches, 0, "shadow access output on every cycle");
+      expect_true(shadow_cycles > 1000, "shadow accesses seen");
+    end
     expect_equal(commit_active_orphans, 0, "commit activity only with a busy commit");
+    expect_true(cycle <= WATCHDOG_CYCLES / 2, $sformatf(
+                "run took %0d cycles, at most half of its watchdog", cycle));
 
-    $display("tb_regs: %0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "tb_regs: failures");
+    $display("%s: %0d passed, %0d failed", NAME, passed, failed);
+    if (failed > 0) $fatal(1, "%s: failures", NAME);
     $finish;
   end
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("tb_regs: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_regs: watchdog time-out");
+    $display("%s: %0d passed, %0d failed", NAME, passed, failed + 1);
+    $fatal(1, "%s: watchdog time-out", NAME);
   end
 
 endmodule

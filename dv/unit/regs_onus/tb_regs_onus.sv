@@ -74,6 +74,14 @@ module tb_regs_onus;
   logic [P-1:0][ONU_W-1:0] fallback_read_onu;
   onu_entry_t [P-1:0] fallback_read_entry;
 
+  // Uncorrectable flags of the table reads
+  logic sla_read_bad;
+  logic [1:0] onu_read_bad;
+  logic window_read_bad;
+  logic phase_read_bad;
+  logic [P-1:0] fallback_read_bad;
+  logic power_read_bad;
+
   logic [LIVE_READS-1:0] live_read_valid;
   logic [LIVE_READS-1:0][PORT_W-1:0] live_read_port;
   logic [LIVE_READS-1:0][ONU_W-1:0] live_read_onu;
@@ -102,7 +110,9 @@ module tb_regs_onus;
   logic host_read_word;
   logic [4:0] host_read_done;
   logic [4:0][31:0] host_read_data;
+  logic [4:0] host_read_error;
   logic activity_clear;
+  logic inject_valid;
 
   // ===========================================================================
   // Device under test
@@ -155,22 +165,27 @@ module tb_regs_onus;
       .i_sla_read_port        (sla_read_port),
       .i_sla_read_alloc       (sla_read_alloc),
       .o_sla_read_data        (sla_read_data),
+      .o_sla_read_bad         (sla_read_bad),
       .i_onu_read_valid       (onu_read_valid),
       .i_onu_read_port        (onu_read_port),
       .i_onu_read_index       (onu_read_index),
       .o_onu_read_data        (onu_read_data),
+      .o_onu_read_bad         (onu_read_bad),
       .i_window_read_valid    (window_read_valid),
       .i_window_read_port     (window_read_port),
       .i_window_read_index    (window_read_index),
       .o_window_read_data     (window_read_data),
+      .o_window_read_bad      (window_read_bad),
       .i_phase_read_valid     (phase_read_valid),
       .i_phase_read_port      (phase_read_port),
       .i_phase_read_frame     (phase_read_frame),
       .o_phase_read_free      (phase_read_free),
       .o_phase_read_slots     (phase_read_slots),
+      .o_phase_read_bad       (phase_read_bad),
       .i_fallback_read_valid  (fallback_read_valid),
       .i_fallback_read_onu    (fallback_read_onu),
       .o_fallback_read_entry  (fallback_read_entry),
+      .o_fallback_read_bad    (fallback_read_bad),
       .i_live_read_valid      (live_read_valid),
       .i_live_read_port       (live_read_port),
       .i_live_read_onu        (live_read_onu),
@@ -189,6 +204,7 @@ module tb_regs_onus;
       .i_power_read_port      (power_read_port),
       .i_power_read_onu       (power_read_onu),
       .o_power_read_entry     (power_read_entry),
+      .o_power_read_bad       (power_read_bad),
       .o_power_read_live      (power_read_live),
       .o_ranging_command_valid(ranging_command_valid),
       .i_ranging_command_ready(ranging_command_ready),
@@ -203,7 +219,59 @@ module tb_regs_onus;
       .o_host_read_word       (host_read_word),
       .i_host_read_done       (host_read_done),
       .i_host_read_data       (host_read_data),
-      .o_activity_clear       (activity_clear)
+      .i_host_read_error      (host_read_error),
+      .o_activity_clear       (activity_clear),
+      .o_inject_valid         (inject_valid),
+      // No RAM of another unit reports an error here.
+      .i_scrub_slot           (1'b0),
+      .i_solver_inject_done           ('0),
+      .i_solver_ecc_corrected         ('0),
+      .i_solver_ecc_uncorrectable     ('0),
+      .i_solver_ecc_first_valid       ('0),
+      .i_solver_ecc_first_instance    ('0),
+      .i_solver_ecc_first_word        ('0),
+      .i_solver_ecc_first_lane        ('0),
+      .i_solver_scrub_writes          ('0),
+      .i_credit_inject_done           ('0),
+      .i_credit_ecc_corrected         ('0),
+      .i_credit_ecc_uncorrectable     ('0),
+      .i_credit_ecc_first_valid       ('0),
+      .i_credit_ecc_first_instance    ('0),
+      .i_credit_ecc_first_word        ('0),
+      .i_credit_ecc_first_lane        ('0),
+      .i_credit_scrub_writes          ('0),
+      .i_ingress_inject_done          ('0),
+      .i_ingress_ecc_corrected        ('0),
+      .i_ingress_ecc_uncorrectable    ('0),
+      .i_ingress_ecc_first_valid      ('0),
+      .i_ingress_ecc_first_instance   ('0),
+      .i_ingress_ecc_first_word       ('0),
+      .i_ingress_ecc_first_lane       ('0),
+      .i_ingress_scrub_writes         ('0),
+      .i_monitor_inject_done          ('0),
+      .i_monitor_ecc_corrected        ('0),
+      .i_monitor_ecc_uncorrectable    ('0),
+      .i_monitor_ecc_first_valid      ('0),
+      .i_monitor_ecc_first_instance   ('0),
+      .i_monitor_ecc_first_word       ('0),
+      .i_monitor_ecc_first_lane       ('0),
+      .i_monitor_scrub_writes         ('0),
+      .i_grant_inject_done            ('0),
+      .i_grant_ecc_corrected          ('0),
+      .i_grant_ecc_uncorrectable      ('0),
+      .i_grant_ecc_first_valid        ('0),
+      .i_grant_ecc_first_instance     ('0),
+      .i_grant_ecc_first_word         ('0),
+      .i_grant_ecc_first_lane         ('0),
+      .i_grant_scrub_writes           ('0),
+      .i_supervisor_inject_done       ('0),
+      .i_supervisor_ecc_corrected     ('0),
+      .i_supervisor_ecc_uncorrectable ('0),
+      .i_supervisor_ecc_first_valid   ('0),
+      .i_supervisor_ecc_first_instance('0),
+      .i_supervisor_ecc_first_word    ('0),
+      .i_supervisor_ecc_first_lane    ('0),
+      .i_supervisor_scrub_writes      ('0)
   );
 
   // ===========================================================================
@@ -218,6 +286,7 @@ module tb_regs_onus;
 
   assign host_read_done = '0;
   assign host_read_data = '0;
+  assign host_read_error = '0;
 
   task automatic expect_equal(longint actual, longint expected, string what);
     if (actual == expected) begin
@@ -272,6 +341,18 @@ module tb_regs_onus;
   function automatic int port_base(int port);
     return 'h40000 + port * 'h10000;
   endfunction
+
+  // An injection command at bit 0 of the named word, cancelled when taken
+  task automatic check_injection(int ram, int lane, int word, bit accept, string what);
+    logic [31:0] rdata;
+    bit error;
+    write_word('h00050, 32'((ram << 16) | (lane << 12) | word));
+    apb(1, 'h00054, 32'h8000_0000, rdata, error);
+    expect_equal(error, !accept, {what, ": refusal"});
+    expect_equal(inject_valid, accept, {what, ": pending"});
+    if (accept) write_word('h00054, 32'h4000_0000);
+    expect_equal(inject_valid, 0, {what, ": nothing pending at the end"});
+  endtask
 
   // ===========================================================================
   // Expected contents
@@ -476,6 +557,16 @@ module tb_regs_onus;
     live_read_valid = '0;
     power_read_valid = 1'b0;
     step(4);
+
+    // Injection targets at this size. The ONU copies (2,048 bits) and the
+    // supervisor counters (768 bits) are held in flops, and the fallback
+    // copies stay in register files.
+    check_injection(48, 0, 0, 0, "ONU copy 0 in flops");
+    check_injection(50, 3, 'hE3, 0, "shared ONU copy in flops");
+    check_injection(95, 0, 15, 0, "supervisor counters in flops");
+    check_injection(54, 3, 'h23, 1, "fallback copy of port 3, bank 1, last word");
+    check_injection(51, 0, 'h04, 0, "fallback word past the ONUs");
+    check_injection(75, 0, 511, 1, "credit RAM in a register file");
 
     $display("tb_regs_onus: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_regs_onus: %0d checks failed", failed);

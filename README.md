@@ -63,6 +63,18 @@ together. The whole block runs on one 311.04 MHz clock, so one cycle is one
   every port and both banks, with one copy for each reader that cannot
   wait. A commit holds a fixed walk slot, so the swap frame follows from
   the request cycle.
+- A Hsiao SECDED code on every state RAM that maps to a macro (SLA banks,
+  ONU, window, phase and fallback tables, occupancy, list links and kept
+  entries, credit, estimate, hint, solver work, grant lists and burst
+  counters), one codeword per lane of at most 64 bits. Each reader's
+  answer to an uncorrectable word is specified so that it leads to no
+  overlap, no grant outside the active tables and no hang, and a bad link
+  rebuilds the port's lists in the background.
+- Scrubbing in four-cycle slots timed by the power coordinator
+  (`SCRUB_INTERVAL`, every word about once a second at reset), per-group
+  saturating corrected and uncorrectable counters, the first uncorrectable
+  RAM and address, two interrupt causes, and an injection command that
+  flips one or two stored bits of a named RAM word in its next slot.
 
 The specification is `doc/interface.rst`. The review findings and the tests
 that cover them are in `doc/design_review.rst`, and the test plan is
@@ -82,7 +94,7 @@ repository root, which is also the command to use by hand:
 | `make test` | Every unit test in `dv/unit/<name>/` and every top-level test in `dv/tests/` under the simulator, on fixed seeds and in parallel |
 | `make elab` | Synthesis reads each build and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.csv`, each on a copy of the tree against its unit test |
-| `make formal` | The SymbiYosys proofs of `dv/formal/` |
+| `make formal` | The SymbiYosys proofs of `dv/formal/`, among them the proof of the Hsiao code at every data width from 1 to 64 (`make formal-secded` runs that one alone) |
 | `make coverage` | Line and branch coverage of the RTL with Verilator over the unit and top-level tests |
 | `make synth` | Synthesis of `gdb_top` (or `TOP=<unit>`) at the slow corner and 311.04 MHz, with a second timing run for hold (not in CI) |
 | `make stability` | `test_target_stability` on seeds 1 to 6 and `test_random` on seeds 1 to 10, the 10,000 frames of each test split evenly over its seeds (1,667 and 1,000 frames), all 16 seeds side by side with one simulator thread each. `make stability-target` and `make stability-random` run one of the two tests (not in CI) |
@@ -94,74 +106,119 @@ repository root, which is also the command to use by hand:
 ## Measured results
 
 The figures below are the requirements' targets and the values measured on
-this tree. Each names the make target that measured it.
+this tree. Each names the make target that measured it. The latency,
+efficiency and activity figures were measured with the scrubber on at its
+reset interval (`SCRUB_INTERVAL` 75,937), on the RTL of commit f634142, whose
+traffic monitor still stayed active one cycle after each scrub slot. The
+activity figures were measured again after that fix and gave the same values.
 
 | Figure | Target | Measured | Target of measurement |
 | --- | --- | --- | --- |
-| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,744 | `make test` (`test_target_latency`) |
-| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting, every port's cutoff inside its SLA copy | at most 16,000 | 3,828 | `make test` (`test_target_latency_sla_copy`) |
-| Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.66% | `make test` (`test_target_efficiency`) |
-| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 19.27% | `make test` (`test_target_activity`) |
-| Same, a tenth of the allocations active | at most 6% | 5.33% | `make test` (`test_target_activity`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,748 with the scrubber at its reset interval (3,744 before the SECDED code) | `make test` (`test_target_latency`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting, every port's cutoff inside its SLA copy | at most 16,000 | 3,844 (3,828 before the SECDED code) | `make test` (`test_target_latency_sla_copy`) |
+| Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.67% (99.48% and 99.66% before the SECDED code) | `make test` (`test_target_efficiency`) |
+| Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
+| Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4360 of 4366), branches 99.4% (1401 of 1410). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. The slowest proof took 252 s of its 900 s in the CI run of this tree on a loaded machine | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +44.4 ps (path reports +210.1 ps, second timing run: setup +670.0 ps, hold +29.8 ps) | `make synth` |
-| Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL of this tree (see Layout) | `make pnr UNITS=gdb_top` |
-| Size of `gdb_top` after synthesis | none | 585,286 cells, 112,564 flops, 266 RAM macros, 159,510 um2 | `make synth` |
-| Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power. The whole block and three units were not measured | `make power UNITS=<unit>` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest proof took 252 s of its 900 s in the CI run of the tree before the SECDED code on a loaded machine | `make formal` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +13.1 ps (path reports -265.4 ps, second timing run: setup +366.9 ps, hold +29.8 ps, see Size by unit) | `make synth` |
+| Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
+| Size of `gdb_top` after synthesis | none | 681,252 cells, 124,163 flops, 412 RAM macros, 190,676 um2 | `make synth` |
+| Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power, on their layouts before the SECDED code. The whole block and three units were not measured, and no layout of this tree was | `make power UNITS=<unit>` |
 
 ## Size by unit
 
 The table below gives the size of `gdb_top` and of each unit built on its
-own, before and after the ONU and window tables moved from flops into
-register-file RAMs (specification, section 6.11). The "before" column was
-measured on the tree before that change, and the "after" column on this
-tree, which also holds the phase table of the solve and the registered
-write ports of the table RAMs. Units whose RTL did not change were not
-synthesized again. All figures come from `make synth` (`TOP=<unit>`, or
-`TOP=units`), as cells, flops, RAM macros and area in um2.
+own, before and after the Hsiao code was added to every RAM together with
+its scrubbing, error injection and error reporting (specification, section
+18). The "before" column repeats the figures that the README of the main
+branch gives at commit 4943bf0, which were measured on trees of that branch
+without the code. The "after" column was measured on the RTL of commit
+5f8341c, which the next commit, a testbench change, keeps. `gdb_top` was
+built with `make synth` and each unit with `make synth TOP=<unit>`, one
+build at a time. The figures are cells, flops, RAM macros and area in um2.
 
 | Build | Before | After |
 | --- | --- | --- |
-| `gdb_top` | 1,148,588 / 267,548 / 240 / 235,741 | 585,286 / 112,564 / 266 / 159,510 |
-| `gdb_regs` | 749,091 / 191,830 / 96 / 139,568 | 150,630 / 27,630 / 122 / 58,517 |
-| `gdb_solver` | 44,546 / 7,676 / 4 / 6,896 | 36,579 / 7,273 / 4 / 6,046 |
-| `gdb_power` | 10,513 / 1,739 / 0 / 1,304 | 10,524 / 1,739 / 0 / 1,314 |
-| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | not synthesized again |
-| `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | unchanged |
-| `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | unchanged |
-| `gdb_burst_supervisor` | 19,128 / 4,314 / 4 / 3,756 | 21,961 / 5,046 / 4 / 4,156 |
-| `gdb_placer` | 10,789 / 2,722 / 0 / 1,568 | 10,947 / 2,715 / 0 / 1,588 |
-| `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | unchanged |
-| `gdb_discovery` | 2,662 / 624 / 0 / 364 | unchanged |
-| `gdb_frame_timer` | 224 / 41 / 0 / 30 | unchanged |
+| `gdb_top` | 585,286 / 112,564 / 266 / 159,510 | 681,252 / 124,163 / 412 / 190,676 |
+| `gdb_report_ingress` | 279,511 / 51,132 / 96 / 63,482 | 305,780 / 53,176 / 96 / 66,686 |
+| `gdb_regs` | 150,630 / 27,630 / 122 / 58,517 | 202,008 / 34,680 / 268 / 78,523 |
+| `gdb_traffic_monitor` | 47,329 / 9,945 / 16 / 10,773 | 49,496 / 10,581 / 16 / 11,180 |
+| `gdb_solver` | 36,579 / 7,273 / 4 / 6,046 | 39,241 / 7,729 / 4 / 6,424 |
+| `gdb_grant_output` | 22,893 / 5,393 / 24 / 12,020 | 37,057 / 6,559 / 8 / 15,984 |
+| `gdb_burst_supervisor` | 21,961 / 5,046 / 4 / 4,156 | 25,635 / 5,354 / 4 / 4,619 |
+| `gdb_placer` | 10,947 / 2,715 / 0 / 1,588 | 11,352 / 2,771 / 0 / 1,641 |
+| `gdb_power` | 10,524 / 1,739 / 0 / 1,314 | 10,787 / 1,775 / 0 / 1,343 |
+| `gdb_credit_engine` | 4,819 / 708 / 16 / 5,058 | 8,722 / 1,206 / 16 / 5,649 |
+| `gdb_discovery` | 2,662 / 624 / 0 / 364 | 2,614 / 624 / 0 / 360 |
+| `gdb_frame_timer` | 224 / 41 / 0 / 30 | 220 / 41 / 0 / 30 |
 
-The `gdb_burst_supervisor` row was synthesized again after the unit's frame
-tags and its checking after a sync loss changed. The tree before that
-change gave 21,424 / 4,938 / 4 / 4,081, so the change added 440 cells, 104
-flops and 61 um2. It was synthesized again after its drain was made to
-continue through an acquisition, which added 97 cells, 4 flops and 14 um2
-to 21,864 / 5,042 / 4 / 4,142. The `gdb_solver` row was synthesized again after
-the Gather kept one ONU charge sum. The tree before that change gave
-36,685 / 7,292 / 4 / 6,063, so the change took 106 cells, 19 flops and 18
-um2 off. The `gdb_placer` row was synthesized before and after
-its position and size widths were derived from its frame, with the same
-figures, and again after it clears its FIFOs at every solve start
-(10,783 / 2,722 / 0 / 1,569). It was synthesized once more after its fit
-tests were split by burst length and the epoch tags of its intake and
-staged FIFO entries were dropped, which added 164 cells and 19 um2 and took
-7 flops off. The
-`gdb_top` row was measured on this tree with all its RTL changes. The
-report ingress was last synthesized on its own before the hold of its FIFO
-and poll sweep during an SLA copy, and its layout below gives its size at
-full size after that change.
+Not every "before" figure is of the final main tree. Those of the grant
+output, traffic monitor, credit engine, discovery and frame timer were
+measured before the ONU and window tables moved into register files, a
+change that left their RTL as it was. The report ingress was not
+synthesized on its own after that change and after the hold of its FIFO
+and poll sweep during an SLA copy, so its figure is of an older ingress.
+The main branch's layout of it gave 329,518 cells after layout. The RTL of
+the discovery unit and the frame timer is the same on both trees, and
+their figures still differ by 48 and 4 cells.
 
-In `gdb_regs` the SLA banks take 96 single-port macros, the ONU and window
-tables 14 register files, the fallback ONU copies 4 and the phase table 8.
-The write stages of these nine ONU, window and fallback RAMs hold 1,227
-flops. Before the change the ONU and window tables took 24 flop arrays of
-4,096 bits and 32 of 2,048 bits.
+In `gdb_regs` the SLA banks take 224 macros of 512 by 8 bits (28 for each
+port and bank, against 12 before the code), the ONU and window
+tables 28 register files (14 before), the fallback ONU copies 8 register
+files of 64 words (4 before) and the phase table 8. In `gdb_top` the
+register unit holds 268 macros, the report ingress 96, the credit engine
+and the traffic monitor 16 each, the grant output 8 and the solver and the
+supervisor 4 each. The grant output takes 8 macros of 256 by 128 bits,
+against 24 before.
+
+The following table gives the timing of each build of the "after" column,
+in ps: the layout estimate of the synthesis, its path reports with ideal
+clocks and wires by fan-out, and the second timing run of the netlist for
+setup and hold. `make synth` fails a build on a negative estimate or a
+negative hold slack of the second run, not on the path reports.
+
+| Build | Estimate | Path reports | Setup, second run | Hold, second run |
+| --- | --- | --- | --- | --- |
+| `gdb_top` | +13.1 | -265.4 | +366.9 | +29.8 |
+| `gdb_report_ingress` | +39.4 | +37.8 | +276.8 | +31.9 |
+| `gdb_regs` | +37.6 | +58.4 | +674.8 | +27.3 |
+| `gdb_traffic_monitor` | +5.6 | +141.9 | +431.9 | +53.3 |
+| `gdb_solver` | +38.5 | +131.3 | +329.1 | +28.8 |
+| `gdb_grant_output` | +43.6 | +49.9 | +289.7 | +41.2 |
+| `gdb_burst_supervisor` | +56.3 | +92.1 | +228.1 | +19.8 |
+| `gdb_placer` | +37.1 | +52.7 | +351.1 | +44.3 |
+| `gdb_power` | +22.1 | +49.3 | +200.0 | +47.6 |
+| `gdb_credit_engine` | +26.9 | +6.3 | +221.1 | +44.3 |
+| `gdb_discovery` | +592.3 | +655.0 | +687.4 | +44.3 |
+| `gdb_frame_timer` | +1328.6 | +1343.2 | +1394.5 | +45.1 |
+
+Before the code `gdb_top` gave +44.4 ps on the estimate, +210.1 ps in the
+path reports and +670.0 and +29.8 ps in the second run. Its path reports
+now miss. All 200 endpoints that they list are negative, and they fall
+into two groups, both ending in the report ingress.
+
+- -265.4 ps, port 1: from the row select register of the in-flight RAM's
+  read (`u_occupancy.u_flight_ram`) through the row multiplexer of the read
+  data and a chain of XOR and adder cells into the write data of the link
+  RAM (`u_lists.u_next_ram`, data bit 10, all four macro rows).
+- -248.8 ps: from the read index of the placer's window FIFO
+  (`u_placer.u_windows.u_window_fifo`) to the read address pins of bank 0
+  of the hint RAM (`u_ingress.u_hints`). Its last gate drives 32 macro
+  pins (174 fF) at a slew of 2,456 ps.
+
+Built on its own, the report ingress meets its path reports with +37.8 ps,
+and there the worst endpoint on the link RAM's write data has +255.7 ps,
+from another start point. The first group therefore shows only in the
+flat build, and the cause was not traced.
+
+The estimate, which times placed wires and the clock tree, lists neither
+group among its worst paths. Its worst, +13.1 ps, runs from the row select
+register of a credit RAM's read to the credit engine's elapsed-time
+register. The second run, with ideal clocks and no wire load, gives its
+worst on the placer to hint RAM path at +366.9 ps. The paths were read
+from the reports and were not traced through the RTL beyond their ends.
 
 ## Layout
 
@@ -252,57 +309,59 @@ clearance.
 The table below gives the figures of `make pnr`, except the last column,
 which is that of `make equivalence`. Slack and skew are in ps. The skew is
 that of the setup check. The commit on which each row was measured follows
-the table.
+the table. Rows measured before the SECDED code are named as such there.
+Of those, only `gdb_top` has RTL that the code changed (Known issues).
 
 | Block | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Router DRC | Routed nets | Slew, capacitance and fan-out | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
-| `gdb_report_ingress` | 329,518 | 96 | +128.7 | +28.7 | +550.0 | +14.9 | 40.8 | 31.7 | 0 | 333,317 of 333,317 | 0, 0, 0 (64) | Equivalent (272 s) |
-| `gdb_regs` | 202,974 | 122 | +484.5 | +48.7 | +859.4 | +8.8 | 53.4 | 39.2 | 0 | 207,008 of 207,008 | 0, 0, 0 (64) | Equivalent (292 s) |
-| `gdb_traffic_monitor` | 50,741 | 16 | +512.9 | +24.4 | +828.2 | +16.7 | 27.0 | 17.8 | 0 | 51,131 of 51,131 | 0, 0, 0 (64) | Equivalent (99 s) |
-| `gdb_solver` | 40,401 | 4 | +448.5 | +38.1 | +870.8 | +18.8 | 21.4 | 18.2 | 0 | 42,391 of 42,391 | 0, 0, 0 (64) | Equivalent (97 s) |
-| `gdb_grant_output` | 29,481 | 24 | +477.2 | +32.9 | +780.3 | +19.5 | 21.4 | 21.3 | 0 | 30,591 of 30,591 | 0, 0, 0 (64) | Equivalent (26 s) |
-| `gdb_burst_supervisor` | 24,092 | 4 | +634.8 | +33.5 | +914.3 | +19.3 | 20.1 | 12.1 | 0 | 25,589 of 25,589 | 0, 0, 0 (55) | Equivalent (35 s) |
-| `gdb_placer` | 12,847 | 0 | +675.6 | +41.8 | +933.5 | +18.6 | 17.2 | 10.8 | 0 | 14,186 of 14,186 | 0, 0, 0 (51) | Equivalent (15 s) |
-| `gdb_power` | 11,275 | 0 | +261.3 | +56.1 | +787.7 | +23.2 | 13.7 | 6.9 | 0 | 11,548 of 11,548 | 0, 0, 0 (64) | Equivalent (15 s) |
-| `gdb_credit_engine` | 7,545 | 16 | +630.8 | +47.6 | +931.9 | +20.3 | 20.0 | 16.2 | 0 | 9,058 of 9,058 | 0, 0, 0 (59) | Equivalent (10 s) |
+| `gdb_report_ingress` | 345,154 | 96 | +22.4 | +41.9 | +570.4 | +12.6 | 52.6 | 45.2 | 0 | 349,975 of 349,975 | 0, 0, 0 (64) | Equivalent (609 s) |
+| `gdb_regs` | 276,578 | 268 | +485.1 | +55.7 | +824.0 | +14.8 | 78.6 | 48.3 | 0 | 279,820 of 279,820 | 0, 0, 0 (64) | Equivalent (409 s) |
+| `gdb_traffic_monitor` | 53,000 | 16 | +311.0 | +52.4 | +756.0 | +19.2 | 25.4 | 21.2 | 0 | 53,158 of 53,158 | 0, 0, 0 (64) | Equivalent (33 s) |
+| `gdb_solver` | 43,051 | 4 | +422.8 | +44.0 | +811.6 | +17.0 | 19.9 | 12.8 | 0 | 45,224 of 45,224 | 0, 0, 0 (64) | Equivalent (44 s) |
+| `gdb_grant_output` | 42,761 | 8 | +169.2 | +53.9 | +699.3 | +17.9 | 31.5 | 17.3 | 0 | 43,985 of 43,985 | 0, 0, 0 (64) | Equivalent (21 s) |
+| `gdb_burst_supervisor` | 28,486 | 4 | +136.8 | +33.2 | +673.7 | +18.4 | 20.2 | 11.9 | 0 | 30,165 of 30,165 | 0, 0, 0 (62) | Equivalent (17 s) |
+| `gdb_placer` | 13,227 | 0 | +580.7 | +44.9 | +921.5 | +17.7 | 14.6 | 9.1 | 0 | 14,597 of 14,597 | 0, 0, 0 (55) | Equivalent (13 s) |
+| `gdb_power` | 11,721 | 0 | +110.9 | +54.5 | +750.5 | +22.4 | 13.7 | 8.1 | 0 | 12,004 of 12,004 | 0, 0, 0 (64) | Equivalent (9 s) |
+| `gdb_credit_engine` | 11,970 | 16 | +208.1 | +42.2 | +703.8 | +19.6 | 20.5 | 15.5 | 0 | 13,622 of 13,622 | 0, 0, 0 (57) | Equivalent (7 s) |
 | `gdb_discovery` | 3,307 | 0 | +583.8 | +43.8 | +896.6 | +19.4 | 13.4 | 8.5 | 0 | 3,575 of 3,575 | 0, 0, 0 (46) | Equivalent (7 s) |
 | `gdb_frame_timer` | 315 | 0 | +1407.7 | +57.4 | +1796.9 | +20.2 | 1.2 | 1.3 | 0 | 349 of 349 | 0, 0, 0 (39) | Equivalent (3 s) |
 
-The rows were measured as follows. Every equivalence run takes no x of the
-reference as free.
+The rows were measured as follows. Every equivalence run but that of the
+solver requires the netlist to agree whatever an x of the reference holds.
+The solver's reference holds x where the read index of its five-entry
+write-back and debit FIFOs would pass the end, and its run lets such an x
+take any value (see `tools/README.rst`).
 
-- `gdb_top`: on commit 08ec48e, with the placer's parallel fit tests, the
-  timing modes and both repair steps, on four cores. Later commits add
-  only assertions to the RTL, so their netlist is the same. The flow took
-  5,513 s after synthesis and at most 13.6 GB, in detailed routing. Its
+- `gdb_top`: on commit 08ec48e, before the SECDED code, with the placer's
+  parallel fit tests, the timing modes and both repair steps, on four
+  cores. The commits after it up to the SECDED code add only assertions to
+  the RTL, so their netlist is the same. The flow took 5,513 s after
+  synthesis and at most 13.6 GB, in detailed routing. Its
   clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
   flat layout in one timing mode, and the cause was not traced.
-- `gdb_regs`: on commit faeec3d, with the modes and both repair steps, on
-  three cores. The flow took 1,512 s after synthesis and at most 5.7 GB.
-  Its worst hold (+8.8 ps at BC) is internal, from a write-data flop of a
-  window table register file into the macro.
-- `gdb_frame_timer`, `gdb_discovery`, `gdb_credit_engine`, `gdb_power`,
-  `gdb_burst_supervisor` and `gdb_solver`: on commit e1553c8, with the
-  modes and both repair steps, on one core each. Their RTL and settings are
-  those of the final tree.
-- `gdb_placer`: on commit 24246bb, after its parallel fit tests and the
-  removal of its intake epoch tags, with the modes, on one core.
-- `gdb_report_ingress`: on commit b7ce634, in one timing mode for both
-  corners, with the repair after global routing and without the round after
-  detailed routing, on three cores. The ingress RTL has since gained only
-  assertions of the poll sweep.
-- `gdb_traffic_monitor`: on the RTL of release 1.0 (db01d7d), whose
-  monitor RTL is unchanged since, in one timing mode, without either
-  repair step.
-- `gdb_grant_output`: on the RTL of release 1.0, in one timing mode, with
-  the repair after global routing and without the round after detailed
-  routing.
+- `gdb_report_ingress` and `gdb_regs`: on the RTL of commit 5f8341c, with
+  the SECDED code, the modes and both repair steps, on one core each. The flows took
+  1,926 and 1,730 s after synthesis. The setup slack of the ingress at WC,
+  +22.4 ps, is the thinnest of the table.
+- `gdb_traffic_monitor`, `gdb_grant_output`, `gdb_burst_supervisor`,
+  `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on the RTL of commit
+  5f8341c, with the SECDED code, the modes and both repair steps, on one
+  core each and two layouts at a time. The flows took 107 to 257 s after synthesis.
+- `gdb_solver`: on the RTL of commit 5f8341c, with the SECDED code, the
+  modes and both repair steps, on one core. The flow took 197 s after synthesis. The
+  first equivalence run, in which an x of the reference had to match every
+  value, gave no answer after 731 s, and the row gives the second run.
+- `gdb_frame_timer` and `gdb_discovery`: on commit e1553c8, before the
+  SECDED code, with the modes and both repair steps, on one core each.
+  Their RTL is the same on this tree.
 
 ### Timing of the whole block
 
 The flat layout times every path of the block at once: the paths between
 units, those within each unit, the reset tree from `i_rst_n` and the ports.
+The layout described here is that of commit 08ec48e, before the SECDED
+code.
 The worst paths that the flow's final report gives are listed in the
 following table, in ps.
 
@@ -325,8 +384,9 @@ read by path kind.
 `test_target_activity`, takes the switching activity of the test's two
 measurement windows (all allocations active, a tenth active) and gives the
 power of the routed layout at the typical corner (TT, 0.7 V, 25 C). The
-following table gives the figures in mW for the units of the Layout table
-that were laid out on this tree, every pin annotated from the run. The
+following table gives the figures in mW for the units that were laid out
+before the SECDED code, on those layouts, every pin annotated from the
+run. No layout of the SECDED build has been measured for power. The
 macro column is the share of the fake RAM macros, whose Liberty views
 charge clock energy at every edge (Known issues).
 
@@ -341,13 +401,15 @@ charge clock energy at every edge (Known issues).
 | `gdb_frame_timer` | 0.024 | 0.019 | 0.005 | 0.000 | none | 0.024 |
 
 The runs of a tenth active on `gdb_solver` and `gdb_power` did not finish in the session (an earlier layout gave 11.07 and 0.905 mW), the register unit's run was not made, and the report
-ingress, traffic monitor and grant output have no routed layout of this
-tree in the build. The flat `gdb_top` was not measured (Known issues).
+ingress, traffic monitor and grant output had no routed layout in the
+build when the power runs were made. The flat `gdb_top` was not measured
+(Known issues).
 
 ### Gate level
 
-`make gate-level` starts the synthesized netlist of a unit from unknown
-values, holds the inputs at zero through 16 reset cycles and checks every
+The netlist runs below were made on netlists of the tree before the SECDED
+code, and none on a netlist of this tree. `make gate-level` starts the
+synthesized netlist of a unit from unknown values, holds the inputs at zero through 16 reset cycles and checks every
 output for 256 cycles after, on the netlist and on the RTL under the same
 testbench. For every unit of the layout table, on the routed netlist of
 its row (`GATE_FROM=routed`) and on the synthesized netlist of an earlier
@@ -421,9 +483,11 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| Timing margin of `gdb_top` after synthesis is thin on the layout estimate | `make synth` on this tree gives +44.4 ps on the layout estimate and +210.1 ps in the synthesis path reports (second timing run: setup +670.0 ps, hold +29.8 ps). The worst estimated path runs from the allocation register of the ingress write stage into its demand RAM write data, and the worst reported path from the solver's work RAM row register into the Grant stage's product register. The placer's worst reported path, which missed by 23.4 ps from its open flag into its fresh-entry register before its fit tests were split by burst length, now has +439.5 ps. The flat layout gives the block's timing after layout (Layout) |
+| The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on this tree gives +13.1 ps on the layout estimate, which the target judges, and -265.4 ps in the synthesis path reports (second timing run: setup +366.9 ps, hold +29.8 ps). Before the SECDED code it gave +44.4 and +210.1 ps. The path reports miss from the in-flight RAM's read into the link RAM's write data in port 1 of the report ingress (-265.4 ps), and from the placer's window FIFO read index to the read address of the ingress hint RAM (-248.8 ps), whose last gate drives 32 macro pins. Both groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
-| The SLA banks of `gdb_regs` stay 96 single-port macros, one set per port and bank | The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
+| The whole block was not laid out with the SECDED code | The Layout table gives `gdb_top` as laid out before the SECDED code, which changed its RTL. Every unit whose RTL the code changed was laid out again on this tree and met every criterion. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
+| The solver's equivalence lets an x of its reference take any value | With the SECDED code the write-back and debit FIFOs of the solver hold five entries, and the reference written from the RTL gives x where their 3-bit read index would pass the end. With every value of such an x to be matched, `make equivalence UNITS=gdb_solver` gave no answer on the routed netlist after 731 s, and the same job run by hand gave none on the synthesized netlist (802 s) nor with the reset named (at its budget of 1,800 s). With such an x taken as any value the routed netlist was proved equivalent in 44 s. The proof therefore says nothing of the read data in a state whose read index is past the fifth entry. The index is reset to zero and wraps after the fifth entry (`gdb_fifo`), so no such state follows a reset, but that rests on reading the RTL and not on the proof |
+| The SLA banks of `gdb_regs` stay single-port macros, one set per port and bank | They take 224 macros with the SECDED code and took 96 before it. The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 266 RAM macros, 26 more than before the table storage change | The ONU and window tables, which were flops, now take 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
 | The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
@@ -432,16 +496,19 @@ check that is not run and every weakness that is known. CI passes with them.
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
-| Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. The rows of `gdb_report_ingress`, `gdb_traffic_monitor` and `gdb_grant_output` were measured in one mode, with one latency for both corners, which is stricter at the ports. A neighbouring block is not modelled beyond its port delays |
-| Gate-level scope | The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. A neighbouring block is not modelled beyond its port delays |
+| Gate-level scope | Every netlist run was made on a netlist of the tree before the SECDED code, and none on this tree. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
-| The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. The window walk's FIFOs keep their epoch tags |
+| The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. With the SECDED code it gave +37.1 ps, from the solve port to `o_hint_read` (path reports +52.7 ps, second timing run: setup +351.1 ps, hold +44.3 ps). The window walk's FIFOs keep their epoch tags |
 | The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
-| Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for the layouts of this tree, except the three rows of the Layout table measured in one mode |
+| Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for every row of the Layout table |
 | CI takes longer than its half-hour aim on a loaded machine | `.ci/run` on a fresh clone of this tree with an empty HOME passed in 6,591 s, of which the coverage step took 4,240 s, while the flat layout, the netlist tests and other simulations shared the eight cores (load 20 to 50). The run of the previous tree took 2,430 s. The longest simulation of the test step took 505 s of its 1,800 s, the Verilator build of the top-level testbench for coverage about 770 s of its 3,600 s, and the slowest proof 252 s of its 900 s. The times of the single coverage runs against their limit of 1,800 s were not read |
 | Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
-| `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. On this tree it ran on the seven units of the Power table. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output have no routed layout of this tree in the build, so the block and those four units have no power figure |
+| `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output had no routed layout in the build when the power runs were made, so the block and those four units have no power figure |
+| The reference model does not follow every meeting and reader of the ingress RAMs | The model places its reads of the demand, flight, link and hint RAMs at the cycles of its solve and report steps, which are not exact, and takes every RAM to read in every scrub slot and every scrub write to be made unless a host write of the word drops it. It therefore does not see a read of a demand word in the landing cycle of its scrub write (specification, section 18.7), which in the block withdraws the write, counts the error once more on that read and once more on the next pass, and leaves `SCRUB_WRITES` unchanged until the retry. It also does not see a placer hint read that makes the hint RAM skip a slot, a hint store that drops its scrub write, or a report or write-back that reaches a scrubbed word and drops its write. The tests that check counts under traffic stop the slots while such a reader comes, place their flips where none comes, or poll the block's counts up to the model's. The model does not judge the placer's hint reads (sections 18.6 and 18.9), and no test places a flip in a hint word that the placer reads. The specification now gives the readers of a demand or flight word in the cycle of its write (section 18.5), that a rotation reads no link word (section 18.4), the demand, flight and kept entry words that a decision writes and with what data (section 18.4), and that the walk's demand and flight reads of a non-reporting entry count their errors (section 18.9). The reference model does not yet follow these points, and it does not encode the demand, flight or kept entry words again on a decision |
+| The reference model counts a phase read only in a solve that runs | The specification counts every phase read of the solver in the error counters (sections 8 and 18.9). The model judges the phase entry only inside a solve that runs, so a phase read whose free capacity a later cutoff or abandon drops may not be counted by it. Whether any test meets that case was not checked |
+| Three points of the report ingress found by reading its RTL are not settled | A report whose flight words are already 0 skips its flight write, so a corrected error in that word stays until the scrub or a later write reaches it, and section 7.3 does not say whether the word is written. `o_ram_active` is high in the cycle of a rotation that touches no RAM, which the condition table of section 7.15 allows and its sentence on cycles without a RAM access does not. A flight word read in the cycle of its write returns the old word (section 18.5), which rests on the macro's simulation model alone: no wrapper assertion covers a RAM without a write stage, and the macro's own views were not checked. None of the three was simulated on purpose |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
