@@ -9,9 +9,9 @@ cases through the design and recomputed its budgets, and reported only
 faults it could show with a failing case. Each fault was fixed in the
 specification, or the table gives the reason for no change. The column
 "Covered by" names the top-level tests, unit tests and formal proofs that
-exist and check each fix. The test plan describes each of them. The
-SECDED change of sections 5 and 6 has no RTL and no test yet, so its
-tables name the planned tests of the SECDED build instead.
+exist and check each fix. The test plan describes each of them. Where
+no test makes a check that a row of sections 5 and 6 calls for, the row
+says "not covered" and names what is missing.
 
 1. First review
 ---------------
@@ -168,39 +168,48 @@ state RAMs was reviewed before the specification took it in, by a reviewer
 who had the requirements, the plan and the released specification. Its
 findings and the way section 18 of the specification resolves each are
 listed in the following table. The tests named are those of the SECDED
-build in section 7 of the test plan, which are planned and do not exist
-yet.
+build in section 7 of the test plan.
 
 .. table:: SECDED plan review
 
    ====  ========  ============================================================  ============================================================  ======================================
-   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by (planned)
+   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by
    ====  ========  ============================================================  ============================================================  ======================================
    E1    High      The list walk feeds the link read back as its next address.   Decode placement is measured RAM by RAM (section 18.3). The   ``test_ecc_link_rebuild``,
-                   A decode in that loop might not fit the cycle, and one more   link decoder fits the walk loop with the most room of any     ``tb_ingress`` (link errors),
-                   cycle of latency would halve the walk rate and take the       RAM but the hint RAM, so the corrected link is the next       ``test_target_activity`` and
-                   tenth-active activity to about 5.9 percent against 6          address and the walk keeps one entry per cycle without the    ``test_target_latency`` on the SECDED
-                                                                                 planned cancel and reissue. An uncorrectable link ends the    build, ``make synth`` for the decoder
-                                                                                 walk and rebuilds the lists (section 18.4)                    paths
-   E2    High      A double error in window copy 1 only makes the commit walk    Checks 22 to 24 reject a commit at any unreadable entry,      ``test_ecc_table_copy_repair``,
-                   skip a fixed window and place the serial-number window on     enabled or not, and at any later window read. A bad phase     ``test_ecc_window_gap``, ``tb_regs``
-                   its span, while the placer reads the window cleanly from      entry gives no free capacity, and the placer reserves the     (checks 22 to 24)
-                   copy 0 and places both                                        gap of a window it cannot read, split around the open
-                                                                                 discovery windows (section 18.6)
-   E3    High      A scrub write-back to a single-port SLA macro lands in the    The power coordinator times ``SCRUB_INTERVAL`` and grants     ``test_ecc_scrub_meetings``,
-                   cycle of a credit lookup that cannot wait, or a read meets a  four-cycle slots that enable the owners and wake every        ``tb_power`` (slot timing),
-                   write on a table RAM. A free-running scrub timer in each      group, counted in activity. Every other access comes first,   ``test_target_activity`` with the
-                   unit keeps it enabled in every cycle                          and a scrub write is dropped when it meets an access of its   scrub on
-                                                                                 macro, a newer write or a read of its word (section 18.7)
-   E4    Medium    The initialization sweep clears 512 entries of a few RAMs,    The sweep writes the all-zero codeword into every word of     ``test_ecc_cold_start``
-                   so the phase table, hint RAM and list RAMs keep power-up      every protected RAM, deep RAMs in parallel slices of their
-                   contents and the first scrub pass reports uncorrectable       macro rows, within the 512 cycles (section 17.2). Errors
-                   errors on every cold start                                    count only on reads whose data are used and on scrub reads
-                                                                                 (section 18.9)
+                   A decode in that loop might not fit the cycle, and one more   link decoder fits the walk loop with the most room of any     ``tb_ingress`` (cut walk and rebuild),
+                   cycle of latency would halve the walk rate and take the       RAM but the hint RAM, so the corrected link is the next       ``fv_ingress_rebuild``, and
+                   tenth-active activity to about 5.9 percent against 6          address and the walk keeps one entry per cycle without the    ``test_target_activity`` and
+                                                                                 planned cancel and reissue. An uncorrectable link ends the    ``test_target_latency`` on the SECDED
+                                                                                 walk and rebuilds the lists (section 18.4)                    build. Not covered: the timing of the
+                                                                                                                                               link decoder in the walk loop, which
+                                                                                                                                               only synthesis measures
+   E2    High      A double error in window copy 1 only makes the commit walk    Checks 22 to 24 reject a commit at any unreadable entry,      ``tb_regs_ecc`` (checks 22 to 24, a
+                   skip a fixed window and place the serial-number window on     enabled or not, and at any later window read. A bad phase     window bad in copy 1 only),
+                   its span, while the placer reads the window cleanly from      entry gives no free capacity, and the placer reserves the     ``test_ecc_table_copy_repair``,
+                   copy 0 and places both                                        gap of a window it cannot read, split around the open         ``test_ecc_window_gap``,
+                                                                                 discovery windows (section 18.6)                              ``tb_placer``,
+                                                                                                                                               ``fv_placer_overlap.bad``, and
+                                                                                                                                               ``test_ecc_phase_entry`` and
+                                                                                                                                               ``tb_solver`` (bad phase entry)
+   E3    High      A scrub write-back to a single-port SLA macro lands in the    The power coordinator times ``SCRUB_INTERVAL`` and grants     ``tb_power`` (slot timing, enables and
+                   cycle of a credit lookup that cannot wait, or a read meets a  four-cycle slots that enable the owners and wake every        counts), ``test_ecc_scrub_meetings``,
+                   write on a table RAM. A free-running scrub timer in each      group, counted in activity. Every other access comes first,   the drop rules in ``tb_regs_ecc``,
+                   unit keeps it enabled in every cycle                          and a scrub write is dropped when it meets an access of its   ``tb_credit``, ``tb_ingress`` and
+                                                                                 macro, a newer write or a read of its word (section 18.7)     ``tb_grant_output``,
+                                                                                                                                               ``test_ecc_random``, and
+                                                                                                                                               ``test_target_activity`` with the
+                                                                                                                                               scrub at the reset value of
+                                                                                                                                               ``SCRUB_INTERVAL``
+   E4    Medium    The initialization sweep clears 512 entries of a few RAMs,    The sweep writes the all-zero codeword into every word of     ``test_ecc_cold_start``, whose
+                   so the phase table, hint RAM and list RAMs keep power-up      every protected RAM, deep RAMs in parallel slices of their    power-up contents are the unknown
+                   contents and the first scrub pass reports uncorrectable       macro rows, within the 512 cycles (section 17.2). Errors      values of the macro models and not
+                   errors on every cold start                                    count only on reads whose data are used and on scrub reads    random ones, and ``tb_solver`` (a
+                                                                                 (section 18.9)                                                scrub pass after the sweep)
    E5    Medium    Injection on the next write cannot build a latent error,      The command names an instance, word, lane and one or two      ``test_ecc_inject_scrub``,
-                   because a second write replaces the whole codeword, so a      bits. The next slot of that RAM reads the word, flips the     ``tb_gdb_ram_ecc``
-                   scrub test passes with scrubbing removed. It reaches neither  stored bits and writes it back without encoding it (section
-                   active-bank words nor one copy of a table                     18.8)
+                   because a second write replaces the whole codeword, so a      bits. The next slot of that RAM reads the word, flips the     ``test_ecc_error_reporting``,
+                   scrub test passes with scrubbing removed. It reaches neither  stored bits and writes it back without encoding it (section   ``test_ecc_random``, the injection
+                   active-bank words nor one copy of a table                     18.8)                                                         cases of the owners' unit tests, and
+                                                                                                                                               the RAM wrapper tests (raw write path)
    ====  ========  ============================================================  ============================================================  ======================================
 
 The reviewer found these sound: all-zero data encoding to all-zero check
@@ -216,42 +225,45 @@ fitting the global interrupt register.
 Section 18 of the specification and its edits of the earlier sections were
 then reviewed by a reviewer who had only the requirements and the
 specification. The findings, 2 High, 9 Medium and 10 Low, are listed in
-the following table in that order. The tests named are planned, as in
-section 5.
+the following table in that order. The tests are named as in section 5.
 
 .. table:: SECDED specification review
 
    ====  ========  ============================================================  ============================================================  ======================================
-   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by (planned)
+   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by
    ====  ========  ============================================================  ============================================================  ======================================
    C1    High      A double error in the SLA size column of an allocation        The credit engine neither judges nor counts the size column   ``test_ecc_sla_size_column``,
-                   without a window is never read or rewritten by the walk, yet  (section 18.1). The walk writes the size word of every        ``tb_regs`` (size column writes),
-                   every credit lookup judged it, so the allocation lost every   allocation, so every commit rewrites the column and a         ``tb_credit``
-                   dynamic grant until reset                                     passing commit's background copy rewrites the other bank
-                                                                                 (sections 6.1 and 18.6)
+                   without a window is never read or rewritten by the walk, yet  (section 18.1). The walk writes the size word of every        ``tb_regs_ecc`` (size column not
+                   every credit lookup judged it, so the allocation lost every   allocation, so every commit rewrites the column and a         judged, size words rewritten by the
+                   dynamic grant until reset                                     passing commit's background copy rewrites the other bank      walk and the copy, two of them read
+                                                                                 (sections 6.1 and 18.6)                                       back)
    C2    High      Word 0 of an SLA entry turns uncorrectable between the walk   An entry whose word 0 reads as uncorrectable is sent on the   ``test_ecc_sla_copy_stream``,
-                   and the background copy. The copy stream sends its raw bits,  copy stream with ``enable``, ``onu`` and ``reporting`` at 0   ``tb_regs`` (copy stream)
+                   and the background copy. The copy stream sends its raw bits,  copy stream with ``enable``, ``onu`` and ``reporting`` at 0   ``tb_regs_ecc`` (copy stream)
                    the ingress copies a wrong ONU with ``reporting`` set, and a  (sections 6.8 and 18.6)
                    report wakes that sleeping ONU outside its windows
-   C3    Medium    A scrub read in cycle s meets a registered host table write,  A RAM skips the slot when a write of its scrub word reaches   ``test_ecc_scrub_meetings``,
-                   or a credit or demand write, that reaches the same word in    the array in s, and an injection or repair stays pending      ``tb_regs``, ``tb_credit``
-                   s. The macro's result is not given, so false error counts     (sections 18.7 and 18.10)
-                   and interrupts can follow
-   C4    Medium    The SLA columns have a read latency of 2, yet the scrub       The scrub write is made in ``s + L + 1`` for read latency L,  ``test_ecc_scrub_meetings``,
-                   wrote them back in s + 2, which needs an untimed path from    so in s + 3 for the SLA columns, the size column and the      ``tb_regs`` (SLA scrub timing)
-                   decode to the macro or leaves the drop window unclear         work RAM, and the drop rules use that cycle (section 18.7)
-   C5    Medium    The demand RAM's new write stage lands a report in t + 2,     ``o_ram_active`` is high in the landing cycle, and every      ``test_ecc_demand_landing``,
-                   outside ``o_ram_active``, so the group may sleep. A walk or   reader of the word in that cycle takes the staged data        ``tb_ingress`` (landing cycle)
-                   host read of the word in t + 2 meets the landing write,       through the bypass. The scrub skips the word (sections 7.15
+   C3    Medium    A scrub read in cycle s meets a registered host table write,  A RAM skips the slot when a write of its scrub word reaches   ``tb_regs_ecc`` (host write landing in
+                   or a credit or demand write, that reaches the same word in    the array in s, and an injection or repair stays pending      s, injection kept pending),
+                   s. The macro's result is not given, so false error counts     (sections 18.7 and 18.10)                                     ``tb_credit`` (lookup write landing in
+                   and interrupts can follow                                                                                                   s), ``test_ecc_scrub_meetings``
+   C4    Medium    The SLA columns have a read latency of 2, yet the scrub       The scrub write is made in ``s + L + 1`` for read latency L,  ``tb_regs_ecc`` (SLA write in s + 3,
+                   wrote them back in s + 2, which needs an untimed path from    so in s + 3 for the SLA columns, the size column and the      table writes in s + 2), ``tb_solver``
+                   decode to the macro or leaves the drop window unclear         work RAM, and the drop rules use that cycle (section 18.7)    (work RAM in s + 3),
+                                                                                                                                               ``test_ecc_scrub_meetings``. Not
+                                                                                                                                               covered: the cycle of the size
+                                                                                                                                               column's scrub write
+   C5    Medium    The demand RAM's new write stage lands a report in t + 2,     ``o_ram_active`` is high in the landing cycle, and every      ``tb_ingress`` (landing cycle,
+                   outside ``o_ram_active``, so the group may sleep. A walk or   reader of the word in that cycle takes the staged data        ``o_ram_active``),
+                   host read of the word in t + 2 meets the landing write,       through the bypass. The scrub skips the word (sections 7.15   ``test_ecc_demand_landing``
                    which the bypass covered for FIFO words only                  and 18.5)
    C6    Medium    A bad phase entry was said to give no dynamic grant and no    The text is corrected. The solve takes F0 = 0 and WS = 256,   ``test_ecc_phase_entry``,
                    poll, but section 8 still gives the assured and poll grants   so F is 0 or less and X is 0. It gives no catch-up, share,    ``tb_solver`` (bad phase entry)
                    with F0 = 0, so the model could not follow both               fill or extra-only grant, and its assured and poll grants
                                                                                  fit because check 20 held for the real phase (section 18.6)
-   C7    Medium    The gap item of an unreadable window covered an open          The gap is split into reserved items around the open          ``test_ecc_window_gap``, ``tb_placer``
-                   discovery window. A record carried past the gap set the       discovery windows that lie in it, so all items stay           (gap split)
-                   cursor to its end, and the discovery window then moved the    ascending and disjoint (section 18.6, with a worked example)
-                   cursor backwards, so later records landed inside the gap
+   C7    Medium    The gap item of an unreadable window covered an open          The gap is split into reserved items around the open          ``tb_placer`` (gap split around both
+                   discovery window. A record carried past the gap set the       discovery windows that lie in it, so all items stay           discovery windows),
+                   cursor to its end, and the discovery window then moved the    ascending and disjoint (section 18.6, with a worked example)  ``fv_placer_overlap.bad``,
+                   cursor backwards, so later records landed inside the gap                                                                    ``test_ecc_window_gap`` (serial-number
+                                                                                                                                               window only)
    C8    Medium    A bad first entry of a multi-entry burst left the rest        The stream drops the bad entry and every entry after it up    ``test_ecc_list_burst_marks``,
                    without ``first_of_burst`` and management slot, and a bad     to the next readable ``first_of_burst``, and ends the burst   ``tb_grant_output``,
                    last entry left the burst open into the next ONU's burst      at the streamed entry before it. Every streamed burst is a    ``tb_burst_supervisor``
@@ -259,47 +271,65 @@ section 5.
                                                                                  placeholder, so it expects the streamed bursts (sections
                                                                                  11.2 and 15.2)
    C9    Medium    A double error in one table copy of a shadow bank goes live   The copies of the ONU and window tables share one scrub       ``test_ecc_table_copy_repair``,
-                   with a passing commit, is never rewritten from the clean      address and read together, and a lane bad in one copy is      ``tb_regs`` (repair)
-                   copies and spreads through the background copy, so a fixed    written from a copy that reads it. A reader that finds a bad
-                   window is missed for a whole configuration period             lane requests a repair in the next slot. A lane spread into
-                                                                                 every copy of the shadow bank still rejects the next commit
-                                                                                 until the host rewrites it (sections 18.6 and 18.7)
-   C10   Medium    The scrub slot, the scrub interval, the error reports, the    Ports are added to sections 5.8, 6.9, 6.10, 7.14, 8.10, 9.7,  ``test_ecc_error_reporting``, the unit
-                   injection command, the host read error and the read flags     11.1, 12.7, 14.6 and 15.6, and the common scrub, injection    tests of each owner
-                   had no unit ports, so no unit test could be written           and error ports are given in section 18.11
-   C11   Medium    The word addresses of the hint, phase, kept entry and work    Section 18.8 gives every word address, with the hint slot     ``test_ecc_error_reporting``
-                   RAMs were not given, so a test could not target a hint or     rule, and the host header has a macro for each composite
-                   decode ``ECC_FIRST``                                          address
-   C12   Low       The size column macros were said to be removed by synthesis,  The text says that the 24 macros stay. The read slack is not  ``make synth`` on the SECDED build
-                   but the scrub and the copy read them, and their read path     measured, because the released netlist has no such path, and
-                   has no timing figure                                          the synthesis of the SECDED build must time it (section
-                                                                                 18.3)
-   C13   Low       A table cell of section 18.6 ended in the middle of a         The stream and fallback rows are rewritten in full            ``test_ecc_list_burst_marks``
-                   sentence
+                   with a passing commit, is never rewritten from the clean      address and read together, and a lane bad in one copy is      ``tb_regs_ecc`` (repairs, a lane
+                   copies and spreads through the background copy, so a fixed    written from a copy that reads it. A reader that finds a bad  spread into both window copies),
+                   window is missed for a whole configuration period             lane requests a repair in the next slot. A lane spread into   ``test_ecc_error_reporting`` (ONU
+                                                                                 every copy of the shadow bank still rejects the next commit   copies read together),
+                                                                                 until the host rewrites it (sections 18.6 and 18.7)           ``test_ecc_ranging_onu``
+   C10   Medium    The scrub slot, the scrub interval, the error reports, the    Ports are added to sections 5.8, 6.9, 6.10, 7.14, 8.10, 9.7,  ``test_ecc_error_reporting``,
+                   injection command, the host read error and the read flags     11.1, 12.7, 14.6 and 15.6, and the common scrub, injection    ``tb_regs_traffic``, and the unit
+                   had no unit ports, so no unit test could be written           and error ports are given in section 18.11                    tests of the owners (``tb_ingress``,
+                                                                                                                                               ``tb_credit``, ``tb_traffic_monitor``,
+                                                                                                                                               ``tb_solver``, ``tb_grant_output``,
+                                                                                                                                               ``tb_burst_supervisor``, ``tb_power``)
+   C11   Medium    The word addresses of the hint, phase, kept entry and work    Section 18.8 gives every word address, with the hint slot     ``test_ecc_error_reporting`` (a word
+                   RAMs were not given, so a test could not target a hint or     rule, and the host header has a macro for each composite      of every instance), ``tb_ingress``
+                   decode ``ECC_FIRST``                                          address                                                       (hint words of both slots). Not
+                                                                                                                                               covered: the address macros of the
+                                                                                                                                               host header, which no test compiles
+   C12   Low       The size column macros were said to be removed by synthesis,  The text says that the 24 macros stay. The read slack is not  Not covered by a test. The read path
+                   but the scrub and the copy read them, and their read path     measured, because the released netlist has no such path, and  is timed by ``make synth`` on the
+                   has no timing figure                                          the synthesis of the SECDED build must time it (section       SECDED build, whose result is not
+                                                                                 18.3)                                                         recorded here
+   C13   Low       A table cell of section 18.6 ended in the middle of a         The stream and fallback rows are rewritten in full            ``test_ecc_list_burst_marks``,
+                   sentence                                                                                                                    ``tb_grant_output`` (stream and
+                                                                                                                                               fallback)
    C14   Low       Section 5.1 said that a transfer with ``PSLVERR`` has no      Section 5.1 states the exception                              ``test_ecc_error_reporting``,
                    effect, while an uncorrectable supervisor read still clears                                                                 ``tb_burst_supervisor``
                    its word
-   C15   Low       The list rebuild was missing from the FIFO stall list, the    The rebuild is added to sections 7.1, 7.15 and 14.3, its      ``test_ecc_link_rebuild``,
-                   ingress enable row and the RAM access table, and its pauses   pauses are bounded like the sweep's, and section 14.2 widens  ``tb_ingress`` (rebuild)
-                   could move a held report's wake beyond the 17-cycle window    the window to 33 cycles for a report held behind a rebuild
-                   of section 14.2
-   C16   Low       The entry at which an uncorrectable link ends the walk        It carries both (sections 7.8 and 18.4)                       ``test_ecc_link_rebuild``,
-                   carried ``last`` but not ``onu_last``                                                                                       ``tb_solver``
-   C17   Low       The refusal of two equal bit positions was unclear with bit   Equal positions are refused only with bit 16 set, and the     ``test_ecc_inject_scrub``
-                   16 clear, where ``GDB_ECC_INJECT_ONE(0)`` sends two zero      second position is not used otherwise (section 18.8)
-                   fields
-   C18   Low       Whether injection writes count in ``SCRUB_WRITES``, and what  Injection writes count nothing, and a write is added at the   ``test_ecc_inject_scrub``, ``tb_regs``
-                   happens when a scrub write meets ``ECC_CLEAR``, was not       end of the cycle after it lands, like an error, so one added
-                   given                                                         in the clear cycle counts after the clear (sections 18.7 and
-                                                                                 18.9)
+   C15   Low       The list rebuild was missing from the FIFO stall list, the    The rebuild is added to sections 7.1, 7.15 and 14.3, its      ``tb_ingress`` (rebuild order and
+                   ingress enable row and the RAM access table, and its pauses   pauses are bounded like the sweep's, and section 14.2 widens  bound, FIFO held),
+                   could move a held report's wake beyond the 17-cycle window    the window to 33 cycles for a report held behind a rebuild    ``fv_ingress_rebuild``,
+                   of section 14.2                                                                                                             ``test_ecc_link_rebuild``. Not
+                                                                                                                                               covered: the ingress enable during a
+                                                                                                                                               rebuild and the 33-cycle window of
+                                                                                                                                               section 14.2
+   C16   Low       The entry at which an uncorrectable link ends the walk        It carries both (sections 7.8 and 18.4)                       ``tb_ingress`` (last entry of the cut
+                   carried ``last`` but not ``onu_last``                                                                                       walk), ``test_ecc_link_rebuild``
+                                                                                                                                               (lists after the cut)
+   C17   Low       The refusal of two equal bit positions was unclear with bit   Equal positions are refused only with bit 16 set, and the     ``tb_regs_traffic`` (bit 0 alone, an
+                   16 clear, where ``GDB_ECC_INJECT_ONE(0)`` sends two zero      second position is not used otherwise (section 18.8)          unused second field, equal bits),
+                   fields                                                                                                                      ``test_ecc_error_reporting`` (equal
+                                                                                                                                               bits refused)
+   C18   Low       Whether injection writes count in ``SCRUB_WRITES``, and what  Injection writes count nothing, and a write is added at the   ``tb_regs_traffic`` (clear in the
+                   happens when a scrub write meets ``ECC_CLEAR``, was not       end of the cycle after it lands, like an error, so one added  cycle of scrub writes),
+                   given                                                         in the clear cycle counts after the clear (sections 18.7 and  ``tb_regs_ecc`` (injection writes not
+                                                                                 18.9)                                                         counted), ``test_ecc_inject_scrub``
    C19   Low       The ranging grant had no profile when the ranging ONU's       The ranging entry is written as a placeholder, so it is not   ``test_ecc_ranging_onu``,
-                   entry is uncorrectable in the placer's copy                   streamed and its span stays quiet, and the ranging ends with  ``tb_placer``
+                   entry is uncorrectable in the placer's copy                   streamed and its span stays quiet, and the ranging ends with  ``tb_placer`` (ranging placeholder)
                                                                                  a time-out (section 18.6)
-   C20   Low       A pending injection could not be cancelled and never          ``ECC_INJECT`` bit 30 cancels a pending command, and section  ``test_ecc_inject_scrub``
-                   completes with ``SCRUB_INTERVAL`` at 0 or with slots that     18.7 warns against an interval that is a multiple of the
-                   always meet a busy read port                                  frame length
-   C21   Low       Section 18.8 required no scrub write between two flips,       The text says no write, by the host, the datapath or a scrub  ``test_ecc_inject_scrub``
-                   while any write of the word encodes it again
+   C20   Low       A pending injection could not be cancelled and never          ``ECC_INJECT`` bit 30 cancels a pending command, and section  ``tb_regs_traffic`` (cancel),
+                   completes with ``SCRUB_INTERVAL`` at 0 or with slots that     18.7 warns against an interval that is a multiple of the      ``test_ecc_error_reporting`` (cancel
+                   always meet a busy read port                                  frame length                                                  of a command pending with
+                                                                                                                                               ``SCRUB_INTERVAL`` at 0),
+                                                                                                                                               ``tb_ingress`` and
+                                                                                                                                               ``tb_burst_supervisor`` (cancels near
+                                                                                                                                               the write). The warning on the
+                                                                                                                                               interval is not tested
+   C21   Low       Section 18.8 required no scrub write between two flips,       The text says no write, by the host, the datapath or a scrub  ``test_ecc_inject_scrub`` (a host
+                   while any write of the word encodes it again                                                                                write and a scrub between flips),
+                                                                                                                                               ``tb_regs_ecc``. Not covered: a
+                                                                                                                                               datapath write between two flips
    ====  ========  ============================================================  ============================================================  ======================================
 
 The reviewer recomputed and found sound the check widths of every lane and
