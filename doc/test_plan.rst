@@ -12,7 +12,8 @@ compared entry by entry. Every test is self-checking, runs on fixed seeds
 with assertions on, and ends with one line ``N passed, M failed``.
 
 The status column says whether a test exists in the repository or is
-planned. It records no result.
+planned. It records no result, except in section 7, whose status column
+gives the outcome of one run on the SECDED build.
 
 1. Invariant checkers
 ---------------------
@@ -1109,127 +1110,262 @@ result.
 
 The tests below belong to the SECDED build of section 18 of the
 specification, and each covers the rows of the design review named in its
-"Covers" column. The "Status" column reads "built" for a test that exists
-and passed its last run on the SECDED build, "built, fails (known issue)"
-for one that exists and fails, and "planned" for one that was not run on
-that build. Errors are made only through the injection command of section
-18.8, so no test forces a RAM, and the reference model predicts the lists,
-counters and interrupts of every injection from the specification.
+"Covers" column. In the top-level tests every error is made through the
+injection command of section 18.8, and the reference model predicts the
+lists, counters and interrupts that follow, except where a row says
+otherwise. The unit tests drive the read flags of other units as inputs,
+and the RAM wrapper tests write flipped codewords through the raw write
+port. A row says what its test leaves out of the check that the design
+review asks for.
 
-The formal task is given in the following table.
+The status column gives the outcome of one run of ``make lint test`` on
+commit f634142 of the SECDED build. It reads "built" for a test that
+passed, "built, fails (known issue)" for one that failed, and "built, not
+run on this build" for a proof, because the proofs are not part of ``make
+test`` and no run of ``make formal`` or ``make formal-secded`` on this
+commit is recorded. In that run lint passed all 114 checks and all 23 unit
+tests passed. When this section was written, 11 of the 16 top-level SECDED
+runs had ended (``test_ecc_random`` counts once for each seed), one of
+them failed, and the rows of the other five read "built, run not
+finished".
 
-.. table:: SECDED formal task
+The proofs are given in the following table.
 
-   ====  ==============================  ================================================================  ======================  ==========================
+.. table:: SECDED proofs
+
+   ====  ==============================  ================================================================  ======================  ============================
    No.   Test                            Drives and checks                                                 Covers                  Status
-   ====  ==============================  ================================================================  ======================  ==========================
-   7.1   ``fv_secded``                   The encoder and decoder at every data width from 1 to 64, the     Section 18.2            built
-                                         lane widths of section 18.2 among them, in a flip task and a
-                                         decode task for each width (``make formal-secded``). For any
-                                         data, any single flip of the codeword gives the data with the
-                                         corrected flag, any double flip gives the uncorrectable flag,
-                                         and all-zero data give all-zero check bits. The decoder has no
-                                         state, so the proof has depth 1 and no bound
-   ====  ==============================  ================================================================  ======================  ==========================
+   ====  ==============================  ================================================================  ======================  ============================
+   7.1   ``fv_secded``                   The encoder and decoder at every data width from 1 to 64, in a    Section 18.2            built, not run on this build
+                                         flip task and a decode task for each width (``make
+                                         formal-secded``). The flip task proves that flipping any bit of
+                                         any word changes the syndrome by that bit's column alone. The
+                                         decode task takes that lemma as an assumption and proves that a
+                                         codeword of any data has a zero syndrome and decodes clean, that
+                                         any single flip gives the data with the corrected flag, and that
+                                         any two flips give the uncorrectable flag. The harness holds no
+                                         state, so PDR closes each task at its first frame. Zero check
+                                         bits for zero data are not asserted (``tb_secded`` checks them)
+   7.2   ``fv_ingress_rebuild``          ``gdb_ingress_poll`` at 64 allocations in two groups of 32, with  E1, C15                 built, not run on this build
+                                         holds and write-back words free and no link or unlink during a
+                                         rebuild. From any set of linked allocations, the bound task
+                                         proves by k-induction that a rebuild links one linked allocation
+                                         in every cycle, in ascending order, ends once every linked
+                                         allocation is linked, and makes its last link within 67 cycles
+                                         (64 + 64 / 32 + 1). The reach task covers a rebuild that links
+                                         allocations of both groups and ends. A port's 512 allocations
+                                         are run only in ``tb_ingress``
+   7.3   ``fv_placer_overlap.bad``       The placer at two ports, a frame of 64 words, two windows, four   E2, C7                  built, not run on this build
+                                         ONUs and lists of eight entries, with the read-bad flags free in
+                                         every cycle and free data on a bad read. It proves by
+                                         1-induction that no entry comes from a window word that read
+                                         bad, and that nothing is placed over the span of an enabled
+                                         window whose word read bad, due in the frame or not. The
+                                         invariants of the order task are taken as assumptions, so the
+                                         task rests on that task's proof
+   ====  ==============================  ================================================================  ======================  ============================
 
-The unit tests are given in the following table. Existing testbenches are
-extended, and two testbenches are new.
+The unit tests are given in the following table.
 
 .. table:: SECDED unit tests
 
-   ====  ==============================  ================================================================  ======================  ==========================
+   ====  ==============================  ================================================================  ======================  ============================
    No.   Test                            Drives and checks                                                 Covers                  Status
-   ====  ==============================  ================================================================  ======================  ==========================
-   7.2   ``tb_secded``                   The encoder and decoder at 16 data widths from 1 to 64, the lane  Section 18.2            planned
-                                         widths of section 18.2 among them: check width, column
-                                         properties (odd weight of 3 or more, distinct, rows balanced),
-                                         every single and double flip of random and all-zero data
-   7.3   ``tb_gdb_ram_sp``,              Each wrapper kind (single-port, one-read one-write, masked,       E5, section 18.3        planned
-         ``tb_gdb_ram_1r1w``,            registered write stage) at each lane layout: a flip of every
-         ``tb_gdb_ram_1r1w_mask``        stored bit position through the injection path, flags and
-                                         latency of section 18.3, mask lanes encoded apart, the landing
-                                         cycle of a registered write
-   7.4   ``tb_regs_ecc``                 Checks 22 to 24 on enabled and disabled entries and on later      E2, C1 to C4, C9, C17,  planned
-                                         window reads, size words written for every allocation, a copy     C18, C20
-                                         word with a bad word 0, SLA scrub writes in s + 3 and table
-                                         scrub writes in s + 2, shared table scrub addresses, repair from
-                                         a clean copy and dropped repair requests, injection start, busy,
-                                         refusals and cancel, ``ECC_COUNT``, ``ECC_FIRST``,
-                                         ``SCRUB_WRITES`` and ``ECC_CLEAR`` in one cycle with an error, a
-                                         scrub read skipped by a landing host write, the error ports of
-                                         the other units
-   7.5   ``tb_ingress``, extended        An uncorrectable link ends the walk with ``last`` and             E1, C5, C15, C16        planned
-                                         ``onu_last``, the rebuild's order, pauses and bound with the
-                                         FIFO held, a bad kept entry, walk, report and host reads of a
-                                         demand word in its landing cycle, ``o_ram_active`` in that
-                                         cycle, hint addresses of both slots, the scrub of the 17 RAMs
-   7.6   ``tb_solver``, extended         A bad phase entry gives the assured and poll grants of the model  C6, C16                 planned
-                                         and no share or fill, a bad work entry is dropped from every
-                                         later pass, a bad ONU entry makes the ONU ineligible, a bad
-                                         entitlement unlinks and clears, an early-ended walk closes the
-                                         ONU group
-   7.7   ``tb_placer``, extended         A bad window with the serial-number and ranging windows in its    E2, C7, C19             planned
-                                         gap, records carried past each item, an ascending cursor and no
-                                         entry over the gap, a bad ONU entry of a window and of the
-                                         ranging ONU
-   7.8   ``tb_grant_output``, extended   Bad first, middle and last entries of multi-entry bursts and      C8                      planned
-                                         runs of two bad entries: the streamed bursts are prefixes with
-                                         ``last_of_burst`` on their final entry, an entry waits for the
-                                         next read, a bad window entry costs itself only, the supervisor
-                                         view marks bad entries as placeholders
-   7.9   ``tb_burst_supervisor``,        Grouping that ends at a placeholder, a bad counter word           C8, C14                 planned
-         extended                        restarting at zero, a host read of a bad word ending with the
-                                         error flag and clearing the word
-   7.10  ``tb_credit``, extended         A bad SLA entry gives the bad flag and no credit write, the size  C1, C3                  planned
-                                         column flags are ignored, a bad credit word is read as zero by
-                                         lookups and debits, a scrub read meets a lookup write landing on
-                                         its word, host read error
-   7.11  ``tb_power``, extended          Slot timing with N of 0, 1 to 3 and the reset value, a write of   E3                      planned
-                                         ``SCRUB_INTERVAL`` during a slot, reset during a slot, the
-                                         enables and group wakes of the four slot cycles and their
-                                         activity counts
-   7.12  ``tb_traffic_monitor``,         A bad estimate is taken as 0 by the solver lookup and by the      C10                     planned
-         extended                        event, which writes its new estimate whole, and a host read of a
-                                         bad estimate ends with the error flag
-   ====  ==============================  ================================================================  ======================  ==========================
+   ====  ==============================  ================================================================  ======================  ============================
+   7.4   ``tb_secded``                   The encoder and decoder at 16 data widths from 1 to 64, which     Section 18.2            built
+                                         hold every lane width of section 18.2 but the 49 bits of list
+                                         buffer lane 0. The check width, zero check bits for zero data,
+                                         every single and every double flip of random data in two rounds,
+                                         the column properties (odd weight of 3 or more, weight-one check
+                                         columns, all distinct, every lighter weight used in full, rows
+                                         balanced to one bit) and the decode of every syndrome value.
+                                         Width 49 is proved by ``fv_secded`` only
+   7.5   ``tb_gdb_ram_sp``,              Each wrapper in the shapes of the protected RAMs and in flops,    E5, section 18.3        built
+         ``tb_gdb_ram_1r1w``,            with the decoder in the read cycle and after a stage: the SLA,
+         ``tb_gdb_ram_1r1w_mask``        size and list buffer RAMs on the single-port wrapper, the phase,
+                                         demand, flight, link, kept entry, hint, credit, work and counter
+                                         RAMs on the one-read one-write wrapper, and the ONU, fallback
+                                         and window copies on the masked one. In four words of each,
+                                         every single and double flip of every lane is written through
+                                         the raw write port and read back with its data, lane flags,
+                                         stored codeword and latency. Raw and encoded lanes are mixed
+                                         under random lane masks, the macro counts are checked, and a
+                                         staged write of the masked wrapper is cancelled in its landing
+                                         cycle, with and without a read of its word. The flips do not
+                                         pass through the injection command, which the owners' tests
+                                         drive, and no read meets the landing cycle of a one-read
+                                         one-write write stage (``tb_ingress`` covers the demand RAM's)
+   7.6   ``tb_regs_ecc``                 The table RAMs through the injection command. An SLA scrub write  E2, C1 to C4, C9, C18   built
+                                         lands in s + 3, a phase table scrub write and an ONU repair
+                                         write in s + 2. One flip, a scrub and a second flip read
+                                         corrected, two flips read uncorrectable with ``PSLVERR``, and
+                                         double errors that only the scrub finds are counted in active,
+                                         shadow and size columns. Checks 22 to 24 reject bad disabled and
+                                         enabled entries and a window read after the window step. The
+                                         walk and the copy rewrite the size words, of which two are read
+                                         back. An SLA word 0 and a latency-critical window word made bad
+                                         after the walk are sent disabled or left out by the copy,
+                                         written raw into the new shadow bank, and reject the next commit
+                                         until the host writes them. Reads of the walk, solver, placer
+                                         and fallback get a repair from a clean copy, and a request made
+                                         while one is pending is dropped. A host write landing on the
+                                         scrub word skips the slot, a host write and a reader in the
+                                         landing cycle drop an injection, lanes past a RAM's own are
+                                         refused, and 40 corrected lanes are counted in one cycle. The
+                                         shared scrub address of the table copies is not checked
+   7.7   ``tb_regs_traffic``,            ``tb_regs_traffic`` checks the error registers with byte          C10, C14, C17, C18,     built
+         ``tb_regs``                     strobes, the ``SCRUB_INTERVAL`` output, the counters, causes and  C20
+                                         ``o_irq``, ``ECC_FIRST`` and its tie rule, saturation,
+                                         ``ECC_CLEAR`` in a cycle with errors and scrub writes, and the
+                                         injection's start, fields, refusals (two equal bits among them),
+                                         busy, done, cancel and reset. The error ports of the other units
+                                         are driven by the testbench. In ``tb_regs`` a live window read
+                                         answered with the owner's error flag ends with ``PSLVERR`` and 0
+                                         and counts no time-out
+   7.8   ``tb_ingress``                  In its ``tb_ingress_ecc`` part, at the product's sizes: one flip  E1, C5, C15, C16        built
+                                         and one double error in every one of the 17 RAMs and a check-bit
+                                         flip in each link RAM, found by the scrub with their counts,
+                                         scrub writes and done pulses, instance 64 named first for the
+                                         flight RAM of port 2, hint words of both slots, and commands
+                                         cancelled before and in the write cycle. A host read in s skips
+                                         the slot, and a host read in s + 2, a report landing in s + 1
+                                         and a host read in the demand landing cycle drop the scrub
+                                         write. A bad link ends the walk at its entry with ``last`` and
+                                         ``onu_last``, the rebuild links in ascending order within the
+                                         bound of section 18.4 with no FIFO word applied, and a report
+                                         taken during it waits. A bad kept entry drops its rotation and
+                                         rebuilds, a bad demand word is walked as 0, and a bad flight
+                                         word ends a host read with the error flag and is rewritten whole
+                                         by a report. Write-back words back to back, a host read and a
+                                         walk read in the demand landing cycle, ``o_ram_active`` high in
+                                         every landing cycle, a bad hint word read as 0 by the placer and
+                                         an unused one not counted, and the link of a tail's predecessor
+                                         written at its unlink. The rebuild's pauses are not measured
+   7.9   ``tb_solver``                   A bad phase entry solved as the model gives it with F0 = 0 and    E4, C4, C6              built
+                                         WS = 256, which leaves assured or poll grants, a bad ONU entry
+                                         solved as a disabled ONU, and bad entitlements solved as
+                                         disabled entries, decisions included. Two flips in a work entry
+                                         after the Gather wrote it, in a solve with no level and in one
+                                         with a level: the entry leaves every later pass, every pass that
+                                         reads it counts its lane, and the first error names it. A scrub
+                                         pass after the sweep counts nothing, and the work RAM's scrub
+                                         counts in s + 2 and writes in s + 3, cycle by cycle. Not
+                                         covered: a walk ended early at a bad link, which no case gives
+                                         the solver
+   7.10  ``tb_placer``                   A bad window word with the serial-number and ranging windows in   E2, C7, C19             built
+                                         its gap and records carried past it gives no entry of the window
+                                         and no burst over the gap. A gap to the frame end, two bad words
+                                         in a row, a gap from the end of a window that is not due, a bad
+                                         word of a disabled window, bad ONU entries (a window placeholder
+                                         of size 0, a ranging placeholder, the ONU's records not placed),
+                                         a due window of a bad ONU entry kept with profile 0, and random
+                                         solves with bad words. Every list is compared entry by entry
+                                         with the placement model
+   7.11  ``tb_grant_output``             A list of 19 entries with bad first, middle and last entries of   C8, C13                 built
+                                         bursts, two bad entries in a row, a bad window entry and one
+                                         corrected entry, injected before the deadline. The streamed list
+                                         is the prefixes of the placed bursts, each ending with
+                                         ``last_of_burst``, and the counts and first errors name every
+                                         bad read. The supervisor view shows bad entries as placeholders,
+                                         a fallback from the list skips the bad window and the window of
+                                         an ONU whose fallback entry is bad, a supervisor read in the
+                                         scrub write's cycle drops the write, and two scrub passes write
+                                         the corrected entry once. That an entry waits for the read of
+                                         the next one is seen only in the streamed values
+   7.12  ``tb_burst_supervisor``         Random lists in which a dynamic entry read as bad comes as a      C8, C14                 built
+                                         placeholder, so grouping ends there and a bad first entry leaves
+                                         no burst to expect. Counter words of port 0 made bad by
+                                         injection: a host read of a bad word ends with the error flag,
+                                         reads 0 and clears the word, a bad word restarts at zero on the
+                                         next update, a corrected word keeps its count, a scrub pass
+                                         writes only the flipped word, and a command cancelled after its
+                                         slot's read writes nothing. Scrub slots on clean words count
+                                         nothing
+   7.13  ``tb_credit``                   Random traffic with scrub slots every 53 cycles that find only    E3, C3, C10             built
+                                         clean words and meet the lookups. A second engine driven by
+                                         injection: one flip corrected and counted on every read, two
+                                         flips read as the zero entry by a lookup and by a debit, which
+                                         write their result, a bad SLA entry giving the bad flag and no
+                                         credit write, a credit flip under a bad SLA entry not counted, a
+                                         host read of a bad word ending with the error and 0, scrub
+                                         writes in s + 2 and none for an uncorrectable word, a slot
+                                         skipped for a lookup write landing on the scrub word in s, and
+                                         scrub writes dropped by a lookup write in the write cycle and
+                                         between the read and the write. Every cycle's error report is
+                                         compared with the expected one. The engine has no flag of the
+                                         size column, so this test does not judge the column
+   7.14  ``tb_power``                    Slot timing against a model with ``SCRUB_INTERVAL`` at 0, 1 to    E3                      built
+                                         5, random values and the reset value (two slots), a write of
+                                         ``SCRUB_INTERVAL`` in each cycle of a slot, reset in each cycle
+                                         of a slot, the enables and group wakes of every slot cycle, and
+                                         activity counters that count 4 cycles a slot with every unit
+                                         idle, at intervals 2, 4, 10 and 37
+   7.15  ``tb_traffic_monitor``          A bad estimate is taken as 0 by the solver's lookup and by an     C10                     built
+                                         event, which writes its new estimate whole, also for two events
+                                         back to back and for one behind events of another allocation. A
+                                         host read of a bad estimate ends with the error flag and 0, and
+                                         a scrub pass cleans a corrected estimate while a bad one stays
+   ====  ==============================  ================================================================  ======================  ============================
 
 The top-level tests are given in the following table.
 
 .. table:: SECDED top-level tests
 
-   ====  ==============================  ================================================================  ======================  ==========================
+   ====  ==============================  ================================================================  ======================  ============================
    No.   Test                            Drives and checks                                                 Covers                  Status
-   ====  ==============================  ================================================================  ======================  ==========================
-   7.13  ``test_ecc_inject_scrub``       In one word of every counting group under traffic: one flip, a    E5, C17, C18, C20, C21  built
-                                         scrub pass and a second flip leave a corrected word, two flips
-                                         with no write between them an uncorrectable one, one command
-                                         with two bits, flips of check bits, a host write between two
-                                         flips. Busy, refused and cancelled commands,
-                                         ``GDB_ECC_INJECT_ONE(0)``, a cancel with ``SCRUB_INTERVAL`` at
-                                         0, and ``SCRUB_WRITES`` without the injection writes
-   7.14  ``test_ecc_cold_start``         Random power-up contents in every macro, reset and the sweep,     E4                      planned
-                                         then ``SCRUB_INTERVAL`` at 4 for one full pass of the hint RAM
-                                         (16,384 cycles) with traffic. No error is counted
-   7.15  ``test_ecc_scrub_meetings``     Back-to-back slots (SCRUB_INTERVAL at 4), so that every access    E3, C3, C4              built
-                                         falls in each cycle s to s + 3 of some slot: credit lookups and
-                                         debits, reports and write-backs, live window reads, host SLA,
-                                         ONU and window writes, a commit walk and its background copy,
-                                         with single flips in the words that these accesses write. Every
-                                         list matches the model, the commit passes, and a scrub pass
-                                         after a clear counts no error and makes no scrub write. With no
-                                         port enabled the activity counters of the slot-enabled units and
-                                         groups count exactly the slot cycles. The model does not give
-                                         the writes dropped and made under traffic, so they are not
-                                         counted
-   7.16  ``test_ecc_sla_size_column``    Double errors in the size words of allocations served only        C1, C12                 built
-                                         dynamically, in the shadow and the active bank, followed by
-                                         commits of unrelated changes. The allocations keep their grants,
-                                         and the next passing commit leaves every size word clean
-   7.17  ``test_ecc_sla_copy_stream``    A double error in word 0 of an active SLA entry before the        C2                      built
-                                         background copy reads it. The copy word is sent disabled,
-                                         reports of the allocation wake no ONU, and no sleeping ONU is
-                                         granted outside its windows
-   7.18  ``test_ecc_demand_landing``     Reports outside any solve with the occupancy group otherwise      C5                      built
+   ====  ==============================  ================================================================  ======================  ============================
+   7.16  ``test_ecc_inject_scrub``       One RAM of every counting group on the idle port 3 while port 0   E5, C18, C21            built
+                                         carries traffic: an SLA column and a size column, ONU copy 1, a
+                                         fallback copy, window copy 0, the phase table and the demand,
+                                         link, hint, credit, estimate, work, list buffer and counter
+                                         RAMs. In one word of each, one flip, a scrub and a flip of
+                                         another bit leave a corrected word, two flips with no write
+                                         between them (the second a check bit) and one command of two
+                                         bits leave an uncorrectable one, which a table copy repairs and
+                                         the same flips take out elsewhere. A host write between two
+                                         flips of an SLA word, and a double error in the active SLA word
+                                         of a served allocation with its lists and ``o_irq``. After each
+                                         step the counters, ``ECC_FIRST``, ``SCRUB_WRITES`` (which the
+                                         model counts without the injection writes) and ``GLOBAL_IRQ``
+                                         are compared with the model. Busy, refused and cancelled
+                                         commands are in ``test_ecc_error_reporting``, and the header's
+                                         ``GDB_ECC_INJECT_ONE`` is not used
+   7.17  ``test_ecc_cold_start``         Traffic on ports 0 and 2 from reset, with the unknown power-up    E4                      built
+                                         contents of the macro models standing in for random ones, so a
+                                         word that the sweep missed would read unknown flags.
+                                         ``SCRUB_INTERVAL`` at 4 for one pass of the hint RAM (16,384
+                                         cycles and 1,000 more). No error is counted, no scrub write is
+                                         made, ``o_irq`` stays low and the lists match the model. Random
+                                         power-up contents are not driven
+   7.18  ``test_ecc_scrub_meetings``     With no port enabled, the activity counters of the units and      E3, C3, C4              built, fails (known issue)
+                                         groups that only the slots enable count exactly the slot cycles.
+                                         Then back-to-back slots (``SCRUB_INTERVAL`` at 4) under traffic
+                                         on port 0, so every access falls in some cycle s to s + 3 of a
+                                         slot: credit lookups and debits, reports and write-backs, live
+                                         window reads, host SLA, ONU and window writes, a commit walk and
+                                         its background copy, with single flips in the words that these
+                                         accesses write. Every list matches the model, the commit passes,
+                                         and a pass after a clear counts no error and makes no scrub
+                                         write. The model does not give the writes dropped and made under
+                                         traffic, so they are not counted, and which slot cycle each
+                                         access meets is not observed. In the run, the counters of the
+                                         monitor (4) and of the estimate group (12) read 100 cycles where
+                                         20 slots give 80, and the test fails
+   7.19  ``test_ecc_sla_size_column``    Double errors in the size words of one allocation in the active   C1                      built, run not finished
+                                         bank and one in the shadow bank, both served by the solve alone.
+                                         Both keep their grants and nothing is counted, and a commit of
+                                         an unrelated change leaves every size word clean. A size word
+                                         made bad after a second commit's walk is copied raw into the new
+                                         shadow bank, its allocation keeps its grants, and a third commit
+                                         clears both banks. The lists are compared with the model
+   7.20  ``test_ecc_sla_copy_stream``    A double error in word 0 of an SLA entry of a dozing ONU's        C2                      built, run not finished
+                                         allocation, made in the shadow bank after the commit walk and
+                                         before the swap. The copy word is sent disabled, reports far
+                                         above the wake threshold wake no ONU, the invariant checkers see
+                                         no grant to the ONU outside its wake windows, and the next
+                                         commit is rejected with code 23 at the entry until the host
+                                         writes it again
+   7.21  ``test_ecc_demand_landing``     Reports outside any solve with the occupancy group otherwise      C5                      built
                                          asleep, each with a host read of the same word started one cycle
                                          later than the last, and reports held through an SLA copy that
                                          the walk waits for, so that host and walk reads pass the landing
@@ -1237,45 +1373,83 @@ The top-level tests are given in the following table.
                                          the new word and never the old after the new, and the lists
                                          match the model. The ports do not show which read met the
                                          landing cycle
-   7.19  ``test_ecc_phase_entry``        A double error in the active phase entry of a phase with assured  C6                      planned
-                                         and polled allocations. The lists match the model, with assured
-                                         and poll grants and no share or fill, until a commit swaps the
-                                         entry out
-   7.20  ``test_ecc_window_gap``         A double error in window copy 0 of the active bank with the       E2, C7                  built
-                                         serial-number and ranging windows in the gap and records carried
-                                         past it. No grant overlaps the window, list entries stay
-                                         ascending, and the window is granted again after its repair
-   7.21  ``test_ecc_list_burst_marks``   Double errors in the first, a middle and the last entry of        C8, C13                 built
-                                         multi-entry bursts, in two adjacent entries and in a window
-                                         entry of published lists. The streamed bursts and the
-                                         supervisor's counts match the model
-   7.22  ``test_ecc_table_copy_repair``  A double error in one copy of the ONU table (copy 0, copy 1,      E2, C9                  built
-                                         shared, fallback) and of the window table (copy 0, copy 1) with
-                                         the others clean. A commit that reads the bad copy is rejected
-                                         with code 22 or 24 and passes after the repair, a placer copy is
-                                         repaired in the next slot that reads the table, and a lane
-                                         spread by the background copy rejects the next commit until the
-                                         host rewrites it
-   7.23  ``test_ecc_link_rebuild``       Double errors in a link and in a kept entry under traffic. The    E1, C15, C16            built
-                                         walk ends with ``last`` and ``onu_last``, the lists are rebuilt
-                                         in ascending order, held reports wait for the rebuild, and host
-                                         power writes fall inside the widened window of section 14.2
-   7.24  ``test_ecc_error_reporting``    One double error in each of the 96 instances at addresses that    C10, C11, C14           built
-                                         use every field, ``ECC_FIRST`` decoded with the header's address
-                                         macros, group counts and the tie rule, ``ECC_CLEAR`` in the
-                                         cycle of an error, live window reads ending with ``PSLVERR``, a
-                                         supervisor read that still clears its word
-   7.25  ``test_ecc_ranging_onu``        A ranging command for an ONU whose entry is bad in ONU copy 1.    C19                     planned
-                                         The ranging entry is a placeholder and not streamed, its span
-                                         stays quiet, and the ranging ends with a time-out
-   7.26  ``test_ecc_random``             ``test_random`` with single and double errors injected at random  All rows                planned
-                                         into every group under traffic and reconfiguration, with the
-                                         invariant checkers on and the lists, counters and interrupts
-                                         predicted by the model
-   ====  ==============================  ================================================================  ======================  ==========================
+   7.22  ``test_ecc_phase_entry``        A double error in phase entry 0 of the active bank of port 0,     C6                      built
+                                         which has no window, with the slots stopped. The lists of three
+                                         solves match the model, which gives the assured and poll grants
+                                         alone, a first commit swaps the entry out and a second writes it
+                                         again. The test does not itself check that assured or poll
+                                         grants appear
+   7.23  ``test_ecc_window_gap``         A double error in window 1 of window copy 0 in the active bank,   E2, C7                  built
+                                         with the serial-number window in the gap and slow slots, so that
+                                         the placer reads the word first. The lists match the model,
+                                         which reserves the gap and carries the records past it, the
+                                         invariant checkers see no overlap, and the model repairs the
+                                         window and grants it again. No ranging window is opened, so a
+                                         ranging window in a gap is covered by ``tb_placer`` alone
+   7.24  ``test_ecc_list_burst_marks``   Double errors in the first, a middle and the last entry of        C8, C13                 built
+                                         multi-entry bursts, and in a later frame in two adjacent entries
+                                         and in a window entry, of built lists before their deadline. The
+                                         streamed lists, the supervisor's counts and the error registers
+                                         match the model. The invariant checkers are off for the two
+                                         damaged lists
+   7.25  ``test_ecc_table_copy_repair``  Double errors in window copy 1 and then in the shared ONU copy    E2, C9                  built
+                                         of the shadow bank. A commit over the bad copy is rejected with
+                                         the model's code and entry, the next slot repairs the word from
+                                         a clean copy, and the commit then passes. A bad shadow SLA word
+                                         rejects two commits until the host writes it. A bad entry in ONU
+                                         copy 0 of the active bank leaves its ONU without grants in one
+                                         solve and is repaired. Not covered here: ONU copy 1
+                                         (``test_ecc_ranging_onu``), window copy 0
+                                         (``test_ecc_window_gap``), the fallback copies, and a lane
+                                         spread into every copy by the background copy (``tb_regs_ecc``)
+   7.26  ``test_ecc_link_rebuild``       A double error in the link of the first allocation of an ONU      E1, C15, C16            built
+                                         list of two entries or more, after the write-back and with the
+                                         slots stopped. The model's walk ends there and rebuilds the
+                                         lists, the lists of the next frames match the model, and the
+                                         counters, ``ECC_FIRST`` and ``o_irq`` agree. Not covered:
+                                         ``last`` and ``onu_last`` of the cut walk, which do not reach
+                                         the ports (``tb_ingress`` checks them), a bad kept entry,
+                                         reports held through the rebuild, and host power writes in the
+                                         widened window of section 14.2
+   7.27  ``test_ecc_error_reporting``    Read-back, read-only and write-only registers. Refused starts     C10, C11, C14, C17,     built
+                                         (instances 96 and 127, words, lanes and bits past a RAM's own,    C20
+                                         two equal bits), a start at the largest bit of a list lane that
+                                         stays pending with ``SCRUB_INTERVAL`` at 0, writes refused while
+                                         it is pending, a cancel with and without a command, and no flip
+                                         after the cancel. One double error in the last lane of each of
+                                         the 96 instances, found by the scrub, with ``ECC_FIRST`` decoded
+                                         by its fields and ``o_irq`` checked. The tie of three ONU lanes
+                                         read together, a later error leaving the first in place,
+                                         ``ECC_CLEAR`` in the cycle whose count is added, corrected
+                                         errors under the interrupt masks, and host reads with
+                                         ``PSLVERR`` of shadow SLA, ONU and window words and of the
+                                         occupancy, credit, estimate and supervisor windows, the
+                                         supervisor read still clearing its word. Each error word lies
+                                         just ahead of its scrub address, and the header's address macros
+                                         are not used
+   7.28  ``test_ecc_ranging_onu``        A double error in the entry of an unranged ONU in ONU copy 1 of   C9, C19                 built
+                                         the active bank, made before the cutoff of the discovery frame
+                                         that takes its ranging command. The ranging times out with the
+                                         model's result and events, the lists match the model, whose
+                                         ranging entry is a placeholder that is not streamed, the
+                                         placer's read gets the entry repaired, and a second command then
+                                         ranges the ONU
+   7.29  ``test_ecc_random``             The traffic, commits, ranging and missed deadlines of             E3, E5, C3, C9, C10     built, run not finished
+         (seeds 1 to 3)                  ``test_random`` on up to three ports without resets, while
+                                         single and double flips go one at a time into every counting
+                                         group, in words that no traffic reader reaches, and a host write
+                                         is timed to drop a scrub write of an SLA word of the idle port.
+                                         After each step the counters, ``ECC_FIRST``, ``SCRUB_WRITES``
+                                         and ``GLOBAL_IRQ`` are compared with the model, with extra
+                                         counts allowed where the block dropped a scrub write that the
+                                         model did not, and every list is compared throughout. No flip
+                                         changes a list, so no datapath read of a bad word is made
+   ====  ==============================  ================================================================  ======================  ============================
 
-The measured targets are run again on the SECDED build with the scrub at
-the reset value of ``SCRUB_INTERVAL``: ``test_target_activity`` counts the
-slot cycles, and ``test_target_latency`` takes the stage of the work RAM.
-Synthesis confirms the decode placement of section 18.3, the size column's
-read path included, and the mutants are drawn again on the new RTL.
+The measured targets run on the SECDED build with the scrub at the reset
+value of ``SCRUB_INTERVAL``, which neither test changes, so
+``test_target_activity`` counts the slot cycles among the active ones and
+``test_target_latency`` includes the stage of the work RAM. Synthesis of
+the SECDED build, which times the decode placement of section 18.3 and the
+read path of the size column, and the third mutant draw on the SECDED lines
+are not part of the run above, and their results are not given here.
