@@ -1124,9 +1124,9 @@ passed, "built, fails (known issue)" for one that failed, and "built, not
 run on this build" for a proof, because the proofs are not part of ``make
 test`` and no run of ``make formal`` or ``make formal-secded`` on this
 commit is recorded. In that run lint passed all 114 checks and all 23 unit
-tests passed. When this section was written, 11 of the 16 top-level SECDED
+tests passed. When this section was written, 13 of the 16 top-level SECDED
 runs had ended (``test_ecc_random`` counts once for each seed), one of
-them failed, and the rows of the other five read "built, run not
+them failed, and the rows of the other three read "built, run not
 finished".
 
 The proofs are given in the following table.
@@ -1351,14 +1351,14 @@ The top-level tests are given in the following table.
                                          access meets is not observed. In the run, the counters of the
                                          monitor (4) and of the estimate group (12) read 100 cycles where
                                          20 slots give 80, and the test fails
-   7.19  ``test_ecc_sla_size_column``    Double errors in the size words of one allocation in the active   C1                      built, run not finished
+   7.19  ``test_ecc_sla_size_column``    Double errors in the size words of one allocation in the active   C1                      built
                                          bank and one in the shadow bank, both served by the solve alone.
                                          Both keep their grants and nothing is counted, and a commit of
                                          an unrelated change leaves every size word clean. A size word
                                          made bad after a second commit's walk is copied raw into the new
                                          shadow bank, its allocation keeps its grants, and a third commit
                                          clears both banks. The lists are compared with the model
-   7.20  ``test_ecc_sla_copy_stream``    A double error in word 0 of an SLA entry of a dozing ONU's        C2                      built, run not finished
+   7.20  ``test_ecc_sla_copy_stream``    A double error in word 0 of an SLA entry of a dozing ONU's        C2                      built
                                          allocation, made in the shadow bank after the commit walk and
                                          before the swap. The copy word is sent disabled, reports far
                                          above the wake threshold wake no ONU, the invariant checkers see
