@@ -1127,7 +1127,9 @@ commit is recorded. In that run lint passed all 114 checks and all 23 unit
 tests passed. When this section was written, 13 of the 16 top-level SECDED
 runs had ended (``test_ecc_random`` counts once for each seed), one of
 them failed, and the rows of the other three read "built, run not
-finished".
+finished". Since that commit the RTL of the report ingress, the traffic
+monitor and the top level has changed, and this section gives no result on
+the later tree.
 
 The proofs are given in the following table.
 
@@ -1159,10 +1161,12 @@ The proofs are given in the following table.
                                          ONUs and lists of eight entries, with the read-bad flags free in
                                          every cycle and free data on a bad read. It proves by
                                          1-induction that no entry comes from a window word that read
-                                         bad, and that nothing is placed over the span of an enabled
-                                         window whose word read bad, due in the frame or not. The
-                                         invariants of the order task are taken as assumptions, so the
-                                         task rests on that task's proof
+                                         bad, that nothing is placed over the span of an enabled window
+                                         whose word read bad, due in the frame or not, and that no burst
+                                         or window lies in the gap around such a word. The invariants of
+                                         the order task are taken as assumptions, so the task rests on
+                                         that task's proof. The task was not run on the commit above, and
+                                         section 5.1 gives passing runs of it on its own
    ====  ==============================  ================================================================  ======================  ============================
 
 The unit tests are given in the following table.
@@ -1350,7 +1354,9 @@ The top-level tests are given in the following table.
                                          traffic, so they are not counted, and which slot cycle each
                                          access meets is not observed. In the run, the counters of the
                                          monitor (4) and of the estimate group (12) read 100 cycles where
-                                         20 slots give 80, and the test fails
+                                         20 slots give 80, and the test fails. A later change keeps the
+                                         monitor active only while a counted error waits, and this
+                                         section gives no run of the test on it
    7.19  ``test_ecc_sla_size_column``    Double errors in the size words of one allocation in the active   C1                      built
                                          bank and one in the shadow bank, both served by the solve alone.
                                          Both keep their grants and nothing is counted, and a commit of
