@@ -193,11 +193,11 @@ build in section 7 of the test plan.
                                                                                                                                                ``tb_solver`` (bad phase entry)
    E3    High      A scrub write-back to a single-port SLA macro lands in the    The power coordinator times ``SCRUB_INTERVAL`` and grants     ``tb_power`` (slot timing, enables and
                    cycle of a credit lookup that cannot wait, or a read meets a  four-cycle slots that enable the owners and wake every        counts), ``test_ecc_scrub_meetings``,
-                   write on a table RAM. A free-running scrub timer in each      group, counted in activity. Every other access comes first,   which fails on the slot cycles counted
-                   unit keeps it enabled in every cycle                          and a scrub write is dropped when it meets an access of its   for the monitor and the estimate
-                                                                                 macro, a newer write or a read of its word (section 18.7)     group, the drop rules in
-                                                                                                                                               ``tb_regs_ecc``, ``tb_credit``,
-                                                                                                                                               ``tb_ingress`` and
+                   write on a table RAM. A free-running scrub timer in each      group, counted in activity. Every other access comes first,   which failed in the test plan's run on
+                   unit keeps it enabled in every cycle                          and a scrub write is dropped when it meets an access of its   the slot cycles counted for the
+                                                                                 macro, a newer write or a read of its word (section 18.7)     monitor and the estimate group, the
+                                                                                                                                               drop rules in ``tb_regs_ecc``,
+                                                                                                                                               ``tb_credit``, ``tb_ingress`` and
                                                                                                                                                ``tb_grant_output``,
                                                                                                                                                ``test_ecc_random``, and
                                                                                                                                                ``test_target_activity`` with the
