@@ -327,8 +327,9 @@ the following table in that order. The tests are named as in section 5.
                                                                                                                                                ``SCRUB_INTERVAL`` at 0),
                                                                                                                                                ``tb_ingress`` and
                                                                                                                                                ``tb_burst_supervisor`` (cancels near
-                                                                                                                                               the write). The warning on the
-                                                                                                                                               interval is not tested
+                                                                                                                                               the write). Not covered: the warning
+                                                                                                                                               on the interval, which advises the
+                                                                                                                                               host and sets no behaviour
    C21   Low       Section 18.8 required no scrub write between two flips,       The text says no write, by the host, the datapath or a scrub  ``test_ecc_inject_scrub`` (a host
                    while any write of the word encodes it again                                                                                write and a scrub between flips),
                                                                                                                                                ``tb_regs_ecc``. Not covered: a
