@@ -1455,7 +1455,8 @@ The top-level tests are given in the following table.
 The measured targets run on the SECDED build with the scrub at the reset
 value of ``SCRUB_INTERVAL``, which neither test changes, so
 ``test_target_activity`` counts the slot cycles among the active ones and
-``test_target_latency`` includes the stage of the work RAM. Synthesis of
+``test_target_latency`` includes the stage of the work RAM. When this
+section was written, neither test had ended in the run above. Synthesis of
 the SECDED build, which times the decode placement of section 18.3 and the
-read path of the size column, and the third mutant draw on the SECDED lines
-are not part of the run above, and their results are not given here.
+read path of the size column, is not part of that run, and its result is
+not given here. Section 5.3 gives the mutants of the SECDED lines.
