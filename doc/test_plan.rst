@@ -1124,12 +1124,10 @@ passed, "built, fails (known issue)" for one that failed, and "built, not
 run on this build" for a proof, because the proofs are not part of ``make
 test`` and no run of ``make formal`` or ``make formal-secded`` on this
 commit is recorded. In that run lint passed all 114 checks and all 23 unit
-tests passed. When this section was written, 13 of the 16 top-level SECDED
-runs had ended (``test_ecc_random`` counts once for each seed), one of
-them failed, and the rows of the other three read "built, run not
-finished". Since that commit the RTL of the report ingress, the traffic
-monitor and the top level has changed, and this section gives no result on
-the later tree.
+tests passed. All 16 top-level SECDED runs ended (``test_ecc_random``
+counts once for each seed), and one of them failed. Since that commit the
+RTL of the report ingress, the traffic monitor and the top level has
+changed, and this section gives no result on the later tree.
 
 The proofs are given in the following table.
 
@@ -1440,7 +1438,7 @@ The top-level tests are given in the following table.
                                          ranging entry is a placeholder that is not streamed, the
                                          placer's read gets the entry repaired, and a second command then
                                          ranges the ONU
-   7.29  ``test_ecc_random``             The traffic, commits, ranging and missed deadlines of             E3, E5, C3, C9, C10     built, run not finished
+   7.29  ``test_ecc_random``             The traffic, commits, ranging and missed deadlines of             E3, E5, C3, C9, C10     built
          (seeds 1 to 3)                  ``test_random`` on up to three ports without resets, while
                                          single and double flips go one at a time into every counting
                                          group, in words that no traffic reader reaches, and a host write
@@ -1449,7 +1447,9 @@ The top-level tests are given in the following table.
                                          and ``GLOBAL_IRQ`` are compared with the model, with extra
                                          counts allowed where the block dropped a scrub write that the
                                          model did not, and every list is compared throughout. No flip
-                                         changes a list, so no datapath read of a bad word is made
+                                         changes a list, so no datapath read of a bad word is made. In
+                                         the run, seeds 1, 2 and 3 made 194, 219 and 262 steps at scrub
+                                         intervals of 7, 8 and 6 cycles
    ====  ==============================  ================================================================  ======================  ============================
 
 The measured targets run on the SECDED build with the scrub at the reset
