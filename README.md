@@ -121,7 +121,7 @@ activity figures were measured again after that fix and gave the same values.
 | Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4360 of 4366), branches 99.4% (1401 of 1410). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest proof took 252 s of its 900 s in the CI run of the tree before the SECDED code on a loaded machine | `make formal` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 134 s of its 900 s in the CI run of commit 1dcf450 | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +13.1 ps (path reports -265.4 ps, second timing run: setup +366.9 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
 | Size of `gdb_top` after synthesis | none | 681,252 cells, 124,163 flops, 412 RAM macros, 190,676 um2 | `make synth` |
