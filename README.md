@@ -511,4 +511,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | The reference model does not follow every meeting and reader of the ingress RAMs | The model places its reads of the demand, flight, link and hint RAMs at the cycles of its solve and report steps, which are not exact, and takes every RAM to read in every scrub slot and every scrub write to be made unless a host write of the word drops it. It therefore does not see a read of a demand word in the landing cycle of its scrub write (specification, section 18.7), which in the block withdraws the write, counts the error once more on that read and once more on the next pass, and leaves `SCRUB_WRITES` unchanged until the retry. It also does not see a placer hint read that makes the hint RAM skip a slot, a hint store that drops its scrub write, or a report or write-back that reaches a scrubbed word and drops its write. The tests that check counts under traffic stop the slots while such a reader comes, place their flips where none comes, or poll the block's counts up to the model's. The model does not judge the placer's hint reads (sections 18.6 and 18.9), and no test places a flip in a hint word that the placer reads. The specification now gives the readers of a demand or flight word in the cycle of its write (section 18.5), that a rotation reads no link word (section 18.4), the demand, flight and kept entry words that a decision writes and with what data (section 18.4), and that the walk's demand and flight reads of a non-reporting entry count their errors (section 18.9). The reference model does not yet follow these points, and it does not encode the demand, flight or kept entry words again on a decision |
 | The reference model counts a phase read only in a solve that runs | The specification counts every phase read of the solver in the error counters (sections 8 and 18.9). The model judges the phase entry only inside a solve that runs, so a phase read whose free capacity a later cutoff or abandon drops may not be counted by it. Whether any test meets that case was not checked |
 | Three points of the report ingress found by reading its RTL are not settled | A report whose flight words are already 0 skips its flight write, so a corrected error in that word stays until the scrub or a later write reaches it, and section 7.3 does not say whether the word is written. `o_ram_active` is high in the cycle of a rotation that touches no RAM, which the condition table of section 7.15 allows and its sentence on cycles without a RAM access does not. A flight word read in the cycle of its write returns the old word (section 18.5), which rests on the macro's simulation model alone: no wrapper assertion covers a RAM without a write stage, and the macro's own views were not checked. None of the three was simulated on purpose |
+| Several SECDED tests check less than the test plan first asked | The test plan (section 7) gives for each SECDED test what it leaves out. Among them: `test_ecc_random` flips only words that no traffic reader reaches, so no datapath read of a bad word is made at random; `test_ecc_link_rebuild` drives a bad link but no bad kept entry, no reports held through the rebuild and no host power writes in the widened window; `test_ecc_cold_start` starts the macros from unknown contents, not random ones; and the design review's rows E1 (timing of the link decoder, given by `make synth` only), C4 (the cycle of the size column's scrub write), C11 (the header's address macros), C20 (the interval warning) and C21 (a datapath write between two flips) have no test |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
