@@ -31,7 +31,11 @@ COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 # target can run at its default length here. Tests that fail on a known
 # issue leave no coverage data and are left out, and so are the tests of
 # builds with other sizes.
-COVERAGE_UNITS     := $(UNIT_TESTS)
+# The RAM wrapper tests drive their eight code testers from tasks that wait
+# on clock edges, and under Verilator's timing they read wrong data or stop
+# advancing, so they run under the simulator only (README, Known issues).
+COVERAGE_SKIPPED   := gdb_ram_sp gdb_ram_1r1w gdb_ram_1r1w_mask
+COVERAGE_UNITS     := $(filter-out $(COVERAGE_SKIPPED),$(UNIT_TESTS))
 COVERAGE_TOP_TESTS := $(filter-out $(KNOWN_FAILING) $(SIZED_TESTS),$(or $(TESTS),$(shell sed -n -E \
                         's/^[[:space:]]*"(test_[a-z0-9_]+)":.*/\1/p' dv/tests/gdb_tests_pkg.sv)))
 

@@ -512,4 +512,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | The reference model counts a phase read only in a solve that runs | The specification counts every phase read of the solver in the error counters (sections 8 and 18.9). The model judges the phase entry only inside a solve that runs, so a phase read whose free capacity a later cutoff or abandon drops may not be counted by it. Whether any test meets that case was not checked |
 | Three points of the report ingress found by reading its RTL are not settled | A report whose flight words are already 0 skips its flight write, so a corrected error in that word stays until the scrub or a later write reaches it, and section 7.3 does not say whether the word is written. `o_ram_active` is high in the cycle of a rotation that touches no RAM, which the condition table of section 7.15 allows and its sentence on cycles without a RAM access does not. A flight word read in the cycle of its write returns the old word (section 18.5), which rests on the macro's simulation model alone: no wrapper assertion covers a RAM without a write stage, and the macro's own views were not checked. None of the three was simulated on purpose |
 | Several SECDED tests check less than the test plan first asked | The test plan (section 7) gives for each SECDED test what it leaves out. Among them: `test_ecc_random` flips only words that no traffic reader reaches, so no datapath read of a bad word is made at random; `test_ecc_link_rebuild` drives a bad link but no bad kept entry, no reports held through the rebuild and no host power writes in the widened window; `test_ecc_cold_start` starts the macros from unknown contents, not random ones; and the design review's rows E1 (timing of the link decoder, given by `make synth` only), C4 (the cycle of the size column's scrub write), C11 (the header's address macros), C20 (the interval warning) and C21 (a datapath write between two flips) have no test |
+| The RAM wrapper tests do not run under Verilator, so `make coverage` leaves them out | `tb_gdb_ram_sp`, `tb_gdb_ram_1r1w` and `tb_gdb_ram_1r1w_mask` drive eight code testers each from tasks that wait on clock edges. Under Verilator's timing they read wrong data from the first reads (with nonblocking drives) or stop advancing within 300 s (with blocking drives), while the same tests pass under the simulator in `make test` and the wrappers pass every top-level coverage run. The cause was not traced, and the three tests are kept out of the coverage runs (`COVERAGE_SKIPPED` in `dv/coverage.mk`), so the wrappers' lines are counted from the other tests only |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
