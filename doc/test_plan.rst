@@ -994,25 +994,30 @@ formal``.
 ~~~~~~~~~~~~
 
 The figures of the latest ``make coverage`` run, made by ``.ci/run`` on
-a fresh clone, are given in the following table. The run merges the unit
-tests and the top-level tests, with ``test_random`` on its eight seeds,
-over ``rtl/*.sv``. It took 1,123 s on a fresh clone of this tree.
+a fresh clone of commit af80d23, are given in the following table. The run
+merges the unit tests and the top-level tests, with ``test_random`` on its
+eight seeds and ``test_ecc_random`` on its three, over ``rtl/*.sv``. The
+three RAM wrapper tests are left out, because they do not run under
+Verilator (README, Known issues). It took 1,712 s.
 
 .. table:: Coverage
 
    ========================  ====================================  ==========
    Measure                   Measured                              Target
    ========================  ====================================  ==========
-   Lines                     99.9 % (4367/4373)                    90 %
-   Branches                  99.4 % (1411/1420)                    90 %
-   Covergroup bins           168 of 178 hit, 10 excluded           All
+   Lines                     99.6 % (5776/5800)                    90 %
+   Branches                  99.4 % (1877/1888)                    90 %
+   Covergroup bins           209 of 225 hit, 10 excluded, 6        All
+                             missed
    ========================  ====================================  ==========
 
-Every bin is hit or excluded with its reason. The bins that the earlier
-runs missed are reached by tests 3.46, 3.48, 3.50 and 3.51 and the new
-phase of test 3.32 (frame timing, malformed
-inputs, supervisor events in a discovery window and on a stale list, the
-full usage FIFO, exhausted list entries and the stream stalls).
+The missed bins are the dropped scrub write of every error group but the
+table group, which no test makes the reference model predict. Every other
+bin is hit or excluded with its reason. The bins that earlier runs missed
+are reached by tests 3.46, 3.48, 3.50 and 3.51 and the new phase of test
+3.32 (frame timing, malformed inputs, supervisor events in a discovery
+window and on a stale list, the full usage FIFO, exhausted list entries and
+the stream stalls).
 
 5.3 Mutants
 ~~~~~~~~~~~

@@ -120,7 +120,7 @@ activity figures were measured again after that fix and gave the same values.
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | On the SECDED build (commit 5dabd5f), with the scrubber at its reset interval, 0 in `test_target_stability` over 1,500 frames, as six seeds of 250 frames (`make stability-target STABILITY_FRAMES=1500`): 7,612 fixed and 16,093 latency-critical windows due, none missed, moved, resized or unexpected, 41,605 checks passed and 0 failed. The 10,000 frames were not run on this build (Known issues). Before the SECDED code, 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.9% (4360 of 4366), branches 99.4% (1401 of 1410). Covergroup bins 168 of 178 hit, 10 excluded with their reasons, 0 missed | `make coverage` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), on the SECDED build (commit af80d23) without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 134 s of its 900 s in the CI run of commit 1dcf450 | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +13.1 ps (path reports -265.4 ps, second timing run: setup +366.9 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
@@ -514,4 +514,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | Several SECDED tests check less than the test plan first asked | The test plan (section 7) gives for each SECDED test what it leaves out. Among them: `test_ecc_random` flips only words that no traffic reader reaches, so no datapath read of a bad word is made at random; `test_ecc_link_rebuild` drives a bad link but no bad kept entry, no reports held through the rebuild and no host power writes in the widened window; `test_ecc_cold_start` starts the macros from unknown contents, not random ones; and the design review's rows E1 (timing of the link decoder, given by `make synth` only), C4 (the cycle of the size column's scrub write), C11 (the header's address macros), C20 (the interval warning) and C21 (a datapath write between two flips) have no test |
 | The RAM wrapper tests do not run under Verilator, so `make coverage` leaves them out | `tb_gdb_ram_sp`, `tb_gdb_ram_1r1w` and `tb_gdb_ram_1r1w_mask` drive eight code testers each from tasks that wait on clock edges. Under Verilator's timing they read wrong data from the first reads (with nonblocking drives) or stop advancing within 300 s (with blocking drives), while the same tests pass under the simulator in `make test` and the wrappers pass every top-level coverage run. The cause was not traced, and the three tests are kept out of the coverage runs (`COVERAGE_SKIPPED` in `dv/coverage.mk`), so the wrappers' lines are counted from the other tests only |
 | The stability target's 10,000 frames were not run on the SECDED build | `make stability-target` runs six seeds of 1,667 frames, about an hour on eight free cores. In this tree's session the machine was shared with the layouts, the proofs and CI, so six seeds of 250 frames (1,500 frames) were run instead, at the lowest priority, and all passed with nothing missed or moved. The full run of 10,000 frames rests on the release before the SECDED code |
+| Six error cover bins are missed | The cover point of each error group and outcome, sampled from the host's reads of the error registers, reaches every outcome of every group except a dropped scrub write outside the table group (groups 0 to 3, 5 and 6). The only tests that drop a scrub write on purpose drop one of an SLA word (`test_ecc_random`) or leave the count to the block (`test_ecc_scrub_meetings`), so no test makes the model predict a dropped write of the other groups. `make coverage` reports the misses and does not fail on them |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
