@@ -1012,7 +1012,8 @@ Verilator (README, Known issues). It took 1,712 s.
    ========================  ====================================  ==========
 
 The missed bins are the dropped scrub write of every error group but the
-table group, which no test makes the reference model predict. Every other
+table group. The one write that a test drops on purpose with its counts
+following the model is that of an SLA word in ``test_ecc_random``. Every other
 bin is hit or excluded with its reason. The bins that earlier runs missed
 are reached by tests 3.46, 3.48, 3.50 and 3.51 and the new phase of test
 3.32 (frame timing, malformed inputs, supervisor events in a discovery

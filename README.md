@@ -514,5 +514,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | Several SECDED tests check less than the test plan first asked | The test plan (section 7) gives for each SECDED test what it leaves out. Among them: `test_ecc_random` flips only words that no traffic reader reaches, so no datapath read of a bad word is made at random; `test_ecc_link_rebuild` drives a bad link but no bad kept entry, no reports held through the rebuild and no host power writes in the widened window; `test_ecc_cold_start` starts the macros from unknown contents, not random ones; and the design review's rows E1 (timing of the link decoder, given by `make synth` only), C4 (the cycle of the size column's scrub write), C11 (the header's address macros), C20 (the interval warning) and C21 (a datapath write between two flips) have no test |
 | The RAM wrapper tests do not run under Verilator, so `make coverage` leaves them out | `tb_gdb_ram_sp`, `tb_gdb_ram_1r1w` and `tb_gdb_ram_1r1w_mask` drive eight code testers each from tasks that wait on clock edges. Under Verilator's timing they read wrong data from the first reads (with nonblocking drives) or stop advancing within 300 s (with blocking drives), while the same tests pass under the simulator in `make test` and the wrappers pass every top-level coverage run. The cause was not traced, and the three tests are kept out of the coverage runs (`COVERAGE_SKIPPED` in `dv/coverage.mk`), so the wrappers' lines are counted from the other tests only |
 | The stability target's 10,000 frames were not run on the SECDED build | `make stability-target` runs six seeds of 1,667 frames, about an hour on eight free cores. In this tree's session the machine was shared with the layouts, the proofs and CI, so six seeds of 250 frames (1,500 frames) were run instead, at the lowest priority, and all passed with nothing missed or moved. The full run of 10,000 frames rests on the release before the SECDED code |
-| Six error cover bins are missed | The cover point of each error group and outcome, sampled from the host's reads of the error registers, reaches every outcome of every group except a dropped scrub write outside the table group (groups 0 to 3, 5 and 6). The only tests that drop a scrub write on purpose drop one of an SLA word (`test_ecc_random`) or leave the count to the block (`test_ecc_scrub_meetings`), so no test makes the model predict a dropped write of the other groups. `make coverage` reports the misses and does not fail on them |
+| Six error cover bins are missed | The cover point of each error group and outcome, sampled from the host's reads of the error registers, reaches every outcome of every group except a dropped scrub write outside the table group (groups 0 to 3, 5 and 6). The one scrub write that a test drops on purpose with its counts following the model is that of an SLA word in `test_ecc_random`, and the writes dropped under traffic in `test_ecc_scrub_meetings` are not counted there, because the model does not give them. `make coverage` reports the misses and does not fail on them |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
