@@ -504,7 +504,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. With the SECDED code it gave +37.1 ps, from the solve port to `o_hint_read` (path reports +52.7 ps, second timing run: setup +351.1 ps, hold +44.3 ps). The window walk's FIFOs keep their epoch tags |
 | The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
 | Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for every row of the Layout table |
-| CI takes longer than its half-hour aim on a loaded machine | `.ci/run` on a fresh clone of this tree with an empty HOME passed in 6,591 s, of which the coverage step took 4,240 s, while the flat layout, the netlist tests and other simulations shared the eight cores (load 20 to 50). The run of the previous tree took 2,430 s. The longest simulation of the test step took 505 s of its 1,800 s, the Verilator build of the top-level testbench for coverage about 770 s of its 3,600 s, and the slowest proof 252 s of its 900 s. The times of the single coverage runs against their limit of 1,800 s were not read |
+| CI takes longer than its half-hour aim | `.ci/run` on a fresh clone of commit af80d23 with an empty HOME passed in 3,560 s: lint 114 of 114, elab 45 of 45, mutants 85 killed and 2 waived of 87, formal 140 of 140 (the slowest 134 s of its 900 s), coverage in 1,712 s and test 112 of 112. The coverage and test steps each run every test, and the SECDED tests and the 128 code proofs added to both. The machine was shared with a stability run at the lowest priority. Later commits change documents only |
 | Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. With the SECDED code it also lists the injection target decode of the register unit's code block, which repeats one shape per RAM kind; the drivers of the three wrapper tests; the read and scrub plumbing of the one-read one-write and masked wrappers; the table store's RAM and scrub modules; the scrub, injection and error port lists of the units (credit engine and traffic monitor alike); and their wiring in `gdb_top`. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
 | `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output had no routed layout in the build when the power runs were made, so the block and those four units have no power figure |
