@@ -452,12 +452,28 @@ module gdb_ram_1r1w_mask
   assert property (@(posedge i_clk) i_write |-> !$isunknown({i_write_addr, i_write_raw}))
   else $error("gdb_ram_1r1w_mask: write address or raw lanes unknown");
 
-  // Unknown flags of a word never written are left to the reader.
-  a_flags_exclusive :
-  assert property (@(posedge i_clk) $countones(o_read_corrected & o_read_uncorrectable) == 0)
-  else $error("gdb_ram_1r1w_mask: a lane reads corrected and uncorrectable");
+  // Unknown flags of a word never written are left to the reader. The
+  // decode stage keeps its flags unreset until its first load, so they are
+  // judged in the cycle after each load, and they hold until the next.
+  if (DECODE_STAGE) begin : g_flags_staged
+    a_flags_exclusive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_decode_stage.read_taken_r |=>
+                     $countones(o_read_corrected & o_read_uncorrectable) == 0)
+    else $error("gdb_ram_1r1w_mask: a lane reads corrected and uncorrectable");
+  end else begin : g_flags_direct
+    a_flags_exclusive :
+    assert property (@(posedge i_clk) $countones(o_read_corrected & o_read_uncorrectable) == 0)
+    else $error("gdb_ram_1r1w_mask: a lane reads corrected and uncorrectable");
+  end
 
-  if (!SECDED || (DEPTH * WIDTH <= FLOP_MAX_BITS)) begin : g_clean_reads
+  if (DECODE_STAGE && (!SECDED || (DEPTH * WIDTH <= FLOP_MAX_BITS))) begin : g_clean_staged
+    a_flags_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_decode_stage.read_taken_r |=>
+                     $countones({o_read_corrected, o_read_uncorrectable}) == 0)
+    else $error("gdb_ram_1r1w_mask: error flag without stored check bits");
+  end else if (!SECDED || (DEPTH * WIDTH <= FLOP_MAX_BITS)) begin : g_clean_reads
     a_flags_zero :
     assert property (@(posedge i_clk) $countones({o_read_corrected, o_read_uncorrectable}) == 0)
     else $error("gdb_ram_1r1w_mask: error flag without stored check bits");
