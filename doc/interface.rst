@@ -337,9 +337,10 @@ where c is the count in the cutoff cycle, and its grants carry the tag
 ``n mod 16``. During frame k+1 the burst supervisor checks the arriving
 bursts against that list (section 15).
 
-The commit (section 6) keeps the settings in the range
-``1 <= cutoff < deadline <= FRAME_WORDS - 1``. The timer itself does not
-check them. A setting outside the frame gives no strobe, and equal settings
+The timer needs the settings in the range
+``1 <= cutoff < deadline <= FRAME_WORDS - 1``, and the commit checks of
+section 6.5 keep them in a narrower one. The timer itself does not check
+them. A setting outside the frame gives no strobe, and equal settings
 give both strobes in one cycle. The settings come from the active bank,
 which changes only at a frame start, so the strobes of one frame always
 use one setting.
@@ -1142,7 +1143,7 @@ ranging window. The capacity checks give the frame phase.
    ====  ==================  ==============================================================================
    Code  Check               Fails when
    ====  ==================  ==============================================================================
-   1     Cutoff              ``cutoff`` is 0, or ``deadline < cutoff + 6,000``
+   1     Cutoff              ``cutoff < 4,000``, or ``deadline < cutoff + 6,000``
    2     Deadline            ``deadline > FRAME_WORDS - GRANTS_PER_LIST`` (38,624)
    3     Poll periods        ``assured_poll_log2 > poll_log2``
    4     Minimum grant       ``min_grant`` is 0
@@ -1203,11 +1204,28 @@ check 9 has already found enabled with an existing profile, so the
 datapath takes the overhead from it without an SLA read.
 
 The cutoff rule leaves 6,000 cycles between the cutoff and the deadline,
-the solve budget of four queued solves (section 8). The deadline rule
-leaves at least 256 cycles after the deadline, so a full list streams
-before the frame ends when the framer takes one entry per cycle. Together
-they give ``1 <= cutoff < deadline <= FRAME_WORDS - 1``, as section 4.3
-requires.
+the solve budget of four queued solves (section 8.11). It also places the
+cutoff at least 4,000 cycles after the frame start, so that every wait
+that a frame start brings ends before the cutoff. A port whose banks swap
+at a frame start s copies its tables until cycle s + 2,057 at the latest
+(section 6.8), plus one cycle for each read of its SLA table by the credit
+engine during the copy. Such reads come from the port's own solves alone.
+A new solve starts at the cutoff, and the walk of a solve abandoned at the
+previous deadline makes at most 512 of them (section 8.9). The held FIFO
+words and the poll sweep of the swap frame then take at most 561 cycles
+more (sections 7.7 and 7.12), and the first walk entry leaves 3 cycles
+after its start (section 7.8). The walk of a port therefore never waits
+for a copy or a sweep of its own port, in any frame and whatever the
+other ports do, and a port at the head of the solve queue holds the ports
+behind it only for the words of its FIFO (section 8.1). The list rebuild
+of section 18.4 starts during a solve of its port and ends within 529
+cycles, so it also ends before the port's next cutoff.
+
+The deadline rule leaves at least 256 cycles after the deadline, so a full
+list streams before the frame ends when the framer takes one entry per
+cycle. Together the two rules give
+``4,000 <= cutoff < deadline <= FRAME_WORDS - 256``, within the range that
+section 4.3 requires.
 
 ``eqd_max`` has no range check of its own. A start field of 18 bits holds
 ``r + eqd_max - eqd`` for every receive position r below ``FRAME_WORDS``
@@ -1338,6 +1356,10 @@ in cycle s, SLA entry a of the k-th port in turn (k from 0 to 3) is sent in
 cycle ``s + 4 + 514 * k + a``. A port waits for at most one copy of each
 other port, so its streams end at most 2,057 cycles after its swap cycle,
 plus one cycle for each datapath read that delays one of these copies.
+The window words never pass SLA entry 511, because the 64 windows of a
+port, 256 placer reads in a frame and one host write in every three cycles
+fit in the 512 cycles of the SLA words. Check 1 of section 6.5 places
+every port's cutoff after the end of its copy.
 
 No copy is sent after the initialization sweep. The sweep leaves every
 entry of both banks disabled, which is what the receivers hold after their
@@ -2092,7 +2114,8 @@ under an ONU that its new entry does not name, after which it is linked
 again under the right one.
 
 After a swap at a frame start the words held through the copy also wait
-for the swap frame's sweep. Let e be the cycle after the port's last SLA
+for the swap frame's sweep. All of this ends before the port's cutoff
+(section 6.5), so the walk of the swap frame's solve does not wait for it. Let e be the cycle after the port's last SLA
 copy word, the first cycle in which its ``COMMIT_STATUS`` reads done
 (section 6.8). When no word accepted before the frame start is still in
 the FIFO and the port is not frozen, the sweep starts in cycle e, and with
@@ -2358,7 +2381,10 @@ so a solve of p uses only the free capacity read for its own cutoff. The
 other values a solve reads need no wait: the report ingress applies the
 words accepted before the cutoff before it starts the walk (section 7.8),
 and the hints, the credit engine's frame and the discovery flags are
-taken at the cutoff. A solve starts with the
+taken at the cutoff. The words before the cutoff are at most the
+``INGRESS_FIFO_DEPTH`` (16) words of the port's FIFO, because the copy and
+the poll sweep of the port's frame start end before its cutoff (section
+6.5), so a walk start waits at most 16 cycles for them. A solve starts with the
 walk start pulse (section 8.2), which also opens the port's build in the
 placer and the grant output (sections 10 and 11). The
 solver keeps the status bits of the following table for every port. Each
@@ -2813,10 +2839,13 @@ phase when a tier is served at level, plus the placer's tail before the
 write-back. The decode stage of the work RAM (section 18.3) adds one cycle
 to each of the Count, Grant and Write-back passes. The first solve after a cutoff also waits 2 cycles for its
 phase entry, or until the monitor has settled if that comes later (at
-most 35 cycles, section 12.3). With four coincident cutoffs and 512 walk
-entries and 256 work entries per port, the last list is complete about
-5,300 cycles after the cutoffs when the placer completes each list at
-once, within the 16,000 cycles of the requirements.
+most 35 cycles, section 12.3), and each walk waits at most 16 cycles for
+the words of its FIFO (section 8.1). With four coincident cutoffs and 512
+walk entries and 256 work entries per port, the last list is complete
+about 5,300 cycles after the cutoffs when the placer completes each list at
+once. That is within the 6,000 cycles that check 1 of section 6.5 leaves
+before the deadline, in a frame in which every port swaps banks as in any
+other, and within the 16,000 cycles of the requirements.
 
 8.12 Worked examples
 --------------------
