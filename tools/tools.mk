@@ -17,6 +17,10 @@ SIM_THREADS ?=
 SIM_RUN = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) \
           $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS)) $(4)
 
+# Two-state run of every instance of a module from register and memory
+# values drawn from the seed. $(1) seed, $(2) module
+SIM_DRAWN_STATE = --two-state=random:$(1) --two-state-module $(2)
+
 # Compiles and elaborates without running. $(1) file list, $(2) top
 SIM_BUILD = $(SIMULATOR) sim --lint-only -f $(1) --top $(2)
 
