@@ -101,6 +101,15 @@ ECC_RANDOM_SEEDS := 1 2 3
 TESTS            := $(filter-out test_ecc_random,$(TESTS)) \
                     $(addprefix test_ecc_random@,$(ECC_RANDOM_SEEDS))
 
+# Tests that also start from a drawn power-up state, in which every register
+# and RAM word of gdb_top holds a value drawn from the seed, listed as
+# drawn_<name>@<seed>. Their plain runs start the design from unknown
+# values. On seed 9 the drawn state leaves the decode stage of the solver's
+# work RAM with both error flags of a lane set until its first read.
+DRAWN_TESTS := test_random_initial_state test_reset_mid_traffic
+DRAWN_SEEDS := 3 7 9 21
+TESTS       += $(foreach test,$(DRAWN_TESTS),$(addprefix drawn_$(test)@,$(DRAWN_SEEDS)))
+
 # Tests on a build with other sizes than the package's, given as parameters
 # of the harness. The coverage build has the package's sizes, so coverage
 # leaves them out.
@@ -288,13 +297,14 @@ endef
 $(BUILD)/test/unit/%.result: force
 	$(call run_test,$@,$(BUILD)/test/unit/$*.log,dv/unit/$*/test.f,tb_$*,$(SEED),,tb_$*)
 
-test_name = $(firstword $(subst @, ,$(1)))
-test_seed = $(or $(word 2,$(subst @, ,$(1))),$(SEED))
+test_name  = $(patsubst drawn_%,%,$(firstword $(subst @, ,$(1))))
+test_seed  = $(or $(word 2,$(subst @, ,$(1))),$(SEED))
+test_drawn = $(if $(filter drawn_%,$(1)),$(call SIM_DRAWN_STATE,$(call test_seed,$(1)),gdb_top))
 
 $(BUILD)/test/top/%.result: force
 	$(call run_test,$@,$(BUILD)/test/top/$*.log,$(TOP_TEST_LIST),$(TOP_TEST_TOP),\
-	  $(call test_seed,$*),+TEST=$(call test_name,$*) $(TEST_ARGS_$(call test_name,$*)),\
-	  $(call test_name,$*))
+	  $(call test_seed,$*),+TEST=$(call test_name,$*) $(TEST_ARGS_$(call test_name,$*)) \
+	  $(call test_drawn,$*),$(call test_name,$*))
 
 # -----------------------------------------------------------------------------
 # Formal proofs

@@ -235,9 +235,15 @@ test covers.
    3.28  ``test_grant_backpressure``             Random ready and long stalls on every grant stream, lists       Backpressure            exists
                                                  complete and in order
    3.29  ``test_reset_mid_traffic``              Reset in mid-traffic on every stream, and an APB access and a   Reset                   exists
-                                                 stream word in the first cycle after reset
-   3.30  ``test_random_initial_state``           The block started from random flop values leaves reset with     Reset                   exists
-                                                 known registers and produces lists equal to the model
+                                                 stream word in the first cycle after reset. Runs from unknown
+                                                 values and, as ``drawn_test_reset_mid_traffic``, from drawn
+                                                 values on seeds 3, 7, 9 and 21
+   3.30  ``test_random_initial_state``           The block leaves reset with known registers and produces lists  Reset                   exists
+                                                 equal to the model, with assertions on. One run starts every
+                                                 register and RAM word of ``gdb_top`` unknown, and the runs
+                                                 ``drawn_test_random_initial_state`` on seeds 3, 7, 9 and 21
+                                                 start them from values drawn from the seed, in two states, so
+                                                 that a power-up 1 is tried as well as a 0
    3.31  ``test_sync_loss``                      Sync loss on one port while another runs, its counts and        Section 4               exists
                                                  interrupts, and acquisition of a moved frame
    3.32  ``test_malformed_inputs``               Reports and hints with reserved bits, burst events of           Section 16              exists

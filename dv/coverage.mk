@@ -30,13 +30,14 @@ COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 # TEST_ARGS_<name> unless COVERAGE_ARGS_<name> is set, so a long measured
 # target can run at its default length here. Tests that fail on a known
 # issue leave no coverage data and are left out, and so are the tests of
-# builds with other sizes.
+# builds with other sizes. The runs from a drawn power-up state repeat
+# tests that coverage already runs, in a form that Verilator does not take.
 # The RAM wrapper tests drive their eight code testers from tasks that wait
 # on clock edges, and under Verilator's timing they read wrong data or stop
 # advancing, so they run under the simulator only (README, Known issues).
 COVERAGE_SKIPPED   := gdb_ram_sp gdb_ram_1r1w gdb_ram_1r1w_mask
 COVERAGE_UNITS     := $(filter-out $(COVERAGE_SKIPPED),$(UNIT_TESTS))
-COVERAGE_TOP_TESTS := $(filter-out $(KNOWN_FAILING) $(SIZED_TESTS),$(or $(TESTS),$(shell sed -n -E \
+COVERAGE_TOP_TESTS := $(filter-out $(KNOWN_FAILING) $(SIZED_TESTS) drawn_%,$(or $(TESTS),$(shell sed -n -E \
                         's/^[[:space:]]*"(test_[a-z0-9_]+)":.*/\1/p' dv/tests/gdb_tests_pkg.sv)))
 
 coverage_args = $(if $(filter undefined,$(origin COVERAGE_ARGS_$(1))),\
