@@ -480,7 +480,10 @@ wait longer.
 A write takes effect at the end of the cycle before the one in which
 ``PREADY`` ends it, which is the first cycle of the access phase when the
 write has no extra wait state. The other units see the new value, and a
-read returns it, from the cycle in which ``PREADY`` is high.
+read returns it, from the cycle in which ``PREADY`` is high. A read returns
+the value of the cycle before the one in which ``PREADY`` ends it. Reads of
+the live RAM windows and the activity window are the exception, and are
+timed by the units that own them (section 5.6).
 
 ``PPROT`` is ignored, so every access is served whatever its protection
 type. ``PSTRB`` is honoured byte by byte on register writes. A write with
@@ -533,7 +536,10 @@ bits return 0 without an error, and writes to reserved bits are ignored.
 The 1 MiB address space holds a global block and one block per port, as
 given in the following table. Port p's block starts at
 ``0x40000 + p * 0x10000``. Addresses that the table and sections 5.3 to
-5.5 do not name are unmapped.
+5.5 do not name are unmapped. The table gives the entry counts of the
+default sizes, and entries at or above the build's ``ONUS_PER_PORT``,
+``ALLOCS_PER_PORT``, ``WINDOWS_PER_PORT`` or ``PROFILES_PER_PORT`` are
+unmapped.
 
 .. table:: Address map
 
@@ -735,9 +741,11 @@ window, are answered by the unit that owns the state. The register unit
 passes one read request at a time and holds it until the owner answers.
 The owner serves the host at the lowest priority, in a cycle in which its
 RAM is otherwise idle, so a host read never delays the datapath. An owner
-must answer within 8,000 cycles. A solve of all four ports with its
-write-back holds the state RAMs for about 7,100 cycles of a 38,880-cycle
-frame, which leaves a margin.
+answers within 8,000 cycles unless a report or usage-event stream delivers
+a word in every cycle, which can hold a read until it times out. Without
+such a stream, a solve of all four ports with its write-back holds the
+state RAMs for about 7,100 cycles of a 38,880-cycle frame, which leaves a
+margin.
 
 A read that is not answered within 8,192 cycles of its request ends with
 ``PSLVERR`` and is counted as a live read time-out of its port. The
@@ -1037,7 +1045,8 @@ A commit of port p runs the following steps. ``COMMIT_STATUS`` (section
 5.4) shows the state and the step.
 
 1. The host writes 1 to ``COMMIT`` bit 0. The status reads busy and
-   queued from the next cycle.
+   queued from the next cycle, also when the walk starts in that cycle
+   (step 2), and walk from the cycle after the walk's start.
 2. The walk runs over p's shadow bank and makes the checks of section 6.5
    in the order of that table. One walk runs at a time, and each holds the
    walk slot for exactly ``COMMIT_SLOT`` (10,000) cycles, however long its
@@ -1132,11 +1141,12 @@ queue accesses no table and does not raise it.
 -----------------
 
 The walk makes the checks of the following table, in the order of its
-rows. Settings checks give entry 0. ONU, SLA and window checks are made
-entry by entry, in index order, for enabled entries only, and give the
-index. Where several checks fail on one entry the first row wins. The
-discovery check gives entry 0 for the serial-number window and 1 for the
-ranging window. The capacity checks give the frame phase.
+rows. Settings checks give entry 0, except check 6, which gives the lowest
+ONU that fails it. ONU, SLA and window checks are made entry by entry, in
+index order, for enabled entries only, and give the index. Where several
+checks fail on one entry the first row wins. The discovery check gives
+entry 0 for the serial-number window and 1 for the ranging window. The
+capacity checks give the frame phase.
 
 .. table:: Commit checks and error codes
 
@@ -2038,7 +2048,12 @@ cycle, or 0 when no hint belongs to that cutoff. The latched hints stay
 readable until the port's next cutoff. Each latched hint sizes one frame
 only. A frame start that follows a frame without a cutoff discards every
 stored hint of the port, because no solve took them, and so does a hint of
-that frame whose check falls in the frame start cycle.
+that frame whose check falls in the frame start cycle. Time out of sync is
+no frame, so the frame start of an acquisition follows the port's last
+frame in sync, and the first frame start after reset follows a frame
+without a cutoff. Hints stored before an acquisition therefore belong to
+its first cutoff when the port's last frame in sync had its cutoff, and
+are discarded at the acquisition otherwise.
 
 7.11 Collisions
 ---------------
@@ -4458,9 +4473,16 @@ to 0 at the end of its cycle, so the clear cycle itself is not counted. A
 read in the clear cycle returns the value before the clear.
 
 The activity figure of the requirements is the solve activity counter
-divided by the cycles counter over the measured frames. The cycles of scrub
-slots are counted like any others, so the figure includes them. At the
-reset value of ``SCRUB_INTERVAL`` they add about 4 cycles in 75,937.
+divided by the cycles counter over the measured frames. With a tenth
+active, every allocation is enabled and one in ten has traffic. The cycles
+of scrub slots are counted like any others, so the figure includes them.
+At the reset value of ``SCRUB_INTERVAL`` they add about 4 cycles in 75,937.
+
+The efficiency figure of the requirements is the sum of the sizes of a
+list's dynamic and fixed-window grants, report words included, divided by
+``FRAME_WORDS`` less the reserved latency-critical windows, the open
+discovery windows and the overhead and management words of the bursts of
+those grants.
 
 14.6 Unit ports
 ---------------
@@ -5049,7 +5071,9 @@ code: the ONU copy of the report ingress (512 x 7 per port), the grant
 output's view of each list (512 x 1 per port), every FIFO of the block, the
 ONU live state, the settings, profiles and per-allocation bits of both
 banks, the histogram buckets of the solver, and the list, ring and poll
-flops of the ingress.
+flops of the ingress. At other sizes every RAM of the table whose instance
+holds at most 4,096 data bits is held in flops as well, except the
+fallback copies.
 
 18.2 Code
 ---------
