@@ -342,8 +342,8 @@ The timer needs the settings in the range
 section 6.5 keep them in a narrower one. The timer itself does not check
 them. A setting outside the frame gives no strobe, and equal settings
 give both strobes in one cycle. The settings come from the active bank,
-which changes only at a frame start, so the strobes of one frame always
-use one setting.
+which changes only at a frame start while the port is in sync (section
+6.4), so the strobes of one frame always use one setting.
 
 4.4 Port disabled or out of sync
 --------------------------------
@@ -1217,25 +1217,33 @@ The cutoff rule leaves 6,000 cycles between the cutoff and the deadline,
 the solve budget of four queued solves (section 8.11). It also places the
 cutoff at least 4,000 cycles after the frame start, so that every wait
 that a frame start brings ends before the cutoff. A port whose banks swap
-at a frame start s copies its tables until cycle s + 2,057 at the latest
-(section 6.8), plus one cycle for each read of its SLA table by the credit
-engine during the copy. Such reads come from the port's own solves alone.
-A new solve starts at the cutoff, and the walk of a solve abandoned at the
-previous deadline makes at most 512 of them (section 8.9). The held FIFO
+at a frame start s ends its copy by cycle s + 2,646, which is the 2,057
+cycles of four copies in turn and the 589 cycles by which a commit walk of
+another port can hold their ONU words (section 6.8). Reads of an SLA table
+by the credit engine add one cycle each. They come from the solves of the
+table's port, which start at its cutoff, and from the walk of a solve
+abandoned in Gather at its deadline, which runs to its end (section 8.9)
+and, because the deadline rule leaves 256 cycles before the frame end,
+reads at most 258 entries after its port's next frame start. The held FIFO
 words and the poll sweep of the swap frame then take at most 561 cycles
 more (sections 7.7 and 7.12), and the first walk entry leaves 3 cycles
-after its start (section 7.8). The walk of a port therefore never waits
-for a copy or a sweep of its own port, in any frame and whatever the
-other ports do, and a port at the head of the solve queue holds the ports
-behind it only for the words of its FIFO (section 8.1). The list rebuild
-of section 18.4 starts during a solve of its port and ends within 529
-cycles, so it also ends before the port's next cutoff.
+after its start (section 7.8). This gives 3,210 cycles, and 3,984 with
+three abandoned walks among the copies that the port waits for, so the
+walk of a port never waits for a copy or a sweep of its own port unless
+four ports missed their deadlines in Gather in one frame. A port at the
+head of the solve queue then holds the ports behind it only for the words
+of its FIFO (section 8.1). The list rebuild of section 18.4 starts during
+a solve of its port and ends within 529 cycles, so it also ends before the
+port's next cutoff. Check 1 takes the same 4,000 and 6,000 at every size
+of section 2.1, so a build whose frame is shorter than 10,256 words
+accepts no enabled port.
 
-The deadline rule leaves at least 256 cycles after the deadline, so a full
-list streams before the frame ends when the framer takes one entry per
-cycle. Together the two rules give
-``4,000 <= cutoff < deadline <= FRAME_WORDS - 256``, within the range that
-section 4.3 requires.
+The deadline rule leaves 256 cycles after the deadline for the stream of
+a full list. A list of e entries has been offered within e + 8 cycles
+after the deadline (section 11.2), so with the latest deadline its last
+entries can be offered in the first 8 cycles of the next frame. Together
+the two rules give ``4,000 <= cutoff < deadline <= FRAME_WORDS - 256``,
+within the range that section 4.3 requires.
 
 ``eqd_max`` has no range check of its own. A start field of 18 bits holds
 ``r + eqd_max - eqd`` for every receive position r below ``FRAME_WORDS``
@@ -1350,9 +1358,12 @@ word leaves in cycle ``s + 515``, and the commit status reads done from
 cycle ``s + 516``. Each datapath read of the port's SLA table during the
 copy delays the SLA words that follow by one cycle. Each placer read of the
 window table and each host write of a window word of another port delays
-the window words that follow in the same way (section 6.11). A copy ends with its last word, which is SLA
-entry 511 unless these reads and writes have delayed the window words past
-it. Every word of a swap
+the window words that follow in the same way (section 6.11). The copy
+also writes the 32 ONU words of the port, which it reads in cycles that
+the commit walk of another port and host writes leave free (section 6.11).
+A copy ends with its last write of an SLA, window or ONU word, which is SLA
+entry 511 unless these reads and writes have delayed the window or ONU
+words past it, and the status reads done from the cycle after. Every word of a swap
 comes after the port's ``o_bank_swap`` pulse, so a receiver can clear the
 latency-critical bits of the port at the pulse.
 
@@ -1361,15 +1372,22 @@ each port's words together. A port whose swap finds another copy running
 waits, and the status reads copy meanwhile. When a copy ends, the waiting
 ports start in turn, beginning with the port after the one that copied
 last (after reset, port 0 comes first). The first words of a copy leave 3
-cycles after the last word of the copy before it. When all four ports swap
+cycles after the last write of the copy before it. When all four ports swap
 in cycle s, SLA entry a of the k-th port in turn (k from 0 to 3) is sent in
 cycle ``s + 4 + 514 * k + a``. A port waits for at most one copy of each
 other port, so its streams end at most 2,057 cycles after its swap cycle,
-plus one cycle for each datapath read that delays one of these copies.
-The window words never pass SLA entry 511, because the 64 windows of a
-port, 256 placer reads in a frame and one host write in every three cycles
-fit in the 512 cycles of the SLA words. Check 1 of section 6.5 places
-every port's cutoff after the end of its copy.
+plus one cycle for each datapath read that delays one of these copies, and
+plus the cycles by which the ONU words of one of these copies outlast its
+SLA words. The window words never pass SLA entry 511, because the 64
+windows of a port, 256 placer reads in a frame and one host write in every
+three cycles (section 5.1) fit in the 512 cycles of the SLA words. The ONU
+words can pass it only while the commit walk of another port reads the
+shared ONU copy, which it does for at most 704 cycles from the start of its
+10,000-cycle slot. With host writes in one cycle of three as well, the
+32 ONU reads of a copy end within 1,104 cycles of its start, at most 589
+cycles after its SLA words, and only the copies that meet one walk are
+delayed, by 589 cycles in all. Check 1 of section 6.5 places every port's
+cutoff after the end of its copy.
 
 No copy is sent after the initialization sweep. The sweep leaves every
 entry of both banks disabled, which is what the receivers hold after their
@@ -1657,11 +1675,12 @@ are used as given in the following table.
 Every accepted word enters the port's ingress FIFO, which holds
 ``INGRESS_FIFO_DEPTH`` words. ``o_report_ready[p]`` is high while the FIFO
 has room and falls when it is full. It is a registered output and never
-depends on ``i_report_valid``. The FIFO is emptied at one word per cycle
-except while the port is frozen (section 7.5), while its poll sweep runs
-(section 7.7), from the port's bank swap pulse until its SLA copy ends
-(section 7.12), and while a rebuild of its lists runs (section 18.4), so at
-full report load the ready falls only in those times.
+depends on ``i_report_valid``. The FIFO is emptied at one word per cycle,
+except while its poll sweep runs (section 7.7), from the port's bank swap
+pulse until its SLA copy ends (section 7.12) and while a rebuild of its
+lists runs (section 18.4). A word accepted in the port's cutoff cycle or
+later waits in the FIFO until the freeze ends (section 7.5).
+At full report load the ready therefore falls only in those times.
 
 The traffic monitor's activations (section 12.4) enter the same FIFO. When
 a report and an activation of one port arrive in the same cycle, the report
@@ -2131,8 +2150,8 @@ again under the right one.
 After a swap at a frame start the words held through the copy also wait
 for the swap frame's sweep. All of this ends before the port's cutoff
 (section 6.5), so the walk of the swap frame's solve does not wait for it. Let e be the cycle after the port's last SLA
-copy word, the first cycle in which its ``COMMIT_STATUS`` reads done
-(section 6.8). When no word accepted before the frame start is still in
+copy word, which is the first cycle in which its ``COMMIT_STATUS`` reads
+done unless the copy's ONU words end later (section 6.8). When no word accepted before the frame start is still in
 the FIFO and the port is not frozen, the sweep starts in cycle e, and with
 m links and n pauses the first word held through the copy leaves the FIFO
 from cycle ``e + m + n + 1`` to cycle ``e + m + n + 17``. The words held behind it take their
@@ -2853,8 +2872,8 @@ Count phase is skipped (section 8.6), plus about 90 cycles for the Level
 phase when a tier is served at level, plus the placer's tail before the
 write-back. The decode stage of the work RAM (section 18.3) adds one cycle
 to each of the Count, Grant and Write-back passes. The first solve after a cutoff also waits 2 cycles for its
-phase entry, or until the monitor has settled if that comes later (at
-most 35 cycles, section 12.3), and each walk waits at most 16 cycles for
+phase entry, or until the monitor has settled if that comes later (within
+36 cycles, section 12.3), and each walk waits at most 16 cycles for
 the words of its FIFO (section 8.1). With four coincident cutoffs and 512
 walk entries and 256 work entries per port, the last list is complete
 about 5,300 cycles after the cutoffs when the placer completes each list at
