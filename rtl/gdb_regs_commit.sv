@@ -310,6 +310,13 @@ module gdb_regs_commit
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_copy_done[port] |-> (state_r[port] == PORT_COPY))
     else $error("gdb_regs_commit: copy done outside the copy of port %0d", port);
+
+    // Check 1 places every cutoff at least CUTOFF_MIN cycles after the frame
+    // start, which is after the end of the copy of a swap at that start.
+    a_copy_before_cutoff :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_r[port] == PORT_COPY) |-> !i_frame_status[port].cutoff)
+    else $error("gdb_regs_commit: cutoff of port %0d during its configuration copy", port);
   end
 `endif
 

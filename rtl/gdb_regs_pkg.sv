@@ -12,6 +12,7 @@ package gdb_regs_pkg;
   localparam logic [31:0] VERSION = 32'h0001_0001;
 
   localparam int unsigned SOLVE_BUDGET = 6000;
+  localparam int unsigned CUTOFF_MIN = 4000;
   localparam int unsigned HOST_READ_TIMEOUT = 8192;
   localparam int unsigned EVENTS = 16;
   localparam int unsigned EXTERNAL_EVENTS = 12;

@@ -390,7 +390,7 @@ module gdb_regs_walk
       // Settings
       STEP_SETTINGS: begin
         if (i_cfg.enable) begin
-          if ((i_cfg.cutoff == '0) ||
+          if ((i_cfg.cutoff < WORD_W'(CUTOFF_MIN)) ||
               (18'(i_cfg.deadline) < (18'(i_cfg.cutoff) + 18'(SOLVE_BUDGET)))) begin
             failed     = 1'b1;
             fail_error = ERROR_CUTOFF;

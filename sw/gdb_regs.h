@@ -21,6 +21,7 @@
 #define GDB_ACTIVITY_COUNTERS  18u
 #define GDB_EVENTS             16u
 #define GDB_SOLVE_BUDGET       6000u
+#define GDB_CUTOFF_MIN         4000u
 #define GDB_COMMIT_SLOT        10000u
 #define GDB_HOST_READ_TIMEOUT  8192u
 #define GDB_INIT_SWEEP_CYCLES  512u

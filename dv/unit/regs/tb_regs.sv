@@ -17,6 +17,7 @@ class regs_port_model;
   localparam int WINDOWS = 64;
   localparam int PROFILES = 4;
   localparam int BUDGET = 6000;
+  localparam int CUTOFF_MIN = 4000;
 
   bit [31:0] settings      [      11];
   bit [31:0] profile       [PROFILES];
@@ -139,7 +140,7 @@ class regs_port_model;
     if (!settings[0][0]) return;
 
     // Settings
-    if ((cutoff == 0) || (deadline < cutoff + BUDGET)) fail(1, 0);
+    if ((cutoff < CUTOFF_MIN) || (deadline < cutoff + BUDGET)) fail(1, 0);
     else if (deadline > FRAME - GRANTS) fail(2, 0);
     else if (assured_poll_log2 > poll_log2) fail(3, 0);
     else if (min_grant == 0) fail(4, 0);
@@ -314,6 +315,7 @@ module tb_regs #(
   localparam int RANDOM_COMMITS = 100;
   localparam int SWEEP = 512;
   localparam int TIMEOUT = 8192;
+  localparam int CUTOFF_MIN = regs_port_model::CUTOFF_MIN;
 
   localparam int ADDR_ID = 'h00000;
   localparam int ADDR_VERSION = 'h00004;
@@ -1097,7 +1099,7 @@ module tb_regs #(
   // A valid base configuration: timing, profiles, a few ONUs and allocations
   task automatic base_config(int port);
     set_setting(port, 0, 1);
-    set_setting(port, 1, {16'd20000, 16'd1000});
+    set_setting(port, 1, {16'd20000, 16'd4000});
     set_setting(port, 2, 2000);
     set_setting(port, 3, {8'd2, 8'd1, 16'd4});
     set_setting(port, 4, {8'd0, 8'd8, 4'd2, 4'd4});
@@ -1454,7 +1456,7 @@ module tb_regs #(
     set_setting(0, 0, 1);
     commit_and_check(0, "base configuration");
     expect_equal(port_cfg[0].enable, 1, "port enabled");
-    expect_equal(port_cfg[0].cutoff, 1000, "active cutoff");
+    expect_equal(port_cfg[0].cutoff, 4000, "active cutoff");
     expect_equal(port_cfg[0].deadline, 20000, "active deadline");
     expect_equal(profiles[0][1].guard, 8, "active profile");
     expect_equal(alloc_enable[0][3:0], 4'hF, "active enable bits");
@@ -1482,13 +1484,19 @@ module tb_regs #(
     base_config(port);
     commit_and_check(port, "base on port 1");
 
-    set_setting(port, 1, {16'd6999, 16'd1000});
+    set_setting(port, 1, {16'd9999, 16'd4000});
     expect_rejection(port, 1, 0, "deadline too early");
-    set_setting(port, 1, {16'd7000, 16'd0});
+    set_setting(port, 1, {16'd10000, 16'd0});
     expect_rejection(port, 1, 0, "cutoff zero");
-    set_setting(port, 1, {16'd38625, 16'd1000});
+    set_setting(port, 1, {16'd10000, 16'd3999});
+    expect_rejection(port, 1, 0, "cutoff below the minimum");
+    set_setting(port, 1, {16'd10000, 16'd4000});
+    commit_and_check(port, "cutoff at the minimum");
+    expect_equal(port_cfg[port].cutoff, 4000, "lowest cutoff active");
+    expect_equal(port_cfg[port].deadline, 10000, "earliest deadline active");
+    set_setting(port, 1, {16'd38625, 16'd4000});
     expect_rejection(port, 2, 0, "deadline too late");
-    set_setting(port, 1, {16'd38624, 16'd1000});
+    set_setting(port, 1, {16'd38624, 16'd4000});
     set_setting(port, 4, {8'd0, 8'd8, 4'd5, 4'd4});
     expect_rejection(port, 3, 0, "assured poll period");
     set_setting(port, 4, {8'd0, 8'd8, 4'd2, 4'd4});
@@ -3610,19 +3618,18 @@ module tb_regs #(
     port = 0;
     foreach (outcome_count[code]) outcome_count[code] = 0;
     for (int trial = 0; trial < count; trial++) begin
-      int windows, position, fault, cutoff, eqd_max;
-      fault   = $urandom_range(0, 15);
-      cutoff  = $urandom_range(1, 3000);
+      int windows, position, fault, cutoff, deadline, eqd_max;
+      fault    = $urandom_range(0, 15);
+      cutoff   = $urandom_range(CUTOFF_MIN, CUTOFF_MIN + 3000);
+      deadline = cutoff + 6000 + $urandom_range(0, 20000);
+      // Timing faults: a cutoff below the minimum or a deadline too early
+      if (fault == 0) begin
+        if ($urandom_range(0, 1) == 0) cutoff = $urandom_range(0, CUTOFF_MIN - 1);
+        else deadline = cutoff + 6000 - $urandom_range(1, 20);
+      end
       eqd_max = (fault == 6) ? $urandom_range(0, 500) : $urandom_range(2000, 3000);
       set_setting(port, 0, 1);
-      set_setting(port, 1, {
-                  16'(cutoff + 6000 + ((fault == 0) ? -$urandom_range(
-                      1, 20
-                  ) : $urandom_range(
-                      0, 20000
-                  ))),
-                  16'(cutoff)
-                  });
+      set_setting(port, 1, {16'(deadline), 16'(cutoff)});
       set_setting(port, 2, eqd_max);
       set_setting(port, 3, {
                   8'($urandom_range(0, 8)),
