@@ -180,8 +180,10 @@ test covers.
    3.1   ``test_end_to_end``                     Four ports with mixed populations, reports in and lists out,    Main path               exists
                                                  compared with the model
    3.2   ``test_commit_rejects``                 Every commit check of section 6 rejects its case with its       Commit checks           exists
-                                                 code and first failing entry, requests that meet a busy
-                                                 commit, and the active bank stays as it was
+                                                 code and first failing entry, check 1 also at cutoff 3,999,
+                                                 a cutoff of 4,000 with a deadline 6,000 after it passes,
+                                                 requests that meet a busy commit, and the active bank stays
+                                                 as it was
    3.3   ``test_commit_during_solve``            Commits requested one cycle before the cutoff, at it, and 40    Corner case             exists
                                                  and 3,000 cycles after it, and eight requests whose walk slot
                                                  ends from a few cycles before a frame start to a few after
@@ -263,7 +265,8 @@ test covers.
                                                  their grants rise, fall and hold, read over APB against the
                                                  rules and the model, usage events taken from the cutoff cycle
                                                  while the hold is certain, in four frames, and the activation
-                                                 of a drained allocation that is refilled
+                                                 of a drained allocation that is refilled. The cutoff is at
+                                                 word 4,000, behind a fixed window that ends 20 words before it
    3.36  ``test_power_wake``                     Doze and sleep ONUs granted only in their wake windows, a       Section 14              exists
                                                  sleeping ONU woken by its own report and a dozing ONU by the
                                                  host, both granted from the next frame and cleared after their
@@ -368,6 +371,13 @@ test covers.
                                                  the same bank and 21 that alternate with a bank without half
                                                  the polled allocations, and in four frames without a commit,
                                                  with ``awake`` read after the window against the model
+   3.60  ``test_swap_frame_deadline``            Four aligned ports with full solves whose banks all swap at     Sections 6.5, 8.11      exists
+                                                 one frame start, the first port to solve copying last. Cutoff
+                                                 1 with deadline 6,001 and cutoff 3,999 with deadline 9,999
+                                                 are rejected with code 1 on every port. At cutoff 4,000 and
+                                                 deadline 10,000 every solve busy falls before its deadline in
+                                                 the swap frame and the frames around it, with no fallback and
+                                                 every list equal to the model
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the
@@ -462,8 +472,9 @@ following table.
    ========================  ====================================================================
    Part                      Drawn
    ========================  ====================================================================
-   Timing                    Cutoff 3,000 to 32,624, deadline 6,000 or more after it, at most
-                             38,624
+   Timing                    Cutoff 4,000 to 32,624, deadline 6,000 or more after it, at most
+                             38,624. A fault aimed at check 1 draws a cutoff below 4,000 or a
+                             deadline less than 6,000 after the cutoff
    Sizes                     ``eqd_max`` 0 to 70,000 (kept over later commits of the port),
                              ``min_grant``, report, management and probe words, stale frames,
                              wake threshold, burst tolerance, ranging time-out
@@ -596,10 +607,12 @@ the following table with the make target that runs them.
                                              with a tenth
    4.4   ``test_target_stability``           10,000 random frames without reconfiguration on four ports,      ``make stability``  exists
                                              no fixed or latency-critical allocation missed or moved
-   4.5   ``test_target_latency_sla_copy``    Target 4.1 in a frame in which all four ports swap their banks   ``make test``       exists
-                                             at one frame start, with the cutoff of every port early in the
-                                             frame, inside the time in which its SLA copy holds its FIFO
-                                             and poll sweep
+   4.5   ``test_target_latency_swap_frame``  Target 4.1 in a frame in which all four ports swap their banks   ``make test``       exists
+                                             at one frame start, with the cutoff of every port at word
+                                             4,000, the earliest that the commit checks allow, and every
+                                             SLA copy ended before it. The last list must also be complete
+                                             within the 6,000 cycles that the cutoff rule leaves before the
+                                             earliest deadline
    ====  ==================================  ===============================================================  ==================  ========
 
 The figures of the latest ``make test`` run on this tree are given in the
@@ -615,18 +628,17 @@ and its figure comes from ``make stability`` (section 4.2).
    4.2   ``test_target_efficiency``    Worst list 99.48 percent and mean 99.66 percent, against 95 percent
    4.3   ``test_target_activity``      19.27 percent with all allocations active, against 35 percent, and
                                        5.33 percent with a tenth active, against 6 percent
-   4.5   ``test_target_latency_sla_``  3,828 cycles from the cutoff to the last of four lists in the frame
-         ``copy``                      in which every port's cutoff falls inside its SLA copy, against 16,000
+   4.5   ``test_target_latency_``      3,720 cycles from the cutoff to the last of four lists in the frame
+         ``swap_frame``                in which all four ports swap their banks, against 16,000
    ====  ============================  =======================================================================
 
 The figures are from the ``make test`` run of ``.ci/run`` on a fresh
 clone of this tree before its last model and document changes, which took
 19 unit tests and 71 top-level runs (64 tests, ``test_random`` on eight
-seeds), all passed. In the swap frame of test 4.5 the copies end at most
-2,057 cycles after the swap, before the third solve of the queue has
-ended, so they delay only the first walks and the queue hides most of the
-wait. The plain frames of the same test, whose cutoff lies at word 300,
-gave 3,748 cycles.
+seeds), all passed. Test 4.5 was changed after that run, and its figure
+comes from its own run on seed 1. In its swap frame the status of the
+last port read done 2,071 cycles after the swap, well before the cutoff,
+and its plain frames gave 3,732 cycles.
 
 4.1 Stability test
 ~~~~~~~~~~~~~~~~~~
@@ -1393,12 +1405,14 @@ The top-level tests are given in the following table.
                                          writes it again
    7.21  ``test_ecc_demand_landing``     Reports outside any solve with the occupancy group otherwise      C5                      built
                                          asleep, each with a host read of the same word started one cycle
-                                         later than the last, and reports held through an SLA copy that
-                                         the walk waits for, so that host and walk reads pass the landing
-                                         cycle. No wrapper assertion fires, the reads return the old or
-                                         the new word and never the old after the new, and the lists
-                                         match the model. The ports do not show which read met the
-                                         landing cycle
+                                         later than the last, and in five frames reports accepted in the
+                                         last three cycles before the cutoff at word 4,000, which the
+                                         walk start waits for, so that host and walk reads pass the
+                                         landing cycle. No wrapper assertion fires, the reads return the
+                                         old or the new word and never the old after the new, the
+                                         reports are accepted in the cycles placed, and the lists match
+                                         the model. The ports do not show which read met the landing
+                                         cycle
    7.22  ``test_ecc_phase_entry``        A double error in phase entry 0 of the active bank of port 0,     C6                      built
                                          which has no window, with the slots stopped. The lists of three
                                          solves match the model, which gives the assured and poll grants

@@ -217,7 +217,7 @@ class gdb_rand_port_config;
   endfunction
 
   function void pre_randomize();
-    band(BAND_CUTOFF, '{3000, 12000, 12001, 28000, 28001, 32624}, '{2, 2, 1});
+    band(BAND_CUTOFF, '{4000, 12000, 12001, 28000, 28001, 32624}, '{2, 2, 1});
     band(BAND_SOLVE_ROOM, '{6000, 6000, 6001, 9000, 9001, 35624}, '{1, 2, 2});
     band(BAND_EQD_MAX, '{0, 0, 1, 255, 256, 4095, 4096, 20000, 20001, 70000}, '{1, 3, 4, 2, 1});
     if (keep_eqd_max >= 0) band(BAND_EQD_MAX, '{keep_eqd_max, keep_eqd_max}, '{1});
@@ -558,8 +558,8 @@ class gdb_rand_port_config;
     v = window_count() >= 2 ? window_at($urandom_range(window_count() - 1, 1)) : -1;
     case (fault)
       1: begin
-        if ($urandom_range(1)) cfg.cutoff = 0;
-        else cfg.deadline = WORD_W'(cfg.cutoff + $urandom_range(5999));
+        if ($urandom_range(1)) cfg.cutoff = WORD_W'($urandom_range(gdb_ref_commit::CUTOFF_MIN - 1));
+        else cfg.deadline = WORD_W'(cfg.cutoff + $urandom_range(gdb_ref_commit::CUTOFF_GAP - 1));
       end
       2: begin
         cfg.deadline = WORD_W'($urandom_range(65535, FRAME_WORDS - GRANTS_PER_LIST + 1));

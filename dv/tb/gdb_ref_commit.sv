@@ -4,6 +4,7 @@
 
 class gdb_ref_commit;
 
+  localparam int unsigned CUTOFF_MIN    = 4000;
   localparam int unsigned CUTOFF_GAP    = 6000;
   localparam int unsigned DEADLINE_LAST = FRAME_WORDS - GRANTS_PER_LIST;
   localparam int unsigned WAKE_LOG2_MAX = 8;
@@ -121,7 +122,7 @@ class gdb_ref_commit;
     if (!cfg.enable) return 0;
 
     // Settings
-    if (cfg.cutoff == 0 || longint'(cfg.deadline) < longint'(cfg.cutoff) + CUTOFF_GAP) begin
+    if (cfg.cutoff < CUTOFF_MIN || longint'(cfg.deadline) < longint'(cfg.cutoff) + CUTOFF_GAP) begin
       return CODE_CUTOFF;
     end
     if (cfg.deadline > DEADLINE_LAST) return CODE_DEADLINE;

@@ -73,8 +73,9 @@ package gdb_tests_pkg;
   `include "test_activation_release_cutoff.svh"
   `include "test_fallback_empty_late.svh"
   `include "test_fallback_two_ports.svh"
-  `include "test_target_latency_sla_copy.svh"
+  `include "test_target_latency_swap_frame.svh"
   `include "test_supervisor_sync_pulse_drain.svh"
+  `include "test_swap_frame_deadline.svh"
   `include "test_random.svh"
   `include "gdb_ecc_test_base.svh"
   `include "test_ecc_error_reporting.svh"
@@ -157,8 +158,9 @@ package gdb_tests_pkg;
     test_activation_release_cutoff     activation_release_cutoff;
     test_fallback_empty_late           fallback_empty_late;
     test_fallback_two_ports            fallback_two_ports;
-    test_target_latency_sla_copy       target_latency_sla_copy;
+    test_target_latency_swap_frame     target_latency_swap_frame;
     test_supervisor_sync_pulse_drain   supervisor_sync_pulse_drain;
+    test_swap_frame_deadline           swap_frame_deadline;
     test_random                        random_banks;
     test_ecc_error_reporting           ecc_error_reporting;
     test_ecc_inject_scrub              ecc_inject_scrub;
@@ -422,13 +424,17 @@ package gdb_tests_pkg;
         fallback_two_ports = new();
         return fallback_two_ports;
       end
-      "test_target_latency_sla_copy": begin
-        target_latency_sla_copy = new();
-        return target_latency_sla_copy;
+      "test_target_latency_swap_frame": begin
+        target_latency_swap_frame = new();
+        return target_latency_swap_frame;
       end
       "test_supervisor_sync_pulse_drain": begin
         supervisor_sync_pulse_drain = new();
         return supervisor_sync_pulse_drain;
+      end
+      "test_swap_frame_deadline": begin
+        swap_frame_deadline = new();
+        return swap_frame_deadline;
       end
       "test_random": begin
         random_banks = new();

@@ -79,6 +79,24 @@ class test_commit_rejects extends gdb_test_base;
     env.regs.write_settings(PORT);
     expect_reject("cutoff 0", 1, 0);
 
+    setup.shadow.cfg.cutoff = gdb_ref_commit::CUTOFF_MIN - 1;
+    env.regs.write_settings(PORT);
+    expect_reject("cutoff one below the minimum", 1, 0);
+
+    // Smallest cutoff and gap
+    setup.shadow.cfg.cutoff   = gdb_ref_commit::CUTOFF_MIN;
+    setup.shadow.cfg.deadline = gdb_ref_commit::CUTOFF_MIN + gdb_ref_commit::CUTOFF_GAP;
+    env.regs.write_settings(PORT);
+    env.commit(PORT, 1, result);
+    check(result.passed, $sformatf("cutoff %0d with deadline %0d not passed, code %0d entry %0d",
+                                   setup.shadow.cfg.cutoff, setup.shadow.cfg.deadline, result.code,
+                                   result.entry));
+    env.wait_frames(PORT, 2);
+    restore();
+    env.commit(PORT, 1, result);
+    check(result.passed, $sformatf("commit back to the first bank not passed, code %0d",
+                                   result.code));
+
     setup.shadow.cfg.cutoff   = 30000;
     setup.shadow.cfg.deadline = FRAME_WORDS - GRANTS_PER_LIST + 1;
     env.regs.write_settings(PORT);

@@ -9,28 +9,38 @@
 // one before, from 40 cycles before the report to 8 after it, so the reads
 // pass the report's write and landing cycles. Every read returns the old or
 // the new demand and never the old after the new, and a read well after
-// the report returns the model's value. Then, in two swap frames, the
-// cutoff falls inside the port's SLA copy, which holds two reports of the
-// allocation until the copy ends, and the walk that waits for them reads
-// the allocation first. Every list is compared with the model, and the RAM
-// wrappers' assertions end the run should a sleeping RAM be accessed or a
-// read meet a write in the array.
+// the report returns the model's value. Then, in five frames, one or two
+// reports of the allocation are accepted in the last cycles before the
+// cutoff. The walk start waits for the words accepted before the cutoff,
+// the walk reads the allocation first, and a report accepted in the cycle
+// before the cutoff lands in the cycle of the earliest walk start. The
+// acceptance cycles are checked on the report stream, every list is
+// compared with the model, and the RAM wrappers' assertions end the run
+// should a sleeping RAM be accessed or a read meet a write in the array.
 //
 // The ports do not show which host read or walk read fell in the landing
-// cycle, so the sweep places the meeting without observing it.
+// cycle, so the sweeps place the meeting without observing it.
 class test_ecc_demand_landing extends gdb_ecc_test_base;
 
   localparam int unsigned PORT = 0;
   localparam int unsigned ALLOC = 0;
-  localparam int unsigned COPY_CUTOFF = 300;
+  localparam int unsigned LANDING_CUTOFF = 4000;
   localparam int unsigned SWEEP_POSITION = 5000;
   localparam int          READ_FIRST = -40;
   localparam int          READ_LAST = 8;
+  localparam int unsigned TRIALS = 5;
+
+  // Cycles before the cutoff of the last report, and from the first report
+  // to the last, 0 for a single report
+  localparam int unsigned LAST_OFFSET[TRIALS] = '{1, 1, 1, 2, 3};
+  localparam int unsigned SPACING[TRIALS] = '{1, 4, 0, 1, 2};
+
+  longint accepted[$];
 
   function new();
     super.new("test_ecc_demand_landing");
-    cutoff   = COPY_CUTOFF;
-    deadline = COPY_CUTOFF + 16000;
+    cutoff   = LANDING_CUTOFF;
+    deadline = LANDING_CUTOFF + 16000;
     watchdog_cycles = 28 * FRAME_WORDS;
   endfunction
 
@@ -45,9 +55,13 @@ class test_ecc_demand_landing extends gdb_ecc_test_base;
 
     bring_up(PORT, 1, 1, 0);
     arm_lists(PORT);
+    fork
+      watch_reports();
+    join_none
     host_read_sweep();
-    walk_after_copy(0, 900);
-    walk_after_copy(1, 2300);
+    for (int unsigned trial = 0; trial < TRIALS; trial++) begin
+      walk_after_late_reports(trial, 300 + 40 * trial);
+    end
     env.wait_frames(PORT, 2);
 
     check_error_registers("demand landing");
@@ -121,38 +135,56 @@ class test_ecc_demand_landing extends gdb_ecc_test_base;
   endtask
 
   // ===========================================================================
-  // Walk after the SLA copy
+  // Walk after late reports
   // ===========================================================================
 
-  // A commit of the unchanged tables swaps at the next frame start, and the
-  // port's copy runs past the cutoff. Two reports accepted before the cutoff
-  // wait for the copy's end, and the walk waits for them.
-  task walk_after_copy(int unsigned trial, int unsigned occupancy);
-    commit_result_t result;
-    bit             finished;
-    string          label;
-
-    label = $sformatf("demand landing: walk after copy %0d", trial);
-    env.align_commit(PORT);
-    finished = 0;
-    fork
-      begin
-        env.regs.commit(PORT, 1, result);
-        finished = 1;
+  task watch_reports();
+    forever begin
+      @(posedge env.sys.i_clk);
+      if (env.sys.rst_n && env.port_bus[PORT].report_valid === 1'b1 &&
+          env.port_bus[PORT].report_ready === 1'b1) begin
+        accepted.push_back(env.sys.edges_total);
       end
-    join_none
-    wait_until(env.sys.edge_now() + 16);
-    wait_until(env.model.slot_end + 16);
-    env.wait_position(PORT, COPY_CUTOFF - 200);
-    check(env.model.port[PORT].pending == null && env.model.port[PORT].copying, {
-          label, ": the port's SLA copy is not running before the cutoff"});
-    env.framers[PORT].queue_report(ALLOC, OCC_W'(occupancy / 2), TAG_W'(env.model.superframe(PORT)),
-                                   env.sys.edges_total + 1);
+    end
+  endtask
+
+  // A report accepted in cycle t is written in t + 2 and lands in t + 3, so
+  // one accepted in the cycle before the cutoff lands 2 cycles after it. The
+  // occupancies stay below the allocation's peak tokens, so a walk that read
+  // the word before the landing would change the grant.
+  task walk_after_late_reports(int unsigned trial, int unsigned occupancy);
+    longint cutoff_tick;
+    longint last_tick;
+    longint first_tick;
+    longint expected  [$];
+    string  label;
+
+    label = $sformatf("demand landing: late reports %0d", trial);
+    env.wait_position(PORT, LANDING_CUTOFF - 64);
+    check(env.framers[PORT].report_queue.size() == 0, {label, ": reports still queued"});
+    cutoff_tick = env.position_tick(PORT, LANDING_CUTOFF);
+    last_tick   = cutoff_tick - LAST_OFFSET[trial];
+    first_tick  = last_tick - SPACING[trial];
+    accepted.delete();
+    if (SPACING[trial] != 0) begin
+      env.framers[PORT].queue_report(ALLOC, OCC_W'(occupancy / 2),
+                                     TAG_W'(env.model.superframe(PORT)), first_tick);
+      expected.push_back(first_tick);
+    end
     env.framers[PORT].queue_report(ALLOC, OCC_W'(occupancy), TAG_W'(env.model.superframe(PORT)),
-                                   env.sys.edges_total + 100 + 7 * trial);
-    wait (finished);
-    check(result.passed, {label, ": commit did not pass"});
+                                   last_tick);
+    expected.push_back(last_tick);
+
+    env.wait_position(PORT, LANDING_CUTOFF + 16);
+    check(accepted == expected, $sformatf(
+          "%s: reports accepted%s cycles before the cutoff, expected%s", label,
+          ticks_before(accepted, cutoff_tick), ticks_before(expected, cutoff_tick)));
     env.wait_frames(PORT, 1);
   endtask
+
+  function string ticks_before(longint ticks[$], longint cutoff_tick);
+    ticks_before = "";
+    foreach (ticks[i]) ticks_before = {ticks_before, $sformatf(" %0d", cutoff_tick - ticks[i])};
+  endfunction
 
 endclass

@@ -4,13 +4,14 @@
 
 // Four silent ONUs each have one non-reporting allocation. One always fills
 // its grants, one has ten words a frame, one is drained and refilled, and
-// one never has traffic. A fixed window covers the frame up to just before
-// the cutoff, so every usage event of a dynamic grant arrives after the
-// cutoff and the first ones fall into the hold of the solve. In the first
-// frames three more usage events are sent from the cutoff cycle on, while
-// the Gather phase still has the estimates of the silent allocations to
-// read, so the block must hold them. Its list would otherwise differ from
-// the model's, which reads the estimates as they stood at the cutoff.
+// one never has traffic. The cutoff is the earliest that the commit checks
+// allow, and a fixed window covers the frame up to just before it, so every
+// usage event of a dynamic grant arrives after the cutoff and the first ones
+// fall into the hold of the solve. In the first frames three more usage
+// events are sent from the cutoff cycle on, while the Gather phase still has
+// the estimates of the silent allocations to read, so the block must hold
+// them. Its list would otherwise differ from the model's, which reads the
+// estimates as they stood at the cutoff.
 class test_traffic_monitor extends gdb_test_base;
 
   localparam int unsigned ANCHOR_ONU = 0;
@@ -18,7 +19,8 @@ class test_traffic_monitor extends gdb_test_base;
   localparam int unsigned PART_ALLOC = 2;
   localparam int unsigned REFILL_ALLOC = 3;
   localparam int unsigned IDLE_ALLOC = 4;
-  localparam int unsigned WINDOW_END = 380;
+  localparam int unsigned HOLD_CUTOFF = 4000;
+  localparam int unsigned WINDOW_END = HOLD_CUTOFF - 20;
   localparam int unsigned PART_WORDS = 10;
   localparam int unsigned POLL_PERIOD = 8;
 
@@ -44,7 +46,7 @@ class test_traffic_monitor extends gdb_test_base;
 
   function new();
     super.new("test_traffic_monitor");
-    cutoff = 400;
+    cutoff = HOLD_CUTOFF;
     deadline = 30000;
   endfunction
 
