@@ -2,9 +2,11 @@ Design review
 =============
 
 The architecture was reviewed twice before its RTL was written, and each
-later change of the architecture (the solve sequence and the table storage)
-once before its RTL, by reviewers who had no part in it and worked from the
-requirements and the written design alone. Each review worked concrete
+later change of the architecture (the solve sequence, the table storage
+and the SECDED code) once before its RTL, by reviewers who had no part in
+it and worked from the requirements and the written design alone. The
+cutoff rule of section 7 was reviewed in the same way while its one-line
+RTL change was made. Each review worked concrete
 cases through the design and recomputed its budgets, and reported only
 faults it could show with a failing case. Each fault was fixed in the
 specification, or the table gives the reason for no change. The column
@@ -342,7 +344,81 @@ rules against every writer, the reader rules, the commit recovery with
 codes 22 to 24, the counters and interrupts, and reset during a slot or an
 injection.
 
-7. Budgets
+7. Review of the cutoff rule
+----------------------------
+
+Check 1 of the commit now also rejects a cutoff below 4,000, so that the
+configuration copy, held FIFO words and poll sweep of a frame start end
+before the cutoff (specification, section 6.5). Before it, four aligned
+ports with a cutoff of 1 whose banks all swapped at one frame start missed
+a deadline, because the walk at the head of the solve queue waited for its
+port's copy while the ports behind it waited too. The change was reviewed
+by a reviewer who had only the requirements and the changed sections of
+the specification with the sections they cite. The findings, 3 High, 6
+Medium and 3 Low, are listed in the following table. K11 and K12 lie
+outside the change.
+
+.. table:: Cutoff rule review
+
+   ====  ========  ============================================================  ============================================================  ======================================
+   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by
+   ====  ========  ============================================================  ============================================================  ======================================
+   K1    High      Another port's commit walk reads the shared ONU copy for 704  A copy ends with its last SLA, window or ONU write, the       Not covered: no test runs a copy
+                   cycles from s - 1, so the swapping port's 32 ONU reads end    status reads done after it, and the next copy starts after    during the ONU reads of another port's
+                   near s + 735, while the text had the copy end and the status  it (sections 6.8, 6.11, 7.12). The register unit already      walk
+                   read done at s + 516, and a host write at s + 600 could be    keeps the copy running until its ONU words are written, so
+                   overwritten                                                   no host write is lost
+   K2    Medium    The cutoff argument counted only the port's own SLA reads.    Section 6.5 counts every copy the port waits for, the 589     ``test_swap_frame_deadline`` (copies
+                   With an abandoned walk in the copy that runs first, a later   cycles of ONU words held by one walk and at most 258 reads    end 515 to 2,057 cycles after the
+                   port's copy ends about 260 cycles later, and 512 reads for    of each abandoned walk, which check 2 bounds: 3,210 cycles,   swap), assertion
+                   each of four copies would exceed 4,000                        and 3,984 with three abandoned walks                          ``a_copy_before_cutoff`` of the
+                                                                                                                                               register unit in every simulation. Not
+                                                                                                                                               covered: abandoned walks into a swap
+                                                                                                                                               frame
+   K3    Medium    With the deadline at 38,624 only 255 cycles follow it, and a  No change of check 2. Section 6.5 says that the last entries  Not covered
+                   full list is offered within e + 8 cycles, so its last         of a full list after the latest deadline can be offered in
+                   entries reach the next frame                                  the first 8 cycles of the next frame, and the README lists
+                                                                                 it
+   K4    Medium    The 5,300 cycles of four full solves assume that the placer   No bound is given. The budget rests on measurement, and the   ``test_swap_frame_deadline`` (last
+                   completes each list at once, and the text bounds no placer    README lists it                                               solve 4,816 to 4,932 cycles after the
+                   tail                                                                                                                        cutoff on three seeds, against 6,000),
+                                                                                                                                               ``test_deadline_four_queued_solves``
+   K5    High      A solve abandoned in Gather at 38,624 walks on past the       No change here, because it needs a deadline missed in         Not covered
+                   frame start at which its port swaps, so up to 258 entries     Gather. The README lists it
+                   are judged on the new bank and an allocation can be unlinked
+                   that the old bank keeps
+   K6    Medium    Section 7.1 said that the FIFO is not emptied while the port  Section 7.1 says that only words accepted in the cutoff       ``test_report_after_cutoff``
+                   is frozen, which read literally holds the words before the    cycle or later wait for the end of the freeze
+                   cutoff that the walk waits for
+   K7    Medium    The window copy bound assumed one host write in three cycles  Section 6.8 cites the three cycles of a table write of        Not covered: no test writes window
+                   with no source, and at one in two the window words pass SLA   section 5.1                                                   words of another port during a copy
+                   entry 511
+   K8    Low       The monitor settles within 35 cycles in section 8.11 and      Section 8.11 gives 36, as section 12.3 does                   Text only
+                   within 36 in section 12.3
+   K9    Low       Section 4.3 said that the active bank changes only at a       Section 4.3 says at a frame start while the port is in sync.  Text only
+                   frame start, while a port out of sync swaps at its slot end   The row of section 6.4 for a solve at the frame start stays,
+                                                                                 as the outcome should such a solve occur
+   K10   Low       Check 1 takes fixed constants, so a build with a frame        Section 6.5 says so. No shipped or test build has such a      Text only
+                   shorter than 10,256 words can commit no enabled port          frame
+   K11   High      A hint of a latency-critical allocation that arrives during   Outside this change. No change here, and the README lists it  Not covered
+                   its port's copy, before the cutoff, may be dropped, against
+                   the requirement that a hint before the cutoff is granted in
+                   the next frame
+   K12   Medium    An activation is taken only in a cycle without a report of    Outside this change. No change here, and the README lists it  Not covered
+                   its port, and the monitor has one offer for all ports, so a
+                   report stream held valid in every cycle stops the
+                   activations of every port
+   ====  ========  ============================================================  ============================================================  ======================================
+
+The reviewer recomputed and found sound the 2,057 cycles of four copies
+in turn, the 561 cycles of the held FIFO words and the sweep, the 3 cycles
+to the first walk entry, the 529 cycles of a rebuild and its end before the
+next cutoff, a swap while out of sync followed by an acquisition, sync loss
+and reacquisition, the range of settings that the checks leave, the
+window copy of 491 cycles at one host write in three, and the 6,000-cycle
+budget up to the placer's tail, for aligned and unaligned cutoffs.
+
+8. Budgets
 ----------
 
 The first review recomputed the cycle budget of four coincident solves
