@@ -1922,8 +1922,10 @@ from the swap pulse until the last SLA copy word of the port, every
 allocation that a sweep links is linked under the ONU of the port's active
 bank, whatever the cycles of the freeze, the FIFO and the copy. The copy
 ends at most 2,057 cycles after the swap, plus one cycle for each datapath
-read that delays it or a copy that it waits for (section 6.8), and the
-sweep waits as long. The port's FIFO waits with it (section 7.12). An
+read that delays it or a copy that it waits for and the cycles by which
+their ONU words outlast their SLA words (section 6.8), and the sweep waits
+as long. Check 1 of section 6.5 places the port's cutoff after the end of
+the sweep, so the walk of the swap frame's solve does not wait for it. The port's FIFO waits with it (section 7.12). An
 allocation that was linked before the swap under an ONU that its new entry
 does not name is unlinked by the walk's ONU check (section 8.3.3).
 
