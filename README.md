@@ -91,7 +91,7 @@ repository root, which is also the command to use by hand:
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build `rtl/<top>.f`, the building blocks and a few parameter sets, and a Verilator build check of every testbench |
-| `make test` | Every unit test in `dv/unit/<name>/` and every top-level test in `dv/tests/` under the simulator, on fixed seeds and in parallel |
+| `make test` | Every unit test in `dv/unit/<name>/` and every top-level test in `dv/tests/` under the simulator, on fixed seeds and in parallel. `test_random_initial_state` and `test_reset_mid_traffic` run once from unknown values and, as `drawn_<name>@<seed>`, on four seeds from register and RAM values of `gdb_top` drawn from the seed |
 | `make elab` | Synthesis reads each build and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.csv`, each on a copy of the tree against its unit test |
 | `make formal` | The SymbiYosys proofs of `dv/formal/`, among them the proof of the Hsiao code at every data width from 1 to 64 (`make formal-secded` runs that one alone) |
@@ -107,24 +107,23 @@ repository root, which is also the command to use by hand:
 
 The figures below are the requirements' targets and the values measured on
 this tree. Each names the make target that measured it. The latency,
-efficiency and activity figures were measured with the scrubber on at its
-reset interval (`SCRUB_INTERVAL` 75,937), on the RTL of commit f634142, whose
-traffic monitor still stayed active one cycle after each scrub slot. The
-activity figures were measured again after that fix and gave the same values.
+efficiency and activity figures were measured by `make test` on commit
+67431d1, with the scrubber on at its reset interval (`SCRUB_INTERVAL`
+75,937). The commits after it change documents only.
 
 | Figure | Target | Measured | Target of measurement |
 | --- | --- | --- | --- |
 | Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting | at most 16,000 | 3,748 with the scrubber at its reset interval (3,744 before the SECDED code) | `make test` (`test_target_latency`) |
-| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting, every port's cutoff inside its SLA copy | at most 16,000 | 3,844 (3,828 before the SECDED code) | `make test` (`test_target_latency_sla_copy`) |
+| Cycles from report cutoff to the last of four complete lists, all 2,048 allocations active and reporting, all four ports swapping banks at one frame start, every cutoff at 4,000, the earliest that the commit allows | at most 16,000 | 3,720 | `make test` (`test_target_latency_swap_frame`) |
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.67% (99.48% and 99.66% before the SECDED code) | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | On the SECDED build (commit 5dabd5f), with the scrubber at its reset interval, 0 in `test_target_stability` over 1,500 frames, as six seeds of 250 frames (`make stability-target STABILITY_FRAMES=1500`): 7,612 fixed and 16,093 latency-critical windows due, none missed, moved, resized or unexpected, 41,605 checks passed and 0 failed. The 10,000 frames were not run on this build (Known issues). Before the SECDED code, 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), on the SECDED build (commit af80d23) without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 134 s of its 900 s in the CI run of commit 1dcf450 | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +13.1 ps (path reports -265.4 ps, second timing run: setup +366.9 ps, hold +29.8 ps, see Size by unit) | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +0.9 ps (path reports -243.5 ps, second timing run: setup +388.4 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
-| Size of `gdb_top` after synthesis | none | 681,252 cells, 124,163 flops, 412 RAM macros, 190,676 um2 | `make synth` |
+| Size of `gdb_top` after synthesis | none | 681,284 cells, 124,164 flops, 412 RAM macros, 190,652 um2 | `make synth` |
 | Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power, on their layouts before the SECDED code. The whole block and three units were not measured, and no layout of this tree was | `make power UNITS=<unit>` |
 
 ## Size by unit
@@ -219,6 +218,15 @@ register of a credit RAM's read to the credit engine's elapsed-time
 register. The second run, with ideal clocks and no wire load, gives its
 worst on the placer to hint RAM path at +366.9 ps. The paths were read
 from the reports and were not traced through the RTL beyond their ends.
+
+`make synth` on the RTL of this tree (commit dc985d5), whose register unit
+also rejects a cutoff below 4,000, gives `gdb_top` 681,284 cells, 124,164
+flops, 412 RAM macros and 190,652 um2, +0.9 ps on the estimate, -243.5 ps
+in the path reports and +388.4 and +29.8 ps in the second run. The worst
+estimate runs from the row select register of port 3's demand RAM read to
+its write stage, and the worst path report, -243.5 ps, from the row select
+register of port 0's in-flight RAM read through the read data into the
+write data of the same RAM.
 
 ## Layout
 
@@ -316,7 +324,7 @@ Of those, only `gdb_top` has RTL that the code changed (Known issues).
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
 | `gdb_report_ingress` | 345,154 | 96 | +22.4 | +41.9 | +570.4 | +12.6 | 52.6 | 45.2 | 0 | 349,975 of 349,975 | 0, 0, 0 (64) | Equivalent (609 s) |
-| `gdb_regs` | 276,578 | 268 | +485.1 | +55.7 | +824.0 | +14.8 | 78.6 | 48.3 | 0 | 279,820 of 279,820 | 0, 0, 0 (64) | Equivalent (409 s) |
+| `gdb_regs` | 268,995 | 268 | +422.8 | +42.7 | +844.8 | +8.0 | 67.9 | 41.4 | 0 | 271,944 of 271,944 | 0, 0, 0 (64) | Equivalent (41 s) |
 | `gdb_traffic_monitor` | 53,000 | 16 | +311.0 | +52.4 | +756.0 | +19.2 | 25.4 | 21.2 | 0 | 53,158 of 53,158 | 0, 0, 0 (64) | Equivalent (33 s) |
 | `gdb_solver` | 43,051 | 4 | +422.8 | +44.0 | +811.6 | +17.0 | 19.9 | 12.8 | 0 | 45,224 of 45,224 | 0, 0, 0 (64) | Equivalent (44 s) |
 | `gdb_grant_output` | 42,761 | 8 | +169.2 | +53.9 | +699.3 | +17.9 | 31.5 | 17.3 | 0 | 43,985 of 43,985 | 0, 0, 0 (64) | Equivalent (21 s) |
@@ -340,10 +348,16 @@ take any value (see `tools/README.rst`).
   synthesis and at most 13.6 GB, in detailed routing. Its
   clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
   flat layout in one timing mode, and the cause was not traced.
-- `gdb_report_ingress` and `gdb_regs`: on the RTL of commit 5f8341c, with
-  the SECDED code, the modes and both repair steps, on one core each. The flows took
-  1,926 and 1,730 s after synthesis. The setup slack of the ingress at WC,
-  +22.4 ps, is the thinnest of the table.
+- `gdb_regs`: on the RTL of commit dc985d5, which is the RTL of this tree,
+  with the SECDED code, commit check 1's minimum cutoff, the modes and both
+  repair steps, on two cores. Synthesis gave 210,893 cells, and the flow
+  took 389 s after it.
+- `gdb_report_ingress`: on the RTL of commit 5f8341c, with the SECDED code,
+  the modes and both repair steps, on one core. The flow took 1,926 s
+  after synthesis. The setup slack of the ingress at WC, +22.4 ps, is the
+  thinnest of the table. Its RTL has since changed in the start of its
+  scrub slots, which it takes from the power coordinator, and was not laid
+  out again.
 - `gdb_traffic_monitor`, `gdb_grant_output`, `gdb_burst_supervisor`,
   `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on the RTL of commit
   5f8341c, with the SECDED code, the modes and both repair steps, on one
@@ -483,7 +497,7 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on this tree gives +13.1 ps on the layout estimate, which the target judges, and -265.4 ps in the synthesis path reports (second timing run: setup +366.9 ps, hold +29.8 ps). Before the SECDED code it gave +44.4 and +210.1 ps. The path reports miss from the in-flight RAM's read into the link RAM's write data in port 1 of the report ingress (-265.4 ps), and from the placer's window FIFO read index to the read address of the ingress hint RAM (-248.8 ps), whose last gate drives 32 macro pins. Both groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
+| The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on the RTL of this tree (commit dc985d5) gives +0.9 ps on the layout estimate, which the target judges, and -243.5 ps in the synthesis path reports (second timing run: setup +388.4 ps, hold +29.8 ps). On the RTL of commit 5f8341c it gave +13.1 and -265.4 ps, and before the SECDED code +44.4 and +210.1 ps. The path reports miss in the occupancy RAMs of the report ingress, from the read of the in-flight and demand RAMs into their own write data, and on commit 5f8341c also from the placer's window FIFO read index to the read address of the ingress hint RAM, whose last gate drives 32 macro pins. The groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
 | The whole block was not laid out with the SECDED code | The Layout table gives `gdb_top` as laid out before the SECDED code, which changed its RTL. Every unit whose RTL the code changed was laid out again on this tree and met every criterion. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
 | The solver's equivalence lets an x of its reference take any value | With the SECDED code the write-back and debit FIFOs of the solver hold five entries, and the reference written from the RTL gives x where their 3-bit read index would pass the end. With every value of such an x to be matched, `make equivalence UNITS=gdb_solver` gave no answer on the routed netlist after 731 s, and the same job run by hand gave none on the synthesized netlist (802 s) nor with the reset named (at its budget of 1,800 s). With such an x taken as any value the routed netlist was proved equivalent in 44 s. The proof therefore says nothing of the read data in a state whose read index is past the fifth entry. The index is reset to zero and wraps after the fifth entry (`gdb_fifo`), so no such state follows a reset, but that rests on reading the RTL and not on the proof |
@@ -491,7 +505,11 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_top` holds 412 RAM macros, 146 more than before the SECDED code | The check bits widen every RAM. The SLA banks went from 96 to 224 macros of 512 by 8 bits, and the ONU and window tables from 14 to 28 register files and the fallback copies from 4 to 8 (Size by unit). Before the code, the ONU and window tables, which had been flops, took 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
 | The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
-| A missed deadline can be forced only through a testbench hook | Four full solves end in about 3,750 cycles, inside the 6,000 cycles the commit reserves, so no legal configuration misses a deadline. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
+| A missed deadline can be forced only through a testbench hook, and the solve budget rests on measurement | Commit check 1 places every cutoff at least 4,000 cycles after the frame start and 6,000 before the deadline (specification, section 6.5), so the configuration copy, held FIFO words and poll sweep of a frame start end before the cutoff. In `test_swap_frame_deadline`, four aligned ports whose banks all swap at one frame start, with full solves, cutoff 4,000 and deadline 10,000, the last solve ended 4,816 to 4,932 cycles after the cutoff on three seeds. No legal configuration was seen to miss a deadline, but the specification bounds neither the placer's tail before a list completes nor the copies of a swap frame after four ports missed their deadlines in Gather in one frame (4,242 cycles against the 4,000), so the budget is measured, not proved. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
+| A solve abandoned in Gather walks on across its port's bank swap | The walk of a solve abandoned at the deadline runs to its end (specification, section 8.9), up to 258 entries past the next frame start, and the swap waits only for the list's completion or abandon. Entries walked after the swap are judged on the new bank, so an allocation whose ONU the commit changed can be unlinked with its demand at a cycle the ports do not show. It needs a deadline missed in Gather, and no test makes one at a swap |
+| A hint can be dropped during its port's configuration copy | The swap clears the port's latency-critical bits, and each comes back with its copy word (specification, section 7.12), so a hint of a latency-critical allocation that arrives during the copy, up to about 2,650 cycles after the frame start and before the cutoff, is dropped and counted. The requirements ask that a hint before the cutoff be granted in the next frame. No test sends one in that time |
+| A report stream valid in every cycle holds back the activations of every port | An activation is taken only in a cycle in which its port's report valid is low, and the traffic monitor has one offer for all ports (specification, section 7.5), so a framer that offers a report in every cycle on one port stops the activations of all four. No test holds a report valid that long |
+| A full list after the latest deadline streams into the next frame | The deadline rule leaves 256 cycles after a deadline of 38,624, and a list of e entries is offered within e + 8 cycles after the deadline (specification, sections 6.5 and 11.2), so the last entries of a full list can be offered in the first 8 cycles of the frame that it governs. No test streams a full list from that deadline |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
@@ -505,7 +523,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
 | Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for every row of the Layout table |
 | CI takes longer than its half-hour aim | `.ci/run` on a fresh clone of commit af80d23 with an empty HOME passed in 3,560 s: lint 114 of 114, elab 45 of 45, mutants 85 killed and 2 waived of 87, formal 140 of 140 (the slowest 134 s of its 900 s), coverage in 1,712 s and test 112 of 112. The coverage and test steps each run every test, and the SECDED tests and the 128 code proofs added to both. The machine was shared with a stability run at the lowest priority. Later commits change documents only |
-| Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. With the SECDED code it also lists the injection target decode of the register unit's code block, which repeats one shape per RAM kind; the drivers of the three wrapper tests; the read and scrub plumbing of the one-read one-write and masked wrappers; the table store's RAM and scrub modules; the scrub, injection and error port lists of the units (credit engine and traffic monitor alike); and their wiring in `gdb_top`. None was merged |
+| Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. With the SECDED code it also lists the injection target decode of the register unit's code block, which repeats one shape per RAM kind; the drivers of the three wrapper tests; the read and scrub plumbing of the one-read one-write and masked wrappers; the table store's RAM and scrub modules; the scrub, injection and error port lists of the units (credit engine and traffic monitor alike); and their wiring in `gdb_top`. The error flag assertions of the three wrappers, which judge a decode stage's flags in the cycle after each load, repeat one block as well. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
 | `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output had no routed layout in the build when the power runs were made, so the block and those four units have no power figure |
 | The reference model does not follow every meeting and reader of the ingress RAMs | The model places its reads of the demand, flight, link and hint RAMs at the cycles of its solve and report steps, which are not exact, and takes every RAM to read in every scrub slot and every scrub write to be made unless a host write of the word drops it. It therefore does not see a read of a demand word in the landing cycle of its scrub write (specification, section 18.7), which in the block withdraws the write, counts the error once more on that read and once more on the next pass, and leaves `SCRUB_WRITES` unchanged until the retry. It also does not see a placer hint read that makes the hint RAM skip a slot, a hint store that drops its scrub write, or a report or write-back that reaches a scrubbed word and drops its write. The tests that check counts under traffic stop the slots while such a reader comes, place their flips where none comes, or poll the block's counts up to the model's. The model does not judge the placer's hint reads (sections 18.6 and 18.9), and no test places a flip in a hint word that the placer reads. The specification now gives the readers of a demand or flight word in the cycle of its write (section 18.5), that a rotation reads no link word (section 18.4), the demand, flight and kept entry words that a decision writes and with what data (section 18.4), and that the walk's demand and flight reads of a non-reporting entry count their errors (section 18.9). The reference model does not yet follow these points, and it does not encode the demand, flight or kept entry words again on a decision |
