@@ -1012,11 +1012,12 @@ formal``.
 ~~~~~~~~~~~~
 
 The figures of the latest ``make coverage`` run, made by ``.ci/run`` on
-a fresh clone of commit af80d23, are given in the following table. The run
+a fresh clone of commit 713874f, are given in the following table. The run
 merges the unit tests and the top-level tests, with ``test_random`` on its
 eight seeds and ``test_ecc_random`` on its three, over ``rtl/*.sv``. The
 three RAM wrapper tests are left out, because they do not run under
-Verilator (README, Known issues). It took 1,712 s.
+Verilator (README, Known issues), and so are the runs from drawn start
+values, which repeat tests that it runs. It took 597 s.
 
 .. table:: Coverage
 
@@ -1048,14 +1049,9 @@ first draw and M67, M76 and M80 of the third have left the table, because
 their lines are gone or were rewritten, and M91 to M93 hold the faults
 that replaced the last three. The Mutants document gives each reason.
 
-The last full run of ``make mutants``, on the tree before the report
-ingress took its slot start from the power coordinator, killed 84 mutants
-and waived M88 and M90, whose faults cannot change anything that the
-specification defines. M80 survived there, and its line is gone since.
-M93 was killed in a run of its own on this tree. Mutant M40 survived the
-first run of this tree and is killed since the case of a host read held
-through a copy that its last window word ends runs with the directed tests
-of the register unit test again.
+The last full run of ``make mutants``, made by ``.ci/run`` on a fresh clone
+of commit 713874f, killed 85 mutants and waived M88 and M90, whose faults
+cannot change anything that the specification defines. None survived.
 
 6. Cover points
 ---------------

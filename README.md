@@ -84,7 +84,8 @@ that cover them are in `doc/design_review.rst`, and the test plan is
 ## Tests and checks
 
 CI (`.ci/run`) installs what it needs and runs these targets from the
-repository root, which is also the command to use by hand:
+repository root, which is also the command to use by hand. On a fresh
+clone of commit 713874f with an empty HOME it passed in 1,209 s.
 
     make lint elab mutants formal coverage test
 
@@ -119,8 +120,8 @@ efficiency and activity figures were measured by `make test` on commit
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | On the SECDED build (commit 5dabd5f), with the scrubber at its reset interval, 0 in `test_target_stability` over 1,500 frames, as six seeds of 250 frames (`make stability-target STABILITY_FRAMES=1500`): 7,612 fixed and 16,093 latency-critical windows due, none missed, moved, resized or unexpected, 41,605 checks passed and 0 failed. The 10,000 frames were not run on this build (Known issues). Before the SECDED code, 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), on the SECDED build (commit af80d23) without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 134 s of its 900 s in the CI run of commit 1dcf450 | `make formal` |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), in the CI run of commit 713874f, without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 32 s of its 900 s in the CI run of commit 713874f | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +0.9 ps (path reports -243.5 ps, second timing run: setup +388.4 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
 | Size of `gdb_top` after synthesis | none | 681,284 cells, 124,164 flops, 412 RAM macros, 190,652 um2 | `make synth` |
@@ -323,9 +324,9 @@ Of those, only `gdb_top` has RTL that the code changed (Known issues).
 | Block | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Router DRC | Routed nets | Slew, capacitance and fan-out | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
-| `gdb_report_ingress` | 345,154 | 96 | +22.4 | +41.9 | +570.4 | +12.6 | 52.6 | 45.2 | 0 | 349,975 of 349,975 | 0, 0, 0 (64) | Equivalent (609 s) |
+| `gdb_report_ingress` | 344,193 | 96 | +44.4 | +33.5 | +607.4 | +15.7 | 70.3 | 42.0 | 0 | 349,855 of 349,855 | 0, 0, 0 (67) | Equivalent (539 s) |
 | `gdb_regs` | 268,995 | 268 | +422.8 | +42.7 | +844.8 | +8.0 | 67.9 | 41.4 | 0 | 271,944 of 271,944 | 0, 0, 0 (64) | Equivalent (41 s) |
-| `gdb_traffic_monitor` | 53,000 | 16 | +311.0 | +52.4 | +756.0 | +19.2 | 25.4 | 21.2 | 0 | 53,158 of 53,158 | 0, 0, 0 (64) | Equivalent (33 s) |
+| `gdb_traffic_monitor` | 52,267 | 16 | +314.2 | +41.0 | +756.3 | +19.0 | 27.4 | 17.4 | 0 | 52,902 of 52,902 | 0, 0, 0 (64) | Equivalent (29 s) |
 | `gdb_solver` | 43,051 | 4 | +422.8 | +44.0 | +811.6 | +17.0 | 19.9 | 12.8 | 0 | 45,224 of 45,224 | 0, 0, 0 (64) | Equivalent (44 s) |
 | `gdb_grant_output` | 42,761 | 8 | +169.2 | +53.9 | +699.3 | +17.9 | 31.5 | 17.3 | 0 | 43,985 of 43,985 | 0, 0, 0 (64) | Equivalent (21 s) |
 | `gdb_burst_supervisor` | 28,486 | 4 | +136.8 | +33.2 | +673.7 | +18.4 | 20.2 | 11.9 | 0 | 30,165 of 30,165 | 0, 0, 0 (62) | Equivalent (17 s) |
@@ -352,15 +353,16 @@ take any value (see `tools/README.rst`).
   with the SECDED code, commit check 1's minimum cutoff, the modes and both
   repair steps, on two cores. Synthesis gave 210,893 cells, and the flow
   took 389 s after it.
-- `gdb_report_ingress`: on the RTL of commit 5f8341c, with the SECDED code,
-  the modes and both repair steps, on one core. The flow took 1,926 s
-  after synthesis. The setup slack of the ingress at WC, +22.4 ps, is the
-  thinnest of the table. Its RTL has since changed in the start of its
-  scrub slots, which it takes from the power coordinator, and was not laid
-  out again.
-- `gdb_traffic_monitor`, `gdb_grant_output`, `gdb_burst_supervisor`,
+- `gdb_report_ingress` and `gdb_traffic_monitor`: on the RTL of commit
+  713874f, which is the RTL of this tree, with the SECDED code, the
+  ingress's scrub slot start from the power coordinator, the monitor's
+  activity only while a counted error waits, the modes and both repair
+  steps, on two cores, one layout after the other. The flows took 449 and
+  51 s after synthesis. The setup slack of the ingress at WC, +44.4 ps, is
+  the thinnest of the table.
+- `gdb_grant_output`, `gdb_burst_supervisor`,
   `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on the RTL of commit
-  5f8341c, with the SECDED code, the modes and both repair steps, on one
+  5f8341c, which this tree keeps but for assertions of the RAM wrappers, with the SECDED code, the modes and both repair steps, on one
   core each and two layouts at a time. The flows took 107 to 257 s after synthesis.
 - `gdb_solver`: on the RTL of commit 5f8341c, with the SECDED code, the
   modes and both repair steps, on one core. The flow took 197 s after synthesis. The
@@ -421,8 +423,10 @@ build when the power runs were made. The flat `gdb_top` was not measured
 
 ### Gate level
 
-The netlist runs below were made on netlists of the tree before the SECDED
-code, and none on a netlist of this tree. `make gate-level` starts the
+The reset checks of `gdb_regs`, `gdb_report_ingress` and
+`gdb_traffic_monitor` ran on their routed netlists of this tree (Layout).
+The other netlist runs below were made on netlists of the tree before the
+SECDED code. `make gate-level` starts the
 synthesized netlist of a unit from unknown values, holds the inputs at zero through 16 reset cycles and checks every
 output for 256 cycles after, on the netlist and on the RTL under the same
 testbench. For every unit of the layout table, on the routed netlist of
@@ -441,7 +445,7 @@ a read request by one cycle. They are listed in the following table.
 | `gdb_traffic_monitor` | `o_lookup_estimate` (taken in the cycle after a lookup), `o_host_read_data` |
 | `gdb_solver` | `o_debit`, `o_decision`, `o_entitle_alloc`, `o_estimate_alloc`, `o_onu_read_index`, `o_phase_read_frame`, `o_record`, `o_rotation_alloc`, `o_rotation_left_out`, `o_rotation_onu`, `o_writeback` |
 | `gdb_report_ingress` | `o_written_onu`, `o_written_occupancy` (qualified by `o_written_valid`), and `o_hint_read_words` in the RTL |
-| `gdb_regs` | `o_onu_read_data`, `o_window_read_data`, `o_fallback_read_entry`, `o_power_read_entry` |
+| `gdb_regs` | `o_onu_read_data`, `o_window_read_data`, `o_fallback_read_entry`, `o_power_read_entry`, and the uncorrectable flag of each |
 | `gdb_top` | `o_grant_data`, `o_grant_last`, `o_grant_fallback` |
 
 `gdb_burst_supervisor`, `gdb_frame_timer` and `gdb_power` leave no output
@@ -515,14 +519,13 @@ check that is not run and every weakness that is known. CI passes with them.
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. A neighbouring block is not modelled beyond its port delays |
-| Gate-level scope | Every netlist run was made on a netlist of the tree before the SECDED code, and none on this tree. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| Gate-level scope | The reset checks of the routed `gdb_regs`, `gdb_report_ingress` and `gdb_traffic_monitor` were made on this tree, and every other netlist run on a netlist of the tree before the SECDED code. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
 | The placer's own timing estimate varies between synthesis runs | `make synth TOP=gdb_placer` passes with +75.4 ps on the layout estimate, on the input-to-output path from the solve port through the port decode to the ONU read index (path reports +142.2 ps, second timing run: setup +399.1 ps, hold +44.3 ps). Three runs on RTL of this tree that did not change that path gave +45.0, +128.7 and +17.4 ps, so the figure follows synthesis more than the RTL. With the SECDED code it gave +37.1 ps, from the solve port to `o_hint_read` (path reports +52.7 ps, second timing run: setup +351.1 ps, hold +44.3 ps). The window walk's FIFOs keep their epoch tags |
 | The flat `gdb_top` has no equivalence proof | Every unit's routed netlist is proved equal to its RTL, but `make equivalence UNITS=gdb_top` gives no answer on the flat netlist. The RTL reference keeps the 16 `fakeram_512x8` macros of the SLA size column as black boxes, while synthesis of `gdb_top` removes them, because no unit reads the size column after the commit, and the checker stops at a box with no partner (exit 2 after 28 s). With those cells dropped from both designs (`ignored_cells`), their read data are undriven in the reference and still compared, and the job is refused (exit 4). Neither run reached the proof, and the second setup is not kept. A reference that drops the unread column as synthesis does, or a build of the column that keeps it read, is still to be found |
 | Layout steps before global routing time the slow corner alone | The flow loads the WC libraries alone, and the hook that makes a timing mode for each corner runs from global routing on. The repair at the end of clock tree synthesis is skipped (`SKIP_CTS_REPAIR_TIMING=1`), because in one mode it would pay the gap between the two corners' trees at every port, so setup and hold are first repaired on global routes. The hook was tried on `gdb_credit_engine` and then used for every row of the Layout table |
-| CI takes longer than its half-hour aim | `.ci/run` on a fresh clone of commit af80d23 with an empty HOME passed in 3,560 s: lint 114 of 114, elab 45 of 45, mutants 85 killed and 2 waived of 87, formal 140 of 140 (the slowest 134 s of its 900 s), coverage in 1,712 s and test 112 of 112. The coverage and test steps each run every test, and the SECDED tests and the 128 code proofs added to both. The machine was shared with a stability run at the lowest priority. Later commits change documents only |
 | Code repeats itself in places | The duplicates check lists, among others: the reduced-ONU register test harness, which repeats about 90 lines of the register unit test's harness; the macro catalogue and selection functions, repeated in the three RAM wrappers; the three wrapper unit tests, which share their drivers; drain cases of the supervisor unit test; and the poll sweep proof wrapper, which repeats the 11 lines of the sweep's count of cycles without a visit so that the proof and the simulation assertion count alike. With the SECDED code it also lists the injection target decode of the register unit's code block, which repeats one shape per RAM kind; the drivers of the three wrapper tests; the read and scrub plumbing of the one-read one-write and masked wrappers; the table store's RAM and scrub modules; the scrub, injection and error port lists of the units (credit engine and traffic monitor alike); and their wiring in `gdb_top`. The error flag assertions of the three wrappers, which judge a decode stage's flags in the cycle after each load, repeat one block as well. None was merged |
 | No fan-out limit binds the layout | Neither the libraries nor the constraints set one, so the check lists the largest fan-out of a signal net (64 in the final `gdb_top`) |
 | `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output had no routed layout in the build when the power runs were made, so the block and those four units have no power figure |
