@@ -509,7 +509,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | `gdb_top` holds 412 RAM macros, 146 more than before the SECDED code | The check bits widen every RAM. The SLA banks went from 96 to 224 macros of 512 by 8 bits, and the ONU and window tables from 14 to 28 register files and the fallback copies from 4 to 8 (Size by unit). Before the code, the ONU and window tables, which had been flops, took 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
 | Every commit walk holds a fixed slot of 10,000 cycles | The slot makes the swap frame follow from the request cycle (specification, section 6.4), at the cost of up to 10,000 cycles on every commit. The longest walk, with 128 frame phases, takes 9,133 cycles (`tb_regs`) |
 | The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
-| A missed deadline can be forced only through a testbench hook, and the solve budget rests on measurement | Commit check 1 places every cutoff at least 4,000 cycles after the frame start and 6,000 before the deadline (specification, section 6.5), so the configuration copy, held FIFO words and poll sweep of a frame start end before the cutoff. In `test_swap_frame_deadline`, four aligned ports whose banks all swap at one frame start, with full solves, cutoff 4,000 and deadline 10,000, the last solve ended 4,816 to 4,932 cycles after the cutoff on three seeds. No legal configuration was seen to miss a deadline, but the specification bounds neither the placer's tail before a list completes nor the copies of a swap frame after four ports missed their deadlines in Gather in one frame (4,242 cycles against the 4,000), so the budget is measured, not proved. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
+| The tests force every missed deadline through a testbench hook, and the solve budget rests on measurement | Commit check 1 places every cutoff at least 4,000 cycles after the frame start and 6,000 before the deadline (specification, section 6.5), so the configuration copy, held FIFO words and poll sweep of a frame start end before the cutoff. In `test_swap_frame_deadline`, four aligned ports whose banks all swap at one frame start, with full solves, cutoff 4,000 and deadline 10,000, the last solve ended 4,816 to 4,932 cycles after the cutoff on three seeds. No legal configuration was seen to miss a deadline, but the specification bounds neither the placer's tail before a list completes nor the copies of a swap frame after four ports missed their deadlines in Gather in one frame (4,242 cycles against the 4,000), so the budget is measured, not proved. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | A solve abandoned in Gather walks on across its port's bank swap | The walk of a solve abandoned at the deadline runs to its end (specification, section 8.9), up to 258 entries past the next frame start, and the swap waits only for the list's completion or abandon. Entries walked after the swap are judged on the new bank, so an allocation whose ONU the commit changed can be unlinked with its demand at a cycle the ports do not show. It needs a deadline missed in Gather, and no test makes one at a swap |
 | A hint can be dropped during its port's configuration copy | The swap clears the port's latency-critical bits, and each comes back with its copy word (specification, section 7.12), so a hint of a latency-critical allocation that arrives during the copy, up to about 2,650 cycles after the frame start and before the cutoff, is dropped and counted. The requirements ask that a hint before the cutoff be granted in the next frame. No test sends one in that time |
 | A report stream valid in every cycle holds back the activations of every port | An activation is taken only in a cycle in which its port's report valid is low, and the traffic monitor has one offer for all ports (specification, section 7.5), so a framer that offers a report in every cycle on one port stops the activations of all four. No test holds a report valid that long |
