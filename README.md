@@ -119,7 +119,7 @@ efficiency and activity figures were measured by `make test` on commit
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.67% (99.48% and 99.66% before the SECDED code) | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
-| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | On the SECDED build (commit 5dabd5f), with the scrubber at its reset interval, 0 in `test_target_stability` over 1,500 frames, as six seeds of 250 frames (`make stability-target STABILITY_FRAMES=1500`): 7,612 fixed and 16,093 latency-critical windows due, none missed, moved, resized or unexpected, 41,605 checks passed and 0 failed. The 10,000 frames were not run on this build (Known issues). Before the SECDED code, 0 in `test_target_stability`, 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames: 59,380 fixed and 101,029 latency-critical windows due, none missed, moved, resized or unexpected. That run was made on commit 500dafe, before the placer's FIFO clear and the walk's registered settings, with 275,141 checks passed and 1 failed, which was seed 4's count of streamed lists. That count left out the frames whose list the model expects empty, which stream nothing (specification, section 11.2). With those frames counted, seed 4 passed its 1,667 frames on commit 1886938 (32,005 checks, 4,213 fixed and 8,130 latency-critical windows due, none missed, moved, resized or unexpected, and on port 1 1,528 lists streamed and 146 frames with an empty list), and seed 1 passed 300 frames (7,358 checks). Seeds 2, 3, 5 and 6 were not run again. A seventh seed of 767 frames, run on 500dafe while seed 3 seemed stalled, also passed (22,417 checks). Every seed ran at one simulator thread. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` |
+| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability` on commit 63ef81c, whose RTL is that of this tree, with the scrubber at its reset interval: 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames at one simulator thread each. 50,401 fixed and 106,415 latency-critical windows were due, none missed, moved, resized or unexpected, and 271,614 checks passed and 0 failed. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` (`make stability-target`) |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), in the CI run of commit 713874f, without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 32 s of its 900 s in the CI run of commit 713874f | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +0.9 ps (path reports -243.5 ps, second timing run: setup +388.4 ps, hold +29.8 ps, see Size by unit) | `make synth` |
@@ -454,9 +454,9 @@ routed netlist (374,989 checks).
 
 `make gate-level UNITS=gdb_top` takes the flat netlist of `gdb_top` from
 `make synth` (585,488 cells, 112,304 flops, 266 RAM macros). The netlist
-run was made from the tree of the stability run, whose RTL differs from this
-release only in one supervisor expression split over two lines, and whose
-synthesis gave the same figures. On that netlist the reset check (2,048 checks, with the same
+run was made before the SECDED code, on a tree whose RTL differs from that
+of the netlist only in one supervisor expression split over two lines, and
+whose synthesis gave the same figures. On that netlist the reset check (2,048 checks, with the same
 three data outputs unknown as on the RTL), `top_smoke` (15 checks) and
 `test_end_to_end` (`GATE_TOP_TESTS=test_end_to_end`, 115 checks) passed, in
 22 minutes at two simulator threads on a loaded machine. The other rows of
@@ -534,6 +534,5 @@ check that is not run and every weakness that is known. CI passes with them.
 | Three points of the report ingress found by reading its RTL are not settled | A report whose flight words are already 0 skips its flight write, so a corrected error in that word stays until the scrub or a later write reaches it, and section 7.3 does not say whether the word is written. `o_ram_active` is high in the cycle of a rotation that touches no RAM, which the condition table of section 7.15 allows and its sentence on cycles without a RAM access does not. A flight word read in the cycle of its write returns the old word (section 18.5), which rests on the macro's simulation model alone: no wrapper assertion covers a RAM without a write stage, and the macro's own views were not checked. None of the three was simulated on purpose |
 | Several SECDED tests check less than the test plan first asked | The test plan (section 7) gives for each SECDED test what it leaves out. Among them: `test_ecc_random` flips only words that no traffic reader reaches, so no datapath read of a bad word is made at random; `test_ecc_link_rebuild` drives a bad link but no bad kept entry, no reports held through the rebuild and no host power writes in the widened window; `test_ecc_cold_start` starts the macros from unknown contents, not random ones; and the design review's rows E1 (timing of the link decoder, given by `make synth` only), C4 (the cycle of the size column's scrub write), C11 (the header's address macros), C20 (the interval warning) and C21 (a datapath write between two flips) have no test |
 | The RAM wrapper tests do not run under Verilator, so `make coverage` leaves them out | `tb_gdb_ram_sp`, `tb_gdb_ram_1r1w` and `tb_gdb_ram_1r1w_mask` drive eight code testers each from tasks that wait on clock edges. Under Verilator's timing they read wrong data from the first reads (with nonblocking drives) or stop advancing within 300 s (with blocking drives), while the same tests pass under the simulator in `make test` and the wrappers pass every top-level coverage run. The cause was not traced, and the three tests are kept out of the coverage runs (`COVERAGE_SKIPPED` in `dv/coverage.mk`), so the wrappers' lines are counted from the other tests only |
-| The stability target's 10,000 frames were not run on the SECDED build | `make stability-target` runs six seeds of 1,667 frames, about an hour on eight free cores. In this tree's session the machine was shared with the layouts, the proofs and CI, so six seeds of 250 frames (1,500 frames) were run instead, at the lowest priority, and all passed with nothing missed or moved. The full run of 10,000 frames rests on the release before the SECDED code |
 | Six error cover bins are missed | The cover point of each error group and outcome, sampled from the host's reads of the error registers, reaches every outcome of every group except a dropped scrub write outside the table group (groups 0 to 3, 5 and 6). The one scrub write that a test drops on purpose with its counts following the model is that of an SLA word in `test_ecc_random`, and the writes dropped under traffic in `test_ecc_scrub_meetings` are not counted there, because the model does not give them. `make coverage` reports the misses and does not fail on them |
 | `test_target_stability` takes some of its expectations from the reference model | The eligibility of a dozing or sleeping ONU outside its wake window depends on its awake flag, which reports set and list completions clear (specification, section 14.2), so the test takes it from the model's walk. The superframe count that decides reservations and wake windows is also the model's, confirmed only modulo 16 by the frame tags. A fault that the block and the model share there would not be seen. Whether a frame's list is empty is also the model's judgement. The windows of such a frame are judged against the tables and the hints, but the absence of traffic grants in it rests on the model alone, and a frame with an empty fallback list is not judged window by window, as no streamed fallback is |
