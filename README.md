@@ -516,7 +516,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | A full list after the latest deadline streams into the next frame | The deadline rule leaves 256 cycles after a deadline of 38,624, and a list of e entries is offered within e + 8 cycles after the deadline (specification, sections 6.5 and 11.2), so the last entries of a full list can be offered in the first 8 cycles of the frame that it governs. No test streams a full list from that deadline |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
-| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability` runs them as ten seeds of 1,000 frames with one simulator thread each, about 5.5 hours of CPU time at 2 s a frame. In this tree's run the ten seeds were stopped after 69 to 178 frames each (1,002 frames in all, no check failed), so that the stability test and CI could finish in the time the machine had. On the previous release, seeds 1 and 7 of 1,250 frames passed, and the other six differed at points that were traced to the reference model and corrected since: the order of a report's wake and a host power write (sections 7.7 and 14.2, now checked by `test_power_write_after_copy`), the judgement of an activation's release (section 12.4, `test_activation_release_cutoff`) and the hold of a solve after a forced missed deadline (sections 11.3 to 11.5, `test_fallback_empty_late`, `test_fallback_two_ports`). A run of seed 3 with 24 frames and commit and live-write shares of 60%, which differed on the model of the previous release, passed on this tree (1,464 checks). `make test` runs eight seeds of four frames each, with ranging, live-state writes, forced missed deadlines and resets in part of them |
+| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability-random` ran ten seeds of 1,000 frames (10,000 frames, +RESET_PCT=2) on commit d027296, whose RTL is that of this tree, at one simulator thread each in about 30 minutes. Eight seeds passed. 230,849 checks passed and 4 failed, on two seeds, one point each. Seed 3 found a fault of the block, below. Seed 7 failed its check of a host power write against a report wake, where the block was right (specification, sections 5.1 and 14.2): after the SLA copy of port 0, a sleep write that cleared ONU 1's awake flag ended 15 cycles after a first wake and 4 cycles before a second wake of the same ONU behind the same sweep was written, and a read ended by `PREADY` in the cycle after that write returned awake 0, as the value of the cycle before. The reference model had applied the second wake already and closed the open order of the first, and it also takes a host write's cycle as its `PREADY` edge rather than the cycle before. Neither model point is mended. The random test's eight seeds of `make test` pass |
+| A ranging result accepted in the cycle before the cutoff is applied after the solve | In `test_random` on seed 3 of `make stability-random`, port 0 (`eqd_max` 24) accepted a ranging event of ONU 3 (`eqd` 4 to 15) at timer position 5,827, one cycle before its cutoff at 5,828. The specification applies a result in its acceptance cycle while live writes are accepted, and the solve of that cutoff reads the value of the cutoff cycle (sections 5.5, 8.1 and 13.4), so the latency-critical window grant of ONU 3 should start at its receive position plus 24 less 15. The block used the old delay, and the grant started 11 words late, which the model and the invariant checker both report. No directed test places a ranging event next to a cutoff, and the fault is not mended |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. A neighbouring block is not modelled beyond its port delays |
 | Gate-level scope | The reset checks of the routed `gdb_regs`, `gdb_report_ingress` and `gdb_traffic_monitor` were made on this tree, and every other netlist run on a netlist of the tree before the SECDED code. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
