@@ -119,7 +119,7 @@ efficiency and activity figures were measured by `make test` on commit
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.67% (99.48% and 99.66% before the SECDED code) | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
-| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability` on commit 63ef81c, whose RTL is that of this tree, with the scrubber at its reset interval: 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames at one simulator thread each. 50,401 fixed and 106,415 latency-critical windows were due, none missed, moved, resized or unexpected, and 271,614 checks passed and 0 failed. `test_random`'s 10,000 reconfiguring frames were not completed, see Known issues | `make stability` (`make stability-target`) |
+| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability` on commit 63ef81c, whose RTL is that of this tree, with the scrubber at its reset interval: 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames at one simulator thread each. 50,401 fixed and 106,415 latency-critical windows were due, none missed, moved, resized or unexpected, and 271,614 checks passed and 0 failed. `test_random`'s 10,000 reconfiguring frames failed one check on each of two seeds, see Known issues | `make stability` (`make stability-target`) |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), in the CI run of commit 713874f, without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 32 s of its 900 s in the CI run of commit 713874f | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +0.9 ps (path reports -243.5 ps, second timing run: setup +388.4 ps, hold +29.8 ps, see Size by unit) | `make synth` |
