@@ -66,17 +66,34 @@ module gdb_regs_live
   logic                               host_out_of_range;
   logic                               host_write;
   logic               [         31:0] host_rdata;
-  logic               [NUM_PORTS-1:0] write_open;
+  logic               [NUM_PORTS-1:0] host_open;
+  logic               [NUM_PORTS-1:0] solve_busy_r;
+  logic               [NUM_PORTS-1:0] solve_held;
 
   // ===========================================================================
   // Hold-off
   // ===========================================================================
 
-  // Host and ranging writes to a port wait while its solve runs and while the
-  // power coordinator drains its awake clears. Awake writes are never held,
-  // because a wake that a solve must see arrives before its walk.
-  assign write_open = i_ready ? ~(i_solve_busy | i_live_hold) : '0;
-  assign o_ranging_ready = write_open;
+  // Host writes to a port wait while its solve runs, ranging writes from the
+  // cycle after its cutoff, and both while the power coordinator drains its
+  // awake clears. Awake writes are never held, because a wake that a solve
+  // must see arrives before its walk.
+  //
+  // The cutoff cycle is the first cycle of i_solve_busy. Ranging writes stay
+  // open in it because the discovery unit offers a result one cycle after
+  // accepting it, and no reader of a solve reads the live state before the
+  // cycle after its cutoff.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      solve_busy_r <= '0;
+    end else begin
+      solve_busy_r <= i_solve_busy;
+    end
+  end
+
+  assign solve_held = i_solve_busy & solve_busy_r;
+  assign host_open = i_ready ? ~(i_solve_busy | i_live_hold) : '0;
+  assign o_ranging_ready = i_ready ? ~(solve_held | i_live_hold) : '0;
   assign o_wake_ready = {NUM_PORTS{i_ready}};
 
   // ===========================================================================
@@ -85,7 +102,7 @@ module gdb_regs_live
 
   assign host_live = i_request_valid && (region_e'(i_request.region) == REGION_LIVE);
   assign host_entry = live_r[i_request.port][ONU_W'(i_request.index)];
-  assign host_held = host_live && i_request.write && !write_open[i_request.port];
+  assign host_held = host_live && i_request.write && !host_open[i_request.port];
   assign host_out_of_range = (i_request.word[0] == 1'b0) &&
                              (i_request.wdata[EQD_W-1:0] > i_eqd_limit[i_request.port]);
   assign host_write = host_live && i_request.write && !host_held && !host_out_of_range;
@@ -191,13 +208,36 @@ module gdb_regs_live
 
     a_ranging_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_solve_busy[port] || i_live_hold[port] |-> !o_ranging_ready[port])
-    else $error("gdb_regs_live: ranging write open during a hold on port %0d", port);
+        i_solve_busy[port] ##1 i_solve_busy[port] |-> !o_ranging_ready[port])
+    else $error("gdb_regs_live: ranging write open after the cutoff on port %0d", port);
+
+    a_ranging_live_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_live_hold[port] |-> !o_ranging_ready[port])
+    else $error("gdb_regs_live: ranging write open during the live hold on port %0d", port);
+
+    a_ranging_after_cutoff :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_solve_busy[port] ##1 (i_solve_busy[port] && i_ranging_valid[port])
+        |-> !o_ranging_ready[port])
+    else $error("gdb_regs_live: ranging write taken during the solve on port %0d", port);
+
+    a_ranging_cutoff_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_solve_busy[port] ##1 (i_solve_busy[port] && i_ready && !i_live_hold[port])
+        |-> o_ranging_ready[port])
+    else $error("gdb_regs_live: ranging write closed in the cutoff cycle on port %0d", port);
 
     a_wake_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ready |-> o_wake_ready[port])
     else $error("gdb_regs_live: awake write not taken on port %0d", port);
   end
+
+  a_host_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_live && i_request.write &&
+      (i_solve_busy[i_request.port] || i_live_hold[i_request.port]) |-> !o_response.done)
+  else $error("gdb_regs_live: host live write taken during a hold");
 
   a_host_read_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1789,6 +1789,53 @@ module tb_regs #(
     read_expect(port_base(port) + OFF_LIVE + 48, {7'd0, 1'b1, 24'd1234},
                 "ranging result applied after the host write");
 
+    // Cutoff cycle: the ranging write port is still open and a host write
+    // that reaches its access cycle then waits for the solve. From the next
+    // cycle ranging results wait as well.
+    fork
+      begin
+        apb(1, port_base(port) + OFF_LIVE + 64, 32'd600, 4'hF, data, error, waits);
+        live_delay_seen = waits;
+      end
+      begin
+        step();
+        solve_busy[port]           = 1'b1;
+        ranging_write_valid[port]  = 1'b1;
+        ranging_write_onu[port]    = 7;
+        ranging_write_eqd[port]    = 1100;
+        ranging_write_ranged[port] = 1'b1;
+        #0.1;
+        expect_true(ranging_write_ready[port], "ranging write open in the cutoff cycle");
+        step();
+        ranging_write_eqd[port] = 1200;
+        expect_true(!ranging_write_ready[port], "ranging write held after the cutoff cycle");
+        live_read_valid[3] = 1'b1;
+        live_read_port[3]  = 2'(port);
+        live_read_onu[3]   = 7;
+        step();
+        live_read_valid[3] = 1'b0;
+        expect_true((live_read_data[3].eqd == 1100) && live_read_data[3].ranged,
+                    "cutoff cycle ranging write seen by the first read");
+        step(20);
+        expect_true(!ranging_write_ready[port], "ranging write held while the solve runs");
+        live_read_valid[3] = 1'b1;
+        step();
+        live_read_valid[3] = 1'b0;
+        expect_equal(live_read_data[3].eqd, 1100, "held ranging write not applied");
+        solve_busy[port] = 1'b0;
+        #0.1;
+        expect_true(ranging_write_ready[port], "ranging write ready at the end of the solve");
+        step();
+        ranging_write_valid[port] = 1'b0;
+        live_read_valid[3]        = 1'b1;
+        step();
+        live_read_valid[3] = 1'b0;
+        expect_equal(live_read_data[3].eqd, 1200, "held ranging write applied after the solve");
+      end
+    join
+    expect_true(live_delay_seen >= 20, "host live write held from the cutoff cycle");
+    read_expect(port_base(port) + OFF_LIVE + 64, 600, "host write of the cutoff cycle applied");
+
     // A commit that lowers eqd_max lowers the limit while it is pending
     frame_status[port].in_sync = 1'b1;
     set_setting(port, 2, 1500);
