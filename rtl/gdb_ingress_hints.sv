@@ -22,6 +22,9 @@ module gdb_ingress_hints
     output logic                        o_hint_ready,
     input  hint_t                       i_hint_data,
     input  logic          [  PORTS-1:0] i_bank_swap,
+    input  logic                        i_sla_copy_valid,
+    input  logic          [ PORT_W-1:0] i_sla_copy_port,
+    input  logic          [ALLOC_W-1:0] i_sla_copy_alloc,
     input  logic                        i_lc_copy_valid,
     input  logic          [ PORT_W-1:0] i_lc_copy_port,
     input  logic          [ALLOC_W-1:0] i_lc_copy_alloc,
@@ -79,6 +82,36 @@ module gdb_ingress_hints
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
+  // Configuration copy
+  // ===========================================================================
+
+  // A port's copy runs from its swap pulse through its last SLA copy word.
+  // Its window words come within that time, so the bits are complete after it.
+  logic [PORTS-1:0] copy_wait_r;
+  logic [PORTS-1:0] copy_last;
+  logic [PORTS-1:0] copy_running;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_copy
+    assign copy_last[port] = i_sla_copy_valid && (i_sla_copy_port == PORT_W'(port))
+                             && (i_sla_copy_alloc == ALLOC_W'(ALLOCS - 1));
+    assign copy_running[port] = i_bank_swap[port] || copy_wait_r[port];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_wait_r <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (i_bank_swap[port]) begin
+          copy_wait_r[port] <= 1'b1;
+        end else if (copy_last[port]) begin
+          copy_wait_r[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 
@@ -92,13 +125,16 @@ module gdb_ingress_hints
   hint_t                  held_hint_r;
   logic                   held_slot_r;
   logic  [GROUP_SIZE-1:0] held_group_r;
+  logic                   held_next_r;
   logic  [GROUP_SIZE-1:0] take_group;
   logic  [   PORT_IW-1:0] take_port;
   logic                   hint_malformed;
   logic                   hint_has_window;
+  logic                   hint_checked;
   logic                   hint_discarded;
   logic                   hint_store;
   logic  [   PORT_IW-1:0] held_port;
+  logic  [     PORTS-1:0] take_next;
 
   // Gated by the reset itself so that the ready is low from the first cycle
   // of a reset, before the sweep flops have been cleared
@@ -109,12 +145,10 @@ module gdb_ingress_hints
   assign take_port    = port_index(i_hint_data.port);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_slot
-    logic cutoff_seen;
-
     // A hint in the cutoff cycle already counts after the cutoff
-    assign cutoff_seen = i_frame_status[port].cutoff
-                         || (cutoff_seen_r[port] && !i_frame_status[port].frame_start);
-    assign take_slot[port] = i_frame_status[port].count[0] ^ cutoff_seen;
+    assign take_next[port] = i_frame_status[port].cutoff
+                             || (cutoff_seen_r[port] && !i_frame_status[port].frame_start);
+    assign take_slot[port] = i_frame_status[port].count[0] ^ take_next[port];
   end
 
   always_comb begin
@@ -146,6 +180,7 @@ module gdb_ingress_hints
       held_hint_r  <= i_hint_data;
       held_slot_r  <= take_slot[take_port];
       held_group_r <= take_group;
+      held_next_r  <= take_next[take_port];
     end
   end
 
@@ -155,15 +190,22 @@ module gdb_ingress_hints
                           || (32'(held_hint_r.alloc) >= ALLOCS);
   assign hint_has_window = held_group_r[member_index(held_hint_r.alloc)];
 
+  // The bits of the check cycle belong to the bank of the hint's solve only
+  // for a hint of this frame's cutoff checked outside its port's copy. Any
+  // other hint is stored unchecked, which is harmless because the placer
+  // sizes no grant by a hint for an allocation without a window.
+  assign hint_checked = !held_next_r && !copy_running[held_port];
+
   // A frame start in the check cycle that ends a frame without a cutoff
   // discards the hint with the rest of that frame's hints.
   assign hint_discarded = i_frame_status[held_port].frame_start && !cutoff_seen_r[held_port];
-  assign hint_store = held_r && !hint_malformed && hint_has_window && !hint_discarded;
+  assign hint_store = held_r && !hint_malformed && (hint_has_window || !hint_checked)
+                      && !hint_discarded;
 
   assign o_malformed = held_r && hint_malformed;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    assign o_dropped[port] = held_r && !hint_malformed && !hint_has_window
+    assign o_dropped[port] = held_r && !hint_malformed && hint_checked && !hint_has_window
                              && (held_hint_r.port == PORT_W'(port));
   end
 
@@ -445,7 +487,7 @@ module gdb_ingress_hints
   logic strobes;
 
   always_comb begin
-    strobes = i_lc_copy_valid || (i_bank_swap != '0);
+    strobes = i_lc_copy_valid || (i_bank_swap != '0) || (copy_last != '0);
     for (int port = 0; port < PORTS; port++) begin
       strobes = strobes || i_frame_status[port].cutoff || i_frame_status[port].frame_start;
     end
@@ -460,6 +502,12 @@ module gdb_ingress_hints
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [PORTS-1:0] window_word;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_window_word
+    assign window_word[port] = i_lc_copy_valid && (i_lc_copy_port == PORT_W'(port));
+  end
+
   a_read_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_read_valid |-> (32'(i_read_port) < PORTS) && (32'(i_read_alloc) < ALLOCS))
@@ -469,6 +517,15 @@ module gdb_ingress_hints
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    hint_store && i_read_valid |-> (write_addr != read_addr))
   else $error("gdb_ingress_hints: hint written into the slot the placer reads");
+
+  a_window_word_in_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_lc_copy_valid |-> ((window_word & copy_wait_r) != '0))
+  else $error("gdb_ingress_hints: window copy word outside its port's copy");
+
+  a_no_drop_in_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_dropped & copy_running) == '0)
+  else $error("gdb_ingress_hints: hint dropped while its port's copy runs");
 
   a_hint_held :
   assert property (@(posedge i_clk) i_rst_n && i_hint_valid && !o_hint_ready

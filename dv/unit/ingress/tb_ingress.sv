@@ -265,6 +265,18 @@ module tb_ingress;
       .o_failed(ecc_failed)
   );
 
+  // Window checks of hints around a copy, on an instance of their own
+  logic hints_done;
+  int   hints_passed;
+  int   hints_failed;
+
+  tb_ingress_hints u_hints (
+      .i_clk   (clk),
+      .o_done  (hints_done),
+      .o_passed(hints_passed),
+      .o_failed(hints_failed)
+  );
+
   // The reduced sizes hold the flight, link, kept entry and hint RAMs in
   // flops, so this instance has no slot and no command, and counts nothing
   assign scrub_slot      = 1'b0;
@@ -393,6 +405,8 @@ module tb_ingress;
   int       seen_hints;
   int       seen_hint_copy;
   int       seen_hint_swap;
+  int       seen_hint_in_copy;
+  int       seen_hint_after_cutoff;
 
   // Copied configuration
   bit       copy_enable           [PORTS] [ALLOCS];
@@ -431,6 +445,15 @@ module tb_ingress;
   int       hint_latched          [PORTS] [int];
   bit       cutoff_in_frame       [PORTS];
 
+  // Hint taken in the cycle before, checked in this one
+  bit       check_valid;
+  hint_t    check_hint;
+  bit       check_next;
+  int       check_key;
+
+  // Copy of a port, from the cycle after its swap through its last SLA word
+  bit       copy_wait             [PORTS];
+
   function automatic void model_reset();
     for (int port = 0; port < PORTS; port++) begin
       for (int alloc = 0; alloc < ALLOCS; alloc++) begin
@@ -458,7 +481,9 @@ module tb_ingress;
       frozen[port]          = 0;
       cut_count[port]       = 0;
       cutoff_in_frame[port] = 0;
+      copy_wait[port]       = 0;
     end
+    check_valid = 0;
   endfunction
 
   function automatic void link(int port, int alloc, bit with_poll);
@@ -706,7 +731,6 @@ module tb_ingress;
     event_t         word;
     expect_t        entry;
     bit             stale;
-    int             key;
     int             expected_words;
     logic    [63:0] expected_data;
 
@@ -763,6 +787,31 @@ module tb_ingress;
             (report_ready == '0) && !hint_ready && !activate_ready && !writeback_ready
               && !rotation_ready,
             "ready high during the initialization sweep");
+      end
+
+      // -----------------------------------------------------------------------
+      // Hint check
+      // -----------------------------------------------------------------------
+
+      // The window bits are still those at the start of this cycle. A hint of
+      // the next cutoff, or one checked while its port's copy runs, is stored
+      // unchecked.
+      if (check_valid) begin
+        port = check_hint.port;
+        if ((check_hint.reserved_high != 0) || (check_hint.reserved_low != 0)
+            || (port >= PORTS) || (check_hint.alloc >= ALLOCS)) begin
+          hint_malformed_expect++;
+        end else if (check_next || bank_swap[port] || copy_wait[port]
+                     || copy_lc[port][check_hint.alloc]) begin
+          if (!copy_lc[port][check_hint.alloc]) begin
+            seen_hint_after_cutoff += check_next;
+            seen_hint_in_copy += !check_next;
+          end
+          hint_pending[port][check_key][check_hint.alloc] = check_hint.words;
+        end else begin
+          hint_dropped_expect[port]++;
+        end
+        check_valid = 0;
       end
 
       // -----------------------------------------------------------------------
@@ -863,9 +912,13 @@ module tb_ingress;
       // Configuration copy as the ingress sees it, after this cycle's words
       for (port = 0; port < PORTS; port++) begin
         if (bank_swap[port]) begin
+          copy_wait[port] = 1;
           for (int alloc = 0; alloc < ALLOCS; alloc++) begin
             copy_lc[port][alloc] = 0;
           end
+        end else if (sla_copy_valid && (sla_copy_port == port)
+                     && (sla_copy_alloc == ALLOCS - 1)) begin
+          copy_wait[port] = 0;
         end
       end
       for (port = 0; port < PORTS; port++) begin
@@ -882,22 +935,15 @@ module tb_ingress;
         copy_lc[lc_copy_port][lc_copy_alloc] = 1;
       end
 
-      // Hints, after the cutoffs of this cycle, checked against the window bits
-      // of the next cycle
+      // Hints, after the cutoffs of this cycle, checked in the next cycle
       if (hint_valid && hint_ready) begin
         seen_hint_copy += (lc_copy_valid && (lc_copy_port == hint_data.port)
                            && ((lc_copy_alloc ^ hint_data.alloc) < 16));
         seen_hint_swap += bank_swap[hint_data.port];
-        if ((hint_data.reserved_high != 0) || (hint_data.reserved_low != 0)
-            || (hint_data.port >= PORTS) || (hint_data.alloc >= ALLOCS)) begin
-          hint_malformed_expect++;
-        end else if (!copy_lc[hint_data.port][hint_data.alloc]) begin
-          hint_dropped_expect[hint_data.port]++;
-        end else begin
-          key = cutoff_in_frame[hint_data.port] ? (count[hint_data.port] + 1) & 16'hffff :
-                                                  count[hint_data.port];
-          hint_pending[hint_data.port][key][hint_data.alloc] = hint_data.words;
-        end
+        check_valid = 1;
+        check_hint  = hint_data;
+        check_next  = cutoff_in_frame[hint_data.port];
+        check_key   = check_next ? (count[hint_data.port] + 1) & 16'hffff : count[hint_data.port];
       end
 
       // -----------------------------------------------------------------------
@@ -1328,15 +1374,22 @@ module tb_ingress;
         end
         check(hint_malformed_seen == hint_malformed_expect, $sformatf(
               "malformed hints %0d, expected %0d", hint_malformed_seen, hint_malformed_expect));
+        check((seen_hint_in_copy != 0) && (seen_hint_after_cutoff != 0), $sformatf(
+              "%0d hints without a window stored during a copy and %0d after a cutoff",
+              seen_hint_in_copy, seen_hint_after_cutoff));
         $display(
-            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d advances after a removed head, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints, %0d hints meeting a copy word and %0d a bank swap, %0d idle and %0d asleep cycles, %0d poll sweep cycles without a visit",
+            "tb_ingress: reached %0d entries, %0d unlinks, %0d rotations, %0d advances, %0d advances after a removed head, %0d stale, %0d in-flight subtractions, %0d poll links, %0d ONU mismatches, %0d abandons, %0d empty walks, %0d latched hints, %0d hints meeting a copy word and %0d a bank swap, %0d hints without a window stored during a copy and %0d after a cutoff, %0d idle and %0d asleep cycles, %0d poll sweep cycles without a visit",
             seen_entries, seen_unlinks, seen_rotations, seen_advances, seen_head_removed,
             seen_stale, seen_subtract, seen_polls, seen_mismatch, seen_abandon, seen_empty,
-            seen_hints, seen_hint_copy, seen_hint_swap, seen_idle, seen_asleep,
+            seen_hints, seen_hint_copy, seen_hint_swap, seen_hint_in_copy, seen_hint_after_cutoff,
+            seen_idle, seen_asleep,
             seen_sweep_idle.sum());
         check(ecc_done, "SECDED checks did not finish");
         passed += ecc_passed;
         failed += ecc_failed;
+        check(hints_done, "hint window checks did not finish");
+        passed += hints_passed;
+        failed += hints_failed;
         $display("tb_ingress: %0d passed, %0d failed", passed, failed);
         if (failed != 0) begin
           $fatal(1, "tb_ingress: %0d checks failed", failed);

@@ -73,6 +73,7 @@ module tb_ingress_ecc (
   logic           [  PORTS-1:0]             report_valid;
   logic           [  PORTS-1:0]             report_ready;
   report_t        [  PORTS-1:0]             report_data;
+  logic           [  PORTS-1:0]             bank_swap;
   logic                                     sla_copy_valid;
   logic           [ALLOC_W-1:0]             sla_copy_alloc;
   logic           [  ONU_W-1:0]             sla_copy_onu;
@@ -148,7 +149,7 @@ module tb_ingress_ecc (
       .o_activate_ready    (),
       .i_activate_port     ('0),
       .i_activate_alloc    ('0),
-      .i_bank_swap         ('0),
+      .i_bank_swap         (bank_swap),
       .i_sla_copy_valid    (sla_copy_valid),
       .i_sla_copy_port     ('0),
       .i_sla_copy_alloc    (sla_copy_alloc),
@@ -721,6 +722,7 @@ module tb_ingress_ecc (
     alloc_enable        = '0;
     report_valid        = '0;
     report_data         = '0;
+    bank_swap           = '0;
     sla_copy_valid      = 1'b0;
     sla_copy_alloc      = '0;
     sla_copy_onu        = '0;
@@ -1106,17 +1108,22 @@ module tb_ingress_ecc (
 
     // After a frame start to count 1, a hint of allocation 5 belongs to the
     // next cutoff, in slot 1, at word {port 0, slot 1, alloc 5}. Allocation 6
-    // has no hint, so its bad word is neither used nor counted.
+    // has no hint, so its bad word is neither used nor counted. The window of
+    // allocation 5 comes with a copy that ends before the hint.
     step(4);
     frame_status[0].frame_start = 1'b1;
     frame_status[0].count       = 16'd1;
     step();
     frame_status[0].frame_start = 1'b0;
     step(8);
+    bank_swap[0] = 1'b1;
+    step();
+    bank_swap[0]  = 1'b0;
     lc_copy_valid = 1'b1;
     lc_copy_alloc = ALLOC_W'(5);
     step();
-    lc_copy_valid   = 1'b0;
+    lc_copy_valid = 1'b0;
+    copy_onu(ALLOCS - 1, 0);
     hint_valid      = 1'b1;
     hint_data       = '0;
     hint_data.alloc = ALLOC_W'(5);
