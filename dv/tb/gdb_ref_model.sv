@@ -1050,6 +1050,8 @@ class gdb_ref_model;
     return limit;
   endfunction
 
+  // The model applies a result in its acceptance cycle, and the block writes
+  // it in the cycle after, which still counts as in progress at a cutoff
   function void apply_ranging(int p);
     gdb_ref_port state;
     longint      limit;
@@ -1058,6 +1060,7 @@ class gdb_ref_model;
     limit = eqd_limit(p);
     state.ranging_active = 0;
     state.ranging_received = 0;
+    state.ranging_written = now + 1;
     if (state.ranging_delay <= limit) begin
       state.live[state.ranging_onu].eqd = EQD_W'(state.ranging_delay);
       state.live[state.ranging_onu].ranged = 1;
@@ -1072,10 +1075,15 @@ class gdb_ref_model;
     end
   endfunction
 
-  // The hint belongs to the first cutoff after its acceptance cycle
+  // The hint belongs to the first cutoff after its acceptance cycle. The
+  // check runs ahead of the strobes of its cycle, so cutoff_in_frame is still
+  // that of the acceptance cycle. A hint of the next frame's cutoff, or one
+  // checked from the swap pulse to the last SLA copy word, is stored without
+  // the window check.
   function void check_hint(gdb_ref_event_t event_item);
     hint_t       word;
     gdb_ref_port state;
+    bit          window_check;
     word = hint_t'(event_item.data);
     if (word.reserved_high != 0 || word.reserved_low != 0 || word.port >= num_ports ||
         word.alloc >= allocs) begin
@@ -1085,7 +1093,8 @@ class gdb_ref_model;
       return;
     end
     state = port[word.port];
-    if (!state.lc_bit[word.alloc]) begin
+    window_check = !state.cutoff_in_frame && !state.copying;
+    if (window_check && !state.lc_bit[word.alloc]) begin
       state.pulse_event(EVENT_HINT_DROPPED);
       return;
     end
@@ -1496,7 +1505,8 @@ class gdb_ref_model;
     else if (state.discovery_count + 1 < tables.cfg.discovery_period) state.discovery_count++;
     else state.discovery_count = 0;
     item.serial_open   = discovery;
-    item.ranging_taken = discovery && state.ranging_queue.size() > 0 && !state.ranging_active;
+    item.ranging_taken = discovery && state.ranging_queue.size() > 0 && !state.ranging_active &&
+        state.ranging_written < t;
     item.ranging_onu   = item.ranging_taken ? state.ranging_queue[0] : 0;
 
     // Walk with entitlements

@@ -64,8 +64,8 @@ class gdb_ref_port;
   bit                                  copy_monitored      [];
   bit                                  lc_bit              [];
 
-  // The port's SLA copy runs from its swap to its last word, and the FIFO
-  // and the sweep wait for it
+  // The port's SLA copy runs from its swap to its last word. The FIFO and
+  // the sweep wait for it, and hints checked in it skip the window check.
   bit                                  copying;
 
   // Hints for the next cutoff, and those latched at the last one
@@ -85,6 +85,7 @@ class gdb_ref_port;
   bit                                  ranging_waiting;
   int unsigned                         ranging_delay;
   bit                                  ranging_timeout_due;
+  longint                              ranging_written;
 
   // Freeze of the ingress, the words and sweeps in the FIFO, the last cycle
   // of a running sweep, and the usage events held while the Gather phase
@@ -259,6 +260,7 @@ class gdb_ref_port;
     ranging_waiting = 0;
     ranging_delay = 0;
     ranging_timeout_due = 0;
+    ranging_written = -1;
     frozen = 0;
     copying = 0;
     held.delete();

@@ -18,6 +18,7 @@ package gdb_tests_pkg;
   `include "test_shadow_write_during_commit.svh"
   `include "test_report_after_cutoff.svh"
   `include "test_hint_cutoff.svh"
+  `include "test_hint_copy.svh"
   `include "test_fallback_missed_deadline.svh"
   `include "test_deadline_four_queued_solves.svh"
   `include "test_wake_in_discovery_frame.svh"
@@ -63,6 +64,7 @@ package gdb_tests_pkg;
   `include "test_burst_event_onu_range.svh"
   `include "test_burst_event_onu_out_of_range.svh"
   `include "test_ranging_limit_during_commit.svh"
+  `include "test_ranging_cutoff.svh"
   `include "test_stream_stalls.svh"
   `include "test_table_read_at_copy_end.svh"
   `include "test_list_entries_exhausted.svh"
@@ -103,6 +105,7 @@ package gdb_tests_pkg;
     test_shadow_write_during_commit    shadow_write_during_commit;
     test_report_after_cutoff           report_after_cutoff;
     test_hint_cutoff                   hint_cutoff;
+    test_hint_copy                     hint_copy;
     test_fallback_missed_deadline      fallback_missed_deadline;
     test_deadline_four_queued_solves   deadline_four_queued_solves;
     test_wake_in_discovery_frame       wake_in_discovery_frame;
@@ -148,6 +151,7 @@ package gdb_tests_pkg;
     test_burst_event_onu_range         burst_event_onu_range;
     test_burst_event_onu_out_of_range  burst_event_onu_out_of_range;
     test_ranging_limit_during_commit   ranging_limit_during_commit;
+    test_ranging_cutoff                ranging_cutoff;
     test_stream_stalls                 stream_stalls;
     test_table_read_at_copy_end        table_read_at_copy_end;
     test_list_entries_exhausted        list_entries_exhausted;
@@ -203,6 +207,10 @@ package gdb_tests_pkg;
       "test_hint_cutoff": begin
         hint_cutoff = new();
         return hint_cutoff;
+      end
+      "test_hint_copy": begin
+        hint_copy = new();
+        return hint_copy;
       end
       "test_fallback_missed_deadline": begin
         fallback_missed_deadline = new();
@@ -383,6 +391,10 @@ package gdb_tests_pkg;
       "test_ranging_limit_during_commit": begin
         ranging_limit_during_commit = new();
         return ranging_limit_during_commit;
+      end
+      "test_ranging_cutoff": begin
+        ranging_cutoff = new();
+        return ranging_cutoff;
       end
       "test_stream_stalls": begin
         stream_stalls = new();

@@ -1180,20 +1180,21 @@ module tb_ref_model;
     };
     model.commit(0, moved, frame_cycle(1, 10));
 
-    // Accepted before the copy of entry 160 (cycle s + 164), applied after it
-    model.report(0, make_report(160, 40, 0), frame_cycle(2, 10));
-    run_to(model, frame_cycle(2, 20));
-    check(!model.port[0].linked[160], "copy: report waits for the copy");
-    check(model.port[0].copying && model.port[0].sweep_pending(), "copy: sweep waits for the copy");
-
-    // Checked in s + 4, before window 0 is copied: dropped. Checked in s + 5: stored.
+    // Checked in s + 4, before window 0 is copied but in the copy: stored
+    // without the check
     word = '0;
     word.alloc = 210;
     word.words = 20;
     model.hint(word, frame_cycle(2, 3));
     run_to(model, frame_cycle(2, 4));
-    check(!model.port[0].hint_stored[210], "copy: hint before the window copy dropped");
-    model.hint(word, frame_cycle(2, 4));
+    check(model.port[0].hint_stored[210] && model.expected_event_total(0, EVENT_HINT_DROPPED) == 0,
+          "copy: hint before the window copy stored without the check");
+
+    // Accepted before the copy of entry 160 (cycle s + 164), applied after it
+    model.report(0, make_report(160, 40, 0), frame_cycle(2, 10));
+    run_to(model, frame_cycle(2, 20));
+    check(!model.port[0].linked[160], "copy: report waits for the copy");
+    check(model.port[0].copying && model.port[0].sweep_pending(), "copy: sweep waits for the copy");
 
     // The cutoff at position 50 comes before the copy ends, and its walk
     // waits for the sweep and the report, which take ONU 2. The window gets
@@ -1432,6 +1433,91 @@ module tb_ref_model;
     expected.delete();
     expected.push_back(window_grant(210, 1, 380, 22, 3, 0));
     expect_list(model, expected, 0, 3, "hint edges, frame 3");
+  endfunction
+
+  // Hints around a swap at the start of frame 2, s = frame_cycle(2, 0), with
+  // the cutoff at position 700 and the last SLA copy word in cycle s + 515.
+  // 210 has a latency-critical window in both banks, 220 only in the new one
+  // and 230 in neither.
+  function automatic void test_hint_copy();
+    gdb_ref_tables tables;
+    gdb_ref_tables moved;
+    gdb_ref_model  model;
+    grant_t        expected   [$];
+    hint_t         word;
+    longint        swap_cycle;
+    tables = base_tables();
+    tables.cfg.cutoff = 700;
+    tables.sla[210] = make_sla(1, 0, 1, 0, 0, 0, 0, 0);
+    tables.sla[220] = make_sla(3, 0, 1, 0, 0, 0, 0, 0);
+    tables.sla[230] = make_sla(4, 0, 1, 0, 0, 0, 0, 0);
+    tables.window[0] = '{
+        enable: 1,
+        kind: WINDOW_LC,
+        alloc: 210,
+        onu: 1,
+        start: 300,
+        size: 100,
+        default: 0
+    };
+    model = new_model(tables);
+    moved = tables.copy();
+    moved.window[1] = '{
+        enable: 1,
+        kind: WINDOW_LC,
+        alloc: 220,
+        onu: 3,
+        start: 500,
+        size: 100,
+        default: 0
+    };
+    model.commit(0, moved, frame_cycle(1, 10));
+    swap_cycle = frame_cycle(2, 0);
+
+    // Checked before the cutoff against the old bank: dropped and counted
+    word = '0;
+    word.alloc = 230;
+    word.words = 10;
+    model.hint(word, frame_cycle(1, 100));
+
+    // From the cutoff cycle on a hint belongs to the swap frame's cutoff
+    word.alloc = 220;
+    word.words = 33;
+    model.hint(word, frame_cycle(1, 700));
+    run_to(model, frame_cycle(1, 701));
+    check_value(model.expected_event_total(0, EVENT_HINT_DROPPED), 1,
+                "hint copy: checked hint without a window dropped");
+    check(model.port[0].hint_stored[220] && model.port[0].hint_store[220] == 33,
+          "hint copy: hint of the next cutoff stored without the check");
+    run_to(model, frame_cycle(1, DEADLINE));
+    expect_no_list(model, "hint copy, frame 2");
+
+    // Checked in the frame start cycle before the pulse, and in the pulse cycle
+    word.words = 44;
+    model.hint(word, swap_cycle - 1);
+    word.alloc = 210;
+    word.words = 55;
+    model.hint(word, swap_cycle);
+
+    // Checked in the last SLA copy word's cycle, then in the cycle after it
+    word.alloc = 230;
+    word.words = 20;
+    model.hint(word, swap_cycle + 514);
+    model.hint(word, swap_cycle + 515);
+    run_to(model, swap_cycle + 514);
+    check(model.port[0].copying, "hint copy: copy runs to the last SLA word");
+    run_to(model, swap_cycle + 515);
+    check(model.port[0].hint_stored[230] && model.expected_event_total(0, EVENT_HINT_DROPPED) == 1,
+          "hint copy: hint checked in the last copy word's cycle stored without the check");
+    run_to(model, swap_cycle + 516);
+    check_value(model.expected_event_total(0, EVENT_HINT_DROPPED), 2,
+                "hint copy: hint checked after the copy dropped");
+
+    // 210: r = 310, start 310 + 100 - 30 = 380. 220: r = 510, start 510 + 100 - 20 = 590.
+    run_to(model, frame_cycle(2, DEADLINE));
+    expected.push_back(window_grant(210, 1, 380, 55, 3, 0));
+    expected.push_back(window_grant(220, 3, 590, 44, 3, 0));
+    expect_list(model, expected, 0, 3, "hint copy, swap frame");
   endfunction
 
   // Activations held by a freeze are offered lowest index first
@@ -2237,12 +2323,14 @@ module tb_ref_model;
     // Well formed but unused: usage of a reporting allocation
     model.burst_event(0, make_event(EVENT_USAGE, 2, 2, 10, 20, 5), frame_cycle(2, 111));
     // Malformed report and hint, and a hint without a latency-critical window
+    // before the cutoff. The one after the cutoff is stored without the check.
     bad = make_report(20, 5, 2);
     bad.reserved = 1;
     model.report(0, bad, frame_cycle(2, 112));
     word = '0;
     word.alloc = 20;
     word.words = 10;
+    model.hint(word, frame_cycle(2, CUTOFF - 10));
     model.hint(word, frame_cycle(2, 113));
     word.reserved_low = 1;
     model.hint(word, frame_cycle(2, 114));
@@ -2749,6 +2837,7 @@ module tb_ref_model;
     test_copy();
     test_swap_sweep();
     test_hint_edges();
+    test_hint_copy();
     test_activation_order();
     test_activation_release();
     test_freeze_end();
