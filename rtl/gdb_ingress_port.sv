@@ -36,6 +36,7 @@ module gdb_ingress_port
     output logic                         o_walk_valid,
     output walk_entry_t                  o_walk_entry,
     output logic                         o_walk_empty,
+    output logic                         o_cut_applied,
     input  logic                         i_decision_valid,
     input  walk_decision_t               i_decision,
     input  logic                         i_writeback_valid,
@@ -141,13 +142,17 @@ module gdb_ingress_port
   logic [COUNT_W-1:0] sweep_ahead_r;
   logic [  SFC_W-1:0] sweep_count_r;
   logic               sweep_pre_cut_r;
+  logic               freeze_end;
   logic               sweep_running;
   logic               sweep_start;
   logic               rebuild_start;
+  logic               rebuild_running;
+  logic               rebuild_insert_r;
   logic               rebuild_active;
   logic [COUNT_W-1:0] words_before;
 
   assign words_before = fifo_count - COUNT_W'(fifo_pop);
+  assign freeze_end   = frozen_r && busy_seen_r && !i_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,7 +177,7 @@ module gdb_ingress_port
         if (frozen_r && i_busy) begin
           busy_seen_r <= 1'b1;
         end
-        if (frozen_r && busy_seen_r && !i_busy) begin
+        if (freeze_end) begin
           frozen_r    <= 1'b0;
           busy_seen_r <= 1'b0;
         end
@@ -397,6 +402,9 @@ module gdb_ingress_port
   // Walk
   // ===========================================================================
 
+  logic                     cut_ready;
+  logic                     cut_applied_r;
+  logic                     cut_applied;
   logic                     walk_request_r;
   logic                     walk_active_r;
   logic                     walk_begin;
@@ -415,9 +423,29 @@ module gdb_ingress_port
   pending_t                 decided;
   logic                     walking;
 
-  assign walk_begin = walk_request_r && frozen_r && (cut_ahead_r == '0) && !sweep_running
-                      && !(sweep_pending_r && sweep_pre_cut_r) && !b_valid_r && !walk_active_r
-                      && !rebuild_active;
+  // Words and sweep before the cutoff applied. The terms are flops only, to
+  // keep the list's error decode off the solver's start path, so the first
+  // cycle of a rebuild is left out. A rebuild starts only after a walk, never
+  // before the level rises (a_rebuild_after_cut).
+  assign cut_ready = frozen_r && (cut_ahead_r == '0) && !sweep_running
+                     && !(sweep_pending_r && sweep_pre_cut_r) && !b_valid_r && !rebuild_running
+                     && !rebuild_insert_r;
+
+  // Held until the freeze ends, so a later rebuild or write-back word does
+  // not drop it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_applied_r <= 1'b0;
+    end else if (i_frame_status.cutoff || freeze_end) begin
+      cut_applied_r <= 1'b0;
+    end else if (cut_ready) begin
+      cut_applied_r <= 1'b1;
+    end
+  end
+
+  assign cut_applied   = cut_applied_r || cut_ready;
+  assign o_cut_applied = cut_applied;
+  assign walk_begin    = walk_request_r && cut_applied && !walk_active_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -537,8 +565,6 @@ module gdb_ingress_port
 
   // A rebuild visit reads the ONU copy and links in the next cycle, beside
   // any write-back word in stage B.
-  logic               rebuild_running;
-  logic               rebuild_insert_r;
   logic [ALLOC_W-1:0] rebuild_alloc_r;
 
   always_ff @(posedge i_clk) begin
@@ -722,7 +748,8 @@ module gdb_ingress_port
                     || (((sweep_pending_r && (!frozen_r || sweep_pre_cut_r)) || sweep_running)
                         && !copy_hold)
                     || i_frame_status.frame_start || i_frame_status.cutoff
-                    || (frozen_r && (i_busy != busy_seen_r)) || i_sla_copy_valid
+                    || (frozen_r && (i_busy != busy_seen_r)) || (cut_ready && !cut_applied_r)
+                    || i_sla_copy_valid
                     || i_walk_start || walk_begin || walk_active_r || walking
                     || entry_valid_r || empty_r[0] || empty_r[1]
                     || i_writeback_valid || (i_rotation_valid && o_rotation_ready)
@@ -769,6 +796,24 @@ module gdb_ingress_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    fifo_pop && frozen_r |-> (cut_ahead_r != '0))
   else $error("gdb_ingress_port: word applied past the cutoff during the freeze");
+
+  a_cut_applied_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_applied |-> frozen_r)
+  else $error("gdb_ingress_port: cut applied outside a freeze");
+
+  a_no_write_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_written_valid |-> !cut_applied)
+  else $error("gdb_ingress_port: report written after the cut was applied");
+
+  a_rebuild_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rebuild_start && frozen_r |-> cut_applied)
+  else $error("gdb_ingress_port: rebuild started before the words before the cutoff were applied");
+
+  a_walk_begin_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   walk_begin |-> !b_valid_r && !sweep_running && !rebuild_active)
+  else $error("gdb_ingress_port: walk began beside a word, a sweep or a rebuild");
 
   a_walk_no_stage_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_read |-> !a_proceed && !b_valid_r)

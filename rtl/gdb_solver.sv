@@ -46,6 +46,7 @@ module gdb_solver
     input  logic                                            i_walk_valid,
     input  walk_entry_t                                     i_walk_entry,
     input  logic                                            i_walk_empty,
+    input  logic           [       PORTS-1:0]               i_cut_applied,
     output logic                                            o_decision_valid,
     output walk_decision_t                                  o_decision,
     output logic                                            o_writeback_valid,
@@ -240,9 +241,11 @@ module gdb_solver
 
   assign head_valid = (queue_count_r != '0);
   assign head_port = queue_r[0];
-  // The walk waits for the monitor's estimates of the port to settle
+  // The solve waits for the monitor's estimates of the port to settle, and
+  // for the ingress to apply the words before the cutoff, whose wakes the
+  // placer's window walk reads
   assign start = (state_r == SOLVE_IDLE) && head_valid && capacity_ready[head_port]
-      && i_settled[head_port] && !abandon_queued[head_port];
+      && i_settled[head_port] && i_cut_applied[head_port] && !abandon_queued[head_port];
 
   always_comb begin
     for (int slot = 0; slot < PORTS; slot++) begin

@@ -166,6 +166,7 @@ module gdb_top
   logic                                                        walk_valid;
   walk_entry_t                                                 walk_entry;
   logic                                                        walk_empty;
+  logic           [              P-1:0]                        cut_applied;
   logic                                                        writeback_ready;
   logic                                                        rotation_ready;
   logic           [         WORD_W-1:0]                        hint_words;
@@ -696,6 +697,7 @@ module gdb_top
       .o_walk_valid        (walk_valid),
       .o_walk_entry        (walk_entry),
       .o_walk_empty        (walk_empty),
+      .o_cut_applied       (cut_applied),
       .i_decision_valid    (decision_valid),
       .i_decision          (decision),
       .i_writeback_valid   (writeback_valid),
@@ -849,6 +851,7 @@ module gdb_top
       .i_walk_valid        (walk_valid),
       .i_walk_entry        (walk_entry),
       .i_walk_empty        (walk_empty),
+      .i_cut_applied       (cut_applied),
       .o_decision_valid    (decision_valid),
       .o_decision          (decision),
       .o_writeback_valid   (writeback_valid),

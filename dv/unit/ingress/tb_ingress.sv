@@ -113,6 +113,7 @@ module tb_ingress;
   logic                                     walk_valid;
   walk_entry_t                              walk_entry;
   logic                                     walk_empty;
+  logic           [  PORTS-1:0]             cut_applied;
   logic                                     decision_valid;
   walk_decision_t                           decision;
   logic                                     writeback_valid;
@@ -202,6 +203,7 @@ module tb_ingress;
       .o_walk_valid        (walk_valid),
       .o_walk_entry        (walk_entry),
       .o_walk_empty        (walk_empty),
+      .o_cut_applied       (cut_applied),
       .i_decision_valid    (decision_valid),
       .i_decision          (decision),
       .i_writeback_valid   (writeback_valid),
@@ -383,6 +385,59 @@ module tb_ingress;
       if (rst_n && dut.g_port[port].u_port.u_poll.idle_cycle) begin
         seen_sweep_idle[port] <= seen_sweep_idle[port] + 1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Cut applied
+  // ===========================================================================
+
+  // The freeze runs from the cycle after a cutoff through the first cycle in
+  // which busy is low again. The level is low outside it, stays up once
+  // risen, and never meets a written report, so every wake of a word before
+  // the cutoff comes first. The model's check that those reports are all
+  // written sits with its written-report queue.
+  logic [ PORTS-1:0] cut_frozen_r;
+  logic [ PORTS-1:0] cut_busy_seen_r;
+  logic [ PORTS-1:0] cut_applied_r;
+  logic [PORT_W-1:0] cut_walk_port_r;
+  int                seen_cut_rises;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cut_frozen_r    <= '0;
+      cut_busy_seen_r <= '0;
+      cut_applied_r   <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (!cut_frozen_r[port]) begin
+          check(!cut_applied[port], $sformatf("port %0d cut applied outside a freeze", port));
+        end else if (cut_applied_r[port]) begin
+          check(cut_applied[port], $sformatf("port %0d cut applied fell in the freeze", port));
+        end
+        if (written_valid[port]) begin
+          check(!cut_applied[port], $sformatf("port %0d report written after its cut", port));
+        end
+        seen_cut_rises += (cut_applied[port] && !cut_applied_r[port]);
+
+        if (frame_status[port].cutoff) begin
+          cut_frozen_r[port]    <= 1'b1;
+          cut_busy_seen_r[port] <= busy[port];
+        end else if (cut_frozen_r[port] && cut_busy_seen_r[port] && !busy[port]) begin
+          cut_frozen_r[port]    <= 1'b0;
+          cut_busy_seen_r[port] <= 1'b0;
+        end else if (cut_frozen_r[port] && busy[port]) begin
+          cut_busy_seen_r[port] <= 1'b1;
+        end
+      end
+      if (walk_valid || walk_empty) begin
+        check(cut_applied[cut_walk_port_r], $sformatf(
+              "port %0d walks before its cut is applied", cut_walk_port_r));
+      end
+      cut_applied_r <= cut_applied;
+    end
+    if (walk_start) begin
+      cut_walk_port_r <= walk_start_port;
     end
   end
 
@@ -893,6 +948,15 @@ module tb_ingress;
             void'(written_expect[port].pop_front());
           end
         end
+        // Reports accepted before the cutoff are all written once its cut is
+        // applied
+        if (frozen[port] && cut_applied[port]) begin
+          check(written_expect[port].size() == 0, $sformatf(
+                "port %0d cut applied with %0d reports before the cutoff unwritten",
+                port,
+                written_expect[port].size()
+                ));
+        end
       end
       if (activate_valid && activate_ready) begin
         word = '{
@@ -1384,6 +1448,8 @@ module tb_ingress;
             seen_hints, seen_hint_copy, seen_hint_swap, seen_hint_in_copy, seen_hint_after_cutoff,
             seen_idle, seen_asleep,
             seen_sweep_idle.sum());
+        check(seen_cut_rises != 0, "no cut applied rose");
+        $display("tb_ingress: cut applied rose %0d times", seen_cut_rises);
         check(ecc_done, "SECDED checks did not finish");
         passed += ecc_passed;
         failed += ecc_failed;

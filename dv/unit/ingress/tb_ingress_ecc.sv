@@ -163,6 +163,7 @@ module tb_ingress_ecc (
       .o_walk_valid        (walk_valid),
       .o_walk_entry        (walk_entry),
       .o_walk_empty        (walk_empty),
+      .o_cut_applied       (),
       .i_decision_valid    (decision_valid),
       .i_decision          (decision),
       .i_writeback_valid   (writeback_valid),

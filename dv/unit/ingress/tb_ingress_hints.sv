@@ -103,6 +103,7 @@ module tb_ingress_hints (
       .o_walk_valid        (),
       .o_walk_entry        (),
       .o_walk_empty        (),
+      .o_cut_applied       (),
       .i_decision_valid    (1'b0),
       .i_decision          ('0),
       .i_writeback_valid   (1'b0),

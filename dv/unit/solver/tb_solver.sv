@@ -605,6 +605,7 @@ module tb_solver;
   logic           [ WORD_W-1:0]                        phase_read_free;
   logic           [        7:0]                        phase_read_slots;
   logic           [      P-1:0]                        settled;
+  logic           [      P-1:0]                        cut_applied;
   logic                                                onu_read_valid;
   logic           [ PORT_W-1:0]                        onu_read_port;
   logic           [  ONU_W-1:0]                        onu_read_index;
@@ -710,6 +711,7 @@ module tb_solver;
       .i_walk_valid        (walk_valid),
       .i_walk_entry        (walk_entry),
       .i_walk_empty        (walk_empty),
+      .i_cut_applied       (cut_applied),
       .o_decision_valid    (decision_valid),
       .o_decision          (decision),
       .o_writeback_valid   (writeback_valid),
@@ -895,6 +897,56 @@ module tb_solver;
     if (rst_n && estimate_valid && !settled[estimate_port]) begin
       $error("tb_solver: estimate of port %0d read before the monitor settled", estimate_port);
       settle_errors++;
+    end
+  end
+
+  // Report ingress, frozen from the cycle after each cutoff until busy
+  // falls, with the words before the cutoff applied a random number of
+  // cycles into the freeze. A directed test holds the level low.
+  int unsigned         cut_left        [P];
+  int unsigned         cut_max;
+  logic        [P-1:0] cut_frozen_r;
+  logic        [P-1:0] cut_hold;
+  int unsigned         cut_errors;
+  int unsigned         cut_wait_cycles;
+
+  initial begin
+    cut_errors      = 0;
+    cut_wait_cycles = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      if (!rst_n) begin
+        cut_frozen_r[p] <= 1'b0;
+        cut_left[p]     <= 0;
+      end else if (u_dut.cutoff[p]) begin
+        cut_frozen_r[p] <= 1'b1;
+        cut_left[p]     <= $urandom % (cut_max + 1);
+      end else begin
+        if (!busy[p]) cut_frozen_r[p] <= 1'b0;
+        if (cut_left[p] != 0) cut_left[p] <= cut_left[p] - 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      cut_applied[p] = cut_frozen_r[p] && (cut_left[p] == 0) && !cut_hold[p];
+    end
+  end
+
+  // Every start needs the level, and cycles in which nothing else held the
+  // head port back are counted
+  always @(posedge clk) begin
+    if (rst_n && walk_start && !cut_applied[walk_port]) begin
+      $error("tb_solver: solve of port %0d started before its cut was applied", walk_port);
+      cut_errors++;
+    end
+    if (rst_n && (u_dut.state_r == u_dut.SOLVE_IDLE) && u_dut.head_valid
+        && u_dut.capacity_ready[u_dut.head_port] && settled[u_dut.head_port]
+        && !u_dut.abandon_queued[u_dut.head_port] && !cut_applied[u_dut.head_port]) begin
+      cut_wait_cycles++;
     end
   end
 
@@ -1402,6 +1454,46 @@ module tb_solver;
           && walk_log[3] == 2,
         "queue serves cutoff order, then port order");
     for (int p = 0; p < P; p++) setup[p].count++;
+  endtask
+
+  // Port 0 is held for CUT_HOLD cycles after its cutoff and port 1 queues
+  // behind it. Each starts in the cycle its level rises, and port 1 waits
+  // for its own level after port 0's solve.
+  localparam int unsigned CUT_HOLD = 60;
+
+  task automatic test_cut_wait();
+    solve_result expected[P];
+    int unsigned offset  [P];
+    int unsigned waited;
+    offset = '{0, 0, 0, 0};
+    for (int p = 0; p < 2; p++) begin
+      random_setup(p, 6, 3, 0);
+      expected[p] = solver_model::compute(setup[p]);
+    end
+    clear_log();
+    cut_hold <= 4'b0011;
+    cutoffs(4'b0011, offset);
+    repeat (CUT_HOLD) @(posedge clk);
+    check(walk_log.size() == 0 && busy[1:0] == 2'b11, "no solve starts while its cut is held");
+
+    cut_hold[0] <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(walk_log.size() == 1 && walk_log[0] == 0, "port 0 starts in the cycle of its release");
+
+    waited = 0;
+    while (busy[0] && (waited < WATCHDOG)) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (CUT_HOLD) @(posedge clk);
+    check(walk_log.size() == 1 && busy[1], "port 1 waits for its own cut after port 0's solve");
+
+    cut_hold[1] <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(walk_log.size() == 2 && walk_log[1] == 1, "port 1 starts in the cycle of its release");
+    wait_idle("cut wait");
+    for (int p = 0; p < 2; p++) compare(p, expected[p], 0, "cut wait");
+    for (int p = 0; p < 2; p++) setup[p].count++;
   endtask
 
   task automatic test_random(int rounds, int onus, int max_allocs, bit stress);
@@ -1987,6 +2079,8 @@ module tb_solver;
     list_delay_max = 30;
     walk_gap_percent = 0;
     settle_max = 35;
+    cut_max = 20;
+    cut_hold = '0;
     cutoff_now = '0;
     in_sync = '1;
     abandon = '0;
@@ -2001,6 +2095,7 @@ module tb_solver;
     test_examples();
     test_empty();
     test_queue_order();
+    test_cut_wait();
     test_random(40, 10, 4, 0);
     walk_gap_percent = 20;
     ready_percent = 40;
@@ -2038,6 +2133,9 @@ module tb_solver;
           "%0d phase reads of the wrong frame or outside the frame", phase_errors));
     check(settle_errors == 0, $sformatf(
           "%0d estimate reads before the monitor settled", settle_errors));
+    check(cut_errors == 0, $sformatf("%0d solves started before their cut", cut_errors));
+    check(cut_wait_cycles > 0, "no solve waited for its cut alone");
+    $display("tb_solver: %0d cycles of a ready head port waiting for its cut", cut_wait_cycles);
     check(estimate_use_errors == 0, $sformatf(
           "%0d estimate use flags differ from the walked entries", estimate_use_errors));
     check(estimate_unused > 0, "lookups whose estimate is not taken were made");
