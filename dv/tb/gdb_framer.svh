@@ -27,7 +27,9 @@ class gdb_framer;
   int unsigned report_latency = 8;
   report_t report_queue[$];
   longint report_due[$];
+  longint report_last[$];  // last tick at which a word may be taken
   longint reports_sent;
+  longint reports_dropped;
   longint report_stall_cycles;
 
   function new(int unsigned port_index, virtual gdb_port_if port_bus, virtual gdb_sys_if sys_bus,
@@ -64,14 +66,29 @@ class gdb_framer;
   endfunction
 
   // Any word, malformed ones included
-  function void queue_report_word(report_t word, longint due_tick);
+  function void queue_report_word(report_t word, longint due_tick,
+                                  longint last_tick = longint'(64'h7FFF_FFFF_FFFF_FFFF));
     report_queue.push_back(word);
     report_due.push_back(due_tick);
+    report_last.push_back(last_tick);
+  endfunction
+
+  // A word that is dropped unsent when it could only be taken after
+  // last_tick. A word already offered is held until it is taken.
+  function void queue_report_until(int unsigned alloc, logic [OCC_W-1:0] occupancy,
+                                   logic [TAG_W-1:0] tag, longint due_tick, longint last_tick);
+    report_t word;
+    word           = '0;
+    word.alloc     = ALLOC_W'(alloc);
+    word.rx_tag    = tag;
+    word.occupancy = occupancy;
+    queue_report_word(word, due_tick, last_tick);
   endfunction
 
   function void clear_reports();
     report_queue.delete();
     report_due.delete();
+    report_last.delete();
   endfunction
 
   task run();
@@ -147,10 +164,17 @@ class gdb_framer;
       if (bus.report_valid && bus.report_ready && sys.rst_n) begin
         void'(report_queue.pop_front());
         void'(report_due.pop_front());
+        void'(report_last.pop_front());
         reports_sent++;
         bus.report_valid <= 1'b0;
       end
       if (!bus.report_valid || (bus.report_ready && sys.rst_n)) begin
+        while (report_queue.size() != 0 && report_last[0] < tick() + 1) begin
+          void'(report_queue.pop_front());
+          void'(report_due.pop_front());
+          void'(report_last.pop_front());
+          reports_dropped++;
+        end
         if (report_queue.size() != 0 && report_due[0] <= tick() + 1 && $urandom_range(
                 99
             ) >= report_gap_pct) begin

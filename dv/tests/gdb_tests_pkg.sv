@@ -58,6 +58,7 @@ package gdb_tests_pkg;
   `include "test_wake_report_discovery_frame.svh"
   `include "test_supervision_populations.svh"
   `include "test_wake_during_copy.svh"
+  `include "test_wake_cutoff_backlog.svh"
   `include "test_power_write_after_copy.svh"
   `include "test_supervisor_settings_at_commit.svh"
   `include "test_supervisor_port_disable.svh"
@@ -145,6 +146,7 @@ package gdb_tests_pkg;
     test_wake_report_discovery_frame   wake_report_discovery_frame;
     test_supervision_populations       supervision_populations;
     test_wake_during_copy              wake_during_copy;
+    test_wake_cutoff_backlog           wake_cutoff_backlog;
     test_power_write_after_copy        power_write_after_copy;
     test_supervisor_settings_at_commit supervisor_settings_at_commit;
     test_supervisor_port_disable       supervisor_port_disable;
@@ -367,6 +369,10 @@ package gdb_tests_pkg;
       "test_wake_during_copy": begin
         wake_during_copy = new();
         return wake_during_copy;
+      end
+      "test_wake_cutoff_backlog": begin
+        wake_cutoff_backlog = new();
+        return wake_cutoff_backlog;
       end
       "test_power_write_after_copy": begin
         power_write_after_copy = new();
