@@ -5,8 +5,8 @@ The architecture was reviewed twice before its RTL was written, and each
 later change of the architecture (the solve sequence, the table storage
 and the SECDED code) once before its RTL, by reviewers who had no part in
 it and worked from the requirements and the written design alone. The
-cutoff rule of section 7 was reviewed in the same way while its one-line
-RTL change was made. Each review worked concrete
+cutoff rule of section 7 and the hint and live-write rules of section 8
+were reviewed in the same way while their RTL changes were made. Each review worked concrete
 cases through the design and recomputed its budgets, and reported only
 faults it could show with a failing case. Each fault was fixed in the
 specification, or the table gives the reason for no change. The column
@@ -356,7 +356,7 @@ port's copy while the ports behind it waited too. The change was reviewed
 by a reviewer who had only the requirements and the changed sections of
 the specification with the sections they cite. The findings, 3 High, 6
 Medium and 3 Low, are listed in the following table. K11 and K12 lie
-outside the change.
+outside the change, and K11 was mended later (section 8).
 
 .. table:: Cutoff rule review
 
@@ -400,9 +400,9 @@ outside the change.
                                                                                  as the outcome should such a solve occur
    K10   Low       Check 1 takes fixed constants, so a build with a frame        Section 6.5 says so. No shipped or test build has such a      Text only
                    shorter than 10,256 words can commit no enabled port          frame
-   K11   High      A hint of a latency-critical allocation that arrives during   Outside this change. No change here, and the README lists it  Not covered
-                   its port's copy, before the cutoff, may be dropped, against
-                   the requirement that a hint before the cutoff is granted in
+   K11   High      A hint of a latency-critical allocation that arrives during   Outside this change. Mended since: section 7.10 skips the     ``test_hint_copy``,
+                   its port's copy, before the cutoff, may be dropped, against   window check of a hint checked during its port's copy         ``tb_ingress_hints``
+                   the requirement that a hint before the cutoff is granted in   (section 8 of this document)
                    the next frame
    K12   Medium    An activation is taken only in a cycle without a report of    Outside this change. No change here, and the README lists it  Not covered
                    its port, and the monitor has one offer for all ports, so a
@@ -418,7 +418,81 @@ and reacquisition, the range of settings that the checks leave, the
 window copy of 491 cycles at one host write in three, and the 6,000-cycle
 budget up to the placer's tail, for aligned and unaligned cutoffs.
 
-8. Budgets
+8. Review of the hint and live-write rules
+------------------------------------------
+
+Two faults were mended together. A hint checked between its port's bank
+swap and its window's copy word found the port's latency-critical bit
+clear and was dropped, and a ranging result accepted in the cycle before a
+cutoff reached the live state only after that cutoff's solve. The window
+check of a hint is now skipped, and the hint stored, for a hint of the next
+frame's cutoff and for one checked during its port's copy (specification,
+section 7.10), and the ranging write port is open in the cutoff cycle
+(section 5.5). The changed sections were reviewed by a reviewer who had
+only the requirements and those sections with the sections they cite.
+Row L14 was found while the RTL was read for the claims of section 5.5.
+The findings are listed in the following table.
+
+.. table:: Hint and live-write review
+
+   ====  ========  ============================================================  ============================================================  ======================================
+   Row   Severity  Failing case                                                  Fix or reason                                                 Covered by
+   ====  ========  ============================================================  ============================================================  ======================================
+   L1    High      A latency-critical or fixed window of an ONU in doze or       No change. The requirements give a sleeping ONU grants only   Not covered
+                   sleep is a placeholder outside the ONU's wake windows, even   in its wake windows, and the host sets the power state. The
+                   with a hint, so the service misses in those frames            README lists it
+   L2    Medium    Section 5.5 named only ``i_solve_busy`` and ``i_live_hold``   Section 5.5 opens the port in the first cycle of              ``tb_regs`` (ranging write in the
+                   as holds, which close the port in the cutoff cycle, and the   ``i_solve_busy`` after a low cycle, and the row of section    cutoff cycle and one cycle later),
+                   row of section 13.7 left out the live hold                    13.7 names the live hold                                      ``test_ranging_cutoff``, assertions
+                                                                                                                                               of ``gdb_regs_live``
+   L3    Medium    A fallback list keeps the latency-critical sizes of the       No change. The fallback reissues the last good list's         Not covered
+                   last good list, so the hints of the abandoned cutoff size     windows with their sizes (section 11.4). The README lists it
+                   no grant
+   L4    Medium    A disabled port in sync would swap at its slot end inside a   No change. A disabled port is out of sync and has no cutoff   Text only
+                   frame, after the check of its hints                           (section 4.4)
+   L5    Medium    The hint-dropped count misses every hint of the next          No change in this mend. Section 7.10 says which hints are     ``tb_ingress_hints``
+                   frame's cutoff and every hint checked during a copy, so it    checked and counted. The README lists it
+                   depends on the timing of a wrong hint
+   L6    Medium    The wake sweep and the discovery flags are formed from the    Section 5.5 says that the sweep reads ``awake`` only, and     ``test_ranging_cutoff`` (a command
+                   cutoff cycle, in which a ranging write can now land           section 13.4 that a ranging applied in the cutoff cycle is    queued behind a result written in the
+                                                                                 in progress for that cutoff's flags                           cutoff cycle waits a discovery frame)
+   L7    Low       Section 8.1 said that a solve reads the value of the end of   Section 8.1 adds the wakes of the reports accepted before     Text only
+                   the cutoff cycle, which leaves out the wakes written later    the cutoff, written before the solve starts
+   L8    Low       A hint checked in its cutoff cycle had no stated outcome      A row of section 7.11 stores and latches it for that cutoff   ``test_hint_cutoff``,
+                                                                                                                                               ``tb_ingress_hints``
+   L9    Low       ``solve_busy`` did not say that it falls when a solve is      No change. A solve is abandoned when its port leaves sync     Not covered
+                   dropped at a sync loss                                        (section 4.4), and ``solve_busy`` falls after an abandon
+                                                                                 (section 8.1). Its rise at an ignored cutoff was not
+                                                                                 examined
+   L10   Low       Section 6.8 let the window words pass SLA entry 511 and also  Section 6.8 lets only the ONU words pass it. The hint module  Assertion ``a_window_word_in_copy`` of
+                   said that they never do, and the end of the skipped check     asserts that no window copy word comes after its port's       the hint module in every simulation.
+                   rests on it                                                   last SLA copy word                                            Not covered: no test loads the copy
+                                                                                                                                               to its bound
+   L11   Low       The row of section 7.11 on a copy word and a hint still said  The row says that such a hint is stored without the check.    Text only
+                   that the hint sees the new bits                               The rows on a copy word and a report, and section 14.2 on a
+                                                                                 report during the copy, stay: the FIFO hold makes them
+                                                                                 unreachable, and they give what the block would do
+   L12   Low       A reset of the ingress alone would clear its bits until the   No change. One reset serves the block, and the receivers are  Text only
+                   next commit                                                   reset with the register unit (section 6.8)
+   L13   Low       A hint accepted while its port is out of sync is stored or    No change. Section 7.10 gives both outcomes, by whether the   Not covered
+                   discarded by whether the last frame in sync had its cutoff    last frame in sync had its cutoff
+   L14   High      The placer's window walk starts with the solve, which could   The solve of a port starts only once the ingress's            ``test_wake_cutoff_backlog``,
+                   start before the ingress had applied a report accepted        ``o_cut_applied`` of the port is high (sections 7.8 and 8.1)  ``tb_solver``
+                   before the cutoff behind five or more words, so a dozing
+                   ONU woken by that report could get a placeholder
+   ====  ========  ============================================================  ============================================================  ======================================
+
+The reviewer recomputed and found sound the skipped check from the frame
+start cycle of a swap frame to the cycle after the last SLA copy word, the
+need to skip the check for every hint of the next frame's cutoff, the copy
+timing of section 6.8 for one port and four in turn, the window copy of 491
+cycles, the ONU words' 589 cycles, a ranging result accepted in the cycle
+before the cutoff and written in the cutoff cycle against the solver's
+first read two or more cycles later, host writes held from the cutoff
+cycle, the limit in force when a commit meets the cutoff, and the live hold
+of at most 650 cycles, which never meets the next cutoff.
+
+9. Budgets
 ----------
 
 The first review recomputed the cycle budget of four coincident solves

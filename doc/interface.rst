@@ -469,7 +469,7 @@ wait longer.
    Shared read port      A read of the ONU or window table also waits in every cycle in which
                          a reader of higher priority takes the read port of its RAM
                          (section 6.11)
-   Live write            A write of the ONU live state of port p waits while ``i_solve_busy``
+   Live write            A host write of the ONU live state of port p waits while ``i_solve_busy``
                          of p is high, which ends at p's deadline at the latest (section 8),
                          and while ``i_live_hold`` of p is high after p's list completion
                          (section 14.2)
@@ -710,12 +710,27 @@ ranging write exceeds it.
 
 Three writers meet on the live state: the host, the discovery unit with
 ranging results (``eqd`` and ``ranged``) and the power coordinator with
-``awake``. Host and ranging writes of port p are held from the cutoff of p
-until p's list is complete or abandoned (``i_solve_busy`` high), and while
-the power coordinator clears the awake flags of p after the list completion
+``awake``. Host writes of port p are held from the cutoff of p until p's
+list is complete or abandoned (``i_solve_busy`` high), ranging writes of p
+from the cycle after the cutoff until then, and both while the power
+coordinator clears the awake flags of p after the list completion
 (``i_live_hold`` high, section 14.2). A held host write gets wait states
 and the ranging write port of p is not ready. Host reads of the live state
 are never held.
+
+A host write takes effect in the cycle in which ``PREADY`` ends it. The
+discovery unit offers a ranging result in the cycle after it accepts the
+result from the burst-event stream (section 13.4), so the ranging write
+port is also open in the cutoff cycle, which is the first cycle in which
+``i_solve_busy`` of p is high after a cycle in which it was low: a result
+accepted in the cycle before the cutoff is written in the cutoff cycle. No
+reader of a solve reads the live state in its cutoff cycle (section 8.1),
+so every host write and ranging result accepted before the cutoff is in
+the value that the solve of that cutoff reads. The wakes of the reports
+accepted before the cutoff are written before the solve starts (section
+8.1), so the solve reads them too. The power coordinator's wake sweep that
+starts at the cutoff reads ``awake`` only, which a ranging write does not
+change (section 14.2).
 
 The power coordinator's awake writes are never held. Its write port is
 ready in every cycle after the initialization sweep, also while the
@@ -1362,7 +1377,7 @@ the window words that follow in the same way (section 6.11). The copy
 also writes the 32 ONU words of the port, which it reads in cycles that
 the commit walk of another port and host writes leave free (section 6.11).
 A copy ends with its last write of an SLA, window or ONU word, which is SLA
-entry 511 unless these reads and writes have delayed the window or ONU
+entry 511 unless these reads and writes have delayed the ONU
 words past it, and the status reads done from the cycle after. Every word of a swap
 comes after the port's ``o_bank_swap`` pulse, so a receiver can clear the
 latency-critical bits of the port at the pulse.
@@ -1946,7 +1961,14 @@ the later sweep runs.
 
 The solver starts the walk of port p with a one-cycle pulse on
 ``i_walk_start`` and ``i_walk_start_port``. The ingress first applies the
-words and the sweep that come before p's cutoff (section 7.5). It then sends
+words and the sweep that come before p's cutoff (section 7.5).
+``o_cut_applied[p]`` is high from the cycle in which p is frozen, no word
+accepted before its cutoff is left in its FIFO or in the stages that
+write a word, no sweep before the cutoff waits or runs and no rebuild
+runs, until the freeze ends. Every wake sent by such a word reaches the
+power coordinator no later than the cycle in which ``o_cut_applied[p]``
+rises. The solver starts a solve of p only while it is high (section 8.1).
+The ingress then sends
 one ``walk_entry_t`` per cycle, with no gaps, from the head ONU to the tail
 ONU and, within each ONU, from the head to the tail of its list. The first
 entry leaves 3 cycles after the start pulse at the earliest. A port with no
@@ -2039,10 +2061,10 @@ the next walk starts at the head that the walk's unlinks left.
 
 The hint stream carries ``hint_t`` words with the handshake of section 3.2.
 ``o_hint_ready`` is high after the initialization sweep, so one hint is
-taken per cycle, and hints are not held by a freeze. A hint is checked in
-the cycle after it is accepted, against the latency-critical bits of that
-cycle, in the order of the following table. Its count pulse comes in the
-same cycle.
+taken per cycle, and hints are not held by a freeze or a copy. A hint is
+checked in the cycle after it is accepted, against the latency-critical
+bits of that cycle (section 7.12), in the order of the following table.
+Its count pulse comes in the same cycle.
 
 .. table:: Hint checks
 
@@ -2052,7 +2074,8 @@ same cycle.
    Reserved bits 15:11 or 63:32 not zero           Dropped    Malformed hints (section 16.1)
    ``port >= NUM_PORTS``                           Dropped    Malformed hints (section 16.1)
    ``alloc >= ALLOCS_PER_PORT``                    Dropped    Malformed hints (section 16.1)
-   No latency-critical window (section 7.12)       Dropped    Hint dropped of the port (section 5)
+   Window check made and no latency-critical       Dropped    Hint dropped of the port (section 5)
+   bit set for the allocation
    Otherwise                                       Stored     None
    ==============================================  =========  =============================================
 
@@ -2061,6 +2084,25 @@ before the cutoff cycle of the current frame belongs to this frame's
 cutoff, and one accepted in the cutoff cycle or later to the next frame's
 cutoff. A later hint of the same allocation for the same cutoff replaces the
 earlier one.
+
+The window check is made only when the bits of the check cycle are those
+of the bank that the hint's solve uses. It is skipped, and the hint stored,
+in two cases:
+
+- the hint belongs to the next frame's cutoff, so a bank swap at the next
+  frame start, or at the end of a commit slot while the port is out of
+  sync, may come before its solve, and
+- the hint's check cycle falls from the cycle of its port's
+  ``o_bank_swap`` pulse up to and including the cycle of the port's last
+  SLA copy word, while the port's latency-critical bits are being copied
+  (section 7.12). A hint accepted in the frame start cycle of a swap frame
+  is checked in the pulse cycle, so it is stored too.
+
+Every hint that arrives before its cutoff and names a latency-critical
+window of the bank that its solve uses is therefore stored. The placer
+sizes only the latency-critical windows of that bank by a hint (section
+10.4), so a hint stored without the check for an allocation that has no
+such window sizes no grant, and it is not counted as dropped.
 
 At the cutoff the hints that belong to it are latched for the solve. The
 placer reads them through ``i_hint_read_valid``, ``i_hint_read_port`` and
@@ -2097,10 +2139,15 @@ in the following table.
                                                         first, the report writes the demand and the mark stays
    Report and decision of one allocation                Cannot meet, because the report is held by the freeze
    Hint and cutoff of its port in one cycle             The hint belongs to the next frame's cutoff
+   Check of a hint in its cutoff cycle                  A hint accepted in the cycle before the cutoff is stored for that
+                                                        cutoff in the cutoff cycle and latched with it
    Hint and placer read of one allocation in one cycle  The read returns the latched hint. The new hint is stored for a
                                                         later cutoff
    Copy word (7.12) and report of one allocation        The report uses the bits as they were before the cycle
-   Window copy word or bank swap and hint               The hint is checked in the next cycle, so it sees the new bits
+   Window copy word or bank swap and hint               A hint checked from the swap pulse up to the port's last SLA copy
+                                                        word is stored without the check (section 7.10). One accepted
+                                                        in the cycle of the last SLA copy word is checked in the next
+                                                        cycle against the complete bits of the new bank
    Write-back words of one allocation back to back      Applied in order, through the same bypass
    Host read and datapath use of a RAM                  The host waits for an idle cycle of the read port
    Scrub slot and any access of a RAM                   The access comes first (section 18.10)
@@ -2123,7 +2170,8 @@ following table.
    =========================  ======================  ======================================================
    ``i_alloc_enable``         [P-1:0][511:0]          ``enable`` of every allocation, active bank
    ``i_alloc_assured``        [P-1:0][511:0]          ``assured_rate`` is not 0, active bank
-   ``i_bank_swap``            [P-1:0]                 Bank swap of p. Clears every latency-critical bit of p
+   ``i_bank_swap``            [P-1:0]                 Bank swap of p. Clears every latency-critical bit of p and
+                                                      starts the copy of p, which ends with p's SLA entry 511
    ``i_sla_copy_valid``       1                       One SLA entry of the new active bank
    ``i_sla_copy_port``        2                       Its port
    ``i_sla_copy_alloc``       9                       Its allocation
@@ -2144,7 +2192,12 @@ copy word (section 7.7). A report or activation that leaves the FIFO
 before the pulse is applied with the ONU and ``reporting`` bit of the old
 bank, and every word and poll link after the copy with those of the new
 bank. This holds for words that a freeze holds across the swap as well.
-Hints are not held and a hint may be dropped during the copy. The walk's
+Hints are not held. Until its window's copy word arrives an allocation's
+latency-critical bit is clear, so the window check of a hint whose check
+cycle falls from the pulse up to the last SLA copy word is skipped and the
+hint is stored (section 7.10). The window words of a copy never pass its
+SLA entry 511 (section 6.8), so in the cycles after the last SLA copy word
+the bits are those of the new bank. The walk's
 ONU check (section 8.3.3) unlinks an allocation linked before the swap
 under an ONU that its new entry does not name, after which it is linked
 again under the right one.
@@ -2210,6 +2263,7 @@ streams are given in the following table. P is ``NUM_PORTS``.
    ``o_walk_valid``             out    1                      Walk entry valid
    ``o_walk_entry``             out    ``walk_entry_t``       Walk entry
    ``o_walk_empty``             out    1                      The port has no linked allocation
+   ``o_cut_applied``            out    [P-1:0]                The words before the port's cutoff are applied (section 7.8)
    ``i_decision_valid``         in     1                      Decision valid
    ``i_decision``               in     ``walk_decision_t``     Decision
    ``i_writeback_valid``        in     1                      Write-back word valid
@@ -2241,7 +2295,7 @@ streams are given in the following table. P is ``NUM_PORTS``.
    ``o_written_occupancy``      out    [P-1:0][23:0]          Its occupancy
    ``o_report_malformed``       out    [P-1:0]                Pulse per malformed report
    ``o_hint_malformed``         out    1                      Pulse per malformed hint
-   ``o_hint_dropped``           out    [P-1:0]                Pulse per hint without a latency-critical window
+   ``o_hint_dropped``           out    [P-1:0]                Pulse per hint dropped by the window check (section 7.10)
    ``i_sleep_occupancy``        in     1                      Sleep of every RAM of the unit (section 7.15)
    ``o_active``                 out    1                      The unit has work in this cycle (section 7.15)
    ``o_ram_active``             out    1                      The unit accesses a RAM in this cycle (section 7.15)
@@ -2391,7 +2445,12 @@ At the cutoff the solver takes the values of the following table. Nothing
 else is latched. The tables of the active bank cannot change until the
 port's next frame start (section 6), and the ONU live state is held from
 the cutoff (section 5.5), so every read made during the solve returns the
-value of the cutoff cycle.
+value that stands when the solve starts: the value at the end of the
+cutoff cycle with the wakes of the reports accepted before the cutoff,
+which are written before the solve starts. The first read of a solve comes
+after its cutoff cycle: the solve starts no earlier than the second cycle
+after its phase read, which is made in the cutoff cycle at the
+earliest.
 
 .. table:: Values taken at the cutoff
 
@@ -2410,17 +2469,20 @@ first. An uncorrectable phase entry gives ``F0 = 0`` and
 ``WS = GRANTS_PER_LIST`` (section 18.6). Each phase read counts the one
 lane of its entry in the error counters (section 18.9). A queued port is
 solved once its free capacity is formed, in the second cycle after its
-phase read, and once the traffic monitor's
-``o_settled`` of the port is high (section 12.3). A cutoff or an abandon of
+phase read, once the traffic monitor's
+``o_settled`` of the port is high (section 12.3), and once the report
+ingress's ``o_cut_applied`` of the port is high (section 7.8). A cutoff or an abandon of
 p drops p's free capacity and any phase read of p that has not gone out,
 so a solve of p uses only the free capacity read for its own cutoff. The
-other values a solve reads need no wait: the report ingress applies the
-words accepted before the cutoff before it starts the walk (section 7.8),
-and the hints, the credit engine's frame and the discovery flags are
-taken at the cutoff. The words before the cutoff are at most the
-``INGRESS_FIFO_DEPTH`` (16) words of the port's FIFO, because the copy and
-the poll sweep of the port's frame start end before its cutoff (section
-6.5), so a walk start waits at most 16 cycles for them. A solve starts with the
+report ingress raises ``o_cut_applied`` once it has applied the words
+accepted before the cutoff, so the wakes that they send to the live state
+(section 14.2) are written before any reader of the solve, the placer's
+window walk included, reads that state. The hints, the credit engine's
+frame and the discovery flags are taken at the cutoff and need no wait.
+The words before the cutoff are at most the ``INGRESS_FIFO_DEPTH`` (16)
+words of the port's FIFO, because the copy and the poll sweep of the
+port's frame start end before its cutoff (section 6.5), so a solve start
+waits at most 16 cycles for them. A solve starts with the
 walk start pulse (section 8.2), which also opens the port's build in the
 placer and the grant output (sections 10 and 11). The
 solver keeps the status bits of the following table for every port. Each
@@ -2855,6 +2917,7 @@ request, without a handshake.
    Phase entry             Register unit        Request with port and frame phase, answer after 1 cycle, with the
                                                 uncorrectable flag ``i_phase_read_bad``
    Settled                 Traffic monitor      Level per port. The walk of p starts only while it is high
+   Cut applied             Report ingress       Level per port. The solve of p starts only while it is high
    Discovery windows       Discovery unit       Serial-number and ranging open flags per port, valid from the
                                                 cycle after the cutoff until the deadline
    Unit enable             Power coordinator    Enable in, activity out (section 14.3)
@@ -2875,8 +2938,8 @@ phase when a tier is served at level, plus the placer's tail before the
 write-back. The decode stage of the work RAM (section 18.3) adds one cycle
 to each of the Count, Grant and Write-back passes. The first solve after a cutoff also waits 2 cycles for its
 phase entry, or until the monitor has settled if that comes later (within
-36 cycles, section 12.3), and each walk waits at most 16 cycles for
-the words of its FIFO (section 8.1). With four coincident cutoffs and 512
+36 cycles, section 12.3), and each solve start waits at most 16 cycles
+for the words of its port's FIFO (section 8.1). With four coincident cutoffs and 512
 walk entries and 256 work entries per port, the last list is complete
 about 5,300 cycles after the cutoffs when the placer completes each list at
 once. That is within the 6,000 cycles that check 1 of section 6.5 leaves
@@ -4103,11 +4166,19 @@ is the result. Any other ranging event, for an ONU that is not being ranged
 or after the result was received, is dropped and counted in the port's
 burst-event error counter (section 16).
 
-The result is held until the port's live state accepts writes, which it
-does not while the port's solve runs (section 5.5). It is applied in the
-first cycle in which writes are accepted. The ranging stays in progress
+The result is offered to the port's live state from the cycle after its
+acceptance and held until the live state accepts it, which it does not
+from the cycle after the port's cutoff until the port's list is complete or
+abandoned, nor while the power coordinator holds the live state (section
+5.5). It is applied in the first cycle from the cycle after its acceptance
+in which ranging writes are accepted. A result accepted before the cutoff,
+in the cycle before it included, is therefore applied by the end of the
+cutoff cycle, and the solve of that cutoff uses it. The ranging stays in progress
 until it has an outcome, so a received result that waits for the end of a
-solve still keeps the next discovery frame from taking a command.
+solve still keeps the next discovery frame from taking a command. A
+ranging whose result is applied in the cutoff cycle is still in progress
+for the window flags of that cutoff, so that discovery frame takes no
+command either.
 
 Let T be ``port_cfg_t.ranging_timeout`` of the active bank in the cycle of
 publication, with 0 taken as 1. A commit that changes ``ranging_timeout``
@@ -4193,7 +4264,8 @@ table. All of them are per port.
    Ranging events          Burst supervisor     Valid and ready, ready always high. The supervisor routes the
                                                 ``RANGING`` words of the stream (section 15.1)
    Write-back              Register unit        Valid and ready with ONU, delay and ``ranged`` set. Ready is low
-                                                while the port's solve runs
+                                                from the cycle after the port's cutoff while its solve runs, and
+                                                while the power coordinator holds the live state (section 5.5)
    Result and events       Register unit        Result register word, and one-cycle ranging done and ranging
                                                 failed pulses
    Ranging errors          Burst supervisor     One-cycle pulse for every dropped ranging event, counted with the

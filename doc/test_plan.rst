@@ -74,7 +74,10 @@ listed in the following table.
                                        the middle of a copy and a table write held through the
                                        initialization sweep. An unmapped read held through the
                                        sweep, and a host read held through a copy whose window
-                                       words placer reads delay past the last SLA word
+                                       words placer reads delay past the last SLA word. A
+                                       ranging write offered in the cutoff cycle is taken and read
+                                       after it, and one offered a cycle later waits, with a host
+                                       live write, for the end of the solve
    2.3   ``tb_ingress``                Report ingress against a list and occupancy model, with      exists
                                        reports, activations and hints on every port, the freeze
                                        and held words, walk decisions, unlinks, polls, ONU
@@ -86,7 +89,11 @@ listed in the following table.
                                        made before the last copy word, and that the activity
                                        output is low in the gaps of the copy while the walk
                                        request of the cutoff waits for it. The test prints how
-                                       many poll sweep cycles had no visit
+                                       many poll sweep cycles had no visit. Its model checks each
+                                       hint by the rule of section 7.10, and a second harness
+                                       (``tb_ingress_hints``) drives hints cycle by cycle around a
+                                       swap pulse, a copy's window words and last SLA word, a
+                                       frame start and a cutoff, and reads the stored words back
    2.4   ``tb_credit``                 Credit engine against a token bucket model, with lookups,    exists
                                        debits of allocations in flight, long elapsed frame counts,
                                        table changes, host reads, the enable and RAM sleep
@@ -99,7 +106,9 @@ listed in the following table.
                                        model, the monitor settles after a random delay, and no
                                        estimate may be read before it. The model counts the
                                        fill charge, fill pass-over and hand-back paths it takes,
-                                       and the test counts Grant passes that ran without Count
+                                       and the test counts Grant passes that ran without Count.
+                                       No solve starts while the ingress's cut-applied level of
+                                       its port is low
    2.6   ``tb_placer``                 Timeline placer against a placement model of section 10.5,   exists
                                        with directed cuts, moves, raises to the minimum grant,
                                        off-phase windows, discovery windows, truncation and
@@ -378,6 +387,23 @@ test covers.
                                                  deadline 10,000 every solve busy falls before its deadline in
                                                  the swap frame and the frames around it, with no fallback and
                                                  every list equal to the model
+   3.61  ``test_hint_copy``                      Four aligned ports swap at one frame start. Hints of latency-   Sections 7.10, 7.12     exists
+                                                 critical windows from the frame start cycle up to each
+                                                 window's copy word, and after the previous cutoff for a
+                                                 window only in the new bank, size their windows in the swap
+                                                 frame's list, and hints without a window around the last SLA
+                                                 copy word are stored or dropped as section 7.10 gives, with
+                                                 event 13 counted exactly
+   3.62  ``test_ranging_cutoff``                 Ranging results accepted in each of the last four cycles        Sections 5.5, 13.4      exists
+                                                 before a cutoff start every grant of the ONU with the new
+                                                 delay in that cutoff's list, results in the cutoff cycle and
+                                                 after it reach the next list, a queued command waits a
+                                                 discovery frame behind a result written in the cutoff cycle,
+                                                 and host live writes on either side of the cutoff
+   3.63  ``test_wake_cutoff_backlog``            A dozing ONU's report accepted one and four cycles before the   Sections 8.1, 14.2      exists
+                                                 cutoff behind 0 to 15 words in its port's FIFO wakes the ONU
+                                                 for that cutoff's list, whose first window is the ONU's fixed
+                                                 window, and one accepted in the cutoff cycle for the next
    ====  ======================================  ==============================================================  ======================  ========
 
 Tests 3.41 to 3.43 check rules that once were open questions of the

@@ -511,13 +511,14 @@ check that is not run and every weakness that is known. CI passes with them.
 | The placer's absence of truncation under the free capacity is not proved, and its list properties only to depth 17 | Non-overlap and the frame bound are proved without a bound (`fv_placer_overlap.order`). For truncation the proof wrapper holds invariants of the capacity left (cursor, records held, reserved items and split losses ahead, entries still to come). 1-induction over them gave no answer in 18 minutes, with the order invariants assumed it reached its 25-minute time-out, and PDR had proved 11 of 37 assertions after 20 minutes, on a loaded machine. These two attempts are the misses, and no capacity task is in `make formal`. The list properties stay bounded at depth 17, short of the first complete list at step 19. Simulation checks truncation and overflow through the placer's assertions. The solver's abort is not proved formally |
 | The tests force every missed deadline through a testbench hook, and the solve budget rests on measurement | Commit check 1 places every cutoff at least 4,000 cycles after the frame start and 6,000 before the deadline (specification, section 6.5), so the configuration copy, held FIFO words and poll sweep of a frame start end before the cutoff. In `test_swap_frame_deadline`, four aligned ports whose banks all swap at one frame start, with full solves, cutoff 4,000 and deadline 10,000, the last solve ended 4,816 to 4,932 cycles after the cutoff on three seeds. No legal configuration was seen to miss a deadline, but the specification bounds neither the placer's tail before a list completes nor the copies of a swap frame after four ports missed their deadlines in Gather in one frame (4,242 cycles against the 4,000), so the budget is measured, not proved. The fallback tests hold the solver's record ready and the placer's record valid low from the testbench |
 | A solve abandoned in Gather walks on across its port's bank swap | The walk of a solve abandoned at the deadline runs to its end (specification, section 8.9), up to 258 entries past the next frame start, and the swap waits only for the list's completion or abandon. Entries walked after the swap are judged on the new bank, so an allocation whose ONU the commit changed can be unlinked with its demand at a cycle the ports do not show. It needs a deadline missed in Gather, and no test makes one at a swap |
-| A hint can be dropped during its port's configuration copy | The swap clears the port's latency-critical bits, and each comes back with its copy word (specification, section 7.12), so a hint of a latency-critical allocation that arrives during the copy, up to about 2,650 cycles after the frame start and before the cutoff, is dropped and counted. The requirements ask that a hint before the cutoff be granted in the next frame. No test sends one in that time |
+| A latency-critical or fixed window of a dozing or sleeping ONU is a placeholder outside its wake windows | The requirements give a sleeping ONU grants only in its wake windows, and the specification makes such an ONU ineligible outside them unless a report or a host request has woken it (sections 10.4, 14.1 and 14.2). A hint alone does not wake it, so a hinted window of such an ONU is not granted in those frames. The host decides the power state. Found in the design review (row L1) and not changed |
+| A fallback list ignores the hints of its own cutoff | A list published as fallback reissues the windows of the last good list with their latency-critical sizes (specification, section 11.4), so the hints latched for the abandoned cutoff size no grant, and a hint of an earlier frame sizes one again. It needs a missed deadline. Found in the design review (row L3) and not changed |
+| The hint-dropped count leaves out hints that are stored unchecked | A hint of the next frame's cutoff and one checked during its port's configuration copy are stored without the window check (specification, section 7.10), so such a hint for an allocation without a latency-critical window is never counted, and whether a wrong hint is counted depends on when it arrives. Found in the design review (row L5) and not changed |
 | A report stream valid in every cycle holds back the activations of every port | An activation is taken only in a cycle in which its port's report valid is low, and the traffic monitor has one offer for all ports (specification, section 7.5), so a framer that offers a report in every cycle on one port stops the activations of all four. No test holds a report valid that long |
 | A full list after the latest deadline streams into the next frame | The deadline rule leaves 256 cycles after a deadline of 38,624, and a list of e entries is offered within e + 8 cycles after the deadline (specification, sections 6.5 and 11.2), so the last entries of a full list can be offered in the first 8 cycles of the frame that it governs. No test streams a full list from that deadline |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability-random` ran ten seeds of 1,000 frames (10,000 frames, +RESET_PCT=2) on commit d027296, whose RTL is that of this tree, at one simulator thread each in about 30 minutes. Eight seeds passed. 230,849 checks passed and 4 failed, on two seeds, one point each. Seed 3 found a fault of the block, below. Seed 7 failed its check of a host power write against a report wake, where the block was right (specification, sections 5.1 and 14.2): after the SLA copy of port 0, a sleep write that cleared ONU 1's awake flag ended 15 cycles after a first wake and 4 cycles before a second wake of the same ONU behind the same sweep was written, and a read ended by `PREADY` in the cycle after that write returned awake 0, as the value of the cycle before. The reference model had applied the second wake already and closed the open order of the first, and it also takes a host write's cycle as its `PREADY` edge rather than the cycle before. Neither model point is mended. The random test's eight seeds of `make test` pass |
-| A ranging result accepted in the cycle before the cutoff is applied after the solve | In `test_random` on seed 3 of `make stability-random`, port 0 (`eqd_max` 24) accepted a ranging event of ONU 3 (`eqd` 4 to 15) at timer position 5,827, one cycle before its cutoff at 5,828. The specification applies a result in its acceptance cycle while live writes are accepted, and the solve of that cutoff reads the value of the cutoff cycle (sections 5.5, 8.1 and 13.4), so the latency-critical window grant of ONU 3 should start at its receive position plus 24 less 15. The block used the old delay, and the grant started 11 words late, which the model and the invariant checker both report. No directed test places a ranging event next to a cutoff, and the fault is not mended |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. A neighbouring block is not modelled beyond its port delays |
 | Gate-level scope | The reset checks of the routed `gdb_regs`, `gdb_report_ingress` and `gdb_traffic_monitor` were made on this tree, and every other netlist run on a netlist of the tree before the SECDED code. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
@@ -532,6 +533,8 @@ check that is not run and every weakness that is known. CI passes with them.
 | `make power` has not run on the whole block or on four units | It takes any unit and `gdb_top`. It ran on the seven units of the Power table, on their layouts before the SECDED code, and on no layout of this tree. The run on the flat `gdb_top` was started and stopped before its netlist run, to leave the machine to the netlist tests and the CI run, the register unit's run was not made in the session, and the report ingress, traffic monitor and grant output had no routed layout in the build when the power runs were made, so the block and those four units have no power figure |
 | The reference model does not follow every meeting and reader of the ingress RAMs | The model places its reads of the demand, flight, link and hint RAMs at the cycles of its solve and report steps, which are not exact, and takes every RAM to read in every scrub slot and every scrub write to be made unless a host write of the word drops it. It therefore does not see a read of a demand word in the landing cycle of its scrub write (specification, section 18.7), which in the block withdraws the write, counts the error once more on that read and once more on the next pass, and leaves `SCRUB_WRITES` unchanged until the retry. It also does not see a placer hint read that makes the hint RAM skip a slot, a hint store that drops its scrub write, or a report or write-back that reaches a scrubbed word and drops its write. The tests that check counts under traffic stop the slots while such a reader comes, place their flips where none comes, or poll the block's counts up to the model's. The model does not judge the placer's hint reads (sections 18.6 and 18.9), and no test places a flip in a hint word that the placer reads. The specification now gives the readers of a demand or flight word in the cycle of its write (section 18.5), that a rotation reads no link word (section 18.4), the demand, flight and kept entry words that a decision writes and with what data (section 18.4), and that the walk's demand and flight reads of a non-reporting entry count their errors (section 18.9). The reference model does not yet follow these points, and it does not encode the demand, flight or kept entry words again on a decision |
 | The reference model counts a phase read only in a solve that runs | The specification counts every phase read of the solver in the error counters (sections 8 and 18.9). The model judges the phase entry only inside a solve that runs, so a phase read whose free capacity a later cutoff or abandon drops may not be counted by it. Whether any test meets that case was not checked |
+| Two timing points of the reference model around copies and held ranging results | The model times each port's configuration copy by section 6.8 without the SLA reads of a solve abandoned in Gather that can delay it, so in such a frame a hint checked next to the last SLA copy word could be judged against a different end of the copy than the block's. It also applies a ranging result held through a solve at its estimate of the write-back end, while the specification applies it at the list completion or the end of the live hold (sections 5.5 and 13.4), so a read of `RANGING_RESULT` or of the ranging events in the cycles between could differ. Lists are not affected, and no test reads in that time |
+| The solver unit test's settle model never draws its delay | `tb_solver` means to raise the monitor's settled level a random number of cycles after each cutoff, but its condition for loading the delay never holds, because the solver's busy output already includes the cutoff, so the level only follows the Gather phase. The level of the ingress's applied words is modelled with a random delay and works |
 | Three points of the report ingress found by reading its RTL are not settled | A report whose flight words are already 0 skips its flight write, so a corrected error in that word stays until the scrub or a later write reaches it, and section 7.3 does not say whether the word is written. `o_ram_active` is high in the cycle of a rotation that touches no RAM, which the condition table of section 7.15 allows and its sentence on cycles without a RAM access does not. A flight word read in the cycle of its write returns the old word (section 18.5), which rests on the macro's simulation model alone: no wrapper assertion covers a RAM without a write stage, and the macro's own views were not checked. None of the three was simulated on purpose |
 | Several SECDED tests check less than the test plan first asked | The test plan (section 7) gives for each SECDED test what it leaves out. Among them: `test_ecc_random` flips only words that no traffic reader reaches, so no datapath read of a bad word is made at random; `test_ecc_link_rebuild` drives a bad link but no bad kept entry, no reports held through the rebuild and no host power writes in the widened window; `test_ecc_cold_start` starts the macros from unknown contents, not random ones; and the design review's rows E1 (timing of the link decoder, given by `make synth` only), C4 (the cycle of the size column's scrub write), C11 (the header's address macros), C20 (the interval warning) and C21 (a datapath write between two flips) have no test |
 | The RAM wrapper tests do not run under Verilator, so `make coverage` leaves them out | `tb_gdb_ram_sp`, `tb_gdb_ram_1r1w` and `tb_gdb_ram_1r1w_mask` drive eight code testers each from tasks that wait on clock edges. Under Verilator's timing they read wrong data from the first reads (with nonblocking drives) or stop advancing within 300 s (with blocking drives), while the same tests pass under the simulator in `make test` and the wrappers pass every top-level coverage run. The cause was not traced, and the three tests are kept out of the coverage runs (`COVERAGE_SKIPPED` in `dv/coverage.mk`), so the wrappers' lines are counted from the other tests only |
