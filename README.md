@@ -109,8 +109,10 @@ clone of commit 713874f with an empty HOME it passed in 1,209 s.
 The figures below are the requirements' targets and the values measured on
 this tree. Each names the make target that measured it. The latency,
 efficiency and activity figures were measured by `make test` on commit
-67431d1, with the scrubber on at its reset interval (`SCRUB_INTERVAL`
-75,937). The commits after it change documents only.
+4191fa8, whose RTL is that of this tree, with the scrubber on at its reset
+interval (`SCRUB_INTERVAL` 75,937). They are the same as on the RTL before
+the hint check, the ranging write in the cutoff cycle and the solve start
+on the ingress's applied words.
 
 | Figure | Target | Measured | Target of measurement |
 | --- | --- | --- | --- |
@@ -122,9 +124,9 @@ efficiency and activity figures were measured by `make test` on commit
 | Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability` on commit 63ef81c, whose RTL is that of this tree, with the scrubber at its reset interval: 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames at one simulator thread each. 50,401 fixed and 106,415 latency-critical windows were due, none missed, moved, resized or unexpected, and 271,614 checks passed and 0 failed. `test_random`'s 10,000 reconfiguring frames failed one check on each of two seeds, see Known issues | `make stability` (`make stability-target`) |
 | RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), in the CI run of commit 713874f, without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
 | Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 32 s of its 900 s in the CI run of commit 713874f | `make formal` |
-| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +0.9 ps (path reports -243.5 ps, second timing run: setup +388.4 ps, hold +29.8 ps, see Size by unit) | `make synth` |
+| Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +1.1 ps (path reports -362.0 ps, second timing run: setup +279.0 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
-| Size of `gdb_top` after synthesis | none | 681,284 cells, 124,164 flops, 412 RAM macros, 190,652 um2 | `make synth` |
+| Size of `gdb_top` after synthesis | none | 679,382 cells, 124,173 flops, 412 RAM macros, 190,762 um2 | `make synth` |
 | Power of the routed units, typical corner (TT, 0.7 V, 25 C), all allocations active | none | From 0.024 mW (`gdb_frame_timer`) to 29.46 mW (`gdb_credit_engine`, 97.9% in its 16 RAM macros), for eight of the eleven units, see Power, on their layouts before the SECDED code. The whole block and three units were not measured, and no layout of this tree was | `make power UNITS=<unit>` |
 
 ## Size by unit
@@ -220,14 +222,27 @@ register. The second run, with ideal clocks and no wire load, gives its
 worst on the placer to hint RAM path at +366.9 ps. The paths were read
 from the reports and were not traced through the RTL beyond their ends.
 
-`make synth` on the RTL of this tree (commit dc985d5), whose register unit
-also rejects a cutoff below 4,000, gives `gdb_top` 681,284 cells, 124,164
-flops, 412 RAM macros and 190,652 um2, +0.9 ps on the estimate, -243.5 ps
-in the path reports and +388.4 and +29.8 ps in the second run. The worst
-estimate runs from the row select register of port 3's demand RAM read to
-its write stage, and the worst path report, -243.5 ps, from the row select
-register of port 0's in-flight RAM read through the read data into the
-write data of the same RAM.
+`make synth` on the RTL of commit dc985d5, whose register unit also
+rejects a cutoff below 4,000, gave `gdb_top` 681,284 cells, +0.9 ps on the
+estimate, -243.5 ps in the path reports and +388.4 and +29.8 ps in the
+second run. Its worst path report ran from the row select register of port
+0's in-flight RAM read through the read data into the write data of the
+same RAM.
+
+`make synth` on the RTL of this tree (commit 301c0e0), with the hint
+module's copy flag, the ranging write in the cutoff cycle and the solve
+start on the ingress's applied words, gives `gdb_top` 679,382 cells,
+124,173 flops, 412 RAM macros and 190,762 um2, +1.1 ps on the estimate,
+-362.0 ps in the path reports and +279.0 and +29.8 ps in the second run.
+The worst estimate runs from the row select register of port 1's kept
+entry RAM read to the poll sweep's index register of the same port. The
+worst path report, -362.0 ps, and the worst setup path of the second run
+are again the placer's window FIFO read index to the read address of bank
+0 of the hint RAM, whose last gate drives 32 macro pins at a slew of
+2,457 ps. The hint module's change does not touch that address, which the
+placer's read and the scrub select as before, so the move from the
+in-flight RAM group to this one follows synthesis, and was not traced
+further.
 
 ## Layout
 
@@ -324,10 +339,10 @@ Of those, only `gdb_top` has RTL that the code changed (Known issues).
 | Block | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Router DRC | Routed nets | Slew, capacitance and fan-out | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gdb_top` | 703,040 | 266 | +253.3 | +38.8 | +724.6 | +15.9 | 310.9 | 172.2 | 0 | 710,394 of 710,394 | 0, 0, 0 (largest fan-out 64) | No answer, see Known issues |
-| `gdb_report_ingress` | 344,193 | 96 | +44.4 | +33.5 | +607.4 | +15.7 | 70.3 | 42.0 | 0 | 349,855 of 349,855 | 0, 0, 0 (67) | Equivalent (539 s) |
-| `gdb_regs` | 268,995 | 268 | +422.8 | +42.7 | +844.8 | +8.0 | 67.9 | 41.4 | 0 | 271,944 of 271,944 | 0, 0, 0 (64) | Equivalent (41 s) |
+| `gdb_report_ingress` | 343,908 | 96 | +47.9 | +34.7 | +605.3 | +8.6 | 50.1 | 36.1 | 0 | 349,605 of 349,605 | 0, 0, 0 (64) | Equivalent (169 s) |
+| `gdb_regs` | 275,665 | 268 | +332.2 | +57.7 | +773.4 | +7.8 | 53.0 | 38.4 | 0 | 279,079 of 279,079 | 0, 0, 0 (64) | Equivalent (124 s) |
 | `gdb_traffic_monitor` | 52,267 | 16 | +314.2 | +41.0 | +756.3 | +19.0 | 27.4 | 17.4 | 0 | 52,902 of 52,902 | 0, 0, 0 (64) | Equivalent (29 s) |
-| `gdb_solver` | 43,051 | 4 | +422.8 | +44.0 | +811.6 | +17.0 | 19.9 | 12.8 | 0 | 45,224 of 45,224 | 0, 0, 0 (64) | Equivalent (44 s) |
+| `gdb_solver` | 43,554 | 4 | +445.8 | +37.6 | +824.8 | +19.3 | 22.2 | 15.7 | 0 | 45,537 of 45,537 | 0, 0, 0 (64) | Equivalent (23 s) |
 | `gdb_grant_output` | 42,761 | 8 | +169.2 | +53.9 | +699.3 | +17.9 | 31.5 | 17.3 | 0 | 43,985 of 43,985 | 0, 0, 0 (64) | Equivalent (21 s) |
 | `gdb_burst_supervisor` | 28,486 | 4 | +136.8 | +33.2 | +673.7 | +18.4 | 20.2 | 11.9 | 0 | 30,165 of 30,165 | 0, 0, 0 (62) | Equivalent (17 s) |
 | `gdb_placer` | 13,227 | 0 | +580.7 | +44.9 | +921.5 | +17.7 | 14.6 | 9.1 | 0 | 14,597 of 14,597 | 0, 0, 0 (55) | Equivalent (13 s) |
@@ -349,25 +364,28 @@ take any value (see `tools/README.rst`).
   synthesis and at most 13.6 GB, in detailed routing. Its
   clock skew at WC, 310.9 ps, is larger than the 117.7 ps of the earlier
   flat layout in one timing mode, and the cause was not traced.
-- `gdb_regs`: on the RTL of commit dc985d5, which is the RTL of this tree,
-  with the SECDED code, commit check 1's minimum cutoff, the modes and both
-  repair steps, on two cores. Synthesis gave 210,893 cells, and the flow
-  took 389 s after it.
-- `gdb_report_ingress` and `gdb_traffic_monitor`: on the RTL of commit
-  713874f, which is the RTL of this tree, with the SECDED code, the
-  ingress's scrub slot start from the power coordinator, the monitor's
-  activity only while a counted error waits, the modes and both repair
-  steps, on two cores, one layout after the other. The flows took 449 and
-  51 s after synthesis. The setup slack of the ingress at WC, +44.4 ps, is
-  the thinnest of the table.
+- `gdb_report_ingress`, `gdb_regs` and `gdb_solver`: on the RTL of commit
+  301c0e0, which is the RTL of this tree, with the SECDED code, commit
+  check 1's minimum cutoff, the hint module's copy flag, the ranging write
+  in the cutoff cycle and the solve start on the ingress's applied words,
+  the modes and both repair steps, two layouts at a time on two cores each
+  on a machine that was also running the tests. Synthesis gave 302,769,
+  211,139 and 38,995 cells, and the flows took 1,378, 1,304 and 110 s after
+  it. The solver's equivalence run lets an x of its reference take any
+  value, as before. The setup slack of the ingress at WC, +47.9 ps, is the
+  thinnest of the table.
+- `gdb_traffic_monitor`: on the RTL of commit 713874f, whose monitor RTL
+  this tree keeps, with the SECDED code, the monitor's activity only while
+  a counted error waits, the modes and both repair steps, on two cores. The
+  flow took 51 s after synthesis.
 - `gdb_grant_output`, `gdb_burst_supervisor`,
   `gdb_placer`, `gdb_power` and `gdb_credit_engine`: on the RTL of commit
   5f8341c, which this tree keeps but for assertions of the RAM wrappers, with the SECDED code, the modes and both repair steps, on one
   core each and two layouts at a time. The flows took 107 to 257 s after synthesis.
-- `gdb_solver`: on the RTL of commit 5f8341c, with the SECDED code, the
-  modes and both repair steps, on one core. The flow took 197 s after synthesis. The
-  first equivalence run, in which an x of the reference had to match every
-  value, gave no answer after 731 s, and the row gives the second run.
+- `gdb_solver`: on the RTL of commit 5f8341c, an earlier layout with the
+  SECDED code, the first equivalence run, in which an x of the reference
+  had to match every value, gave no answer after 731 s, so the runs since
+  let such an x take any value.
 - `gdb_frame_timer` and `gdb_discovery`: on commit e1553c8, before the
   SECDED code, with the modes and both repair steps, on one core each.
   Their RTL is the same on this tree.
@@ -423,7 +441,7 @@ build when the power runs were made. The flat `gdb_top` was not measured
 
 ### Gate level
 
-The reset checks of `gdb_regs`, `gdb_report_ingress` and
+The reset checks of `gdb_regs`, `gdb_report_ingress`, `gdb_solver` and
 `gdb_traffic_monitor` ran on their routed netlists of this tree (Layout).
 The other netlist runs below were made on netlists of the tree before the
 SECDED code. `make gate-level` starts the
@@ -501,9 +519,9 @@ check that is not run and every weakness that is known. CI passes with them.
 
 | Item | Reason |
 | --- | --- |
-| The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on the RTL of this tree (commit dc985d5) gives +0.9 ps on the layout estimate, which the target judges, and -243.5 ps in the synthesis path reports (second timing run: setup +388.4 ps, hold +29.8 ps). On the RTL of commit 5f8341c it gave +13.1 and -265.4 ps, and before the SECDED code +44.4 and +210.1 ps. The path reports miss in the occupancy RAMs of the report ingress, from the read of the in-flight and demand RAMs into their own write data, and on commit 5f8341c also from the placer's window FIFO read index to the read address of the ingress hint RAM, whose last gate drives 32 macro pins. The groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
+| The synthesis path reports of `gdb_top` miss, and its layout estimate is thin | `make synth` on the RTL of this tree (commit 301c0e0) gives +1.1 ps on the layout estimate, which the target judges, and -362.0 ps in the synthesis path reports (second timing run: setup +279.0 ps, hold +29.8 ps), the worst on the placer's window FIFO read index to the hint RAM's read address. On the RTL of commit dc985d5 it gave +0.9 and -243.5 ps, on that of commit 5f8341c +13.1 and -265.4 ps, and before the SECDED code +44.4 and +210.1 ps. The path reports miss in the occupancy RAMs of the report ingress, from the read of the in-flight and demand RAMs into their own write data, and on commit 5f8341c also from the placer's window FIFO read index to the read address of the ingress hint RAM, whose last gate drives 32 macro pins. The groups are listed under Size by unit. The RTL was not changed for them, and no layout of the whole block has timed them (Layout) |
 | Reset input timing rests on an assumed synchronizer placement | The flat layout of `gdb_top` builds and times the reset tree with every other path, and its worst slacks (WC setup +253.3 ps, hold +15.9 ps at BC) bound the reset paths too. The earlier flat layout, read by path kind, gave from `i_rst_n` a WC setup slack of +801.8 ps to flops and +172.7 ps to outputs, and +94.2 ps of hold. These rest on the input delay of a tenth of the period in `syn/gdb_top.sdc`, that is on a reset synchronizer at the block's edge |
-| The whole block was not laid out with the SECDED code | The Layout table gives `gdb_top` as laid out before the SECDED code, which changed its RTL. Every unit whose RTL the code changed was laid out again on this tree and met every criterion. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 681,252 cells after synthesis exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
+| The whole block was not laid out with the SECDED code | The Layout table gives `gdb_top` as laid out before the SECDED code, which changed its RTL. Every unit whose RTL the code changed was laid out again on this tree and met every criterion. The whole block was not laid out on this tree, and `make pnr UNITS=gdb_top` would now refuse it, because its 679,382 cells after synthesis on this tree exceed the limit of 600,000 (`LAYOUT_MAX_CELLS`) |
 | The solver's equivalence lets an x of its reference take any value | With the SECDED code the write-back and debit FIFOs of the solver hold five entries, and the reference written from the RTL gives x where their 3-bit read index would pass the end. With every value of such an x to be matched, `make equivalence UNITS=gdb_solver` gave no answer on the routed netlist after 731 s, and the same job run by hand gave none on the synthesized netlist (802 s) nor with the reset named (at its budget of 1,800 s). With such an x taken as any value the routed netlist was proved equivalent in 44 s. The proof therefore says nothing of the read data in a state whose read index is past the fifth entry. The index is reset to zero and wraps after the fifth entry (`gdb_fifo`), so no such state follows a reset, but that rests on reading the RTL and not on the proof |
 | The SLA banks of `gdb_regs` stay single-port macros, one set per port and bank | They take 224 macros with the SECDED code and took 96 before it. The credit engine and the commit walk read them in the same cycles and neither can wait, so one merged RAM cannot serve them, and two merged copies in register files would take 192 macros (specification, section 6.11). The ONU live state also stays in flops, because seven readers take it in parallel |
 | `gdb_top` holds 412 RAM macros, 146 more than before the SECDED code | The check bits widen every RAM. The SLA banks went from 96 to 224 macros of 512 by 8 bits, and the ONU and window tables from 14 to 28 register files and the fallback copies from 4 to 8 (Size by unit). Before the code, the ONU and window tables, which had been flops, took 14 register files, the fallback ONU copies 4 and the phase table 8. The credit, occupancy, list, estimate, grant-list and counter RAMs of the other units stay one per port, because their readers or writers serve the four ports in the same cycles (specification, section 6.11), so no merge lowered the count |
@@ -521,7 +539,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | `test_random` has not passed its 10,000 frames with reconfiguration | `make stability-random` ran ten seeds of 1,000 frames (10,000 frames, +RESET_PCT=2) on commit d027296, whose RTL is that of this tree, at one simulator thread each in about 30 minutes. Eight seeds passed. 230,849 checks passed and 4 failed, on two seeds, one point each. Seed 3 found a fault of the block, below. Seed 7 failed its check of a host power write against a report wake, where the block was right (specification, sections 5.1 and 14.2): after the SLA copy of port 0, a sleep write that cleared ONU 1's awake flag ended 15 cycles after a first wake and 4 cycles before a second wake of the same ONU behind the same sweep was written, and a read ended by `PREADY` in the cycle after that write returned awake 0, as the value of the cycle before. The reference model had applied the second wake already and closed the open order of the first, and it also takes a host write's cycle as its `PREADY` edge rather than the cycle before. Neither model point is mended. The random test's eight seeds of `make test` pass |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. A neighbouring block is not modelled beyond its port delays |
-| Gate-level scope | The reset checks of the routed `gdb_regs`, `gdb_report_ingress` and `gdb_traffic_monitor` were made on this tree, and every other netlist run on a netlist of the tree before the SECDED code. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
+| Gate-level scope | The reset checks of the routed `gdb_regs`, `gdb_report_ingress`, `gdb_solver` and `gdb_traffic_monitor` were made on this tree, and every other netlist run on a netlist of the tree before the SECDED code. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
 | The supervisor's drain bound of 1,100 cycles is shown by reasoning only | Section 15.4 bounds the drain after a sync loss or disable at 1,100 cycles, from the FIFO depth and two list walks with their bursts. An assertion checks it in every simulation. The longest drain in the supervisor unit test was 59 cycles, and no test builds the worst case of full lists and a full FIFO |
 | The power of the RAM macros is the platform's placeholder | The fake macros' Liberty views charge clock energy at every edge whatever the enables, add 129 uW of leakage each and have no sleep state, so the macro share of `make power` does not show RAM sleep |
 | Power hardly follows activity | Flops are clocked in every cycle behind load enables (specification, section 14.3), and no clock is gated. Under `make power`, `gdb_power` fell from 0.907 to 0.905 mW and `gdb_solver` from 11.08 to 11.07 mW between all and a tenth of allocations active, while the solve activity fell from 19.27% to 5.33% of cycles, so the clock tree and the flops' clock pins take nearly all of the power outside the macros. Clock gating inserted by synthesis from the load enables has not been tried |
