@@ -1038,20 +1038,22 @@ formal``.
 ~~~~~~~~~~~~
 
 The figures of the latest ``make coverage`` run, made by ``.ci/run`` on
-a fresh clone of commit 713874f, are given in the following table. The run
+a fresh clone of commit 998cab0, are given in the following table. The run
 merges the unit tests and the top-level tests, with ``test_random`` on its
 eight seeds and ``test_ecc_random`` on its three, over ``rtl/*.sv``. The
 three RAM wrapper tests are left out, because they do not run under
 Verilator (README, Known issues), and so are the runs from drawn start
-values, which repeat tests that it runs. It took 597 s.
+values, which repeat tests that it runs. It took 1,874 s, on a machine
+that was also running the stability simulations for most of the CI run
+(597 s in the run before, on a quiet machine).
 
 .. table:: Coverage
 
    ========================  ====================================  ==========
    Measure                   Measured                              Target
    ========================  ====================================  ==========
-   Lines                     99.6 % (5776/5800)                    90 %
-   Branches                  99.4 % (1877/1888)                    90 %
+   Lines                     99.6 % (5799/5823)                    90 %
+   Branches                  99.4 % (1887/1898)                    90 %
    Covergroup bins           209 of 225 hit, 10 excluded, 6        All
                              missed
    ========================  ====================================  ==========
@@ -1076,7 +1078,7 @@ their lines are gone or were rewritten, and M91 to M93 hold the faults
 that replaced the last three. The Mutants document gives each reason.
 
 The last full run of ``make mutants``, made by ``.ci/run`` on a fresh clone
-of commit 713874f, killed 85 mutants and waived M88 and M90, whose faults
+of commit 998cab0, killed 85 mutants and waived M88 and M90, whose faults
 cannot change anything that the specification defines. None survived.
 
 6. Cover points

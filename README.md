@@ -85,7 +85,9 @@ that cover them are in `doc/design_review.rst`, and the test plan is
 
 CI (`.ci/run`) installs what it needs and runs these targets from the
 repository root, which is also the command to use by hand. On a fresh
-clone of commit 713874f with an empty HOME it passed in 1,209 s.
+clone of commit 998cab0 with an empty HOME it passed in 3,507 s, on a
+machine that was also running the 16 simulations of `make stability` for
+its first 24 minutes (1,209 s on a quiet machine in the run before).
 
     make lint elab mutants formal coverage test
 
@@ -121,9 +123,9 @@ on the ingress's applied words.
 | Granted payload of the words left after overhead, quiet and latency-critical windows, 64 active ONUs per port at overload | at least 95% | worst list 99.48%, mean 99.67% (99.48% and 99.66% before the SECDED code) | `make test` (`test_target_efficiency`) |
 | Solver, credit engine and state RAMs enabled, all allocations active | at most 35% | 21.05%, scrub slots included (19.27% before the SECDED code) | `make test` (`test_target_activity`) |
 | Same, a tenth of the allocations active | at most 6% | 5.77%, scrub slots included (5.33% before the SECDED code) | `make test` (`test_target_activity`) |
-| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability` on commit 63ef81c, whose RTL is that of this tree, with the scrubber at its reset interval: 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames at one simulator thread each. 50,401 fixed and 106,415 latency-critical windows were due, none missed, moved, resized or unexpected, and 271,614 checks passed and 0 failed. `test_random`'s 10,000 reconfiguring frames failed one check on each of two seeds, see Known issues | `make stability` (`make stability-target`) |
-| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,776 of 5,800), branches 99.4% (1,877 of 1,888), in the CI run of commit 713874f, without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
-| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 32 s of its 900 s in the CI run of commit 713874f | `make formal` |
+| Fixed or latency-critical grants missed or moved over 10,000 random frames | 0 | 0 in `test_target_stability` on commit 63ef81c, the RTL before the hint check, the ranging write in the cutoff cycle and the solve start on the ingress's applied words, with the scrubber at its reset interval: 10,002 frames without reconfiguration on four ports, each port with a bank of the random configuration class held for the run, as six seeds of 1,667 frames at one simulator thread each. 50,401 fixed and 106,415 latency-critical windows were due, none missed, moved, resized or unexpected, and 271,614 checks passed and 0 failed. On the RTL of this tree (commit 301c0e0) `make stability` was started for both tests at once and stopped after 71 minutes on a loaded machine, with 6,400 frames of `test_target_stability` run (177,743 checks passed, 0 failed, none missed or moved) and 6,500 of `test_random` (149,511 checks passed, 1 failed: the reference model's wake-order point of seed 7, Known issues). `test_random`'s 10,000 reconfiguring frames have not passed, see Known issues | `make stability` (`make stability-target`) |
+| RTL line and branch coverage over the unit and top-level tests | at least 90% | lines 99.6% (5,799 of 5,823), branches 99.4% (1,887 of 1,898), in the CI run of commit 998cab0, without the three RAM wrapper tests (Known issues). Covergroup bins 209 of 225 hit, 10 excluded with their reasons, 6 missed: the dropped scrub write of every error group but the table group | `make coverage` |
+| Formal proofs at two ports and eight list entries | non-overlap and fallback progress proved | Non-overlap of the placer's bursts and their frame bound are proved without a bound (1-induction), for any spacing of solve starts and abandons and with the read-bad flags of the placer's table reads free in every cycle. Also without a bound, no list entry comes from a window word that read uncorrectable, no span of a list lies over an enabled window whose word read uncorrectable, and no burst or window lies in the gap that such a word opens between the readable windows around it. Fallback progress, the stream of each list to its end and the fallback mark are proved without a bound (PDR). The list properties are proved to depth 17 only, and the absence of truncation under the free capacity is not proved. The poll sweep's bound of one cycle without a visit for each group of 32 allocations is proved without a bound (k-induction) at 64 allocations, assuming that no frame start or bank swap meets a running sweep. Every single flip of a codeword of each data width from 1 to 64 is proved corrected and every double flip flagged (`fv_secded`). The slowest of the 140 proof tasks took 266 s of its 900 s in the CI run of commit 998cab0, on a machine that was also running the 16 stability simulations (32 s in the run before, on a quiet machine) | `make formal` |
 | Setup slack of `gdb_top` at the slow corner, 3,215 ps, synthesis layout estimate | at least 0 | +1.1 ps (path reports -362.0 ps, second timing run: setup +279.0 ps, hold +29.8 ps, see Size by unit) | `make synth` |
 | Setup and hold slack of `gdb_top` laid out whole, WC and BC, 3,215 ps | at least 0 | WC setup +253.3 ps, hold +38.8 ps, BC setup +724.6 ps, hold +15.9 ps, 710,394 of 710,394 nets routed, no router DRC violation, no pin over a slew or capacitance limit, on the RTL before the SECDED code (commit 08ec48e), not laid out again on this tree (see Known issues) | `make pnr UNITS=gdb_top` |
 | Size of `gdb_top` after synthesis | none | 679,382 cells, 124,173 flops, 412 RAM macros, 190,762 um2 | `make synth` |
@@ -536,7 +538,7 @@ check that is not run and every weakness that is known. CI passes with them.
 | A full list after the latest deadline streams into the next frame | The deadline rule leaves 256 cycles after a deadline of 38,624, and a list of e entries is offered within e + 8 cycles after the deadline (specification, sections 6.5 and 11.2), so the last entries of a full list can be offered in the first 8 cycles of the frame that it governs. No test streams a full list from that deadline |
 | The end of the usage-event hold is bounded, not fixed | The specification (section 12.3) holds every event taken from the cutoff cycle to the cycle before the earliest arrival of the last walk entry that reads an estimate, and applies every event taken after the deadline or the first cycle without sync at once, unless a solve abandoned in Gather still walks. The reference model ends the hold at the earliest end and accepts an estimate read that misses a trailing part of the events taken from the cutoff on, until 36 cycles after the deadline. A block that ended the hold within about 40 cycles of the deadline would offer the activations of the held events later than the model does, and the model does not follow a hold past the deadline. No test makes Gather run that late. `test_traffic_monitor` sends three usage events from the cutoff cycle in four frames, and the model held all 12 for certain. No planted fault has shown that the test catches a block that does not hold them |
 | A report behind a poll sweep and a host power write may meet in either order | The specification (sections 7.7, 7.12 and 14.2) lets a poll sweep spend at most one cycle without a visit for each group of 32 allocations. A word that waits behind a sweep, such as a report held through an SLA copy, therefore leaves the FIFO in a window of 17 cycles, and a host power write of its ONU in that window may meet the report's wake in either order. The sweep's RTL spends at most one such cycle in a sweep, when the word applied in its start cycle links the allocation that the start picked, and write-back words never link. `make formal` proves the bound, in total and for each group, at 64 allocations (`fv_ingress_poll_sweep`), assuming that no frame start or bank swap meets a running sweep. That assumption rests on reasoning about the frame timing, and with one of them allowed a bounded run found two such cycles in one group. `gdb_ingress_poll` asserts both bounds in every simulation. The ingress unit test met 2 such cycles, and `test_power_write_after_copy`, `test_swap_sweep_onu`, `test_wake_during_copy`, `test_polls_while_asleep`, `test_poll_drained_allocation` and `test_random` on seeds 1 and 3 met none. `test_power_write_after_copy` writes the power state in each cycle from two before to two after the window, in 42 commits and 4 frames without a commit, and the block wrote every wake one cycle after the test's earliest cycle. In all 46 sweeps of that test the block wrote the first word behind the sweep in the specification's earliest cycle, so that one cycle does not come from the sweep. It may be an offset between the cycle the test gives for a host write and the cycle the block applies it, and it was not traced further. The reference model accepts either order and learns it from the `awake` flag, which the tests read after the window, and a cutoff that finds the order open fails. `test_random` on its eight seeds and four more had no power write inside a window, so only the directed test reaches the open order |
-| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability-random` ran ten seeds of 1,000 frames (10,000 frames, +RESET_PCT=2) on commit d027296, whose RTL is that of this tree, at one simulator thread each in about 30 minutes. Eight seeds passed. 230,849 checks passed and 4 failed, on two seeds, one point each. Seed 3 found a fault of the block, below. Seed 7 failed its check of a host power write against a report wake, where the block was right (specification, sections 5.1 and 14.2): after the SLA copy of port 0, a sleep write that cleared ONU 1's awake flag ended 15 cycles after a first wake and 4 cycles before a second wake of the same ONU behind the same sweep was written, and a read ended by `PREADY` in the cycle after that write returned awake 0, as the value of the cycle before. The reference model had applied the second wake already and closed the open order of the first, and it also takes a host write's cycle as its `PREADY` edge rather than the cycle before. Neither model point is mended. The random test's eight seeds of `make test` pass |
+| `test_random` has not passed its 10,000 frames with reconfiguration | `make stability-random` ran ten seeds of 1,000 frames (10,000 frames, +RESET_PCT=2) on commit d027296, at one simulator thread each in about 30 minutes. Eight seeds passed. 230,849 checks passed and 4 failed, on two seeds, one point each. Seed 3 found the ranging result accepted in the cycle before a cutoff and applied after its solve, which the register unit now writes in the cutoff cycle (`test_ranging_cutoff`). Seed 7 failed its check of a host power write against a report wake, where the block was right (specification, sections 5.1 and 14.2): after the SLA copy of port 0, a sleep write that cleared ONU 1's awake flag ended 15 cycles after a first wake and 4 cycles before a second wake of the same ONU behind the same sweep was written, and a read ended by `PREADY` in the cycle after that write returned awake 0, as the value of the cycle before. The reference model had applied the second wake already and closed the open order of the first, and it also takes a host write's cycle as its `PREADY` edge rather than the cycle before. Neither model point is mended. On the RTL of this tree (commit 301c0e0) `make stability` was stopped after 400 to 900 frames of each seed (6,500 frames). Seed 7 failed the same check of ONU 1's awake flag after a host power write on port 0, in the same cycle, and no other check failed. Seed 3 ran 700 of its 1,000 frames (20,299 checks) without a failure. The frame of its earlier failure was not recorded, so whether it was reached again is not known. The random test's eight seeds of `make test` pass |
 | The reference model judges a held solve late from the record hold alone | A solve that the model has not written back and whose records the testbench holds in its deadline cycle publishes the fallback at the deadline (sections 11.3 to 11.5), also when its complete and fallback lists are both empty. The model delays a solve that is running when a hold starts by the whole hold, even one whose records had all gone out, and it does not time a delayed solve closely enough to tell whether one whose deadline falls within 6,000 cycles after the hold completes. `test_random` therefore holds only with the solver idle for 1,000 cycles and cancels such holds. It misses the deadlines of two or three ports in one hold and publishes empty fallback lists, and `test_fallback_empty_late` and `test_fallback_two_ports` check both cases directly |
 | Port timing of the laid-out blocks rests on a virtual clock | The ports of `gdb_top` and of each unit laid out on its own are timed against a virtual clock that follows the tree, from global routing on in a timing mode of its own for each corner. A neighbouring block is not modelled beyond its port delays |
 | Gate-level scope | The reset checks of the routed `gdb_regs`, `gdb_report_ingress`, `gdb_solver` and `gdb_traffic_monitor` were made on this tree, and every other netlist run on a netlist of the tree before the SECDED code. The netlist runs of `make gate-level` are at zero delay and take no delays from layout, so they check the logic of each netlist and not its timing. Every unit of the layout table and `gdb_top` leave reset with every output that the RTL sets known. The unit tests on netlists are `gdb_power`, which passes on its synthesized and routed netlists, and `top_smoke`, which passes on the netlist of `gdb_top`. The other unit tests set parameters of the unit or bind assertions into its inner modules, so they do not run on a netlist as they are. The `gdb_grant_output` test passed on its netlist in a diagnostic run, from a copy of the testbench without the parameter override and the bound assertions (22,978 checks). Of the top-level tests only `test_end_to_end`, `test_reset_mid_traffic` and `test_random` on seed 1 have run on the netlist of synthesis of `gdb_top`, and `test_end_to_end` on its routed flat netlist, with `test_random` on seed 1 there up to its first forced missed deadline (Gate level). `test_fallback_missed_deadline` and `test_ranging` cannot run on it, because their stall of a solve forces ports of the solver and the placer, which the flat netlist does not keep. The testbench stops them at the stall |
