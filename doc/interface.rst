@@ -718,10 +718,11 @@ coordinator clears the awake flags of p after the list completion
 and the ranging write port of p is not ready. Host reads of the live state
 are never held.
 
-A host write takes effect in the cycle in which ``PREADY`` ends it. The
-discovery unit offers a ranging result in the cycle after it accepts the
-result from the burst-event stream (section 13.4), so the ranging write
-port is also open in the cutoff cycle, which is the first cycle in which
+A host write takes effect as for any register (section 5.1), at the end
+of the cycle before the one in which ``PREADY`` ends it. The discovery
+unit offers a ranging result in the cycle after it accepts the result
+from the burst-event stream (section 13.4), so the ranging write port is
+also open in the cutoff cycle, which is the first cycle in which
 ``i_solve_busy`` of p is high after a cycle in which it was low: a result
 accepted in the cycle before the cutoff is written in the cutoff cycle. No
 reader of a solve reads the live state in its cutoff cycle (section 8.1),
